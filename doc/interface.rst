@@ -1,0 +1,362 @@
+Interface specification
+=======================
+
+Solsona-LLC (top module ``sol_llc``) is a shared, inclusive last-level cache of eight slices for sixteen cores with MESI private caches. It has one clock (``clk_i``) and one active-low asynchronous reset (``rst_ni``). Sixteen coherent core ports, eight AXI4 masters (one per slice), an APB4 slave and an interrupt output are its only connections. Types and widths are those of the package ``sol_pkg``.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - full size
+     - reduced test size
+   * - cores
+     - 16
+     - 16
+   * - slices
+     - 8 (8, 4 or 2 active)
+     - 8
+   * - LLC sets per slice
+     - 4,096
+     - 16
+   * - LLC ways
+     - 16
+     - 16
+   * - directory sets per slice
+     - 2,048
+     - 8
+   * - directory ways
+     - 16
+     - 16
+   * - line
+     - 64 bytes, two 256-bit beats
+     - same
+   * - physical address
+     - 48 bits
+     - same
+
+The reduced size is selected with the define ``SOL_LLC_SET_BITS`` (12 at full size, 4 in the reduced build). Everything else is unchanged, so the reduced build has the same ports.
+
+Address mapping
+~~~~~~~~~~~~~~~
+
+A line address is PA[47:6] (``line_t``, 42 bits). The slice hash h[2:0] is the XOR of the fourteen 3-bit fields of the line address. Eight active slices use h[2:0], four use h[1:0] and two use h[0], so the active slices are always 0 to N-1. The LLC set is the low ``LLC_SET_BITS`` bits of the line address and the directory set its low ``LLC_SET_BITS - 1`` bits.
+
+Core port
+---------
+
+Each core has six valid/ready channels. A transfer happens in a cycle in which both valid and ready are high. A sender keeps valid and the payload stable until the transfer. A receiver may drop ready at any time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - direction
+     - type
+     - content
+   * - req
+     - core to LLC
+     - ``core_req_t``
+     - opcode, line address, transaction id, partition id
+   * - wdata
+     - core to LLC
+     - ``core_wdata_t``
+     - one 256-bit beat of WriteBack data or snoop data
+   * - rsp
+     - LLC to core
+     - ``core_rsp_t``
+     - dataless grant or acknowledgement
+   * - rdata
+     - LLC to core
+     - ``core_rdata_t``
+     - one 256-bit beat of a data response with its granted state
+   * - snp
+     - LLC to core
+     - ``core_snp_t``
+     - snoop
+   * - snprsp
+     - core to LLC
+     - ``core_snprsp_t``
+     - snoop response
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - field
+     - width
+     - meaning
+   * - req
+     - ``op``
+     - 3
+     - ``REQ_READ_SHARED``, ``REQ_READ_UNIQUE``, ``REQ_UPGRADE``, ``REQ_EVICT``, ``REQ_WRITEBACK``
+   * - req
+     - ``line``
+     - 42
+     - line address PA[47:6]
+   * - req
+     - ``txn``
+     - 6
+     - transaction id, unique among the core's outstanding requests, returned in the response
+   * - req
+     - ``part``
+     - 4
+     - partition id, selects the way mask used when the request allocates
+   * - wdata
+     - ``kind``
+     - 1
+     - ``WDATA_WRITEBACK`` or ``WDATA_SNOOP``
+   * - wdata
+     - ``tag``
+     - 9
+     - snoop tag of the snoop being answered (snoop data only)
+   * - wdata
+     - ``beat``
+     - 1
+     - beat index, 0 carries bytes 0 to 31 of the line
+   * - wdata
+     - ``data``
+     - 256
+     - data
+   * - rsp
+     - ``kind``
+     - 2
+     - ``RSP_GRANT_E`` (Upgrade granted without data), ``RSP_EVICT_ACK``, ``RSP_WB_ACK``
+   * - rsp
+     - ``txn``
+     - 6
+     - transaction id of the request
+   * - rsp
+     - ``err``
+     - 1
+     - always 0
+   * - rdata
+     - ``txn``
+     - 6
+     - transaction id of the request
+   * - rdata
+     - ``state``
+     - 1
+     - granted state, ``GRANT_S`` or ``GRANT_E``
+   * - rdata
+     - ``beat``
+     - 1
+     - beat index
+   * - rdata
+     - ``poison``
+     - 4
+     - one bit per 64-bit word of the beat, set when the word is known bad
+   * - rdata
+     - ``err``
+     - 1
+     - the request failed, nothing is granted (same value on both beats)
+   * - rdata
+     - ``data``
+     - 256
+     - data
+   * - snp
+     - ``op``
+     - 1
+     - ``SNP_INVALIDATE`` or ``SNP_DOWNGRADE``
+   * - snp
+     - ``line``
+     - 42
+     - line address
+   * - snp
+     - ``tag``
+     - 9
+     - snoop tag (slice 3 bits, tracker 6 bits), returned in the response and its data
+   * - snprsp
+     - ``tag``
+     - 9
+     - snoop tag
+   * - snprsp
+     - ``held``
+     - 1
+     - the core held the line when the snoop arrived
+   * - snprsp
+     - ``dirty``
+     - 1
+     - two beats of snoop data follow on wdata
+
+Requests and grants
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - core state when sent
+     - response
+   * - ReadShared
+     - I
+     - two rdata beats, state E when no other core holds the line, otherwise S
+   * - ReadUnique
+     - I
+     - two rdata beats, state E
+   * - Upgrade
+     - S
+     - rsp ``RSP_GRANT_E`` when the core was still a sharer, otherwise two rdata beats with state E
+   * - Evict
+     - S or E, line dropped when sent
+     - rsp ``RSP_EVICT_ACK``
+   * - WriteBack
+     - M, line dropped when sent, two wdata beats follow
+     - rsp ``RSP_WB_ACK``
+
+The state granted to a ReadShared is E when, at the transfer of its last data beat, no other core holds the line and no other core has an Evict or WriteBack for it that is not yet acknowledged. It is S when another core holds the line. When another core's eviction of the line is not yet acknowledged, either state may be granted. A core may change E to M without telling the LLC, so an exclusive holder is treated as possibly dirty. A data response with ``err`` set grants nothing, and its data words are poisoned. The core must leave the line invalid. A data response with ``err`` clear and some ``poison`` bits set grants the state, and the poisoned words must never be consumed as good data.
+
+Snoops
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - snoop
+     - core state
+     - response
+     - core state after
+   * - SnpInvalidate
+     - S or E
+     - held, not dirty
+     - I
+   * - SnpInvalidate
+     - M
+     - held, dirty, two data beats
+     - I
+   * - SnpDowngrade
+     - E
+     - held, not dirty
+     - S
+   * - SnpDowngrade
+     - M
+     - held, dirty, two data beats
+     - S
+   * - either
+     - WriteBack in flight
+     - held, dirty, the WriteBack data again
+     - I
+   * - either
+     - Evict in flight
+     - not held
+     - I
+
+SnpDowngrade is sent only to a core recorded as exclusive owner. After an uncorrectable directory error, a request in the affected directory set snoops every other core, because the holders are unknown. Only then can a snoop reach a core that does not hold the line, which answers not held (a SnpDowngrade that reaches a core in S leaves it in S and is answered held). In every other case such a snoop is a design fault, and the testbench flags it.
+
+Rules for the core
+~~~~~~~~~~~~~~~~~~
+
+1. At most one outstanding request per line. An Evict or WriteBack counts until its acknowledgement.
+2. WriteBack data is sent after the request's transfer, in the order of the core's WriteBack requests, with the two beats back to back (no other beat between them). Snoop data follows its snoop response in the same way. WriteBack data and snoop data of different lines may interleave at line granularity.
+3. Every snoop is accepted and answered whatever the core's outstanding requests. A core never waits for an LLC response before it answers a snoop.
+4. The snoop answers of the table above, including a WriteBack or Evict in flight.
+5. Once the core has accepted the last beat of a data response or a dataless grant, any snoop accepted in a later cycle sees the granted state.
+6. Every eviction is notified, with Evict from S or E and WriteBack from M.
+
+Rules for the LLC
+~~~~~~~~~~~~~~~~~
+
+1. After initialization, snprsp and wdata are never held back except by arbitration with other cores for a few cycles. A request for a slice that has no free tracker waits in a two-entry queue per core and slice, so requests to other slices pass it. A port holds at most one WriteBack whose slice has no free tracker, with its two data beats buffered, and accepts no further WriteBack until that one has been sent on. Write data therefore always has a place and never blocks snoop data behind it.
+2. A line is held by its request until the core has accepted the response. No snoop for the line is sent to any core in between, so a snoop never overtakes a grant.
+3. An Upgrade from a core that is no longer a sharer is served as ReadUnique, with data and state E.
+4. A WriteBack from a core that is not the recorded owner is stale. Its data was already taken by the snoop that removed the ownership, so it is discarded and acknowledged. An Evict from a core that holds nothing is acknowledged with no change.
+5. A core that holds ready low on rdata, rsp or snp never stops another core's traffic.
+6. The two rdata beats of a response are presented back to back: beat 1 is valid in the cycle after beat 0 is accepted, and no other response's beat comes between them.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two cores request one line
+     - served one after the other, in the order in which the slice allocated them; the order between cores is free
+   * - Evict racing a snoop to the same line
+     - the snoop is answered not held, the Evict is later acknowledged with no change if the snoop already removed the core
+   * - WriteBack racing a snoop
+     - the snoop is answered with the dirty data and takes it, the WriteBack is later discarded as stale and acknowledged
+   * - Upgrade racing a SnpInvalidate
+     - the core answers the snoop and drops to I, the Upgrade is later served as ReadUnique with data
+   * - a core's request and a directory or inclusion victim on the same line
+     - the request waits until the victim handling is complete, then misses or hits as the line then stands
+   * - a request for a line whose dirty data is on its way to memory
+     - the request waits until the memory write is acknowledged
+   * - a request and a configuration commit
+     - operations already past their lookup finish under the old settings, later ones use the new settings
+
+Response latency
+~~~~~~~~~~~~~~~~
+
+An unloaded read hit presents its first data beat at most 16 cycles after the request transfer. The figure measured by ``make test`` is given in the README.
+
+Completion bound
+~~~~~~~~~~~~~~~~
+
+Let M be the memory's worst time from an address transfer to the last data beat or the write response, S the core's worst time from a snoop transfer to its response and last data beat, and R the core's worst time to accept a response beat. Every transaction then completes, from the request transfer to the transfer of its last response beat, within
+
+.. math::
+
+   B = 32 \cdot (2M + S + R + 128)
+
+cycles in normal operation. The factor covers up to 16 requests queued on one line, each of which may wait for its line's write to memory before its fill, and a tracker that replays while the ways it needs are held. The testbench's per-transaction watchdog enforces B.
+
+Memory interface
+----------------
+
+Each slice owns one AXI4 master with 256-bit data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ARID
+     - tracker index (0 to 47)
+   * - AWID
+     - write table index (0 to 47)
+   * - AxADDR
+     - line address times 64
+   * - AxLEN, AxSIZE, AxBURST
+     - 1 (two beats), 5 (32 bytes), INCR
+   * - AxLOCK, AxCACHE, AxPROT, AxQOS
+     - 0, 4'b0011, 3'b000, 0
+   * - ARUSER
+     - 0
+   * - AWUSER
+     - 1 when any word of the line is poisoned
+   * - WSTRB
+     - all ones
+   * - WUSER[k]
+     - word k of the beat is poisoned
+   * - RUSER[k]
+     - word k of the beat is poisoned
+   * - BREADY, RREADY
+     - held high except for a few cycles of internal arbitration
+
+Reads with different IDs may complete in any order and their beats may interleave. Write data beats follow the order of the write addresses. A read of a line waits until every write to that line has received its response (victim before fill), and a second write to a line waits for the first one's response. Each slice has at most 48 reads and 48 writes outstanding.
+
+A read answered with SLVERR or DECERR fails the request that caused it: the core gets a data response with ``err`` set and every word poisoned, nothing is granted, and whatever the request added to the cache and directory is undone. A write answered with an error is logged with its address and raises the interrupt. The data is lost to the cache, because the line has already left it.
+
+Configuration port
+------------------
+
+APB4 at 32 bits with a 12-bit byte address. Every transfer completes without wait states. Access rules, the register map, the commit sequence, the error log, the interrupt and the counters are specified in the chapter on registers, which is part of this specification.
+
+.. include:: registers.rst
+
+
+Reset and initialization
+------------------------
+
+``rst_ni`` is asynchronous when asserted and is released inside the block through a two-flop synchronizer, so the block leaves reset two cycles after ``rst_ni`` rises. A reset clears all control state and discards the contents of the cache and directory, dirty data included. It must therefore be applied to the cores and the memory at the same time.
+
+After reset every slice writes each tag and directory row as invalid with correct check bits, one row per cycle in each bank. Until every slice has finished, no core port accepts a transfer (the ready outputs of req, wdata and snprsp are low and the valid outputs of rsp, rdata and snp are low), and the AXI masters issue nothing. Initialization takes about ``LLC_SETS / 4`` cycles (1,024 at full size). The status register reports its end, and a request may be sent in the first cycle in which ``core_req_ready_o`` is high.
+
+The APB port is ready from the first cycle after reset is released.

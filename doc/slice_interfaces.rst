@@ -1,0 +1,194 @@
+Slice interfaces
+================
+
+This chapter fixes the signals that pass between the ingress, the slice units and the register block. Types are those of ``sol_pkg``. Every signal is synchronous to ``clk_i``. Every valid without a ready is a one-cycle pulse that the receiver must take.
+
+Ingress and slice
+-----------------
+
+Requests
+~~~~~~~~
+
+A slice has one credit per tracker that it offers to core requests. Credits start at zero after reset. The tracker unit returns one credit per cycle at most (``credit_o``), after initialization and whenever a tracker is freed and no internal request waits for it. The ingress sends a request (``req_valid_i``, ``slc_req_t``) only against a credit, so the slice never refuses one. A request is allocated to a tracker in the cycle after it arrives.
+
+Write data
+~~~~~~~~~~
+
+``wdata_valid_i`` carries one beat a cycle, either WriteBack data (``WDATA_WRITEBACK``) or snoop data (``WDATA_SNOOP``). The slice always takes it. The ingress forwards a WriteBack request before any of its beats, and the beats of one core arrive in the order of that core's WriteBack requests to the slice. WriteBack beats are matched to the oldest WriteBack tracker of that core that still lacks data. Snoop beats name their tracker. The two beats of one line need not be back to back here.
+
+Snoop responses
+~~~~~~~~~~~~~~~
+
+``snprsp_valid_i`` carries one response a cycle (core, tracker, held, dirty). A dirty response is followed by two snoop data beats on ``wdata_i``. Responses are never refused.
+
+Return channels
+~~~~~~~~~~~~~~~
+
+The rdata, rsp and snp channels use the same offer and grant scheme.
+
+1. In every cycle the slice drives ``*_offer_o``, the set of cores for which it has a response (or snoop) ready to send. The offer comes from registers.
+2. The ingress matches slices to cores in the same cycle and registers the result. In the next cycle it drives ``*_grant_i`` (valid and core) to the slice.
+3. In the cycle in which ``*_grant_i`` is valid, the slice drives ``*_valid_o`` and the message for that core. For rdata this is beat 0, and beat 1 follows in the next cycle. The ingress never grants rdata to a slice in the cycle after it granted it rdata, so both beats go back to back.
+4. The slice removes the sent item from its offer from the next cycle on. In the grant cycle it masks the granted core out of its offer combinationally, so the ingress never grants an item twice.
+
+The ingress grants a core only when that core's output queue has room for the whole message, so a slice never waits for a core. A slice may answer a grant with ``*_valid_o`` low only if the offered item was withdrawn (this does not happen in normal operation). The ingress then drops the reservation.
+
+Delivery
+~~~~~~~~
+
+``deliver_i`` has one bit per tracker. The ingress sets the bit for one cycle when the core accepts the last beat of a data response or a dataless response that the tracker sent (``slc_rdata_t.tracker``, ``slc_rsp_t.tracker``). Several bits can be set in one cycle.
+
+Tracker and tag pipeline
+------------------------
+
+Issue
+~~~~~
+
+Each tracker that has an operation ready drives ``op_valid_o[t]`` and ``op_o[t]`` from registers. The tag pipeline grants at most one per cycle (``op_grant_i``, one-hot), oldest tracker first among those whose set is allowed. The tracker drops ``op_valid_o[t]`` in the cycle after the grant. Operations that share an LLC tag row or a directory row issue at least three cycles apart, and an operation is never issued to a bank whose write lands in the cycle of its read.
+
+Stages
+~~~~~~
+
+An operation granted in cycle u reads its tag row and directory row at the clock edge that ends cycle u+1. Compare and ECC run in u+3 and the decision in u+4. In u+5 the lines of the chosen LLC victim and directory victim are compared with every tracker's line and secondary line (``cam_*``), and on a match the operation is cancelled. Otherwise its rows are written at the edge that ends u+6. The result (``res_valid_o``, ``tp_res_t``) is registered at the end of u+5 and seen by the tracker in u+6.
+
+An operation that reaches u+5 on the same row as an older one compares against that older one's final row. Rows are forwarded from the write register (older operation granted in u-3) and from a one-cycle-old copy of it (granted in u-4). A cancelled operation forwards nothing.
+
+Location records
+~~~~~~~~~~~~~~~~
+
+``loc_o[t]`` names the LLC way and the directory entry that tracker t holds. A tracker loads its record from the result (``way``/``way_valid``, ``dir_way``/``dir_valid``) in the cycle it sees the result and clears it when it frees. A directory victim's entry is held through ``dir_way`` until its release operation completes. The tag pipeline never chooses a held way or entry as a victim. Because a record becomes visible only in u+6, the decision of a later operation on the same row also excludes the ways and entries claimed by older operations still in the pipeline.
+
+Line compare
+~~~~~~~~~~~~
+
+``cam_valid_o`` with ``cam_line_o[i]`` and ``cam_line_valid_o[i]`` asks whether any tracker (including one being allocated in the same cycle, and including waiting trackers) has that line as its line or secondary line. ``cam_hit_o`` answers in the same cycle.
+
+Operations
+~~~~~~~~~~
+
+Every operation reads the LLC row of its line's set and the directory row of that set. The directory state written at the decision is the final state of the request. Snoops, fills and data moves follow under the line lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - found
+     - rows written at the decision
+     - result to the tracker
+   * - TP_READ, ReadShared
+     - hit, no entry
+     - entry allocated (exclusive, requester), LLC private set
+     - grant E, data read
+   * - TP_READ, ReadShared
+     - hit, sharers only
+     - requester added
+     - grant S, data read
+   * - TP_READ, ReadShared
+     - hit, another core exclusive
+     - shared, sharers owner and requester, LLC dirty set
+     - grant S, data read, SnpDowngrade to the owner
+   * - TP_READ, ReadUnique
+     - hit
+     - exclusive, requester only, LLC dirty set if another core was exclusive
+     - grant E, data read, SnpInvalidate to every other holder
+   * - TP_READ, Upgrade
+     - requester is a sharer
+     - exclusive, requester only
+     - grant E dataless, SnpInvalidate to the other sharers
+   * - TP_READ, Upgrade
+     - requester is not a sharer
+     - as ReadUnique
+     - as ReadUnique (grant E with data)
+   * - TP_READ
+     - miss
+     - victim way gets the new tag (valid, clean, private, partition), entry allocated
+     - grant E, fill, victim fields
+   * - TP_EVICT
+     - requester holds the line
+     - requester removed, entry freed and LLC private cleared when it was the last
+     - acknowledgement
+   * - TP_EVICT
+     - requester holds nothing
+     - none
+     - acknowledgement, stale
+   * - TP_WRITEBACK
+     - requester is the exclusive owner
+     - entry freed, LLC dirty set, LLC private cleared
+     - acknowledgement, way for the data write
+   * - TP_WRITEBACK
+     - requester is not the owner
+     - none
+     - acknowledgement, stale (data discarded)
+   * - TP_DIR_RELEASE
+     - directory victim after its snoops
+     - entry freed, LLC private cleared, LLC dirty set when ``op.dirty``
+     - way for the data write when ``op.dirty``
+   * - TP_UNDO
+     - read miss whose fill returned an AXI error
+     - the way it allocated invalidated, the requester removed and the entry freed if the miss created it
+     - done
+
+Victims of a miss (classic policy). The way is chosen among ways that are not held, not retired, not quarantined and in the requester's partition mask: an invalid way first, otherwise the replacement policy's choice, preferring ways that are not relocated.
+
+* A clean way without holders is dropped.
+* A dirty way without holders is read into a writeback entry that the pipeline allocates (``wb_alloc_o.auto_release`` set), and ``sol_mem`` writes it out once both beats are in.
+* A way with holders is an inclusion victim. Its directory entry (in the same directory row) is reused for the new line. The pipeline allocates a writeback entry (``auto_release`` clear) and reads the line into it. The result carries ``vic_valid``, ``vic_line``, ``vic_targets``, ``vic_wb`` and ``vic_llc_dirty``. The tracker holds ``vic_line`` as its secondary line, sends SnpInvalidate to the targets, writes dirty snoop data into the entry, and then releases the entry with ``drop`` set when neither the LLC copy nor a holder was dirty.
+
+A writeback entry is reserved when an operation that may need one issues. An operation that may need one is not issued while none is free after the reservations of the operations ahead of it.
+
+Directory victims. When a grant needs a new entry and the directory set has none free, the operation writes nothing and returns ``RES_DIR_VICTIM`` with ``dvic_line``, ``dvic_way`` and ``dvic_targets``. The tracker holds the victim entry and line, sends SnpInvalidate to the targets, collects dirty data in its line buffer, issues TP_DIR_RELEASE for the victim line (``op.dirty``, ``op.dir_way``), writes the dirty data into the LLC way returned, and then replays its TP_READ.
+
+Replay. ``RES_REPLAY`` means the operation changed nothing (line compare hit, or no way could be chosen). The tracker issues it again after any tracker frees a location or a line.
+
+Data array
+----------
+
+The tag pipeline issues data reads (``data_rd_valid_o``, ``data_rd_t``) from stage u+5 for operations whose result has ``data_read`` set and for victims read into a writeback entry. A read occupies its sub-bank (set[1:0]) for the two cycles after the request, one beat each, and the pipeline never issues two reads to one sub-bank less than two cycles apart. Read data (``data_rsp_t``) appears at a fixed latency of three cycles per beat after the request, beat 0 first. It goes to the destination named in the request (a tracker's line buffer or a writeback entry).
+
+Writes (``data_wr_t``, one beat) come from the tracker unit with a valid/ready handshake. A write that meets a read on its sub-bank waits. ``wr_wait_o[b]`` is set while a write to sub-bank b has waited more than four cycles, and the pipeline then issues no read-capable operation to bank b until it clears.
+
+Memory interface
+----------------
+
+* ``ar_*``: fill requests (tracker, line) with valid/ready. ARID is the tracker index. Fill beats return on ``fill_o`` in any order between trackers.
+* ``wb_free_o``: free writeback entries. ``wb_alloc_*``: the pipeline allocates one per cycle at most and gets its index in the same cycle.
+* The data read into an entry comes on the data array response with destination ``DEST_WB``. Beats written through ``wbdata_*`` take precedence over array data for the same beat.
+* ``wb_release_*``: the tracker releases an entry allocated without ``auto_release``. With ``drop`` set the entry is freed without a write.
+* ``lines_o``: every line held in the writeback buffer or in the write table. A request for one of these lines waits until it leaves.
+
+Snoops
+------
+
+The tracker unit sends one snoop request per cycle at most (op, line, tracker, target vector). The snoop unit sends one snoop to each target core, collects the responses and the dirty data beats, and then reports ``done`` (tracker, the cores that answered held, whether dirty data came). Dirty data beats go to the tracker unit on ``wdata_i`` directly, which writes them into the line buffer or a writeback entry.
+
+Registers
+---------
+
+``cfg_i`` is the active configuration, changed only while ``quiesce_i`` has held every slice's pipeline empty. ``quiesce_i`` stops the issue of new operations no later than the cycle after it rises, and ``idle_o`` in a cycle accounts for every operation issued in earlier cycles, so the register block may load new settings in a cycle in which every slice reports idle after quiesce has been high for a cycle. ``event_o`` pulses count hits, misses, relocations, inclusion victims and directory victims. ``err_o`` carries one error record a cycle per source.
+
+Arrays
+------
+
+The testbench reads and writes the arrays through the RAM wrappers' backdoor functions (``backdoor_read(row)``, ``backdoor_write(row, value)``), so their instance names and row formats are part of this chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - instance under ``gen_slice[s].u_slice``
+     - row address
+     - row format
+   * - LLC tags, bank b
+     - ``u_tagpipe.gen_bank[b].u_tag_ram``
+     - set[LLC_SET_BITS-1:2]
+     - way w's code at [w*TAG_CODE_W +: TAG_CODE_W], replacement state at [LLC_WAYS*TAG_CODE_W +: TAG_REPL_W]
+   * - directory, bank b
+     - ``u_tagpipe.u_dir.gen_bank[b].u_dir_ram``
+     - directory set[DIR_SET_BITS-1:2]
+     - entry e's code at [e*DIR_CODE_W +: DIR_CODE_W], tree-PLRU state at [DIR_WAYS*DIR_CODE_W +: DIR_REPL_W]
+   * - data, sub-bank b
+     - ``u_data.gen_bank[b].u_ram``
+     - {set[LLC_SET_BITS-1:2], way, beat}
+     - word k's code at [k*72 +: 72], data in its low 64 bits
+
+A code holds the entry (``tag_entry_t`` or ``dir_entry_t``) in its low bits and the check bits above it. The bank of every array is set[1:0].

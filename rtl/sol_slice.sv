@@ -1,0 +1,286 @@
+`include "sol_assert.svh"
+
+module sol_slice
+  import sol_pkg::*;
+#(
+    parameter int unsigned SLICE_ID = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // configuration and status
+    input  cfg_t cfg_i,
+    input  logic quiesce_i,
+    output logic idle_o,
+    output logic init_done_o,
+
+    // from the ingress
+    input  logic        req_valid_i,
+    input  slc_req_t    req_i,
+    output logic        credit_o,
+    input  logic        wdata_valid_i,
+    input  slc_wdata_t  wdata_i,
+    input  logic        snprsp_valid_i,
+    input  slc_snprsp_t snprsp_i,
+    input  trk_vec_t    deliver_i,
+
+    // to the ingress
+    output core_vec_t  rdata_offer_o,
+    input  slc_grant_t rdata_grant_i,
+    output logic       rdata_valid_o,
+    output slc_rdata_t rdata_o,
+    output core_vec_t  rsp_offer_o,
+    input  slc_grant_t rsp_grant_i,
+    output logic       rsp_valid_o,
+    output slc_rsp_t   rsp_o,
+    output core_vec_t  snp_offer_o,
+    input  slc_grant_t snp_grant_i,
+    output logic       snp_valid_o,
+    output core_snp_t  snp_o,
+
+    // memory
+    output logic    m_axi_awvalid_o,
+    input  logic    m_axi_awready_i,
+    output axi_ax_t m_axi_aw_o,
+    output logic    m_axi_wvalid_o,
+    input  logic    m_axi_wready_i,
+    output axi_w_t  m_axi_w_o,
+    input  logic    m_axi_bvalid_i,
+    output logic    m_axi_bready_o,
+    input  axi_b_t  m_axi_b_i,
+    output logic    m_axi_arvalid_o,
+    input  logic    m_axi_arready_i,
+    output axi_ax_t m_axi_ar_o,
+    input  logic    m_axi_rvalid_i,
+    output logic    m_axi_rready_o,
+    input  axi_r_t  m_axi_r_i,
+
+    // events and errors
+    output slc_event_t                   event_o,
+    output err_rec_t   [ERR_SOURCES-1:0] err_o
+);
+
+  // tracker and tag pipeline
+  logic            [ TRACKERS-1:0] op_valid;
+  tp_op_t          [ TRACKERS-1:0] op;
+  logic            [ TRACKERS-1:0] op_grant;
+  loc_rec_t        [ TRACKERS-1:0] loc;
+  logic                            res_valid;
+  tp_res_t                         res;
+  logic                            cam_valid;
+  line_t           [          1:0] cam_line;
+  logic            [          1:0] cam_line_valid;
+  logic                            cam_hit;
+  logic                            pipe_idle;
+
+  // data array
+  logic                            data_rd_valid;
+  data_rd_t                        data_rd;
+  logic                            data_rsp_valid;
+  data_rd_rsp_t                    data_rsp;
+  logic                            data_wr_valid;
+  data_wr_t                        data_wr;
+  logic                            data_wr_ready;
+  logic            [    BANKS-1:0] data_wr_wait;
+
+  // memory interface
+  logic                            ar_valid;
+  mem_ar_t                         ar;
+  logic                            ar_ready;
+  logic                            fill_valid;
+  mem_fill_t                       fill;
+  logic            [       WB_W:0] wb_free;
+  logic                            wb_alloc_valid;
+  mem_wb_alloc_t                   wb_alloc;
+  wb_id_t                          wb_alloc_id;
+  logic                            wbdata_valid;
+  mem_wbdata_t                     wbdata;
+  logic                            wb_release_valid;
+  mem_wb_release_t                 wb_release;
+  mem_line_t       [MEM_LINES-1:0] mem_lines;
+
+  // snoops
+  logic                            snp_req_valid;
+  logic                            snp_req_ready;
+  snp_op_e                         snp_req_op;
+  line_t                           snp_req_line;
+  trk_id_t                         snp_req_tracker;
+  core_vec_t                       snp_req_targets;
+  logic                            snp_done_valid;
+  trk_id_t                         snp_done_tracker;
+  core_vec_t                       snp_done_held;
+  logic                            snp_done_dirty;
+
+  assign idle_o = pipe_idle;
+
+  sol_tracker #(
+      .SLICE_ID(SLICE_ID)
+  ) u_tracker (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .init_done_i       (init_done_o),
+      .req_valid_i       (req_valid_i),
+      .req_i             (req_i),
+      .credit_o          (credit_o),
+      .wdata_valid_i     (wdata_valid_i),
+      .wdata_i           (wdata_i),
+      .deliver_i         (deliver_i),
+      .rdata_offer_o     (rdata_offer_o),
+      .rdata_grant_i     (rdata_grant_i),
+      .rdata_valid_o     (rdata_valid_o),
+      .rdata_o           (rdata_o),
+      .rsp_offer_o       (rsp_offer_o),
+      .rsp_grant_i       (rsp_grant_i),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_o             (rsp_o),
+      .op_valid_o        (op_valid),
+      .op_o              (op),
+      .op_grant_i        (op_grant),
+      .loc_o             (loc),
+      .res_valid_i       (res_valid),
+      .res_i             (res),
+      .cam_valid_i       (cam_valid),
+      .cam_line_i        (cam_line),
+      .cam_line_valid_i  (cam_line_valid),
+      .cam_hit_o         (cam_hit),
+      .data_rsp_valid_i  (data_rsp_valid),
+      .data_rsp_i        (data_rsp),
+      .data_wr_valid_o   (data_wr_valid),
+      .data_wr_o         (data_wr),
+      .data_wr_ready_i   (data_wr_ready),
+      .ar_valid_o        (ar_valid),
+      .ar_o              (ar),
+      .ar_ready_i        (ar_ready),
+      .fill_valid_i      (fill_valid),
+      .fill_i            (fill),
+      .wbdata_valid_o    (wbdata_valid),
+      .wbdata_o          (wbdata),
+      .wb_release_valid_o(wb_release_valid),
+      .wb_release_o      (wb_release),
+      .mem_lines_i       (mem_lines),
+      .snp_req_valid_o   (snp_req_valid),
+      .snp_req_ready_i   (snp_req_ready),
+      .snp_req_op_o      (snp_req_op),
+      .snp_req_line_o    (snp_req_line),
+      .snp_req_tracker_o (snp_req_tracker),
+      .snp_req_targets_o (snp_req_targets),
+      .snp_done_valid_i  (snp_done_valid),
+      .snp_done_tracker_i(snp_done_tracker),
+      .snp_done_held_i   (snp_done_held),
+      .snp_done_dirty_i  (snp_done_dirty)
+  );
+
+  sol_tagpipe #(
+      .SLICE_ID(SLICE_ID)
+  ) u_tagpipe (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .quiesce_i       (quiesce_i),
+      .idle_o          (pipe_idle),
+      .init_done_o     (init_done_o),
+      .op_valid_i      (op_valid),
+      .op_i            (op),
+      .op_grant_o      (op_grant),
+      .loc_i           (loc),
+      .res_valid_o     (res_valid),
+      .res_o           (res),
+      .cam_valid_o     (cam_valid),
+      .cam_line_o      (cam_line),
+      .cam_line_valid_o(cam_line_valid),
+      .cam_hit_i       (cam_hit),
+      .data_rd_valid_o (data_rd_valid),
+      .data_rd_o       (data_rd),
+      .data_wr_wait_i  (data_wr_wait),
+      .wb_free_i       (wb_free),
+      .wb_alloc_valid_o(wb_alloc_valid),
+      .wb_alloc_o      (wb_alloc),
+      .wb_alloc_id_i   (wb_alloc_id),
+      .event_o         (event_o),
+      .err_o           (err_o[ERR_SRC_TAGPIPE])
+  );
+
+  sol_data #(
+      .SLICE_ID(SLICE_ID)
+  ) u_data (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_valid_i (data_rd_valid),
+      .rd_i       (data_rd),
+      .rsp_valid_o(data_rsp_valid),
+      .rsp_o      (data_rsp),
+      .wr_valid_i (data_wr_valid),
+      .wr_i       (data_wr),
+      .wr_ready_o (data_wr_ready),
+      .wr_wait_o  (data_wr_wait),
+      .err_o      (err_o[ERR_SRC_DATA])
+  );
+
+  sol_mem #(
+      .SLICE_ID(SLICE_ID)
+  ) u_mem (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .m_axi_awvalid_o   (m_axi_awvalid_o),
+      .m_axi_awready_i   (m_axi_awready_i),
+      .m_axi_aw_o        (m_axi_aw_o),
+      .m_axi_wvalid_o    (m_axi_wvalid_o),
+      .m_axi_wready_i    (m_axi_wready_i),
+      .m_axi_w_o         (m_axi_w_o),
+      .m_axi_bvalid_i    (m_axi_bvalid_i),
+      .m_axi_bready_o    (m_axi_bready_o),
+      .m_axi_b_i         (m_axi_b_i),
+      .m_axi_arvalid_o   (m_axi_arvalid_o),
+      .m_axi_arready_i   (m_axi_arready_i),
+      .m_axi_ar_o        (m_axi_ar_o),
+      .m_axi_rvalid_i    (m_axi_rvalid_i),
+      .m_axi_rready_o    (m_axi_rready_o),
+      .m_axi_r_i         (m_axi_r_i),
+      .ar_valid_i        (ar_valid),
+      .ar_i              (ar),
+      .ar_ready_o        (ar_ready),
+      .fill_valid_o      (fill_valid),
+      .fill_o            (fill),
+      .wb_free_o         (wb_free),
+      .wb_alloc_valid_i  (wb_alloc_valid),
+      .wb_alloc_i        (wb_alloc),
+      .wb_alloc_id_o     (wb_alloc_id),
+      .data_rsp_valid_i  (data_rsp_valid),
+      .data_rsp_i        (data_rsp),
+      .wbdata_valid_i    (wbdata_valid),
+      .wbdata_i          (wbdata),
+      .wb_release_valid_i(wb_release_valid),
+      .wb_release_i      (wb_release),
+      .lines_o           (mem_lines),
+      .err_o             (err_o[ERR_SRC_MEM])
+  );
+
+  sol_snoop #(
+      .SLICE_ID(SLICE_ID)
+  ) u_snoop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .req_valid_i   (snp_req_valid),
+      .req_ready_o   (snp_req_ready),
+      .req_op_i      (snp_req_op),
+      .req_line_i    (snp_req_line),
+      .req_tracker_i (snp_req_tracker),
+      .req_targets_i (snp_req_targets),
+      .snprsp_valid_i(snprsp_valid_i),
+      .snprsp_i      (snprsp_i),
+      .wdata_valid_i (wdata_valid_i),
+      .wdata_i       (wdata_i),
+      .done_valid_o  (snp_done_valid),
+      .done_tracker_o(snp_done_tracker),
+      .done_held_o   (snp_done_held),
+      .done_dirty_o  (snp_done_dirty),
+      .snp_offer_o   (snp_offer_o),
+      .snp_grant_i   (snp_grant_i),
+      .snp_valid_o   (snp_valid_o),
+      .snp_o         (snp_o),
+      .err_o         (err_o[ERR_SRC_SNOOP])
+  );
+
+endmodule
