@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/sol_pkg.sv
+rtl/sol_csr.sv
+dv/unit/csr/tb_csr.sv
+dv/unit/csr/sol_llc_regs_dpi.c

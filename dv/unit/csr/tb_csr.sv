@@ -1,0 +1,1211 @@
+module tb_csr;
+  import sol_pkg::*;
+
+  // register header, exported by sol_llc_regs_dpi.c
+  import "DPI-C" function longint sol_hdr_const(input string name);
+  import "DPI-C" function int sol_hdr_const_count();
+  import "DPI-C" function string sol_hdr_const_name(input int index);
+  import "DPI-C" function longint sol_hdr_part_mask_offset(input int partition);
+  import "DPI-C" function longint sol_hdr_active_part_mask_offset(input int partition);
+  import "DPI-C" function longint sol_hdr_counter_offset(
+    input int slice,
+    input int counter
+  );
+  import "DPI-C" function int sol_hdr_reg_count();
+  import "DPI-C" function string sol_hdr_reg_name(input int index);
+  import "DPI-C" function longint sol_hdr_reg_offset(input int index);
+  import "DPI-C" function longint sol_hdr_reg_reset(input int index);
+  import "DPI-C" function longint sol_hdr_reg_read_mask(input int index);
+  import "DPI-C" function longint sol_hdr_reg_write_mask(input int index);
+  import "DPI-C" function int sol_hdr_reg_access(input int index);
+  import "DPI-C" function void sol_tb_exit(input int code);
+
+  localparam int ACCESS_RO = 0;
+  localparam int ACCESS_RW = 1;
+  localparam int ACCESS_WO = 2;
+  localparam int ACCESS_W1C = 3;
+  localparam int COUNTERS = 6;
+  localparam int ADDR_SPACE = 4096;
+  localparam int MAX_WAITS = 16;
+  localparam int EVENT_W = $bits(slc_event_t);
+
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+  typedef logic [APB_DATA_W-1:0] data_t;
+
+  logic                                           clk;
+  logic                                           rst_n;
+  logic                                           psel;
+  logic                                           penable;
+  logic                                           pwrite;
+  addr_t                                          paddr;
+  data_t                                          pwdata;
+  logic       [APB_DATA_W/8-1:0]                  pstrb;
+  logic       [             2:0]                  pprot;
+  logic                                           pready;
+  data_t                                          prdata;
+  logic                                           pslverr;
+  cfg_t                                           cfg;
+  logic                                           quiesce;
+  logic       [  NUM_SLICES-1:0]                  slice_idle;
+  logic       [  NUM_SLICES-1:0]                  slice_init_done;
+  slc_event_t [  NUM_SLICES-1:0]                  slice_event;
+  err_rec_t   [  NUM_SLICES-1:0][ERR_SOURCES-1:0] slice_err;
+  logic                                           irq;
+
+  sol_csr u_csr (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .apb_psel_i       (psel),
+      .apb_penable_i    (penable),
+      .apb_pwrite_i     (pwrite),
+      .apb_paddr_i      (paddr),
+      .apb_pwdata_i     (pwdata),
+      .apb_pstrb_i      (pstrb),
+      .apb_pprot_i      (pprot),
+      .apb_pready_o     (pready),
+      .apb_prdata_o     (prdata),
+      .apb_pslverr_o    (pslverr),
+      .cfg_o            (cfg),
+      .quiesce_o        (quiesce),
+      .slice_idle_i     (slice_idle),
+      .slice_init_done_i(slice_init_done),
+      .slice_event_i    (slice_event),
+      .slice_err_i      (slice_err),
+      .irq_o            (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at %0t: %s", $time, what);
+    end
+  endfunction
+
+  // header lookups
+  function automatic data_t hdr(string name);
+    longint value;
+    value = sol_hdr_const(name);
+    if (value < 0) begin
+      failed++;
+      $display("FAIL: the header has no %s", name);
+      return '0;
+    end
+    return data_t'(value);
+  endfunction
+
+  function automatic int shift_of(data_t mask);
+    for (int bit_index = 0; bit_index < APB_DATA_W; bit_index++) begin
+      if (mask[bit_index]) return bit_index;
+    end
+    return 0;
+  endfunction
+
+  function automatic data_t field(string prefix, data_t value);
+    data_t mask;
+    mask = hdr({prefix, "_MASK"});
+    check(shift_of(mask) == int'(hdr({prefix, "_SHIFT"})), {prefix, " shift matches its mask"});
+    return (value << shift_of(mask)) & mask;
+  endfunction
+
+  function automatic data_t get_field(string prefix, data_t value);
+    data_t mask;
+    mask = hdr({prefix, "_MASK"});
+    return (value & mask) >> shift_of(mask);
+  endfunction
+
+  // apb master
+  task automatic apb_access(input bit write, input addr_t addr, input data_t wdata,
+                            input logic [APB_DATA_W/8-1:0] strb, output data_t rdata,
+                            output logic err, output int waits);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? wdata : '0;
+    pstrb = write ? strb : '0;
+    pprot = 3'($urandom_range(0, 7));
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready && waits < MAX_WAITS) begin
+      @(negedge clk);
+      waits++;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_write(input addr_t addr, input data_t data, input string what);
+    data_t rdata;
+    logic  err;
+    int    waits;
+    apb_access(1'b1, addr, data, '1, rdata, err, waits);
+    check(!err && waits == 0 && rdata == '0, $sformatf(
+          "write %s (0x%03h) completes at once without error", what, addr));
+  endtask
+
+  task automatic reg_read(input addr_t addr, output data_t data, input string what);
+    logic err;
+    int   waits;
+    apb_access(1'b0, addr, '0, '0, data, err, waits);
+    check(!err && waits == 0, $sformatf(
+          "read %s (0x%03h) completes at once without error", what, addr));
+  endtask
+
+  task automatic expect_read(input addr_t addr, input data_t expected, input string what);
+    data_t data;
+    reg_read(addr, data, what);
+    check(data == expected, $sformatf(
+          "%s (0x%03h) reads 0x%08h, expected 0x%08h", what, addr, data, expected));
+  endtask
+
+  task automatic expect_error(input bit write, input addr_t addr, input data_t data,
+                              input logic [APB_DATA_W/8-1:0] strb, input string what);
+    data_t rdata;
+    logic  err;
+    int    waits;
+    apb_access(write, addr, data, strb, rdata, err, waits);
+    check(err && waits == 0 && rdata == '0, $sformatf(
+          "%s at 0x%03h completes with PSLVERR (err %0b, waits %0d, rdata 0x%08h)",
+          what,
+          addr,
+          err,
+          waits,
+          rdata
+          ));
+  endtask
+
+  task automatic idle_cycles(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // frequently used offsets
+  addr_t a_status;
+  addr_t a_cfg;
+  addr_t a_retire;
+  addr_t a_reloc_limit;
+  addr_t a_snoop_timeout;
+  addr_t a_commit;
+  addr_t a_active_cfg;
+  addr_t a_active_retire;
+  addr_t a_irq_status;
+  addr_t a_irq_enable;
+  addr_t a_err_status;
+  addr_t a_err_count;
+  addr_t a_err_info;
+  addr_t a_err_set;
+  addr_t a_err_addr_lo;
+  addr_t a_err_addr_hi;
+  addr_t a_counter_ctrl;
+
+  function automatic addr_t a_part(int partition);
+    return addr_t'(sol_hdr_part_mask_offset(partition));
+  endfunction
+
+  function automatic addr_t a_active_part(int partition);
+    return addr_t'(sol_hdr_active_part_mask_offset(partition));
+  endfunction
+
+  function automatic addr_t a_counter(int slice, int counter);
+    return addr_t'(sol_hdr_counter_offset(slice, counter));
+  endfunction
+
+  // expected reset value, with the set-bits field of the build actually compiled
+  function automatic data_t reset_value(int index);
+    data_t value;
+    value = data_t'(sol_hdr_reg_reset(index));
+    if (addr_t'(sol_hdr_reg_offset(index)) == addr_t'(hdr("SOL_LLC_PARAMS_OFFSET"))) begin
+      value = (value & ~hdr("SOL_LLC_PARAMS_SET_BITS_MASK")) |
+          field("SOL_LLC_PARAMS_SET_BITS", LLC_SET_BITS);
+    end
+    return value;
+  endfunction
+
+  function automatic int reg_index(addr_t addr);
+    for (int index = 0; index < sol_hdr_reg_count(); index++) begin
+      if (addr_t'(sol_hdr_reg_offset(index)) == addr) return index;
+    end
+    return -1;
+  endfunction
+
+  // commit monitor
+  // sampled at the rising edge, so every value belongs to the cycle that edge ends. The active
+  // fields of cfg_o may change only in the cycle after a load, and a load happens in the first
+  // cycle from the second quiesce cycle on in which every slice is idle.
+  function automatic cfg_t active_of(cfg_t value);
+    cfg_t active;
+    active = value;
+    active.reloc_limit = '0;
+    active.snoop_timeout = '0;
+    return active;
+  endfunction
+
+  cfg_t active_prev;
+  logic quiesce_prev;
+  logic idle_prev;
+  int   quiesce_run;
+  int   monitor_errors;
+  int   loads_seen;
+  int   commits_seen;
+
+  initial begin
+    monitor_errors = 0;
+    loads_seen = 0;
+    commits_seen = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        active_prev  = active_of(cfg);
+        quiesce_prev = 1'b0;
+        idle_prev    = 1'b0;
+        quiesce_run  = 0;
+        continue;
+      end
+      if (active_of(cfg) != active_prev) begin
+        loads_seen++;
+        if (!(quiesce_prev && idle_prev && quiesce_run >= 2 && !quiesce)) begin
+          monitor_errors++;
+          $display("FAIL at %0t: active configuration changed outside a load", $time);
+        end
+      end
+      if (quiesce_prev && !quiesce) begin
+        commits_seen++;
+        if (!(idle_prev && quiesce_run >= 2)) begin
+          monitor_errors++;
+          $display("FAIL at %0t: quiesce fell before the slices were idle", $time);
+        end
+      end
+      if (quiesce_prev && idle_prev && quiesce_run >= 2 && quiesce) begin
+        monitor_errors++;
+        $display("FAIL at %0t: commit not loaded although every slice was idle", $time);
+      end
+      active_prev  = active_of(cfg);
+      quiesce_prev = quiesce;
+      idle_prev    = &slice_idle;
+      quiesce_run  = quiesce ? quiesce_run + 1 : 0;
+    end
+  end
+
+  // error and counter model
+  logic     [2:0] corrected_index;
+  logic           exp_log_valid;
+  logic           exp_overflow;
+  data_t          exp_count;
+  err_rec_t       exp_record;
+  int             exp_slice;
+  int             exp_source;
+  data_t          exp_irq_status;
+  data_t          exp_counter     [NUM_SLICES][COUNTERS];
+
+  function automatic void model_reset();
+    exp_log_valid = 1'b0;
+    exp_overflow = 1'b0;
+    exp_count = '0;
+    exp_record = '0;
+    exp_slice = 0;
+    exp_source = 0;
+    exp_irq_status = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int c = 0; c < COUNTERS; c++) exp_counter[s][c] = '0;
+    end
+  endfunction
+
+  function automatic data_t irq_of_kind(err_kind_e kind);
+    unique case (kind)
+      ERR_DATA_CE, ERR_TAG_CE, ERR_DIR_CE: return hdr("SOL_LLC_IRQ_CORRECTABLE_MASK");
+      ERR_DATA_UE, ERR_TAG_UE, ERR_DIR_UE, ERR_AXI_READ:
+      return hdr("SOL_LLC_IRQ_UNCORRECTABLE_MASK");
+      ERR_AXI_WRITE: return hdr("SOL_LLC_IRQ_AXI_WRITE_MASK");
+      ERR_SNOOP_TIMEOUT: return hdr("SOL_LLC_IRQ_SNOOP_TIMEOUT_MASK");
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic bit is_corrected(err_kind_e kind);
+    return kind == ERR_DATA_CE || kind == ERR_TAG_CE || kind == ERR_DIR_CE;
+  endfunction
+
+  function automatic void model_cycle(err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] records,
+                                      slc_event_t [NUM_SLICES-1:0] events);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int src = 0; src < ERR_SOURCES; src++) begin
+        if (records[s][src].valid) begin
+          if (!exp_log_valid) begin
+            exp_log_valid = 1'b1;
+            exp_record = records[s][src];
+            exp_slice = s;
+            exp_source = src;
+          end else begin
+            exp_overflow = 1'b1;
+          end
+          if (exp_count != '1) exp_count++;
+          exp_irq_status |= irq_of_kind(records[s][src].kind);
+          if (is_corrected(records[s][src].kind)) exp_counter[s][corrected_index]++;
+        end
+      end
+      if (events[s].hit) exp_counter[s][0]++;
+      if (events[s].miss) exp_counter[s][1]++;
+      if (events[s].relocation) exp_counter[s][2]++;
+      if (events[s].incl_victim) exp_counter[s][3]++;
+      if (events[s].dir_victim) exp_counter[s][4]++;
+    end
+  endfunction
+
+  function automatic void model_clear_log();
+    exp_log_valid = 1'b0;
+    exp_overflow = 1'b0;
+    exp_count = '0;
+    exp_record = '0;
+    exp_slice = 0;
+    exp_source = 0;
+  endfunction
+
+  function automatic err_rec_t random_record();
+    err_rec_t record;
+    record.valid = 1'b1;
+    record.kind = err_kind_e'($urandom_range(int'(ERR_DATA_CE), int'(ERR_SNOOP_TIMEOUT)));
+    record.set = set_t'($urandom());
+    record.way = way_t'($urandom());
+    record.line = line_t'({$urandom(), $urandom()});
+    record.core = core_id_t'($urandom());
+    record.syndrome = SYNDROME_W'($urandom());
+    return record;
+  endfunction
+
+  // drives one cycle of records and events, taken at the next rising edge
+  task automatic drive_cycle(input err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] records,
+                             input slc_event_t [NUM_SLICES-1:0] events);
+    @(negedge clk);
+    slice_err   = records;
+    slice_event = events;
+    model_cycle(records, events);
+    @(negedge clk);
+    slice_err   = '0;
+    slice_event = '0;
+  endtask
+
+  task automatic check_log(input string what);
+    data_t info;
+    logic [PA_W-1:0] address;
+    info = field("SOL_LLC_ERR_INFO_KIND", data_t'(exp_record.kind)) |
+        field("SOL_LLC_ERR_INFO_SLICE", data_t'(exp_slice)) |
+        field("SOL_LLC_ERR_INFO_SOURCE", data_t'(exp_source)) |
+        field("SOL_LLC_ERR_INFO_WAY", data_t'(exp_record.way)) |
+        field("SOL_LLC_ERR_INFO_CORE", data_t'(exp_record.core)) |
+        field("SOL_LLC_ERR_INFO_SYNDROME", data_t'(exp_record.syndrome));
+    address = {exp_record.line, LINE_OFFSET_W'(0)};
+    check(exp_record.valid == exp_log_valid, {what, ": model record consistent"});
+    expect_read(a_err_status, field("SOL_LLC_ERR_STATUS_VALID", data_t'(exp_log_valid)) | field(
+                "SOL_LLC_ERR_STATUS_OVERFLOW", data_t'(exp_overflow)), {what, ": ERR_STATUS"});
+    expect_read(a_err_count, exp_count, {what, ": ERR_COUNT"});
+    expect_read(a_err_info, info, {what, ": ERR_INFO"});
+    expect_read(a_err_set, field("SOL_LLC_ERR_SET_INDEX", data_t'(exp_record.set)), {
+                what, ": ERR_SET"});
+    expect_read(a_err_addr_lo, address[31:0], {what, ": ERR_ADDR_LO"});
+    expect_read(a_err_addr_hi, data_t'(address[PA_W-1:32]), {what, ": ERR_ADDR_HI"});
+  endtask
+
+  task automatic check_counters(input string what);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        expect_read(a_counter(s, c), exp_counter[s][c], $sformatf(
+                    "%s: COUNTER[%0d][%0d]", what, s, c));
+      end
+    end
+  endtask
+
+  // reset
+  // asserts reset between edges and returns at a falling edge with reset still asserted
+  task automatic apply_reset(input int cycles);
+    #2;
+    rst_n = 1'b0;
+    #1;
+    check(!pready && prdata == '0 && !pslverr, "apb outputs quiet as soon as reset is asserted");
+    check(!quiesce && !irq, "quiesce and irq low in reset");
+    repeat (cycles) begin
+      @(negedge clk);
+      check(!pready && prdata == '0 && !pslverr, "apb outputs quiet in reset");
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+    slice_err = '0;
+    slice_event = '0;
+    model_reset();
+  endtask
+
+  task automatic check_all_reset(input string what);
+    for (int index = 0; index < sol_hdr_reg_count(); index++) begin
+      if (sol_hdr_reg_access(index) != ACCESS_WO) begin
+        expect_read(addr_t'(sol_hdr_reg_offset(index)), reset_value(index), $sformatf(
+                    "%s: %s reset value", what, sol_hdr_reg_name(index)));
+      end
+    end
+  endtask
+
+  function automatic cfg_t reset_cfg();
+    cfg_t value;
+    value = '0;
+    value.incl = incl_policy_e'(get_field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_RESET")));
+    value.repl = repl_policy_e'(get_field("SOL_LLC_CFG_REPL", hdr("SOL_LLC_CFG_RESET")));
+    value.slices = slice_count_e'(get_field("SOL_LLC_CFG_SLICES", hdr("SOL_LLC_CFG_RESET")));
+    value.retired = '0;
+    value.part_mask = '1;
+    value.reloc_limit = RELOC_LIMIT_W'(hdr("SOL_LLC_RELOC_LIMIT_RESET"));
+    value.snoop_timeout = SNOOP_TIMEOUT_W'(hdr("SOL_LLC_SNOOP_TIMEOUT_RESET"));
+    return value;
+  endfunction
+
+  // tests
+
+  task automatic test_header_fields();
+    int fields = 0;
+    for (int index = 0; index < sol_hdr_const_count(); index++) begin
+      string name;
+      string prefix;
+      data_t mask;
+      data_t low;
+      name = sol_hdr_const_name(index);
+      if (name.len() <= 5 || name.substr(name.len() - 5, name.len() - 1) != "_MASK") continue;
+      prefix = name.substr(0, name.len() - 6);
+      if (sol_hdr_const({prefix, "_SHIFT"}) < 0) continue;
+      fields++;
+      mask = hdr(name);
+      low  = mask & -mask;
+      check(mask != '0 && ((mask + low) & mask) == '0, {name, " is one contiguous field"});
+      check(shift_of(mask) == int'(hdr({prefix, "_SHIFT"})), {prefix, "_SHIFT matches its mask"});
+    end
+    check(fields >= 33, $sformatf("header fields found (%0d)", fields));
+  endtask
+
+  task automatic test_reset_values();
+    check_all_reset("after reset");
+    check(cfg == reset_cfg(), "cfg_o holds the reset configuration");
+    check(!quiesce && !irq, "quiesce and irq low after reset");
+  endtask
+
+  task automatic test_access_types();
+    data_t pattern;
+    data_t old_value;
+    for (int index = 0; index < sol_hdr_reg_count(); index++) begin
+      addr_t addr;
+      string name;
+      data_t write_mask;
+      addr = addr_t'(sol_hdr_reg_offset(index));
+      name = sol_hdr_reg_name(index);
+      write_mask = data_t'(sol_hdr_reg_write_mask(index));
+      pattern = $urandom();
+      unique case (sol_hdr_reg_access(
+          index
+      ))
+        ACCESS_RO: begin
+          reg_read(addr, old_value, name);
+          expect_error(1'b1, addr, pattern, '1, {"write to read-only ", name});
+          expect_read(addr, old_value, {name, " unchanged by the refused write"});
+        end
+        ACCESS_RW: begin
+          reg_write(addr, pattern, name);
+          expect_read(addr, pattern & write_mask, {name, " holds the written fields"});
+          reg_write(addr, ~pattern, name);
+          expect_read(addr, ~pattern & write_mask, {name, " holds the inverted fields"});
+          reg_write(addr, reset_value(index), name);
+          expect_read(addr, reset_value(index), {name, " restored"});
+        end
+        ACCESS_WO: begin
+          expect_read(addr, '0, {"write-only ", name, " reads 0"});
+          reg_write(addr, '0, name);
+          idle_cycles(3);
+          check(!quiesce, {"writing 0 to ", name, " starts nothing"});
+        end
+        ACCESS_W1C: begin
+          reg_write(addr, '1, name);
+          expect_read(addr, reset_value(index), {name, " stays clear when written with ones"});
+        end
+        default: check(1'b0, {"unknown access type for ", name});
+      endcase
+
+      // partial strobes
+      reg_read(addr, old_value, name);
+      expect_error(1'b1, addr, sol_hdr_reg_access(index) == ACCESS_WO ? write_mask : ~old_value,
+                   4'($urandom_range(0, 14)), {"partial write to ", name});
+      if (sol_hdr_reg_access(index) != ACCESS_WO) begin
+        expect_read(addr, old_value, {name, " unchanged by the partial write"});
+      end
+      idle_cycles(3);
+      check(!quiesce, {"partial write to ", name, " starts nothing"});
+    end
+    check(cfg == reset_cfg(), "cfg_o unchanged by the access-type sweep");
+    check(!irq, "no interrupt from the access-type sweep");
+  endtask
+
+  task automatic test_undefined();
+    addr_t maint_base;
+    int    maint_size;
+    int    undefined = 0;
+
+    // every word address outside the map
+    for (int addr = 0; addr < ADDR_SPACE; addr += 4) begin
+      if (reg_index(addr_t'(addr)) < 0) begin
+        undefined++;
+        expect_error(1'b0, addr_t'(addr), '0, '0, "read of an undefined address");
+        expect_error(1'b1, addr_t'(addr), $urandom(), '1, "write to an undefined address");
+      end
+    end
+    check(undefined == ADDR_SPACE / 4 - sol_hdr_reg_count(), "undefined address count");
+
+    // misaligned addresses next to every register
+    for (int index = 0; index < sol_hdr_reg_count(); index++) begin
+      for (int offset = 1; offset < 4; offset++) begin
+        addr_t addr;
+        addr = addr_t'(sol_hdr_reg_offset(index)) + addr_t'(offset);
+        expect_error(1'b0, addr, '0, '0, "read of a misaligned address");
+        expect_error(1'b1, addr, $urandom(), '1, "write to a misaligned address");
+      end
+    end
+
+    // reserved maintenance window
+    maint_base = addr_t'(hdr("SOL_LLC_MAINT_OFFSET"));
+    maint_size = int'(hdr("SOL_LLC_MAINT_SIZE"));
+    check(maint_size == 32, "maintenance window holds eight registers");
+    for (int offset = 0; offset < maint_size; offset += 4) begin
+      expect_error(1'b0, maint_base + addr_t'(offset), '0, '0, "read of a maintenance register");
+      expect_error(1'b1, maint_base + addr_t'(offset), '1, '1, "write to a maintenance register");
+    end
+
+    check_all_reset("after the undefined-address sweep");
+    check(cfg == reset_cfg() && !quiesce && !irq, "outputs unchanged by the sweep");
+  endtask
+
+  task automatic test_back_to_back();
+    data_t rdata;
+    logic  err;
+    int    waits;
+
+    // a write followed at once by a read of the same register
+    apb_access(1'b1, a_part(7), 32'h0000_5A5A, '1, rdata, err, waits);
+    check(!err && waits == 0, "back-to-back write");
+    apb_access(1'b0, a_part(7), '0, '0, rdata, err, waits);
+    check(!err && waits == 0 && rdata == 32'h0000_5A5A, "back-to-back read sees the write");
+    apb_access(1'b1, a_part(7), hdr("SOL_LLC_PART_MASK_RESET"), '1, rdata, err, waits);
+    apb_access(1'b0, a_part(7), '0, '0, rdata, err, waits);
+    check(rdata == hdr("SOL_LLC_PART_MASK_RESET"), "partition mask restored");
+  endtask
+
+  task automatic test_immediate();
+    reg_write(a_reloc_limit, 32'hFFFF_FFFB, "RELOC_LIMIT");
+    @(negedge clk);
+    check(cfg.reloc_limit == RELOC_LIMIT_W'(32'hB), "relocation limit reaches cfg_o at once");
+    reg_write(a_snoop_timeout, 32'h12AB_CDEF, "SNOOP_TIMEOUT");
+    @(negedge clk);
+    check(cfg.snoop_timeout == SNOOP_TIMEOUT_W'(32'hAB_CDEF),
+          "snoop timeout reaches cfg_o at once");
+    reg_write(a_snoop_timeout, '0, "SNOOP_TIMEOUT");
+    @(negedge clk);
+    check(cfg.snoop_timeout == '0, "snoop timeout 0 reaches cfg_o");
+    check(!quiesce, "immediate registers need no commit");
+    expect_read(a_active_cfg, hdr("SOL_LLC_CFG_RESET"), "ACTIVE_CFG untouched");
+    reg_write(a_reloc_limit, hdr("SOL_LLC_RELOC_LIMIT_RESET"), "RELOC_LIMIT");
+    reg_write(a_snoop_timeout, hdr("SOL_LLC_SNOOP_TIMEOUT_RESET"), "SNOOP_TIMEOUT");
+    @(negedge clk);
+    check(cfg == reset_cfg(), "immediate registers restored");
+  endtask
+
+  task automatic wait_commit_end(output int cycles);
+    cycles = 0;
+    while (quiesce && cycles < 64) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(!quiesce, "commit ends");
+  endtask
+
+  task automatic test_commit();
+    data_t cfg_value;
+    data_t commit_done;
+    int    cycles;
+    int    loads_before;
+
+    commit_done = hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK");
+    slice_idle = '1;
+
+    // shadows stay out of cfg_o until the commit
+    cfg_value = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
+        field("SOL_LLC_CFG_REPL", hdr("SOL_LLC_CFG_REPL_PLRU")) |
+        field("SOL_LLC_CFG_SLICES", hdr("SOL_LLC_CFG_SLICES_8"));
+    reg_write(a_cfg, cfg_value, "CFG");
+    reg_write(a_retire, 32'h0000_0003, "RETIRE");
+    reg_write(a_part(3), 32'h0000_00F0, "PART_MASK[3]");
+    reg_write(a_part(15), 32'h0000_0F0F, "PART_MASK[15]");
+    idle_cycles(2);
+    check(cfg == reset_cfg(), "shadow writes leave cfg_o alone");
+    expect_read(a_active_cfg, hdr("SOL_LLC_CFG_RESET"), "ACTIVE_CFG before commit");
+    expect_read(a_active_retire, '0, "ACTIVE_RETIRE before commit");
+    expect_read(a_active_part(3), hdr("SOL_LLC_PART_MASK_RESET"), "ACTIVE_PART_MASK[3] before");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS before commit");
+
+    // commit waits for the busy slice
+    loads_before = loads_seen;
+    @(negedge clk);
+    slice_idle = 8'hDF;
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    @(negedge clk);
+    check(quiesce, "quiesce rises after the commit write");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1) | field(
+                "SOL_LLC_STATUS_COMMIT_BUSY", 1), "STATUS busy");
+    idle_cycles(12);
+    check(quiesce && cfg == reset_cfg(), "commit holds while a slice is busy");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT while busy");
+    reg_write(a_part(4), 32'h0000_1234, "PART_MASK[4] while busy");
+    idle_cycles(4);
+    check(quiesce && cfg == reset_cfg(), "still waiting");
+
+    // slices idle, the load follows
+    slice_idle = '1;
+    wait_commit_end(cycles);
+    check(cycles <= 2, $sformatf("load within two cycles of idle (took %0d)", cycles));
+    check(cfg.repl == REPL_PLRU && cfg.incl == POLICY_CLASSIC && cfg.slices == SLICES_8,
+          "cfg_o carries the new policies");
+    check(cfg.retired == 16'h0003, "cfg_o carries the retired ways");
+    check(cfg.part_mask[3] == 16'h00F0 && cfg.part_mask[15] == 16'h0F0F,
+          "cfg_o carries the partition masks");
+    check(cfg.part_mask[4] == 16'h1234, "a shadow written during the commit is loaded");
+    check(cfg.part_mask[0] == 16'hFFFF, "other partition masks unchanged");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS after commit");
+    expect_read(a_active_cfg, cfg_value, "ACTIVE_CFG after commit");
+    expect_read(a_active_retire, 32'h0000_0003, "ACTIVE_RETIRE after commit");
+    expect_read(a_active_part(3), 32'h0000_00F0, "ACTIVE_PART_MASK[3] after commit");
+    expect_read(a_active_part(4), 32'h0000_1234, "ACTIVE_PART_MASK[4] after commit");
+    expect_read(a_active_part(15), 32'h0000_0F0F, "ACTIVE_PART_MASK[15] after commit");
+    expect_read(a_irq_status, commit_done, "commit done raised");
+    idle_cycles(4);
+    check(!quiesce, "the write during busy started no second commit");
+    check(loads_seen == loads_before + 1, "exactly one load");
+    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+    expect_read(a_irq_status, '0, "commit done cleared");
+
+    // idle throughout: quiesce lasts exactly two cycles
+    reg_write(a_retire, 32'h0000_8000, "RETIRE");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    cycles = 0;
+    @(negedge clk);
+    while (quiesce && cycles < 8) begin
+      cycles++;
+      @(negedge clk);
+    end
+    check(cycles == 2, $sformatf("quiesce lasts two cycles when idle (saw %0d)", cycles));
+    check(cfg.retired == 16'h8000, "second commit loaded");
+    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+
+    // refused commits
+    for (int refusal = 0; refusal < 6; refusal++) begin
+      data_t bad;
+      data_t active_before;
+      cfg_t  cfg_before;
+      unique case (refusal)
+        0: bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING"));
+        1: bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_NON_INCLUSIVE"));
+        2: bad = field("SOL_LLC_CFG_INCL", 3);
+        3:
+        bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
+            field("SOL_LLC_CFG_SLICES", hdr("SOL_LLC_CFG_SLICES_4"));
+        4:
+        bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
+            field("SOL_LLC_CFG_SLICES", hdr("SOL_LLC_CFG_SLICES_2"));
+        default:
+        bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
+            field("SOL_LLC_CFG_SLICES", 3);
+      endcase
+      reg_read(a_active_cfg, active_before, "ACTIVE_CFG");
+      cfg_before = cfg;
+      reg_write(a_cfg, bad, "CFG");
+      reg_write(a_retire, 32'h0000_F000, "RETIRE");
+      loads_before = loads_seen;
+      reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+      @(negedge clk);
+      check(quiesce, "a refused commit still quiesces");
+      wait_commit_end(cycles);
+      check(cfg == cfg_before && loads_seen == loads_before, $sformatf(
+            "refused commit %0d loads nothing", refusal));
+      expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1) | field(
+                  "SOL_LLC_STATUS_COMMIT_REFUSED", 1), "STATUS refused");
+      expect_read(a_active_cfg, active_before, "ACTIVE_CFG unchanged by a refusal");
+      expect_read(a_active_retire, 32'h0000_8000, "ACTIVE_RETIRE unchanged by a refusal");
+      expect_read(a_irq_status, commit_done, "commit done raised by a refusal");
+      reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+    end
+
+    // an accepted commit clears the refusal and restores the defaults
+    reg_write(a_cfg, hdr("SOL_LLC_CFG_RESET"), "CFG");
+    reg_write(a_retire, '0, "RETIRE");
+    for (int p = 0; p < NUM_PARTS; p++)
+      reg_write(a_part(p), hdr("SOL_LLC_PART_MASK_RESET"), "PART");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    @(negedge clk);
+    wait_commit_end(cycles);
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS refusal cleared");
+    check(cfg == reset_cfg(), "defaults committed again");
+    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+    expect_read(a_irq_status, '0, "IRQ_STATUS clear after the commit tests");
+  endtask
+
+  task automatic test_init_done();
+    slice_init_done = 8'h7F;
+    expect_read(a_status, '0, "STATUS with one slice initializing");
+    slice_init_done = '1;
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS with every slice ready");
+  endtask
+
+  task automatic test_error_log();
+    err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] records;
+    slc_event_t [NUM_SLICES-1:0] no_events;
+    no_events = '0;
+
+    // three records in one cycle, the lowest slice and source is logged
+    records = '0;
+    records[5][2] = random_record();
+    records[2][3] = random_record();
+    records[2][1] = random_record();
+    drive_cycle(records, no_events);
+    check(exp_slice == 2 && exp_source == 1, "model picks slice 2 source 1");
+    check_log("three records");
+
+    // a later record is counted only
+    records = '0;
+    records[0][0] = random_record();
+    drive_cycle(records, no_events);
+    check_log("a later record");
+
+    // writing 0 keeps the log, writing 1 clears it
+    reg_write(a_err_status, '0, "ERR_STATUS 0");
+    check_log("after writing 0");
+    reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+    model_clear_log();
+    check_log("after clear");
+
+    // one record, no overflow, then a second one
+    records = '0;
+    records[7][3] = random_record();
+    drive_cycle(records, no_events);
+    check(!exp_overflow, "model: single record, no overflow");
+    check_log("single record");
+    records = '0;
+    records[7][3] = random_record();
+    drive_cycle(records, no_events);
+    check_log("second record sets overflow");
+    reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+    model_clear_log();
+
+    // two records in one cycle into an empty log
+    records = '0;
+    records[6][0] = random_record();
+    records[6][3] = random_record();
+    drive_cycle(records, no_events);
+    check(exp_overflow && exp_count == 2, "model: two records, overflow");
+    check_log("two records in one cycle");
+    reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+    model_clear_log();
+
+    // every slice and source, one at a time, checks the source encoding
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int src = 0; src < ERR_SOURCES; src++) begin
+        string source_name;
+        records = '0;
+        records[s][src] = random_record();
+        drive_cycle(records, no_events);
+        unique case (src)
+          0: source_name = "SOL_LLC_ERR_SOURCE_TAGPIPE";
+          1: source_name = "SOL_LLC_ERR_SOURCE_DATA";
+          2: source_name = "SOL_LLC_ERR_SOURCE_MEM";
+          default: source_name = "SOL_LLC_ERR_SOURCE_SNOOP";
+        endcase
+        check(exp_source == int'(hdr(source_name)), {source_name, " matches err_src_e"});
+        check_log($sformatf("record from slice %0d source %0d", s, src));
+        reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+        model_clear_log();
+      end
+    end
+
+    // random records over many cycles
+    for (int round = 0; round < 16; round++) begin
+      for (int cycle = 0; cycle < 50; cycle++) begin
+        records = '0;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          for (int src = 0; src < ERR_SOURCES; src++) begin
+            if ($urandom_range(0, 15) == 0) records[s][src] = random_record();
+          end
+        end
+        drive_cycle(records, no_events);
+      end
+      check_log($sformatf("random round %0d", round));
+      reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+      model_clear_log();
+    end
+    check_log("log empty after the random rounds");
+
+    // a record reaching the log in the cycle of the clear stays logged
+    records = '0;
+    records[3][2] = random_record();
+    fork
+      reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+      begin
+        @(negedge clk);
+        slice_err = records;
+        @(negedge clk);
+        slice_err = '0;
+      end
+    join
+    model_clear_log();
+    model_cycle(records, no_events);
+    check_log("record meeting the clear");
+    reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+    model_clear_log();
+    check_log("clear after the race");
+
+    // interrupt status of the records so far
+    expect_read(a_irq_status, exp_irq_status, "IRQ_STATUS after the log tests");
+    reg_write(a_irq_status, '1, "IRQ_STATUS clear");
+    exp_irq_status = '0;
+  endtask
+
+  task automatic test_kinds();
+    err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] records;
+    slc_event_t [NUM_SLICES-1:0] no_events;
+    string kind_names[9] = '{
+        "SOL_LLC_ERR_KIND_DATA_CE",
+        "SOL_LLC_ERR_KIND_DATA_UE",
+        "SOL_LLC_ERR_KIND_TAG_CE",
+        "SOL_LLC_ERR_KIND_TAG_UE",
+        "SOL_LLC_ERR_KIND_DIR_CE",
+        "SOL_LLC_ERR_KIND_DIR_UE",
+        "SOL_LLC_ERR_KIND_AXI_READ",
+        "SOL_LLC_ERR_KIND_AXI_WRITE",
+        "SOL_LLC_ERR_KIND_SNOOP_TIMEOUT"
+    };
+    no_events = '0;
+    for (int kind = int'(ERR_DATA_CE); kind <= int'(ERR_SNOOP_TIMEOUT); kind++) begin
+      int slice;
+      slice = $urandom_range(0, NUM_SLICES - 1);
+      records = '0;
+      records[slice][kind%ERR_SOURCES] = random_record();
+      records[slice][kind%ERR_SOURCES].kind = err_kind_e'(kind);
+      drive_cycle(records, no_events);
+      check(int'(hdr(kind_names[kind-1])) == kind, {kind_names[kind-1], " matches err_kind_e"});
+      check_log({kind_names[kind-1], " logged"});
+      expect_read(a_irq_status, exp_irq_status, {kind_names[kind-1], " sets its interrupt bit"});
+      check($countones(exp_irq_status) == 1, "one interrupt bit per kind");
+      reg_write(a_irq_status, exp_irq_status, "IRQ_STATUS clear");
+      exp_irq_status = '0;
+      expect_read(a_irq_status, '0, "IRQ_STATUS cleared");
+      reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+      model_clear_log();
+    end
+    check_counters("corrected counts after one record of each kind");
+  endtask
+
+  task automatic test_counters();
+    err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] records;
+    slc_event_t [NUM_SLICES-1:0] events;
+    err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] no_records;
+    no_records = '0;
+
+    // random events and corrected errors, several per slice and cycle
+    for (int cycle = 0; cycle < 600; cycle++) begin
+      records = '0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        events[s] = slc_event_t'(EVENT_W'($urandom()));
+        for (int src = 0; src < ERR_SOURCES; src++) begin
+          if ($urandom_range(0, 3) == 0) begin
+            records[s][src] = random_record();
+            if ($urandom_range(0, 1) == 0) records[s][src].kind = ERR_TAG_CE;
+          end
+        end
+      end
+      drive_cycle(records, events);
+    end
+    check_counters("after random events");
+
+    // writing 0 to the control changes nothing
+    reg_write(a_counter_ctrl, '0, "COUNTER_CTRL 0");
+    check_counters("after writing 0 to COUNTER_CTRL");
+
+    // clear
+    reg_write(a_counter_ctrl, hdr("SOL_LLC_COUNTER_CTRL_CLEAR_MASK"), "COUNTER_CTRL clear");
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int c = 0; c < COUNTERS; c++) exp_counter[s][c] = '0;
+    end
+    check_counters("after clear");
+
+    // an event meeting the clear is counted from zero
+    events = '0;
+    events[6].miss = 1'b1;
+    events[1].dir_victim = 1'b1;
+    fork
+      reg_write(a_counter_ctrl, hdr("SOL_LLC_COUNTER_CTRL_CLEAR_MASK"), "COUNTER_CTRL clear");
+      begin
+        @(negedge clk);
+        slice_event = events;
+        @(negedge clk);
+        slice_event = '0;
+      end
+    join
+    model_cycle(no_records, events);
+    check_counters("event meeting the clear");
+
+    // the log counted the records
+    check(exp_count != '0, "model counted errors");
+    check_log("log after the counter test");
+    reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+    model_clear_log();
+    reg_write(a_irq_status, '1, "IRQ_STATUS clear");
+    exp_irq_status = '0;
+    reg_write(a_counter_ctrl, hdr("SOL_LLC_COUNTER_CTRL_CLEAR_MASK"), "COUNTER_CTRL clear");
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int c = 0; c < COUNTERS; c++) exp_counter[s][c] = '0;
+    end
+  endtask
+
+  task automatic test_interrupt();
+    err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] records;
+    slc_event_t [NUM_SLICES-1:0] no_events;
+    data_t ue;
+    data_t timeout;
+    no_events = '0;
+    ue = hdr("SOL_LLC_IRQ_UNCORRECTABLE_MASK");
+    timeout = hdr("SOL_LLC_IRQ_SNOOP_TIMEOUT_MASK");
+
+    // status without enable raises nothing
+    records = '0;
+    records[4][1] = random_record();
+    records[4][1].kind = ERR_DATA_UE;
+    drive_cycle(records, no_events);
+    idle_cycles(2);
+    check(!irq, "disabled status keeps irq low");
+    expect_read(a_irq_status, ue, "IRQ_STATUS uncorrectable");
+
+    // enable, irq follows one cycle after the register
+    reg_write(a_irq_enable, timeout, "IRQ_ENABLE other bit");
+    idle_cycles(2);
+    check(!irq, "enable of another bit keeps irq low");
+    reg_write(a_irq_enable, ue | timeout, "IRQ_ENABLE");
+    @(negedge clk);
+    check(!irq, "irq is registered, low in the first cycle with the enable set");
+    @(negedge clk);
+    check(irq, "irq high one cycle later");
+
+    // clear, irq falls one cycle later
+    reg_write(a_irq_status, ue, "IRQ_STATUS clear");
+    @(negedge clk);
+    check(irq, "irq still high in the first cycle with the status clear");
+    @(negedge clk);
+    check(!irq, "irq low one cycle later");
+
+    // a new event raises it again
+    records = '0;
+    records[0][3] = random_record();
+    records[0][3].kind = ERR_SNOOP_TIMEOUT;
+    drive_cycle(records, no_events);
+    idle_cycles(2);
+    check(irq, "snoop timeout raises irq");
+
+    // a set meeting the clear of the same bit wins
+    fork
+      reg_write(a_irq_status, timeout, "IRQ_STATUS clear");
+      begin
+        @(negedge clk);
+        slice_err = records;
+        @(negedge clk);
+        slice_err = '0;
+      end
+    join
+    expect_read(a_irq_status, timeout, "a set meeting the clear wins");
+    check(irq, "irq stays high");
+    reg_write(a_irq_status, timeout, "IRQ_STATUS clear");
+    idle_cycles(2);
+    check(!irq, "irq low after the last clear");
+
+    // disable
+    reg_write(a_irq_enable, '0, "IRQ_ENABLE off");
+    reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+    model_clear_log();
+    exp_irq_status = '0;
+    expect_read(a_irq_status, '0, "IRQ_STATUS empty");
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] records;
+    slc_event_t [NUM_SLICES-1:0] events;
+    data_t rdata;
+    logic err;
+    int waits;
+
+    // leave state everywhere and a commit waiting
+    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) | field(
+              "SOL_LLC_CFG_REPL", 1), "CFG");
+    reg_write(a_retire, 32'h0000_00FF, "RETIRE");
+    reg_write(a_reloc_limit, 32'h0000_0001, "RELOC_LIMIT");
+    reg_write(a_irq_enable, '1, "IRQ_ENABLE");
+    records = '0;
+    records[1][0] = random_record();
+    events = '0;
+    events[2].hit = 1'b1;
+    drive_cycle(records, events);
+    slice_idle = 8'hFE;
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    idle_cycles(2);
+    check(quiesce && irq, "state before the reset");
+
+    // reset in the access phase of a write, with traffic on the inputs
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = a_cfg;
+    pwdata = '0;
+    pstrb = '1;
+    for (int s = 0; s < NUM_SLICES; s++) slice_event[s] = slc_event_t'(EVENT_W'($urandom()));
+    slice_err[3][1] = random_record();
+    @(negedge clk);
+    penable = 1'b1;
+    apply_reset(3);
+    slice_idle = '1;
+    slice_init_done = '0;
+
+    // an access whose setup phase is the first cycle out of reset
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+      apb_access(1'b0, addr_t'(hdr("SOL_LLC_ID_OFFSET")), '0, '0, rdata, err, waits);
+    join
+    check(!err && waits == 0 && rdata == hdr("SOL_LLC_ID_RESET"), $sformatf(
+          "read in the first cycle after reset (err %0b, waits %0d, data 0x%08h)", err, waits, rdata
+          ));
+    check(cfg == reset_cfg() && !quiesce && !irq, "outputs at reset values");
+    check_all_reset("after a reset in mid-traffic");
+    slice_init_done = '1;
+  endtask
+
+  task automatic test_reset_straddle();
+    int waits;
+
+    // setup phase in the last reset cycle, access phase after it: one wait state
+    @(negedge clk);
+    #2;
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr_t'(hdr("SOL_LLC_VERSION_OFFSET"));
+    pstrb = '0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    check(!pready, "no ready in the first cycle out of reset");
+    waits = 0;
+    while (!pready && waits < MAX_WAITS) begin
+      @(negedge clk);
+      waits++;
+    end
+    check(waits == 1 && !pslverr && prdata == hdr("SOL_LLC_VERSION_RESET"), $sformatf(
+          "access straddling the reset takes one wait state (waits %0d, data 0x%08h)", waits, prdata
+          ));
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // a write right after
+    reg_write(a_irq_enable, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), "IRQ_ENABLE after reset");
+    expect_read(a_irq_enable, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), "IRQ_ENABLE after reset");
+    reg_write(a_irq_enable, '0, "IRQ_ENABLE");
+  endtask
+
+  // main
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    slice_idle = '1;
+    slice_init_done = '0;
+    slice_event = '0;
+    slice_err = '0;
+    model_reset();
+
+    a_status = addr_t'(hdr("SOL_LLC_STATUS_OFFSET"));
+    a_cfg = addr_t'(hdr("SOL_LLC_CFG_OFFSET"));
+    a_retire = addr_t'(hdr("SOL_LLC_RETIRE_OFFSET"));
+    a_reloc_limit = addr_t'(hdr("SOL_LLC_RELOC_LIMIT_OFFSET"));
+    a_snoop_timeout = addr_t'(hdr("SOL_LLC_SNOOP_TIMEOUT_OFFSET"));
+    a_commit = addr_t'(hdr("SOL_LLC_COMMIT_OFFSET"));
+    a_active_cfg = addr_t'(hdr("SOL_LLC_ACTIVE_CFG_OFFSET"));
+    a_active_retire = addr_t'(hdr("SOL_LLC_ACTIVE_RETIRE_OFFSET"));
+    a_irq_status = addr_t'(hdr("SOL_LLC_IRQ_STATUS_OFFSET"));
+    a_irq_enable = addr_t'(hdr("SOL_LLC_IRQ_ENABLE_OFFSET"));
+    a_err_status = addr_t'(hdr("SOL_LLC_ERR_STATUS_OFFSET"));
+    a_err_count = addr_t'(hdr("SOL_LLC_ERR_COUNT_OFFSET"));
+    a_err_info = addr_t'(hdr("SOL_LLC_ERR_INFO_OFFSET"));
+    a_err_set = addr_t'(hdr("SOL_LLC_ERR_SET_OFFSET"));
+    a_err_addr_lo = addr_t'(hdr("SOL_LLC_ERR_ADDR_LO_OFFSET"));
+    a_err_addr_hi = addr_t'(hdr("SOL_LLC_ERR_ADDR_HI_OFFSET"));
+    a_counter_ctrl = addr_t'(hdr("SOL_LLC_COUNTER_CTRL_OFFSET"));
+    corrected_index = 3'(hdr("SOL_LLC_COUNTER_CORRECTED"));
+    check(int'(hdr("SOL_LLC_COUNTERS")) == COUNTERS, "six counters per slice");
+    check(int'(hdr("SOL_LLC_SLICES")) == NUM_SLICES, "slice count matches the package");
+    check(int'(hdr("SOL_LLC_PARTITIONS")) == NUM_PARTS, "partition count matches the package");
+    check(int'(hdr("SOL_LLC_COUNTER_HITS")) == 0 && int'(hdr("SOL_LLC_COUNTER_MISSES"
+          )) == 1 && int'(hdr("SOL_LLC_COUNTER_RELOCATIONS")) == 2 && int'(hdr(
+          "SOL_LLC_COUNTER_INCL_VICTIMS")) == 3 && int'(hdr("SOL_LLC_COUNTER_DIR_VICTIMS")) == 4,
+          "counter order");
+
+    repeat (3) @(negedge clk);
+    check(!pready && prdata == '0, "apb quiet in reset");
+    rst_n = 1'b1;
+
+    test_header_fields();
+    test_reset_values();
+    test_access_types();
+    test_undefined();
+    test_back_to_back();
+    test_immediate();
+    test_init_done();
+    test_commit();
+    test_error_log();
+    test_kinds();
+    test_counters();
+    test_interrupt();
+    test_reset_mid_traffic();
+    test_reset_straddle();
+
+    check(monitor_errors == 0, "commit monitor saw no violation");
+    check(commits_seen >= 9, $sformatf("commit monitor saw the commits (%0d)", commits_seen));
+    $display("%0d passed, %0d failed", passed, failed);
+    sol_tb_exit(failed == 0 ? 0 : 1);
+  end
+
+endmodule
