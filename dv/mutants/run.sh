@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the tree and run its test there.
+# usage: run.sh TEST...   (only the rows whose test is named; a row is killed when its test fails)
+set -euo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+out=$root/build/mutants
+parallel=${MUTANT_JOBS:-3}
+mkdir -p "$out"
+
+one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 status=$7
+  local dir=$out/$id
+  rm -rf "$dir" && mkdir -p "$dir"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$dir/"
+  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
+import re, sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+text = open(path).read().split('\n')
+row = text[line - 1]
+if old == '!':
+    mutated = re.sub(r'!(?!=)', '', row, count=1)
+else:
+    mutated = row.replace(old, new, 1)
+if mutated == row:
+    sys.exit(1)
+text[line - 1] = mutated
+open(path, 'w').write('\n'.join(text))
+PY
+  then
+    echo -e "$id\tGONE\t$file:$line no longer holds the text"
+    return
+  fi
+  if ! make -C "$dir" --no-print-directory BUILD=build JOBS=2 "${test/unit-/unit-build-}" > "$dir/build.log" 2>&1; then
+    echo -e "$id\tNOBUILD\t$file:$line"
+    return
+  fi
+  if timeout 1800 make -C "$dir" --no-print-directory BUILD=build "${test/unit-/unit-run-}" > "$dir/run.log" 2>&1; then
+    echo -e "$id\tSURVIVED\t$file:$line $old -> $new ($test)$([ "$status" = waived ] && echo ' waived')"
+  elif [ $? -eq 124 ]; then
+    echo -e "$id\tTIMEOUT\t$file:$line $old -> $new ($test)"
+  else
+    echo -e "$id\tKILLED\t$file:$line ($test)"
+    rm -rf "$dir"
+  fi
+}
+export -f one
+export root out
+
+tests=" $* "
+awk -F'\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id file line class old new test status; do
+  [[ "$tests" == *" $test "* ]] || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$status"
+done | xargs -0 -n 7 -P "$parallel" bash -c 'one "$@"' _ | sort -n | tee "$out/results.txt"
+
+killed=$(grep -c $'\tKILLED' "$out/results.txt" || true)
+survived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -vc ' waived$' || true)
+timeouts=$(grep -c $'\tTIMEOUT' "$out/results.txt" || true)
+echo "mutants: $killed killed, $survived survived, $timeouts timed out"
+[ "$survived" -eq 0 ] && [ "$timeouts" -eq 0 ]
