@@ -13,20 +13,7 @@ one() {
   local dir=$out/$id
   rm -rf "$dir" && mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$dir/"
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
-import re, sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-text = open(path).read().split('\n')
-row = text[line - 1]
-if old == '!':
-    mutated = re.sub(r'!(?!=)', '', row, count=1)
-else:
-    mutated = row.replace(old, new, 1)
-if mutated == row:
-    sys.exit(1)
-text[line - 1] = mutated
-open(path, 'w').write('\n'.join(text))
-PY
+  if ! python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"
   then
     echo -e "$id\tGONE\t$file:$line no longer holds the text"
     return
@@ -56,5 +43,8 @@ done | xargs -0 -n 7 -P "$parallel" bash -c 'one "$@"' _ | sort -n | tee "$out/r
 killed=$(grep -c $'\tKILLED' "$out/results.txt" || true)
 survived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -vc ' waived$' || true)
 timeouts=$(grep -c $'\tTIMEOUT' "$out/results.txt" || true)
-echo "mutants: $killed killed, $survived survived, $timeouts timed out"
-[ "$survived" -eq 0 ] && [ "$timeouts" -eq 0 ]
+total=$(grep -c . "$out/results.txt" || true)
+echo "mutants: $total run, $killed killed, $survived survived, $timeouts timed out"
+# a waived survivor is the only row that may pass without a kill
+waived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -c ' waived$' || true)
+[ "$total" -gt 0 ] && [ $(( killed + waived )) -eq "$total" ]

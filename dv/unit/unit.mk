@@ -1,8 +1,9 @@
 # unit testbenches: dv/unit/NAME/tb_NAME.f with top module tb_NAME
 
-UNITS            ?= common csr
+UNITS            ?= common csr tagpipe
 UNIT_SEEDS_common = 1 7
 UNIT_SEEDS_csr    = 1 9
+UNIT_SEEDS_tagpipe = 1 2
 UNIT_EXTRA_csr    = -CFLAGS -I$(CURDIR)/sw/include
 UNIT_VFLAGS       = --binary --timing --assert -Wall -j $(JOBS) $(VLT) \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"

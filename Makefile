@@ -1,0 +1,45 @@
+# Solsona-LLC build and check targets
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+BUILD       ?= build
+JOBS        ?= $(shell nproc)
+VERILATOR   ?= verilator
+SLANG       ?= slang
+YOSYS       ?= yosys
+RUMUR       ?= rumur
+
+FULL_F  := rtl/sol_llc.f
+SMALL_F := rtl/sol_llc_small.f
+VLT     := rtl/lint/verilator.vlt
+FLOW_HOME ?= /opt/orfs/flow
+
+.PHONY: all lint test elab model mutants clean
+all: lint test elab
+
+# lint: Verilator -Wall and slang on each shipped build
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall --top-module sol_llc $(VLT) -f $(FULL_F)
+	$(VERILATOR) --lint-only -Wall --top-module sol_llc $(VLT) -f $(SMALL_F)
+	$(SLANG) --top sol_llc -f $(FULL_F) -q
+	$(SLANG) --top sol_llc -f $(SMALL_F) -q
+	@echo "lint: full and reduced builds clean"
+
+# elab: yosys reads the whole design, no latch, loop, undriven or multi-driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+include dv/unit/unit.mk
+-include dv/dv.mk
+
+clean:
+	rm -rf $(BUILD)
+
+test: unit
+
+# mutants: the table's rows whose test is listed, each against its test
+MUTANT_TESTS ?= unit-common unit-csr
+mutants:
+	dv/mutants/run.sh $(MUTANT_TESTS)

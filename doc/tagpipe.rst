@@ -1,0 +1,323 @@
+Tag pipeline and directory
+==========================
+
+``sol_tagpipe`` looks up the LLC tags and the directory of one slice for the operations of its trackers, one operation per cycle. Each operation reads the tag row of its line's set and the directory row of that set, decides hits, grants, snoops and victims, and writes both rows back whole. ``sol_dir`` is instantiated inside it as ``u_dir`` and holds the directory RAM, the directory side of the lookup, the directory replacement and the record of marked sets. The interface to the tracker, the data array and the writeback buffer is specified in the chapter on slice interfaces. This chapter describes how the unit implements it and fixes the points that chapter leaves open.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``sol_tagpipe_pkg.sv``
+     - row geometry, stage types, tree-PLRU and RRPV helpers
+   * - ``sol_tagpipe.sv``
+     - stage registers, tag RAM banks, forwarding, line compare, result, row write, initialization, events and errors
+   * - ``sol_tagpipe_issue.sv``
+     - issue arbiter
+   * - ``sol_tagpipe_lock.sv``
+     - locked-way and locked-entry masks from the location records
+   * - ``sol_tagpipe_lookup.sv``
+     - tag ECC, tag compare, candidate classes and replacement choice
+   * - ``sol_tagpipe_decide.sv``
+     - decision and row composition
+   * - ``sol_dir.sv``
+     - directory RAM banks, directory forwarding, ECC, compare, classes and marked sets
+
+Ports
+-----
+
+The ports of ``sol_tagpipe`` are those of its instance in ``sol_slice``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``cfg_i``
+     - in
+     - active configuration, the fields ``incl``, ``repl``, ``retired`` and ``part_mask`` are used
+   * - ``quiesce_i``
+     - in
+     - no operation is granted while it is high
+   * - ``idle_o``
+     - out
+     - initialization is done and no operation is between issue and result
+   * - ``init_done_o``
+     - out
+     - all rows have been written after reset, stays high until the next reset
+   * - ``op_valid_i``, ``op_i``, ``op_grant_o``
+     - in, in, out
+     - tracker operations and the one-hot grant
+   * - ``loc_i``
+     - in
+     - location records of the trackers
+   * - ``res_valid_o``, ``res_o``
+     - out
+     - result, one per granted operation, six cycles after the grant
+   * - ``cam_valid_o``, ``cam_line_o``, ``cam_line_valid_o``, ``cam_hit_i``
+     - out, out, out, in
+     - victim line compare, index 0 is the LLC victim and index 1 the directory victim
+   * - ``data_rd_valid_o``, ``data_rd_o``
+     - out
+     - data array read of a hit or of a victim
+   * - ``data_wr_wait_i``
+     - in
+     - per sub-bank, a write has waited too long
+   * - ``wb_free_i``, ``wb_alloc_valid_o``, ``wb_alloc_o``, ``wb_alloc_id_i``
+     - in, out, out, in
+     - writeback entries
+   * - ``event_o``
+     - out
+     - hit, miss, inclusion victim and directory victim pulses
+   * - ``err_o``
+     - out
+     - tag and directory error records
+
+Pipeline
+--------
+
+An operation granted in cycle u passes these stages. The stage registers double as the RAM wrappers' input registers, so the RAM read adds no cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - u
+     - issue
+     - arbitration, the granted operation is registered
+   * - u+1
+     - read
+     - tag and directory RAM read, location records compared with the set
+   * - u+2
+     - output
+     - RAM wrapper output register, lock masks merged
+   * - u+3
+     - lookup
+     - forwarding, SECDED decode of 32 entries, tag and directory compare, candidate classes, replacement choice
+   * - u+4
+     - decision
+     - hit or miss, grant, snoops, victims, new rows
+   * - u+5
+     - check
+     - line compare and cancel, data read, writeback entry, rows encoded into the write register
+   * - u+6
+     - write
+     - rows written at the edge ending u+6, result, event and error seen by the tracker
+
+The operation table of the slice interfaces chapter defines what each operation writes and returns. The rows written at the decision are the final state of the request. An operation that is not cancelled writes both rows back, also when it changes nothing, so the correction of an ECC error always reaches the RAM.
+
+Issue
+~~~~~
+
+The arbiter grants at most one tracker per cycle, the oldest eligible one. Age is the order in which ``op_valid_i`` rose, and trackers whose valid rises in the same cycle are ordered by index. A tracker whose valid rises competes as the youngest in that same cycle. The order is kept as the upper triangle of a 48 by 48 matrix (1,128 bits).
+
+A tracker is eligible when all of these hold:
+
+* initialization is done and ``quiesce_i`` is low,
+* no operation on the same directory row was granted one or two cycles before, which also covers the same tag row because two sets that share a tag row share the directory row,
+* no operation to the same bank was granted five cycles before, because that operation's write lands on the edge of this read,
+* for ``TP_READ`` only, no ``TP_READ`` to the same bank was granted one cycle before, ``data_wr_wait_i`` of the bank is low, and ``wb_free_i`` is larger than the number of ``TP_READ`` operations granted in the five cycles before.
+
+A ``TP_READ`` reserves a writeback entry at issue, because a miss may need one for its victim. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
+
+Relocation slots will be granted ahead of the trackers and the maintenance walker after them. Both will mask the tracker grant in ``sol_tagpipe_issue``.
+
+Forwarding
+~~~~~~~~~~
+
+An operation reads the RAM at the edge ending u+1. Operations on the same row granted at u-3 and u-4 write their rows after that edge, so the lookup stage takes their rows from the write register (granted at u-3) and from its one-cycle-old copy (granted at u-4). Operations granted at u-5 cannot share the bank, and older ones have written before the read. At most one of the two registers can match, because operations on one directory row are at least three cycles apart. A cancelled operation does not load the write register, so it forwards nothing. The rows are forwarded encoded and pass the same decoder as RAM data.
+
+Locks
+~~~~~
+
+The tracker records (``loc_i``) are sampled in the read stage. Records on the operation's set (LLC) or directory set (directory) are decoded to way masks in groups of eight trackers in the read stage and merged in the output stage. A tracker loads its record at the edge ending the cycle in which it sees its result, so the record of an operation granted at u-6 or earlier is in the sample. The ways and entries claimed by the operations granted at u-3 and u-4 are taken from the write register and its copy in the lookup stage. These claims are final at that point, because those operations have passed their line compare. The lock masks are therefore complete before the candidate classes are formed, and the decision only chooses among classes.
+
+Classes and decision
+~~~~~~~~~~~~~~~~~~~~
+
+The lookup stage forms these classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - members
+     - use
+   * - tag hit
+     - valid, not relocated, not quarantined, tag equal
+     - any operation
+   * - invalid way
+     - allowed and invalid, lowest way first
+     - miss, first choice
+   * - replaceable way
+     - allowed, valid and not relocated, one way chosen by the replacement policy
+     - miss, second choice
+   * - relocated way
+     - allowed, valid and relocated
+     - never chosen, the operation replays
+   * - free entry
+     - invalid, not quarantined, not locked, lowest entry first
+     - new directory entry
+   * - victim entry
+     - valid, not quarantined, not locked, chosen by the directory tree-PLRU
+     - directory victim
+
+A way is allowed when it is in ``cfg_i.part_mask[op.part]``, not in ``cfg_i.retired``, not locked and not quarantined. The masks apply to allocation only, and lookups match all ways.
+
+A read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss with no allowed way returns ``RES_REPLAY``. Because a victim with private copies brings its entry along, the LLC victim and the directory victim of one operation cannot be the same line.
+
+Line compare
+~~~~~~~~~~~~
+
+In the check stage, the line of an evicted LLC victim (with or without holders, clean or dirty) and the line of a directory victim are sent on ``cam_line_o``. On ``cam_hit_i`` the operation is cancelled: it returns ``RES_REPLAY`` with all other fields zero, writes no row, reads no data, takes no writeback entry and reports no event or error. A request that the tracker allocates in the cycle in which the result is seen must also compare its line with the result's ``vic_line`` and ``dvic_line``, because the check stage compared the lines one cycle earlier and the tracker holds the secondary line only from the next cycle.
+
+Data reads and writeback entries
+--------------------------------
+
+Data reads and writeback allocations leave the check stage in u+5, after the line compare, and both are gated by ``cam_hit_i`` in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - data read
+     - writeback entry
+   * - read hit with data
+     - ``DEST_TRACKER``, tracker index
+     - none
+   * - miss, victim dirty without holders
+     - ``DEST_WB``, allocated entry
+     - ``auto_release`` set
+   * - miss, victim with holders
+     - ``DEST_WB``, allocated entry
+     - ``auto_release`` clear, index in ``res_o.vic_wb``
+   * - miss, victim clean without holders, or invalid way
+     - none
+     - none
+
+Only ``TP_READ`` reads data, so the issue rule for ``TP_READ`` keeps the reads of one sub-bank at least two cycles apart.
+
+Replacement
+-----------
+
+The tag row holds 32 bits of replacement state, read by both policies, so a change of ``cfg_i.repl`` needs no clearing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - policy
+     - state
+     - hit
+     - fill
+     - victim
+   * - SRRIP
+     - 2-bit RRPV of way w at bits [2w+1:2w]
+     - RRPV 0
+     - RRPV 2
+     - the replaceable ways are aged until the largest RRPV is 3, the first of them at 3 is taken
+   * - tree-PLRU
+     - 15 node bits at [14:0], heap order, node n has children 2n+1 and 2n+2
+     - nodes on the path point away
+     - nodes on the path point away
+     - the walk follows each node bit into the half it points to when that half holds a replaceable way, else into the other half
+
+A node bit of 1 points to the upper half. Under SRRIP only the replaceable ways are aged. The directory row holds 15 tree-PLRU bits, used in the same way for the victim entry and updated for the entry of each completed read. Other operations leave the replacement state unchanged.
+
+ECC and quarantine
+------------------
+
+Tag entries carry 7 check bits and directory entries 8. The lookup decodes all 32 entries of an operation.
+
+A single-bit error is corrected, and the corrected entry is written back by the operation. A double-bit error is treated as quarantined at once and written back with the quarantine mark, so it decodes as marked from then on and is reported once. One error is reported per operation, in this order: tag UE, directory UE, tag CE, directory CE, lowest way first. When one row holds more than one error, the others are corrected or quarantined in the same write without a report of their own. An operation that is cancelled reports nothing and writes nothing, so its replay finds and reports the error again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``err_o`` field
+     - tag error
+     - directory error
+   * - ``kind``
+     - ``ERR_TAG_CE`` or ``ERR_TAG_UE``
+     - ``ERR_DIR_CE`` or ``ERR_DIR_UE``
+   * - ``set``
+     - LLC set
+     - directory set, zero-extended
+   * - ``way``
+     - way
+     - entry
+   * - ``syndrome``
+     - 7-bit syndrome, zero-extended
+     - 8-bit syndrome
+   * - ``line``, ``core``
+     - zero
+     - zero
+
+A quarantined tag entry is never matched, chosen or targeted. A ``TP_READ`` that misses in a set holding one returns ``poison_err`` with ``RES_DONE`` and changes nothing, and counts as a miss. A ``TP_WRITEBACK`` from the owner of a line whose tag is quarantined frees the directory entry and returns ``stale``, because the data has no place left.
+
+A quarantined directory entry marks its directory set. The row itself counts as marked while it holds a quarantined entry, which covers the operation that finds the error. The unit also records up to four marked sets and marks the whole slice when a fifth arrives. Only reset clears these records. In a marked set, a line that hits in the LLC with its private bit set but has no directory entry has lost its entry, and any other core may hold it. The unit then acts as follows.
+
+* ``TP_READ`` of any kind sends SnpInvalidate to all other cores, grants E, allocates the entry with the requester as exclusive owner and sets the LLC dirty bit. The entry is rebuilt by invalidation instead of from SnpDowngrade answers, so a ReadShared in this case costs the other sharers their copies.
+* ``TP_WRITEBACK`` is accepted as from the owner. The data goes into the LLC, the dirty bit is set and the private bit cleared. A stale WriteBack cannot reach this case, because the operation that took ownership away also allocated an entry or cleared the private bit.
+* ``TP_EVICT`` returns ``stale`` and leaves the private bit set.
+* An inclusion victim whose entry is lost is sent to all cores (``vic_targets`` all ones).
+
+A line that misses in the LLC has no holders, because a private copy always has an LLC copy, so a miss in a marked set snoops nobody.
+
+Readings of the interface
+-------------------------
+
+The slice interfaces chapter leaves these points open. The unit implements the following.
+
+* ``RES_DIR_VICTIM`` returns the victim entry in ``dir_way`` with ``dir_valid`` set as well as in ``dvic_way``, and ``way_valid`` clear.
+* The result of ``TP_DIR_RELEASE`` has ``way_valid`` set only when ``op.dirty`` is set and the line is in the LLC.
+* A ``TP_WRITEBACK`` from a core that is not the owner but is still listed as a sharer removes it. Such a core lost its data to a SnpDowngrade while its WriteBack was in flight and holds nothing.
+* ``dir_created`` is set for all read misses, including one that reuses the entry of its inclusion victim, and for a hit that allocates an entry.
+* ``data_read`` is clear for a dataless Upgrade grant. ``snp_op`` is valid only when ``snp_targets`` is not zero.
+* A record must be visible in ``loc_i`` in the cycle after the tracker sees the result that it is loaded from.
+
+Initialization
+--------------
+
+After reset a counter writes row r of all tag and directory banks in the same cycle, for r from 0 to ``LLC_SETS / 4 - 1`` (the directory banks stop at ``DIR_SETS / 4 - 1``). Each entry is written invalid with the check bits of the all-zero entry, and the replacement state is zero. ``init_done_o`` rises in the cycle after the last row, ``LLC_SETS / 4`` cycles after reset (1,024 at full size, 4 in the reduced build), and no operation is granted before.
+
+Events
+------
+
+``event_o`` is registered with the result and pulses only for operations that are not cancelled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - pulses for
+   * - ``hit``
+     - ``TP_READ`` with ``RES_DONE`` and ``llc_hit``
+   * - ``miss``
+     - ``TP_READ`` with ``RES_DONE`` that missed, including a poisoned miss
+   * - ``incl_victim``
+     - ``TP_READ`` with ``RES_DONE`` and ``vic_valid``
+   * - ``dir_victim``
+     - ``RES_DIR_VICTIM``
+   * - ``relocation``
+     - never
+
+Not built
+---------
+
+* Only the classic policy is built. An assertion requires ``cfg_i.incl`` to be ``POLICY_CLASSIC`` after initialization.
+* Relocated victims. A set whose only allowed ways hold relocated lines makes the operation replay. This is the point in ``sol_tagpipe_decide`` where a relocated victim would become the tracker's secondary line and be handled by one more operation on its home directory set. No relocated line exists while only the classic policy runs, and an assertion checks that the case does not occur.
+* Relocation bitmap. The set's bit is to be computed from the tag row that the write stage writes, which is the only place where a row changes.
+* Pointer and LLC-absent fields of directory entries are carried through but never set, and a lost directory entry's pointer cannot be recovered.
+* Marked sets are cleared only by reset, since whole-cache maintenance does not exist yet.
+* The marked-set rebuild uses invalidation rather than SnpDowngrade answers, as described above.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds pass. The unit has not been synthesized and timed on its own yet, so the fit of the lookup and decision stages in 1,739 ps is not measured.

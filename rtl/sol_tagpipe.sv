@@ -1,0 +1,447 @@
+`include "sol_assert.svh"
+
+module sol_tagpipe
+  import sol_pkg::*;
+  import sol_tagpipe_pkg::*;
+#(
+    parameter int unsigned SLICE_ID = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // configuration and status
+    input  cfg_t cfg_i,
+    input  logic quiesce_i,
+    output logic idle_o,
+    output logic init_done_o,
+
+    // tracker operations
+    input  logic     [TRACKERS-1:0] op_valid_i,
+    input  tp_op_t   [TRACKERS-1:0] op_i,
+    output logic     [TRACKERS-1:0] op_grant_o,
+    input  loc_rec_t [TRACKERS-1:0] loc_i,
+    output logic                    res_valid_o,
+    output tp_res_t                 res_o,
+
+    // victim line compare
+    output logic        cam_valid_o,
+    output line_t [1:0] cam_line_o,
+    output logic  [1:0] cam_line_valid_o,
+    input  logic        cam_hit_i,
+
+    // data array and writeback buffer
+    output logic                      data_rd_valid_o,
+    output data_rd_t                  data_rd_o,
+    input  logic          [BANKS-1:0] data_wr_wait_i,
+    input  logic          [   WB_W:0] wb_free_i,
+    output logic                      wb_alloc_valid_o,
+    output mem_wb_alloc_t             wb_alloc_o,
+    input  wb_id_t                    wb_alloc_id_i,
+
+    // events and errors
+    output slc_event_t event_o,
+    output err_rec_t   err_o
+);
+
+  typedef struct packed {
+    tp_op_t    op;
+    tag_look_t tag;
+    dir_look_t dir;
+  } look_stage_t;
+
+  typedef struct packed {
+    tp_op_t    op;
+    decision_t decision;
+  } check_stage_t;
+
+  // initialization walks every row of every bank at once
+  logic          init_busy_q;
+  tag_row_addr_t init_row_q;
+  logic          init_last;
+
+  assign init_last = init_row_q == tag_row_addr_t'(TAG_ROWS - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_row_q  <= '0;
+    end else if (init_busy_q) begin
+      init_busy_q <= !init_last;
+      init_row_q  <= init_row_q + 1'b1;
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // issue
+  logic   grant_valid;
+  tp_op_t grant_op;
+
+  sol_tagpipe_issue u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (init_done_o && !quiesce_i),
+      .op_valid_i    (op_valid_i),
+      .op_i          (op_i),
+      .data_wr_wait_i(data_wr_wait_i),
+      .wb_free_i     (wb_free_i),
+      .grant_o       (op_grant_o),
+      .grant_valid_o (grant_valid),
+      .grant_op_o    (grant_op)
+  );
+
+  // stage registers, named by the cycle in which they hold the operation
+  logic         read_valid_q;
+  logic         out_valid_q;
+  logic         cmp_valid_q;
+  logic         dec_valid_q;
+  logic         chk_valid_q;
+  tp_op_t       read_op_q;
+  tp_op_t       out_op_q;
+  tp_op_t       cmp_op_q;
+  look_stage_t  dec_q;
+  check_stage_t chk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      cmp_valid_q  <= 1'b0;
+      dec_valid_q  <= 1'b0;
+      chk_valid_q  <= 1'b0;
+    end else begin
+      read_valid_q <= grant_valid;
+      out_valid_q  <= read_valid_q;
+      cmp_valid_q  <= out_valid_q;
+      dec_valid_q  <= cmp_valid_q;
+      chk_valid_q  <= dec_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_op_q <= grant_op;
+    out_op_q  <= read_op_q;
+    cmp_op_q  <= out_op_q;
+  end
+
+  set_t     read_set;
+  set_t     cmp_set;
+  dir_set_t cmp_dir_set;
+
+  assign read_set    = line_set(read_op_q.line);
+  assign cmp_set     = line_set(cmp_op_q.line);
+  assign cmp_dir_set = line_dir_set(cmp_op_q.line);
+
+  // locked ways, built from the records over the read and output cycles
+  way_vec_t     record_llc_lock;
+  dir_way_vec_t record_dir_lock;
+
+  sol_tagpipe_lock u_lock (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .loc_i     (loc_i),
+      .set_i     (read_set),
+      .llc_lock_o(record_llc_lock),
+      .dir_lock_o(record_dir_lock)
+  );
+
+  // write register and its one-cycle-old copy
+  claim_t wr_q;
+  claim_t hist_q;
+  tag_row_t wr_row_q;
+  tag_row_t hist_row_q;
+
+  // tag banks
+  tag_row_t init_tag_row;
+  tag_entry_t invalid_entry;
+  logic [TAG_CODE_W-1:0] invalid_code;
+
+  assign invalid_entry = '0;
+
+  sol_tag_ecc_enc u_init_enc (
+      .entry_i     (invalid_entry),
+      .quarantine_i(1'b0),
+      .code_o      (invalid_code)
+  );
+
+  always_comb begin
+    init_tag_row = '0;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      init_tag_row[w*TAG_CODE_W+:TAG_CODE_W] = invalid_code;
+    end
+  end
+
+  tag_row_t [BANKS-1:0] bank_rdata;
+
+  for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+    logic          write;
+    logic          read;
+    tag_row_addr_t addr;
+
+    assign write = wr_q.valid && set_bank(wr_q.set) == bank_t'(b);
+    assign read = read_valid_q && set_bank(read_set) == bank_t'(b);
+    assign addr  = init_busy_q ? init_row_q : write ? wr_q.set[LLC_SET_BITS-1:BANK_W] : read_set[LLC_SET_BITS-1:BANK_W];
+
+    sol_ram_1p #(
+        .WIDTH(TAG_ROW_W),
+        .DEPTH(TAG_ROWS)
+    ) u_tag_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (init_busy_q || write || read),
+        .we_i   (init_busy_q || write),
+        .addr_i (addr),
+        .wdata_i(init_busy_q ? init_tag_row : wr_row_q),
+        .rdata_o(bank_rdata[b])
+    );
+
+    `SOL_ASSERT(no_read_while_written, !(read && (write || init_busy_q)), clk_i, rst_ni)
+  end
+
+  // lookup, with the rows written after this one was read forwarded in
+  tag_row_t     look_row;
+  way_vec_t     claim_llc_lock;
+  dir_way_vec_t claim_dir_lock;
+  way_vec_t     alloc_mask;
+  tag_look_t    tag_look;
+  dir_look_t    dir_look;
+
+  always_comb begin
+    if (wr_q.valid && wr_q.set == cmp_set) begin
+      look_row = wr_row_q;
+    end else if (hist_q.valid && hist_q.set == cmp_set) begin
+      look_row = hist_row_q;
+    end else begin
+      look_row = bank_rdata[set_bank(cmp_set)];
+    end
+  end
+
+  // Ways claimed by the two older operations on this row whose records may not be
+  // visible yet. These are exactly the operations that forwarding covers.
+  always_comb begin
+    claim_llc_lock = '0;
+    claim_dir_lock = '0;
+    if (wr_q.valid && wr_q.llc_valid && wr_q.set == cmp_set) begin
+      claim_llc_lock[wr_q.way] = 1'b1;
+    end
+    if (hist_q.valid && hist_q.llc_valid && hist_q.set == cmp_set) begin
+      claim_llc_lock[hist_q.way] = 1'b1;
+    end
+    if (wr_q.valid && wr_q.dir_valid && line_dir_set(line_t'(wr_q.set)) == cmp_dir_set) begin
+      claim_dir_lock[wr_q.dir_way] = 1'b1;
+    end
+    if (hist_q.valid && hist_q.dir_valid && line_dir_set(line_t'(hist_q.set)) == cmp_dir_set) begin
+      claim_dir_lock[hist_q.dir_way] = 1'b1;
+    end
+  end
+
+  assign alloc_mask = cfg_i.part_mask[cmp_op_q.part] & ~cfg_i.retired;
+
+  sol_tagpipe_lookup u_lookup (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (cmp_valid_q),
+      .row_i       (look_row),
+      .line_i      (cmp_op_q.line),
+      .lock_i      (record_llc_lock | claim_llc_lock),
+      .alloc_mask_i(alloc_mask),
+      .repl_i      (cfg_i.repl),
+      .look_o      (tag_look)
+  );
+
+  // directory
+  logic commit;
+
+  sol_dir u_dir (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_valid_i      (init_busy_q && 32'(init_row_q) < DIR_ROWS),
+      .init_row_i        (dir_row_addr_t'(init_row_q)),
+      .read_valid_i      (read_valid_q),
+      .read_dir_set_i    (line_dir_set(read_op_q.line)),
+      .look_valid_i      (cmp_valid_q),
+      .look_line_i       (cmp_op_q.line),
+      .lock_i            (record_dir_lock | claim_dir_lock),
+      .look_o            (dir_look),
+      .write_valid_i     (commit),
+      .write_dir_set_i   (line_dir_set(chk_q.op.line)),
+      .write_entries_i   (chk_q.decision.dir_entries),
+      .write_quarantine_i(chk_q.decision.dir_quarantine),
+      .write_plru_i      (chk_q.decision.plru),
+      .write_mark_i      (chk_q.decision.mark_set)
+  );
+
+  always_ff @(posedge clk_i) begin
+    dec_q.op  <= cmp_op_q;
+    dec_q.tag <= tag_look;
+    dec_q.dir <= dir_look;
+  end
+
+  // decision
+  decision_t decision;
+
+  sol_tagpipe_decide u_decide (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (dec_valid_q),
+      .op_i      (dec_q.op),
+      .tag_i     (dec_q.tag),
+      .dir_i     (dec_q.dir),
+      .repl_i    (cfg_i.repl),
+      .decision_o(decision)
+  );
+
+  always_ff @(posedge clk_i) begin
+    chk_q.op       <= dec_q.op;
+    chk_q.decision <= decision;
+  end
+
+  // victim line compare, cancel on a match
+  logic cancel;
+  logic victim_read;
+
+  assign cam_valid_o = chk_valid_q && (chk_q.decision.cam_llc || chk_q.decision.cam_dir);
+  assign cam_line_o[0] = chk_q.decision.victim_line;
+  assign cam_line_o[1] = chk_q.decision.res.dvic_line;
+  assign cam_line_valid_o[0] = chk_q.decision.cam_llc;
+  assign cam_line_valid_o[1] = chk_q.decision.cam_dir;
+
+  assign cancel = cam_valid_o && cam_hit_i;
+  assign commit = chk_valid_q && !cancel;
+  assign victim_read = chk_q.decision.victim_read;
+
+  // data read and writeback entry
+  assign data_rd_valid_o = commit && (chk_q.decision.res.data_read || victim_read);
+  assign data_rd_o.set = line_set(chk_q.op.line);
+  assign data_rd_o.way = chk_q.decision.res.way;
+  assign data_rd_o.dest = victim_read ? DEST_WB : DEST_TRACKER;
+  assign data_rd_o.dest_id = victim_read ? trk_id_t'(wb_alloc_id_i) : chk_q.op.tracker;
+
+  assign wb_alloc_valid_o = commit && victim_read;
+  assign wb_alloc_o.line = chk_q.decision.victim_line;
+  assign wb_alloc_o.auto_release = chk_q.decision.victim_release;
+
+  // result
+  tp_res_t res_d;
+
+  always_comb begin
+    res_d = chk_q.decision.res;
+    if (chk_q.decision.res.vic_valid) begin
+      res_d.vic_wb = wb_alloc_id_i;
+    end
+    if (cancel) begin
+      res_d         = '0;
+      res_d.tracker = chk_q.op.tracker;
+      res_d.status  = RES_REPLAY;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_o <= 1'b0;
+    end else begin
+      res_valid_o <= chk_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_valid_q) begin
+      res_o <= res_d;
+    end
+  end
+
+  // Row write. Rows change only here, so this is where the relocation bitmap will take
+  // the set's bit from write_row.
+  tag_row_t write_row;
+
+  for (genvar w = 0; w < LLC_WAYS; w++) begin : gen_encode
+    sol_tag_ecc_enc u_enc (
+        .entry_i     (chk_q.decision.tag_entries[w]),
+        .quarantine_i(chk_q.decision.tag_quarantine[w]),
+        .code_o      (write_row[w*TAG_CODE_W+:TAG_CODE_W])
+    );
+  end
+
+  assign write_row[LLC_WAYS*TAG_CODE_W+:TAG_REPL_W] = chk_q.decision.repl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q   <= '0;
+      hist_q <= '0;
+    end else begin
+      wr_q.valid     <= commit;
+      wr_q.set       <= line_set(chk_q.op.line);
+      wr_q.llc_valid <= chk_q.decision.res.way_valid;
+      wr_q.way       <= chk_q.decision.res.way;
+      wr_q.dir_valid <= chk_q.decision.res.dir_valid;
+      wr_q.dir_way   <= chk_q.decision.res.dir_way;
+      hist_q         <= wr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      wr_row_q <= write_row;
+    end
+    hist_row_q <= wr_row_q;
+  end
+
+  // events and errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_o <= '0;
+      err_o   <= '0;
+    end else begin
+      event_o.hit         <= commit && chk_q.decision.count_hit;
+      event_o.miss        <= commit && chk_q.decision.count_miss;
+      event_o.relocation  <= 1'b0;
+      event_o.incl_victim <= commit && chk_q.decision.count_incl_victim;
+      event_o.dir_victim  <= commit && chk_q.decision.count_dir_victim;
+      err_o               <= commit ? chk_q.decision.err : '0;
+    end
+  end
+
+  assign idle_o = init_done_o &&
+                  !(read_valid_q || out_valid_q || cmp_valid_q || dec_valid_q || chk_valid_q ||
+                    res_valid_o);
+
+  // configuration fields that belong to other units
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.slices, cfg_i.reloc_limit, cfg_i.snoop_timeout};
+
+  // checks
+  `SOL_ASSERT_INIT(slice_id_in_range, SLICE_ID < NUM_SLICES)
+  `SOL_ASSERT(classic_policy_only, init_done_o |-> cfg_i.incl == POLICY_CLASSIC, clk_i, rst_ni)
+  `SOL_ASSERT(init_done_stays, init_done_o |=> init_done_o, clk_i, rst_ni)
+  `SOL_ASSERT(no_issue_during_init, !init_done_o |-> !grant_valid, clk_i, rst_ni)
+  `SOL_ASSERT(forward_sources_exclusive,
+              cmp_valid_q |-> !(wr_q.valid && hist_q.valid && line_dir_set(line_t'(wr_q.set)
+              ) == cmp_dir_set && line_dir_set(line_t'(hist_q.set)) == cmp_dir_set), clk_i, rst_ni)
+  `SOL_ASSERT(data_read_spacing, data_rd_valid_o && $past(data_rd_valid_o) |-> $past
+                                 (data_rd_o.set[BANK_W-1:0]) != data_rd_o.set[BANK_W-1:0], clk_i,
+              rst_ni)
+  `SOL_ASSERT(cam_hit_known, cam_valid_o |-> !$isunknown(cam_hit_i), clk_i, rst_ni)
+  `SOL_ASSERT(wb_entry_free, wb_alloc_valid_o |-> wb_free_i != '0, clk_i, rst_ni)
+  `SOL_ASSERT(victim_in_alloc_mask,
+              commit && chk_q.decision.res.fill |->
+                  $past(alloc_mask, 2) [chk_q.decision.res.way], clk_i, rst_ni)
+  `SOL_ASSERT(err_only_array_kinds,
+              err_o.valid |-> err_o.kind inside {ERR_TAG_CE, ERR_TAG_UE, ERR_DIR_CE, ERR_DIR_UE},
+              clk_i, rst_ni)
+  `SOL_ASSERT_INIT(tag_rows_cover_dir_rows, TAG_ROWS >= DIR_ROWS)
+
+`ifndef SYNTHESIS
+  // a forwarded row must be exactly what the bank now holds
+  for (genvar b = 0; b < BANKS; b++) begin : gen_forward_check
+    `SOL_ASSERT(forwarded_row_in_ram,
+                hist_q.valid && set_bank(
+                    hist_q.set
+                ) == bank_t'(b) |-> gen_bank[b].u_tag_ram.backdoor_read(
+                    32'(hist_q.set[LLC_SET_BITS-1:BANK_W])
+                ) == hist_row_q,
+                clk_i, rst_ni)
+  end
+`endif
+
+endmodule

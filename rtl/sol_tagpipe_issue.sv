@@ -1,0 +1,189 @@
+`include "sol_assert.svh"
+
+module sol_tagpipe_issue
+  import sol_pkg::*;
+  import sol_tagpipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                  enable_i,
+    input logic   [TRACKERS-1:0] op_valid_i,
+    input tp_op_t [TRACKERS-1:0] op_i,
+    input logic   [   BANKS-1:0] data_wr_wait_i,
+    input logic   [      WB_W:0] wb_free_i,
+
+    output logic   [TRACKERS-1:0] grant_o,
+    output logic                  grant_valid_o,
+    output tp_op_t                grant_op_o
+);
+
+  // issue history, index k holds the operation granted k cycles ago
+  localparam int unsigned HISTORY = 5;
+
+  typedef struct packed {
+    logic     valid;
+    dir_set_t dir_set;
+    logic     read;
+  } issued_t;
+
+  issued_t [HISTORY:1] issued_q;
+  logic [TRACKERS-1:0] valid_q;
+  logic [TRACKERS-1:0] rising;
+  logic [TRACKERS-1:0][TRACKERS-1:0] elders;
+  logic [TRACKERS-1:0] eligible;
+  logic [TRACKERS-1:0] grant;
+  logic [RESERVE_W-1:0] reserved;
+  logic wb_room;
+
+  // age order
+  assign rising = op_valid_i & ~valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= op_valid_i;
+    end
+  end
+
+  // Only the upper triangle is stored, older_q[pair(i, j)] (i < j) meaning tracker i is
+  // older than tracker j. Trackers whose valid rises in one cycle line up by index.
+  localparam int unsigned PAIRS = TRACKERS * (TRACKERS - 1) / 2;
+
+  function automatic int unsigned pair(int unsigned i, int unsigned j);
+    return i * TRACKERS - i * (i + 1) / 2 + j - i - 1;
+  endfunction
+
+  logic [PAIRS-1:0] older_q;
+  logic [PAIRS-1:0] older_d;
+
+  // a tracker whose valid rises competes as the youngest in that same cycle
+  for (genvar i = 0; i < TRACKERS; i++) begin : gen_age_row
+    for (genvar j = i + 1; j < TRACKERS; j++) begin : gen_age_col
+      assign older_d[pair(
+          i, j
+      )] = rising[i] || rising[j] ? !rising[i] || rising[j] : older_q[pair(
+          i, j
+      )];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '1;
+    end else begin
+      older_q <= older_d;
+    end
+  end
+
+  // elders[t][j] is set when tracker j is older than tracker t
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      for (int j = 0; j < TRACKERS; j++) begin
+        if (j < t) begin
+          elders[t][j] = older_d[pair(j, t)];
+        end else if (j > t) begin
+          elders[t][j] = !older_d[pair(t, j)];
+        end else begin
+          elders[t][j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // writeback reservations of read operations not yet at the check stage
+  always_comb begin
+    reserved = '0;
+    for (int k = 1; k <= HISTORY; k++) begin
+      reserved += RESERVE_W'(issued_q[k].valid && issued_q[k].read);
+    end
+  end
+
+  assign wb_room = wb_free_i > (WB_W + 1)'(reserved);
+
+  // eligibility
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      dir_set_t dir_set;
+      bank_t    bank;
+      logic     read;
+      logic     row_free;
+      logic     bank_free;
+      logic     data_free;
+      dir_set = line_dir_set(op_i[t].line);
+      bank = dir_set[BANK_W-1:0];
+      read = op_i[t].op == TP_READ;
+      row_free  = !(issued_q[1].valid && issued_q[1].dir_set == dir_set) &&
+                  !(issued_q[2].valid && issued_q[2].dir_set == dir_set);
+      bank_free = !(issued_q[HISTORY].valid && issued_q[HISTORY].dir_set[BANK_W-1:0] == bank);
+      data_free = !(issued_q[1].valid && issued_q[1].read &&
+                    issued_q[1].dir_set[BANK_W-1:0] == bank) &&
+                  !data_wr_wait_i[bank] && wb_room;
+      eligible[t] = enable_i && op_valid_i[t] && row_free && bank_free && (!read || data_free);
+    end
+  end
+
+  // Trackers are the only source today. Relocation slots will be granted ahead of them
+  // and the maintenance walker after them, both by masking this vector.
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      grant[t] = eligible[t] && !(|(eligible & elders[t]));
+    end
+  end
+
+  always_comb begin
+    grant_op_o = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (grant_o[t]) begin
+        grant_op_o |= op_i[t];
+      end
+    end
+  end
+
+  assign grant_o       = grant;
+  assign grant_valid_o = |grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      issued_q[1].valid   <= grant_valid_o;
+      issued_q[1].dir_set <= line_dir_set(grant_op_o.line);
+      issued_q[1].read    <= grant_op_o.op == TP_READ;
+      for (int k = 2; k <= HISTORY; k++) begin
+        issued_q[k] <= issued_q[k-1];
+      end
+    end
+  end
+
+  `SOL_ASSERT(grant_onehot, $onehot0(grant_o), clk_i, rst_ni)
+  `SOL_ASSERT(grant_only_eligible, (grant_o & ~eligible) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(grant_when_any_eligible, (|eligible) == grant_valid_o, clk_i, rst_ni)
+  `SOL_ASSERT(row_spacing,
+              grant_valid_o |-> !(issued_q[1].valid && issued_q[1].dir_set == line_dir_set(
+              grant_op_o.line)) && !(issued_q[2].valid && issued_q[2].dir_set == line_dir_set(
+              grant_op_o.line)), clk_i, rst_ni)
+  `SOL_ASSERT(
+      no_read_on_written_bank,
+      grant_valid_o && issued_q[HISTORY].valid |-> issued_q[HISTORY].dir_set[BANK_W-1:0] != grant_op_o.line[BANK_W-1:0],
+      clk_i, rst_ni)
+  `SOL_ASSERT(
+      data_read_spacing,
+      grant_valid_o && grant_op_o.op == TP_READ && issued_q[1].valid && issued_q[1].read |-> issued_q[1].dir_set[BANK_W-1:0] != grant_op_o.line[BANK_W-1:0],
+      clk_i, rst_ni)
+  `SOL_ASSERT(writeback_reserved,
+              grant_valid_o && grant_op_o.op == TP_READ |-> wb_free_i > (WB_W + 1)'(reserved),
+              clk_i, rst_ni)
+  `SOL_ASSERT(
+      no_read_to_waiting_bank,
+      grant_valid_o && grant_op_o.op == TP_READ |-> !data_wr_wait_i[grant_op_o.line[BANK_W-1:0]],
+      clk_i, rst_ni)
+  `SOL_ASSERT(no_grant_when_disabled, !enable_i |-> grant_o == '0, clk_i, rst_ni)
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : gen_handshake
+    `SOL_ASSERT(op_dropped_after_grant, grant_o[t] |=> !op_valid_i[t], clk_i, rst_ni)
+    `SOL_ASSERT(op_names_tracker, op_valid_i[t] |-> op_i[t].tracker == trk_id_t'(t), clk_i, rst_ni)
+  end
+
+endmodule

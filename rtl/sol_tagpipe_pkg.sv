@@ -1,0 +1,167 @@
+package sol_tagpipe_pkg;
+
+  import sol_pkg::*;
+
+  // row geometry
+  localparam int unsigned TAG_ROWS = LLC_SETS / BANKS;
+  localparam int unsigned TAG_ROW_ADDR_W = LLC_SET_BITS - BANK_W;
+  localparam int unsigned DIR_ROWS = DIR_SETS / BANKS;
+  localparam int unsigned DIR_ROW_ADDR_W = DIR_SET_BITS - BANK_W;
+  localparam int unsigned MARKED_SETS = 4;
+  localparam int unsigned RESERVE_W = 3;
+
+  typedef logic [TAG_ROW_W-1:0] tag_row_t;
+  typedef logic [DIR_ROW_W-1:0] dir_row_t;
+  typedef logic [TAG_ROW_ADDR_W-1:0] tag_row_addr_t;
+  typedef logic [DIR_ROW_ADDR_W-1:0] dir_row_addr_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [TAG_REPL_W-1:0] repl_state_t;
+  typedef logic [DIR_REPL_W-1:0] dir_plru_t;
+  typedef tag_entry_t [LLC_WAYS-1:0] tag_entries_t;
+  typedef dir_entry_t [DIR_WAYS-1:0] dir_entries_t;
+
+  // one array error picked per pass
+  typedef struct packed {
+    logic                  valid;
+    logic                  uncorrectable;
+    way_t                  way;
+    logic [SYNDROME_W-1:0] syndrome;
+  } row_err_t;
+
+  // tag row after compare and ECC
+  typedef struct packed {
+    tag_entries_t entries;
+    way_vec_t     quarantine;
+    repl_state_t  repl;
+    repl_state_t  aged;
+    logic         hit;
+    way_t         hit_way;
+    logic         invalid_valid;
+    way_t         invalid_way;
+    logic         victim_valid;
+    way_t         victim_way;
+    logic         relocated_only;
+    logic         quarantine_any;
+    way_vec_t     lock;
+    row_err_t     err;
+  } tag_look_t;
+
+  // directory row after compare and ECC
+  typedef struct packed {
+    dir_entries_t entries;
+    dir_way_vec_t quarantine;
+    dir_plru_t    plru;
+    logic         hit;
+    dir_way_t     hit_way;
+    logic         free_valid;
+    dir_way_t     free_way;
+    logic         victim_valid;
+    dir_way_t     victim_way;
+    dir_way_vec_t lock;
+    logic         marked;
+    row_err_t     err;
+  } dir_look_t;
+
+  // decision handed to the check stage
+  typedef struct packed {
+    tp_res_t      res;
+    tag_entries_t tag_entries;
+    way_vec_t     tag_quarantine;
+    repl_state_t  repl;
+    dir_entries_t dir_entries;
+    dir_way_vec_t dir_quarantine;
+    dir_plru_t    plru;
+    logic         cam_llc;
+    logic         cam_dir;
+    line_t        victim_line;
+    logic         victim_read;
+    logic         victim_release;
+    logic         count_hit;
+    logic         count_miss;
+    logic         count_incl_victim;
+    logic         count_dir_victim;
+    logic         mark_set;
+    err_rec_t     err;
+  } decision_t;
+
+  // what a written row still claims while its tracker has not loaded the record
+  typedef struct packed {
+    logic     valid;
+    set_t     set;
+    logic     llc_valid;
+    way_t     way;
+    logic     dir_valid;
+    dir_way_t dir_way;
+  } claim_t;
+
+  // lowest set bit of a 16-bit vector
+  function automatic way_t first_way(way_vec_t vec);
+    way_t way;
+    way = '0;
+    for (int w = LLC_WAYS - 1; w >= 0; w--) begin
+      if (vec[w]) begin
+        way = way_t'(w);
+      end
+    end
+    return way;
+  endfunction
+
+  // Tree-PLRU over 16 leaves in heap order (node n has children 2n+1 and 2n+2). A node
+  // bit of 1 sends the next victim to the upper half. The walk takes the pointed half
+  // only when it holds a candidate.
+  function automatic way_t plru_pick(logic [PLRU_W-1:0] state, way_vec_t candidates);
+    way_t        way;
+    int unsigned node;
+    logic        lower_any;
+    logic        upper_any;
+    logic        go_upper;
+    way  = '0;
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      lower_any = 1'b0;
+      upper_any = 1'b0;
+      for (int w = 0; w < LLC_WAYS; w++) begin
+        if ((w >> (WAY_W - level)) == (int'(way) >> (WAY_W - level))) begin
+          if (w[WAY_W-1-level]) begin
+            upper_any |= candidates[w];
+          end else begin
+            lower_any |= candidates[w];
+          end
+        end
+      end
+      go_upper = state[node] ? upper_any : !lower_any;
+      way[WAY_W-1-level] = go_upper;
+      node = go_upper ? 2 * node + 2 : 2 * node + 1;
+    end
+    return way;
+  endfunction
+
+  // point every node on the path away from the way just used
+  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] state, way_t way);
+    logic        [PLRU_W-1:0] next;
+    int unsigned              node;
+    next = state;
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      next[node] = !way[WAY_W-1-level];
+      node = way[WAY_W-1-level] ? 2 * node + 2 : 2 * node + 1;
+    end
+    return next;
+  endfunction
+
+  typedef logic [LLC_WAYS-1:0][RRPV_W-1:0] rrpv_vec_t;
+
+  function automatic logic [RRPV_W-1:0] rrpv_of(repl_state_t state, way_t way);
+    rrpv_vec_t rrpv;
+    rrpv = rrpv_vec_t'(state);
+    return rrpv[way];
+  endfunction
+
+  function automatic repl_state_t rrpv_set(repl_state_t state, way_t way, logic [RRPV_W-1:0] value);
+    rrpv_vec_t rrpv;
+    rrpv = rrpv_vec_t'(state);
+    rrpv[way] = value;
+    return repl_state_t'(rrpv);
+  endfunction
+
+endpackage
