@@ -47,7 +47,7 @@ A line address is PA[47:6] (``line_t``, 42 bits). The slice hash h[2:0] is the X
 Core port
 ---------
 
-Each core has six valid/ready channels. A transfer happens in a cycle in which both valid and ready are high. A sender keeps valid and the payload stable until the transfer. A receiver may drop ready at any time.
+Each core has six valid/ready channels. A transfer happens in a cycle in which both valid and ready are high. A sender keeps valid and the payload stable until the transfer. A receiver may drop ready at any time, and ``core_req_ready_o`` depends on the request's line address in the same cycle, because the request queue is chosen by the slice hash.
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +252,7 @@ Rules for the core
 ~~~~~~~~~~~~~~~~~~
 
 1. At most one outstanding request per line. An Evict or WriteBack counts until its acknowledgement.
-2. WriteBack data is sent after the request's transfer, in the order of the core's WriteBack requests, with the two beats back to back (no other beat between them). Snoop data follows its snoop response in the same way. WriteBack data and snoop data of different lines may interleave at line granularity.
+2. WriteBack data is sent after the request's transfer, in the order of the core's WriteBack requests, with the two beats back to back (no other beat between them), and without waiting for any response. A port accepts a third WriteBack request only after the data of the first has arrived. Snoop data follows its snoop response in the same way. WriteBack data and snoop data of different lines may interleave at line granularity.
 3. Every snoop is accepted and answered whatever the core's outstanding requests. A core never waits for an LLC response before it answers a snoop.
 4. The snoop answers of the table above, including a WriteBack or Evict in flight.
 5. Once the core has accepted the last beat of a data response or a dataless grant, any snoop accepted in a later cycle sees the granted state.

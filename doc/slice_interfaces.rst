@@ -36,7 +36,7 @@ The ingress grants a core only when that core's output queue has room for the wh
 Delivery
 ~~~~~~~~
 
-``deliver_i`` has one bit per tracker. The ingress sets the bit for one cycle when the core accepts the last beat of a data response or a dataless response that the tracker sent (``slc_rdata_t.tracker``, ``slc_rsp_t.tracker``). Several bits can be set in one cycle.
+``deliver_i`` has one bit per tracker. The ingress sets the bit for one cycle, in the cycle after the core accepts the last beat of a data response or a dataless response that the tracker sent (``slc_rdata_t.tracker``, ``slc_rsp_t.tracker``). Several bits can be set in one cycle.
 
 Tracker and tag pipeline
 ------------------------
@@ -143,7 +143,7 @@ Replay. ``RES_REPLAY`` means the operation changed nothing (line compare hit, or
 Data array
 ----------
 
-The tag pipeline issues data reads (``data_rd_valid_o``, ``data_rd_t``) from stage u+5 for operations whose result has ``data_read`` set and for victims read into a writeback entry. A read occupies its sub-bank (set[1:0]) for the two cycles after the request, one beat each, and the pipeline never issues two reads to one sub-bank less than two cycles apart. Read data (``data_rsp_t``) appears at a fixed latency of three cycles per beat after the request, beat 0 first. It goes to the destination named in the request (a tracker's line buffer or a writeback entry).
+The tag pipeline issues data reads (``data_rd_valid_o``, ``data_rd_t``) from stage u+5 for operations whose result has ``data_read`` set and for victims read into a writeback entry. A read occupies its sub-bank (set[1:0]) for the two cycles after the request, one beat each, and the response port carries one beat per cycle. The pipeline therefore never issues two read-capable operations less than two cycles apart, whatever their banks. Read data (``data_rsp_t``) appears at a fixed latency of three cycles per beat after the request, beat 0 first. It goes to the destination named in the request (a tracker's line buffer or a writeback entry).
 
 Writes (``data_wr_t``, one beat) come from the tracker unit with a valid/ready handshake. A write that meets a read on its sub-bank waits. ``wr_wait_o[b]`` is set while a write to sub-bank b has waited more than four cycles, and the pipeline then issues no read-capable operation to bank b until it clears.
 

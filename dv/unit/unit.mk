@@ -1,9 +1,12 @@
 # unit testbenches: dv/unit/NAME/tb_NAME.f with top module tb_NAME
 
-UNITS            ?= common csr tagpipe
+UNITS            ?= common csr ingress tagpipe slice
 UNIT_SEEDS_common = 1 7
 UNIT_SEEDS_csr    = 1 9
 UNIT_SEEDS_tagpipe = 1 2
+UNIT_SEEDS_slice  = 1 2 3 4
+UNIT_SEEDS_ingress = 1 2
+UNIT_EXTRA_ingress = --output-split-cfuncs 3000
 UNIT_EXTRA_csr    = -CFLAGS -I$(CURDIR)/sw/include
 UNIT_VFLAGS       = --binary --timing --assert -Wall -j $(JOBS) $(VLT) \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"

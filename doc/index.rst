@@ -1,0 +1,17 @@
+Solsona-LLC reference manual
+============================
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   overview
+   slice_interfaces
+   ingress
+   tracker
+   tagpipe
+   data_mem
+   protocol_models
+   verification
+   design_review
+   known_issues

@@ -1,0 +1,313 @@
+Ingress
+=======
+
+The ingress (``sol_ingress``) connects the sixteen core ports to the eight slices. On the way in it hashes each request to its home slice, keeps a small queue per core and slice, and sends one request per cycle to each slice against that slice's credits. Write data and snoop responses follow the same crossbar without credits, because a slice always takes them. On the way out it matches slices to cores every cycle for read data, dataless responses and snoops, queues each message at the core port and reports to the slice when the core has taken a response.
+
+All of it runs on ``clk_i`` and is reset by ``rst_ni`` (active low, asynchronous). The only configuration it reads is the active slice count ``cfg_i.slices``.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances
+     - contents
+   * - ``sol_ingress``
+     - 1
+     - ports, delivery decode, the parts below
+   * - ``sol_ingress_port``
+     - 16
+     - one core port: request queues per slice, WriteBack rule, write data buffer, snoop data and snoop response registers, output queues, delivery registers
+   * - ``sol_ingress_outq``
+     - 3 per port
+     - one output queue with its credit counter
+   * - ``sol_ingress_reqxbar``
+     - 1
+     - per slice: credit counter, round-robin arbiters for requests, write data and snoop responses, crossbar registers
+   * - ``sol_ingress_retxbar``
+     - 3
+     - one return channel (rdata, rsp, snp): request masking, grant registers, routing into the output queues
+   * - ``sol_ingress_match``
+     - 1 per return channel
+     - request-grant-accept matcher of slices to cores
+   * - ``sol_ingress_pkg``
+     - package
+     - queue depths and the queue entry types
+
+The common FIFO (``sol_fifo``) holds every queue and the common round-robin arbiter (``sol_rr_arb``) makes every choice.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - use
+   * - ``cfg_i``
+     - in
+     - ``cfg_t``
+     - only ``slices`` is read, for the slice hash
+   * - ``init_done_i``
+     - in
+     - ``logic``
+     - every slice has initialized its arrays
+   * - ``core_*``
+     - both
+     - core port types, one per core
+     - the six core channels of the Interface specification
+   * - ``slc_req_valid_o``, ``slc_req_o``
+     - out
+     - ``slc_req_t`` per slice
+     - one request per cycle, sent against a credit
+   * - ``slc_credit_i``
+     - in
+     - one bit per slice
+     - one credit returned per pulse
+   * - ``slc_wdata_valid_o``, ``slc_wdata_o``
+     - out
+     - ``slc_wdata_t`` per slice
+     - one WriteBack or snoop data beat per cycle
+   * - ``slc_snprsp_valid_o``, ``slc_snprsp_o``
+     - out
+     - ``slc_snprsp_t`` per slice
+     - one snoop response per cycle
+   * - ``slc_deliver_o``
+     - out
+     - ``trk_vec_t`` per slice
+     - delivery reports, one bit per tracker
+   * - ``slc_rdata_offer_i``, ``slc_rsp_offer_i``, ``slc_snp_offer_i``
+     - in
+     - ``core_vec_t`` per slice
+     - cores the slice has a message ready for
+   * - ``slc_rdata_grant_o``, ``slc_rsp_grant_o``, ``slc_snp_grant_o``
+     - out
+     - ``slc_grant_t`` per slice
+     - registered match result
+   * - ``slc_rdata_valid_i``, ``slc_rdata_i``
+     - in
+     - ``slc_rdata_t`` per slice
+     - read data beat answering a grant
+   * - ``slc_rsp_valid_i``, ``slc_rsp_i``
+     - in
+     - ``slc_rsp_t`` per slice
+     - dataless response answering a grant
+   * - ``slc_snp_valid_i``, ``slc_snp_i``
+     - in
+     - ``core_snp_t`` per slice
+     - snoop answering a grant
+
+Requests
+--------
+
+A request is hashed with ``slice_hash(line, cfg_i.slices)`` in the cycle it arrives and enters the two-entry queue that its port keeps for that slice. The queue is bypassed when it is empty (``REQ_QUEUE_BYPASS`` in ``sol_ingress_pkg``), so a request can take part in the slice's arbitration in the cycle in which the core presents it. This puts the hash and the arbitration behind the core's output delay. Clearing the parameter registers every request first, which adds one cycle, so the slice allocates in cycle 3 as in the hit path of the Architecture overview. The port is ready when the queue of the request's slice has room, so ``core_req_ready_o`` depends combinationally on the line of the request presented. A full queue stops only the core that filled it, which holds its refused request until that slice takes one from the queue. Requests of other cores are not affected.
+
+Each slice has a credit counter that starts at zero after reset, counts up on every ``slc_credit_i`` pulse and counts down for every request sent. It never exceeds 48. While it is above zero, a round-robin arbiter picks one of the sixteen queue heads for the slice, and the winner is loaded into the slice's crossbar register, which drives ``slc_req_valid_o`` and ``slc_req_o`` in the next cycle. One credit covers a request and, for a WriteBack, its two data beats. Requests of one core to one slice reach the slice in the order the core sent them. Requests to different slices are not ordered.
+
+WriteBack data
+--------------
+
+The core sends the two beats of a WriteBack after the request and in the order of its WriteBack requests. The port keeps a record of the home slice of each WriteBack whose data is still to come (two records at most) and a two-beat buffer for the data. Each beat is written into the buffer as soon as it arrives, so the core's write data channel is never blocked by a WriteBack that is waiting for a credit.
+
+A WriteBack counts as pending from its acceptance until its request has been loaded into a slice's crossbar register. The port holds at most one pending WriteBack, and it refuses a further WriteBack request (ready low) in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - reason
+   * - a WriteBack is pending
+     - at most one WriteBack may wait for a credit, so that its two beats always fit in the buffer
+   * - two WriteBacks still owe data
+     - the records are full
+
+Other requests are not affected. Beats of the pending WriteBack stay in the buffer until its request has been sent, and are then sent to its slice behind it. Beats of WriteBacks already sent go straight on. A beat therefore reaches its slice at least one cycle after its request, and the beats of one core arrive in the order of that core's WriteBack requests.
+
+A core must send its WriteBack data without waiting for a later request to be accepted, because the third WriteBack in a row is accepted only after the data of the first has arrived.
+
+Snoop responses and snoop data
+------------------------------
+
+A snoop response is accepted into a register at the port and sent to the slice named in its snoop tag. A snoop data beat is accepted into a two-beat buffer of its own and sent to the slice and tracker named in its tag. A snoop data beat is held while the response it belongs to (same tag) is still in the port's response register, so the slice always sees the response first.
+
+The port offers one write data beat per cycle to the crossbar. When both a snoop beat and a buffered WriteBack beat are ready, it alternates between them, so a snoop beat never waits behind more than one WriteBack beat. Each slice takes one write data beat and one snoop response per cycle, chosen round-robin among the ports, through registers that drive ``slc_wdata_*`` and ``slc_snprsp_*``. The response register accepts a new response in the cycle in which its content is taken, and the two data buffers accept a beat whenever they are not full, so a port runs at one transfer per cycle on each channel. The write data ready therefore depends only on registers and on the kind of the beat presented.
+
+Return crossbar
+---------------
+
+The rdata, rsp and snp channels each have their own matcher and grant registers and work the same way. In every cycle a slice offers the set of cores it has a message for. A request from slice s to core c is formed when all of these hold:
+
+* ``init_done_i`` is set,
+* slice s offers core c,
+* the output queue of core c on that channel has room for the whole message,
+* for rdata, slice s and core c were not matched in the previous cycle.
+
+The matcher makes one request-grant-accept pass over these requests. Each core grants one requesting slice with a round-robin pointer, and each slice accepts one of the cores that granted it with a second round-robin pointer. As in iSLIP, a core's grant pointer moves past a slice only when that slice accepts, and a slice's accept pointer moves past the core it accepted. A slice that offers several cores is matched with any of them that grants it, so a core whose queue is full (its ready held low) drops out of the requests and does not stop the slice from sending to the others.
+
+The match is registered and drives ``slc_*_grant_o`` in the next cycle. The slice answers in that cycle with the message and the ingress writes it into the core's output queue. An rdata grant brings beat 0 in the grant cycle and beat 1 in the cycle after it. Because neither the slice nor the core of an rdata match can be matched again in the next cycle, the two beats of a response enter the core's queue in consecutive cycles with nothing between them, and every queue receives at most one beat per cycle.
+
+A slice may answer a grant with valid low when it has withdrawn the item. The ingress then returns the space it had reserved, and for rdata it expects no second beat.
+
+Output queues
+-------------
+
+Each core has one queue per return channel. The head of the queue drives the core's valid and payload. Space is reserved at match time with a credit counter per queue, which starts at the queue depth, drops by the message size at each match, rises by one for each entry the core takes and rises by the message size for a withdrawn grant. A match needs a credit count of at least the message size. The counter is registered, so an entry taken by the core is seen by the matcher one cycle later, and the depths below are the smallest that keep a port at one beat or message per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - depth
+     - message size
+     - entry
+   * - rdata
+     - 4 beats
+     - 2
+     - ``slc_rdata_t`` with the slice and a last-beat flag
+   * - rsp
+     - 3
+     - 1
+     - ``slc_rsp_t`` with the slice
+   * - snp
+     - 3
+     - 1
+     - ``core_snp_t``
+
+Beat 1 of a response is presented in the cycle after the core takes beat 0, and no other beat comes between them. A core that holds ready low only fills its own queues.
+
+Delivery
+--------
+
+When a core takes the last beat of a data response or a dataless response, the port registers the slice and tracker of that message, and ``slc_deliver_o[s][t]`` is set for one cycle in the following cycle. Several bits can be set in one cycle, at most two per core (one from rdata and one from rsp). Snoops are not reported.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - cycles
+     - counted from
+     - to
+   * - request, queue empty, credit available, no contention
+     - 1
+     - transfer at the core port (cycle 0)
+     - ``slc_req_valid_o`` (cycle 1), so the slice allocates in cycle 2
+   * - request, queue not empty
+     - 1 per request ahead of it
+     -
+     -
+   * - write data or snoop response
+     - 2
+     - transfer at the core port
+     - ``slc_wdata_valid_o`` or ``slc_snprsp_valid_o``
+   * - return, no contention and room in the queue
+     - 2
+     - offer seen in cycle N (match, registered at its end)
+     - ``slc_*_grant_o`` and the slice's message in cycle N+1, ``core_*_valid_o`` in cycle N+2
+   * - delivery report
+     - 1
+     - core takes the last beat
+     - ``slc_deliver_o``
+
+In the hit path of the Architecture overview, the ingress has cycles 1 and 2 for a request and cycles 13 and 14 from the offer to the port register. This design hands the request to the slice in cycle 1, one cycle early, and presents the first beat in cycle 15 as planned.
+
+Initialization and reset
+------------------------
+
+Until ``init_done_i`` is set, the ready outputs of req, wdata and snprsp are low, no match is made, and the valid outputs of rsp, rdata and snp therefore stay low. Requests can be accepted in the first cycle in which ``init_done_i`` is set. Every queue, counter, pointer and register that carries control state is reset by ``rst_ni``. The credit counters restart at zero, so the slices must return their credits again after a reset.
+
+Limits
+------
+
+The ingress has no input that stops the ports from accepting requests, and no output that reports its request queues empty. A change of the active slice count therefore relies on the slices holding back their credits, and requests already queued keep the slice they were hashed to. The full quiesce that the slice count change needs is not possible with the present ports.
+
+Assertions
+----------
+
+Every module checks its own handshakes and invariants with the macros of ``sol_assert.svh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - checks
+   * - ``sol_ingress_port``
+     - core valid and payload held until ready, nothing accepted before initialization, one pending WriteBack, WriteBack data only with a record and in beat order, held beats within the buffer, rdata beats back to back with the same transaction id
+   * - ``sol_ingress_outq``
+     - credits plus entries plus reserved entries equal the depth, no reservation without room, no push into a full queue, output held until taken, nothing valid before initialization
+   * - ``sol_ingress_reqxbar``
+     - credit counter at most 48, no credit beyond 48, no request without credit, one grant per slice and channel, each winner comes from its own port
+   * - ``sol_ingress_match``
+     - one match per slice and per core, matches only where requested, a core is matched to the slice it granted
+   * - ``sol_ingress_retxbar``
+     - no grant without an offer or before initialization, no message without a grant, second rdata beat present, one source per core and cycle, no slice or core matched for rdata in consecutive cycles
+   * - ``sol_ingress``
+     - a delivery only for a tracker that has handed over its response, one response in flight per tracker
+
+Unit testbench
+--------------
+
+The testbench in ``dv/unit/ingress`` connects the ingress to sixteen core models and eight slice models. The core models send random requests, WriteBack data and snoop answers (dirty ones with data) and put random backpressure on rsp, rdata and snp. The slice models return credits at random, take requests and write data, answer them after random delays, send random snoops, raise offers at random and occasionally withdraw a granted item. A monitor compares everything that reaches a slice or a core with what was sent: every request per core and slice in order, WriteBack data after its request and in order, snoop responses and snoop data, every returned message with its payload, and every delivery report one cycle after the core took the message. It computes the slice hash with its own implementation of the address mapping rule.
+
+It is built and run from the repository root with::
+
+   verilator --binary --timing --assert --output-split-cfuncs 3000 -CFLAGS -O0 \
+     -f dv/unit/ingress/tb_ingress.f --top-module tb_ingress -Mdir build/ingress/obj -o tb_ingress
+   build/ingress/obj/tb_ingress +seed=1
+
+The C++ is compiled without optimization because the flattened crossbar makes large functions that take several minutes to optimize, while the run itself takes under a minute.
+
+It prints one line per test with the measured figures, then ``N passed, M failed``, and exits with a non-zero status when a test fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what is checked
+   * - initialization
+     - no port is ready and nothing is valid before ``init_done_i``, requests are accepted in its first cycle
+   * - random traffic, 8, 4 and 2 slices
+     - everything above under random load, with each request sent to its home slice under the slice count
+   * - random traffic with withdrawn grants
+     - reservations are returned when a slice withdraws an item
+   * - unloaded latency
+     - request at the slice one cycle after acceptance, read data at the port two cycles after the offer
+   * - uncredited WriteBack
+     - slice 3 has given every credit to open requests and waits on dirty snoop data from core 0, which first sends a WriteBack to slice 3 with its data and a second WriteBack before it answers the snoop. The snoop data must reach slice 3 while neither WriteBack moves, and both must go once the credits return.
+   * - stalled core
+     - every slice streams read data to every core, and the lowest per-slice throughput to the other cores is measured with core 0 holding ready low
+   * - port rate
+     - all eight slices stream read data and responses to one core
+   * - request throughput
+     - sixteen cores send a request every cycle to random slices that return each credit at once, and the mean number of requests per cycle and slice is measured
+   * - reset in traffic
+     - reset under random traffic, then initialization and traffic again
+
+Measured with seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - bound
+     - result
+   * - read data to other cores, core 0 stalled, lowest slice
+     - 0.9 beats per cycle
+     - 1.000
+   * - read data, every core ready, lowest slice
+     - 0.9 beats per cycle
+     - 1.000
+   * - one port fed by every slice
+     - 0.99 beats and 0.99 responses per cycle
+     - 1.000 and 1.000
+   * - requests at saturation, mean over the slices
+     - 0.9 per cycle
+     - 0.946 (lowest slice 0.928)
+
+The request bound is the crossbar load of the hit throughput target (0.45 lines per cycle per slice, one Evict per line read). The read data bound is the return crossbar load of the same target.
