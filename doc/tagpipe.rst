@@ -122,7 +122,7 @@ A tracker is eligible when all of these hold:
 * initialization is done and ``quiesce_i`` is low,
 * no operation on the same directory row was granted one or two cycles before, which also covers the same tag row because two sets that share a tag row share the directory row,
 * no operation to the same bank was granted five cycles before, because that operation's write lands on the edge of this read,
-* for ``TP_READ`` only, no ``TP_READ`` to the same bank was granted one cycle before, ``data_wr_wait_i`` of the bank is low, and ``wb_free_i`` is larger than the number of ``TP_READ`` operations granted in the five cycles before.
+* for ``TP_READ`` only, no ``TP_READ`` was granted one cycle before (the data response carries one beat per cycle), ``data_wr_wait_i`` of the bank is low, and ``wb_free_i`` is larger than the number of ``TP_READ`` operations granted in the five cycles before.
 
 A ``TP_READ`` reserves a writeback entry at issue, because a miss may need one for its victim. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
 
@@ -201,7 +201,7 @@ Data reads and writeback allocations leave the check stage in u+5, after the lin
      - none
      - none
 
-Only ``TP_READ`` reads data, so the issue rule for ``TP_READ`` keeps the reads of one sub-bank at least two cycles apart.
+Only ``TP_READ`` reads data, and the data response carries one beat per cycle, so the issue rule keeps any two ``TP_READ`` operations at least two cycles apart.
 
 Replacement
 -----------

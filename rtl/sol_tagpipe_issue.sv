@@ -117,8 +117,7 @@ module sol_tagpipe_issue
       row_free  = !(issued_q[1].valid && issued_q[1].dir_set == dir_set) &&
                   !(issued_q[2].valid && issued_q[2].dir_set == dir_set);
       bank_free = !(issued_q[HISTORY].valid && issued_q[HISTORY].dir_set[BANK_W-1:0] == bank);
-      data_free = !(issued_q[1].valid && issued_q[1].read &&
-                    issued_q[1].dir_set[BANK_W-1:0] == bank) &&
+      data_free = !(issued_q[1].valid && issued_q[1].read) &&
                   !data_wr_wait_i[bank] && wb_room;
       eligible[t] = enable_i && op_valid_i[t] && row_free && bank_free && (!read || data_free);
     end

@@ -10,3 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sol_pkg.sv" -match "*function variable*"
 // the macro store class lives in the simulation package, and its memory is reached through handles
 lint_off -rule DECLFILENAME -file "*rtl/sim/sol_sim_pkg.sv" -match "*CLASS name*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sim/sol_sim_pkg.sv" -match "*'mem'*"
+
+// the synchronizer's own assertion samples its output on the clock to check that it follows the reset
+lint_off -rule SYNCASYNCNET -file "*rtl/sol_rst_sync.sv"

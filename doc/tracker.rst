@@ -1,0 +1,304 @@
+Tracker and snoop unit
+======================
+
+Each slice has 48 trackers in ``sol_tracker``. A tracker carries one core request from allocation to release. It waits while another tracker works on its line, issues the request's operations to the tag pipeline, gathers the line in its own line buffer, has ``sol_snoop`` send the snoops the result asks for, writes data into the array, requests fills and releases writeback entries in ``sol_mem``, and offers the response to the ingress. It frees itself once the core has accepted the response and every step it started has finished. The signals between these units are specified in the chapter on slice interfaces. This chapter describes the implementation and fixes the points that chapter leaves open.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``sol_tracker_pkg.sv``
+     - tracker states, response states, snoop jobs, the records passed between the tracker modules
+   * - ``sol_tracker.sv``
+     - allocation, credits, write data routing, output arbiters and registers for fills, snoop requests, array writes and writeback releases
+   * - ``sol_tracker_entry.sv``
+     - one tracker: state, operation issue and replay, result handling, location record, snoop jobs, fill, array writes, response state
+   * - ``sol_tracker_cam.sv``
+     - line compare at allocation, wait chains, memory line checks, victim check for the tag pipeline, age order and WriteBack beat matching
+   * - ``sol_tracker_lbuf.sv``
+     - the 48 line buffers in flops, their write sources and two read ports
+   * - ``sol_tracker_out.sv``
+     - per-core selection, data and dataless response offers, beat sequencing
+   * - ``sol_snoop.sv``
+     - snoop records per tracker, per-core offers, response and data collection, completion report, timeout
+
+Tracker states
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - ``ENTRY_FREE``
+     - no request
+   * - ``ENTRY_WAIT``
+     - allocated, waits behind another tracker on its line or for its line to leave ``mem_lines_i``
+   * - ``ENTRY_LOOKUP``
+     - issues ``TP_READ``, ``TP_EVICT`` or ``TP_WRITEBACK``, or waits to replay it
+   * - ``ENTRY_DIR_VICTIM``
+     - holds a directory victim, snoops its holders, issues ``TP_DIR_RELEASE`` and writes the dirty data
+   * - ``ENTRY_SERVE``
+     - lookup done, works through fill, snoops, array writes, writeback release, ``TP_UNDO`` and the response
+
+Work in ``ENTRY_SERVE`` is kept in flags that run in parallel: a pending operation, the primary and inclusion-victim snoop jobs, the AR request, the expected fill and array beats, the array writes, the writeback release and the response state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - response state
+     - meaning
+   * - ``OUT_IDLE``
+     - no response decided yet
+   * - ``OUT_WAIT``
+     - the result fixed the response, its data or snoops are outstanding
+   * - ``OUT_OFFER``
+     - offered to the ingress on ``rdata_offer_o`` or ``rsp_offer_o``
+   * - ``OUT_SENT``
+     - granted and sent, waiting for ``deliver_i``
+   * - ``OUT_DELIVERED``
+     - the core has accepted the response
+
+A tracker frees when it is in ``ENTRY_SERVE`` and ``OUT_DELIVERED`` and nothing it started is outstanding: no operation, snoop, AR, fill beat, array beat, array write, writeback release or WriteBack beat. Because the delivery is registered first, a tracker frees at the earliest in the cycle after ``deliver_i``.
+
+Allocation and credits
+----------------------
+
+A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 48 credits, and it owes one more for every tracker that frees. It sends one credit per cycle on ``credit_o`` while it owes any. Because the ingress sends only against credits, allocation always finds a free tracker. Internal requests (maintenance by address) are not built. They are to take a freed tracker in ``sol_tracker`` before it is counted as a credit, so that they make progress under full load without a reserved tracker.
+
+Line compare and wait chains
+----------------------------
+
+In its allocation cycle a request is compared with the line and the secondary line of every busy tracker, with the secondary line that a tracker takes from the result of that cycle, and with the 64 entries of ``mem_lines_i``.
+
+* A tracker on the line makes the new tracker wait. Every line has at most one tail, the tracker that was last allocated to it or last took it as secondary line. The new tracker records the tail as its predecessor and becomes the tail itself.
+* A match in ``mem_lines_i`` alone makes the new tracker wait for the memory lines.
+* Otherwise the tracker starts its lookup, and its operation is valid in the next cycle.
+
+A waiter is released when its predecessor frees or, if it waits for the predecessor's secondary line, when the predecessor gives that line up. Since every waiter waits for the tracker allocated just before it on its line, waiters on one line are released oldest first. A released waiter and a waiter for memory lines compare their line with ``mem_lines_i`` again, one tracker per cycle in round-robin order, and start when no entry matches. The released waiter is checked as well because the line it waited for can have gone to the writeback buffer as a dirty inclusion victim.
+
+Victim check
+------------
+
+``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters, with the request in the allocation stage, with the request arriving on ``req_i`` and with the secondary line taken from the result of the current cycle. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
+
+Line buffers
+------------
+
+Each tracker has a line buffer of two 256-bit beats with four poison bits each, in flops. A present bit and a snooped bit per beat track its contents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - beat written into
+     - poison
+   * - data array, ``DEST_TRACKER``
+     - tracker ``dest_id``, unless the beat is snooped
+     - from the array
+   * - fill
+     - tracker of the fill, unless the beat is snooped
+     - from RUSER
+   * - WriteBack beat
+     - oldest WriteBack tracker of that core that still lacks a beat, including one allocated in the same cycle
+     - none
+   * - snoop beat
+     - tracker named in the beat, snooped bit set
+     - none
+
+A snoop beat for an inclusion victim goes to the victim's writeback entry on ``wbdata_o`` instead, one cycle after it arrives. The present and snooped bits are cleared at allocation and when a ``TP_READ`` is granted, and a write in the same cycle wins over the clear. One read port feeds the response path and one the array writes.
+
+Sequences
+---------
+
+Read hit (ReadShared, ReadUnique, Upgrade served with data)
+   1. ``TP_READ`` returns ``RES_DONE`` with ``data_read``, the grant, and ``snp_targets`` when other cores hold the line.
+   2. The array beats land in the line buffer in u+8 and u+9.
+   3. With snoop targets, the snoop is sent with ``snp_op``. A dirty answer's beats replace the array beats, and both are then written into the array at the hit way.
+   4. Without snoop targets the response is offered in u+8 (see the next section), otherwise when both beats are present and the snoop is done.
+
+Dataless Upgrade
+   1. ``TP_READ`` returns ``dataless`` and the other sharers in ``snp_targets``.
+   2. SnpInvalidate goes to the sharers.
+   3. ``RSP_GRANT_E`` is offered once every sharer has answered.
+
+Read miss
+   1. ``TP_READ`` returns ``fill``, the way that holds the new tag and E.
+   2. The AR (tracker, line) is sent from a register in u+8 when the AR port is free.
+   3. The fill beats land in the line buffer. When both have arrived without error the response is offered, and both beats are written into the array at the way.
+
+Inclusion victim, during a read miss
+   1. The result has ``vic_valid``. ``vic_line`` becomes the secondary line.
+   2. SnpInvalidate goes to ``vic_targets``. Dirty beats go to entry ``vic_wb`` on ``wbdata_o``.
+   3. Once every holder has answered, ``wb_release_o`` releases the entry, with ``drop`` set when neither ``vic_llc_dirty`` nor a dirty answer was seen.
+   4. The secondary line is given up with the release.
+
+Directory victim
+   1. ``TP_READ`` returns ``RES_DIR_VICTIM``. The location record takes the entry (``dvic_way`` in the requester's directory set), and ``dvic_line`` becomes the secondary line.
+   2. SnpInvalidate goes to ``dvic_targets``. Dirty beats land in the line buffer.
+   3. ``TP_DIR_RELEASE`` is issued with the victim line, ``dir_way`` set to ``dvic_way`` and ``dirty`` set when an answer was dirty.
+   4. Its result clears the directory record. With ``way_valid`` the record names the victim's way, and both beats are written there.
+   5. The record and the secondary line are dropped and ``TP_READ`` is issued again.
+
+Evict
+   1. ``TP_EVICT`` returns ``RES_DONE``, stale or not.
+   2. ``RSP_EVICT_ACK`` is offered at once.
+
+WriteBack
+   1. ``TP_WRITEBACK`` is issued without waiting for the data. The beats are collected whenever they come.
+   2. When the requester was the owner (not ``stale``, ``way_valid``), both beats are written at the way once present. A stale WriteBack's beats are dropped.
+   3. ``RSP_WB_ACK`` is offered after the result. The tracker keeps the line until both beats have arrived and, for the owner, are written.
+
+AXI read error
+   1. A fill beat carries ``err``. Nothing is written into the array.
+   2. When both beats are in, the response is offered with ``err`` set, every word poisoned, zero data and ``GRANT_S``, which grants nothing.
+   3. ``TP_UNDO`` is issued with the way, ``dir_way`` and ``dir_created`` of the miss.
+
+Poisoned miss
+   1. ``TP_READ`` returns ``poison_err``.
+   2. The response is offered at once with ``err`` set and every word poisoned.
+
+Replay
+   1. ``RES_REPLAY`` leaves the tracker waiting for a release: a tracker frees, gives up a secondary line or clears a location record.
+   2. The operation is issued again after the next release, or at once when a release happened while the operation was in the pipeline.
+
+A tracker has at most one snoop in flight. A directory victim's snoop goes first, then the primary snoop of the result, then the inclusion victim's snoop.
+
+Response path and latency
+-------------------------
+
+For each core, ``sol_tracker_out`` keeps a round-robin choice among the trackers that offer a response to that core. ``rdata_offer_o`` and ``rsp_offer_o`` are formed from the registered response states, and the granted core is masked out in the grant cycle. A grant sends the chosen tracker's beat 0 at once and beat 1 in the next cycle from the same tracker. A data response offered early can be chosen only from the cycle after it was first offered, so a grant won by another response of the same core never picks it before its beat 0 is in the line buffer.
+
+The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. This relies on the fixed timing of the data array: the read is issued in u+5 together with the result, and its beats arrive three and four cycles later. An assertion checks that every beat sent is present.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - unit
+     - step of an unloaded read hit
+   * - 2
+     - ingress
+     - request on ``req_i``
+   * - 3
+     - tracker
+     - allocation and line compare
+   * - 4
+     - tag pipeline
+     - issue (u)
+   * - 9
+     - tag pipeline
+     - data read, result registered (u+5)
+   * - 10
+     - tracker
+     - result, early offer armed
+   * - 12
+     - tracker
+     - offer seen by the ingress, beat 0 into the line buffer
+   * - 13
+     - tracker
+     - grant, beat 0 on ``rdata_o``, beat 1 into the line buffer
+   * - 14
+     - tracker, ingress
+     - beat 1 on ``rdata_o``, beat 0 at the core port
+
+From ``req_i`` to beat 0 on ``rdata_o`` an unloaded hit takes 11 cycles, so with the ingress timing of the table the first beat reaches the port 14 cycles after acceptance, against the 16-cycle requirement.
+
+Location records
+----------------
+
+A tracker loads ``loc_o`` from the result and clears it when it frees. The new record is shown on ``loc_o`` in the cycle of the result already, one cycle before it is registered. A directory victim's entry stays in the record until the result of ``TP_DIR_RELEASE``, and the way that receives its dirty data until the data is written. After ``TP_UNDO`` the record still names the invalidated way until the tracker frees, which only keeps that way out of victim choice for a few cycles.
+
+Requests to other units
+-----------------------
+
+Four round-robin arbiters over the trackers each load one output register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - handshake
+     - content
+   * - ``ar_valid_o``, ``ar_o``
+     - valid and ready
+     - tracker and line of a miss
+   * - ``snp_req_*``
+     - valid and ready
+     - snoop operation, line, tracker, target cores
+   * - ``data_wr_valid_o``, ``data_wr_o``
+     - valid and ready
+     - one beat of a line buffer with its set and way, beat 0 of a tracker before beat 1
+   * - ``wb_release_valid_o``, ``wb_release_o``
+     - valid only, one per cycle
+     - writeback entry and drop
+
+Snoop unit
+----------
+
+``sol_snoop`` keeps one record per tracker: operation, line, the cores not yet sent to, the cores not yet answered, the cores that answered held, a dirty flag, a count of snoop data beats and a timer. It accepts one request per cycle, and ``req_ready_o`` is high from the first cycle after reset, because a tracker has at most one snoop in flight.
+
+For every core the unsent snoops form a vector over the trackers, and a round-robin choice per core picks the next one. ``snp_offer_o`` holds the cores with an unsent snoop. A grant sends the chosen tracker's snoop with the tag (``SLICE_ID``, tracker) and masks the core out of the offer in the same cycle.
+
+An answer clears its core's unanswered bit and records held and dirty. Snoop data beats on ``wdata_i`` are counted for the tracker they name, before or after the answer. A record is complete when no core is unanswered and it has counted two beats if an answer was dirty, none otherwise. One completion per cycle is reported on ``done_*`` from a register, which is at least one cycle after the last data beat, so the beats are in the line buffer or on ``wbdata_o`` by then.
+
+The timer counts the cycles in which a core is unanswered. When it reaches ``cfg_i.snoop_timeout`` and the register is not zero, ``err_o`` reports ``ERR_SNOOP_TIMEOUT`` once for that snoop, with its line and the lowest unanswered core, and the snoop keeps waiting. ``set``, ``way`` and ``syndrome`` are zero. When several snoops expire in one cycle, they are reported in turn, one per cycle.
+
+Readings of the interface
+-------------------------
+
+The slice interfaces chapter leaves these points open. The unit implements the following.
+
+* ``loc_o`` shows a record in the cycle of its result, earlier than the tag pipeline needs it.
+* The victim check includes the request arriving on ``req_i``. ``mem_lines_i`` must then show a writeback entry's line from the cycle after its ``wb_alloc_valid_o``.
+* A response waits for every snoop of its request, so an E grant is sent only after every other holder has answered.
+* Fill data is written into the array only when both beats have arrived without error.
+* The WriteBack acknowledgement does not wait for the data. The line stays held until the data is written.
+* The inclusion victim's secondary line is held until its writeback entry is released, not until the tracker frees.
+* ``snp_done_held_i`` is only checked against the targets. No directory entry is rebuilt from it.
+* ``done_valid_o`` comes at least one cycle after the last snoop data beat of the tracker.
+* Array reads from the tag pipeline must be at least two cycles apart over all sub-banks. The early offer, the line buffer and ``sol_data`` carry one beat per cycle.
+
+Assertions
+----------
+
+Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains, a predecessor that still holds the line, credits never above 48 and always equal to the free trackers not yet offered, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
+
+Verification
+------------
+
+The slice test (``dv/unit/slice``) runs the reduced build of one whole slice, with the real tag pipeline, data array, memory interface, snoop unit and tracker. Models stand in for the rest. An ingress model sends requests against credits, routes WriteBack and snoop data beats after their request or answer, grants offers at random (rdata never in two cycles in a row) and reports delivery when a core accepts a response. Sixteen core models keep MESI states and answer snoops by the core rules, including a notice in flight. An AXI4 memory model answers reads out of order after 10 to 50 cycles and can return SLVERR. The lines under test sit in LLC sets 0 and 8, which share a directory set, and in set 1, so that directory victims and inclusion victims are frequent.
+
+Every data response is checked against the latest value of the line and every grant against the states of the other cores. Every dataless grant, acknowledgement and snoop is checked for legality, every error record for its kind, and the AW and W fields for their fixed values. Each run measures an unloaded hit, runs 20,000 cycles of random traffic, waits for every request to finish, reads every line once more, resets the slice, the cores and the memory in mid-traffic, runs again from the first credit after initialization and reads every line again. The seed selects one of four mixes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed mod 4
+     - lines
+     - mix
+   * - 0
+     - 24
+     - hot lines, stores on half of the E grants, many snoops and dataless Upgrades
+   * - 1
+     - 96
+     - LLC and directory victims, dirty victims written back
+   * - 2
+     - 64
+     - 3% of AXI reads fail, so error responses and ``TP_UNDO`` occur
+   * - 3
+     - 80
+     - snoop answers up to 40 cycles late against a timeout of 25 cycles
+
+The test prints the unloaded hit latency and ``N passed, M failed``. It needs the data reads of the tag pipeline two cycles apart over all sub-banks, as stated under readings of the interface. The current tag pipeline spaces them per sub-bank only, so two reads to different sub-banks in consecutive cycles stop the run at an assertion of ``sol_data``. Poisoned array data, quarantined tags and marked directory sets are not exercised.
+
+Not built
+---------
+
+* Internal requests. No maintenance request can take a tracker yet.
+* Relocating and non-inclusive policies. The tracker has no sequence for a relocated victim (one more operation on its home directory set), for passing a line to a relocation slot, for LLC-absent reads and WriteBacks, or for a directory victim without an LLC copy. An assertion requires the classic policy.
+* Locks of relocation slots and the maintenance walker. Only tracker releases trigger a replay.

@@ -1,0 +1,22 @@
++define+SOL_LLC_SET_BITS=4
+-f rtl/sol_sim_macros.f
+-f rtl/sol_common.f
+rtl/sol_tracker_pkg.sv
+rtl/sol_tagpipe_pkg.sv
+rtl/sol_tracker_cam.sv
+rtl/sol_tracker_entry.sv
+rtl/sol_tracker_lbuf.sv
+rtl/sol_tracker_out.sv
+rtl/sol_tracker.sv
+rtl/sol_snoop.sv
+rtl/sol_tagpipe_issue.sv
+rtl/sol_tagpipe_lock.sv
+rtl/sol_tagpipe_lookup.sv
+rtl/sol_tagpipe_decide.sv
+rtl/sol_dir.sv
+rtl/sol_tagpipe.sv
+rtl/sol_data.sv
+rtl/sol_mem_write.sv
+rtl/sol_mem.sv
+rtl/sol_slice.sv
+dv/unit/slice/tb_slice.sv

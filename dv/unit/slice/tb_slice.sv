@@ -1,0 +1,961 @@
+module tb_slice;
+
+  import sol_pkg::*;
+
+  localparam int unsigned SLICE = 3;
+  localparam int unsigned MAX_LINES = 96;
+  localparam int unsigned TXNS = 64;
+  localparam int unsigned LINE_BITS = BEATS * BEAT_W;
+
+  // the ingress adds two cycles before req_i and one after rdata_o
+  localparam int unsigned PORT_CYCLES = 3;
+  localparam int unsigned HIT_TARGET = 16;
+
+  typedef logic [LINE_BITS-1:0] line_data_t;
+
+  // clock and dut
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  cfg_t                          cfg;
+  logic                          idle;
+  logic                          init_done;
+  logic                          req_valid;
+  slc_req_t                      req;
+  logic                          credit;
+  logic                          wdata_valid;
+  slc_wdata_t                    wdata;
+  logic                          snprsp_valid;
+  slc_snprsp_t                   snprsp;
+  trk_vec_t                      deliver;
+  core_vec_t                     rdata_offer;
+  slc_grant_t                    rdata_grant;
+  logic                          rdata_valid;
+  slc_rdata_t                    rdata;
+  core_vec_t                     rsp_offer;
+  slc_grant_t                    rsp_grant;
+  logic                          rsp_valid;
+  slc_rsp_t                      rsp;
+  core_vec_t                     snp_offer;
+  slc_grant_t                    snp_grant;
+  logic                          snp_valid;
+  core_snp_t                     snp;
+  logic                          awvalid;
+  logic                          awready;
+  axi_ax_t                       aw;
+  logic                          wvalid;
+  logic                          wready;
+  axi_w_t                        w;
+  logic                          bvalid;
+  logic                          bready;
+  axi_b_t                        b;
+  logic                          arvalid;
+  logic                          arready;
+  axi_ax_t                       ar;
+  logic                          rvalid;
+  logic                          rready;
+  axi_r_t                        r;
+  slc_event_t                    event_out;
+  err_rec_t    [ERR_SOURCES-1:0] err;
+
+  sol_slice #(
+      .SLICE_ID(SLICE)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .quiesce_i      (1'b0),
+      .idle_o         (idle),
+      .init_done_o    (init_done),
+      .req_valid_i    (req_valid),
+      .req_i          (req),
+      .credit_o       (credit),
+      .wdata_valid_i  (wdata_valid),
+      .wdata_i        (wdata),
+      .snprsp_valid_i (snprsp_valid),
+      .snprsp_i       (snprsp),
+      .deliver_i      (deliver),
+      .rdata_offer_o  (rdata_offer),
+      .rdata_grant_i  (rdata_grant),
+      .rdata_valid_o  (rdata_valid),
+      .rdata_o        (rdata),
+      .rsp_offer_o    (rsp_offer),
+      .rsp_grant_i    (rsp_grant),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_o          (rsp),
+      .snp_offer_o    (snp_offer),
+      .snp_grant_i    (snp_grant),
+      .snp_valid_o    (snp_valid),
+      .snp_o          (snp),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_aw_o     (aw),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_w_o      (w),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_b_i      (b),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_ar_o     (ar),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready),
+      .m_axi_r_i      (r),
+      .event_o        (event_out),
+      .err_o          (err)
+  );
+
+  // bookkeeping
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned cycle;
+  int unsigned seed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // traffic knobs, chosen from the seed
+
+  int unsigned line_count;
+  int unsigned store_percent;
+  int unsigned read_error_percent;
+  int unsigned snoop_delay;
+  int unsigned snoop_timeout;
+  bit          traffic;
+
+  // reference: the latest value of every line and what every core holds
+
+  typedef enum int {
+    C_I,
+    C_S,
+    C_E,
+    C_M
+  } cstate_e;
+
+  typedef enum int {
+    P_NONE,
+    P_READ_SHARED,
+    P_READ_UNIQUE,
+    P_UPGRADE,
+    P_EVICT,
+    P_WRITEBACK
+  } pend_e;
+
+  line_t       lines           [MAX_LINES];
+  line_data_t  latest          [MAX_LINES];
+  cstate_e     state           [NUM_CORES] [MAX_LINES];
+  pend_e       pend            [NUM_CORES] [MAX_LINES];
+  int unsigned pend_cycle      [NUM_CORES] [MAX_LINES];
+  line_data_t  held            [NUM_CORES] [MAX_LINES];
+  int unsigned txn_line        [NUM_CORES] [     TXNS];
+  bit          txn_busy        [NUM_CORES] [     TXNS];
+  int unsigned req_cycle       [NUM_CORES] [     TXNS];
+  int unsigned version;
+
+  int unsigned data_responses;
+  int unsigned err_responses;
+  int unsigned dataless_grants;
+  int unsigned acks;
+  int unsigned snoops;
+  int unsigned dirty_answers;
+  int unsigned timeouts;
+  int unsigned hits;
+  int unsigned misses;
+  int unsigned incl_victims;
+  int unsigned dir_victims;
+  int unsigned axi_reads;
+  int unsigned axi_writes;
+
+  // memory holds the line address in every word, a store adds the core and a version
+  function automatic line_data_t initial_value(line_t line);
+    line_data_t value;
+    for (int k = 0; k < LINE_BITS / WORD_W; k++) begin
+      value[k*WORD_W+:WORD_W] = {line, 22'(k)};
+    end
+    return value;
+  endfunction
+
+  function automatic line_data_t store_value(line_t line, core_id_t core);
+    line_data_t value;
+    version++;
+    for (int k = 0; k < LINE_BITS / WORD_W; k++) begin
+      value[k*WORD_W+:WORD_W] = {line, 22'(k)} ^ {20'(0), core, version, 8'(k)};
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned index_of(line_t line);
+    for (int unsigned i = 0; i < line_count; i++) begin
+      if (lines[i] == line) return i;
+    end
+    check(1'b0, $sformatf("line %h is not under test", line));
+    return 0;
+  endfunction
+
+  function automatic int free_txn(core_id_t core);
+    for (int k = 0; k < TXNS; k++) begin
+      if (!txn_busy[core][k]) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit any_pending();
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      for (int unsigned i = 0; i < line_count; i++) begin
+        if (pend[c][i] != P_NONE) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // queues between the core models and the slice
+
+  typedef struct {
+    slc_snprsp_t answer;
+    bit          dirty;
+    line_data_t  data;
+  } answer_t;
+
+  typedef struct {
+    core_snp_t   snoop;
+    int unsigned due;
+  } snoop_t;
+
+  typedef struct {
+    bit          data;
+    trk_id_t     tracker;
+    core_id_t    core;
+    slc_rdata_t  beat0;
+    slc_rdata_t  beat1;
+    slc_rsp_t    rsp;
+    int unsigned due;
+  } arrival_t;
+
+  slc_req_t    req_queue   [        $];
+  slc_wdata_t  wdata_queue [NUM_CORES] [$];
+  int unsigned wdata_due   [NUM_CORES] [$];
+  answer_t     answer_queue[        $];
+  snoop_t      snoop_queue [NUM_CORES] [$];
+  arrival_t    arrivals    [        $];
+
+  // core model
+
+  task automatic issue(core_id_t core, int unsigned index, req_op_e op);
+    slc_req_t q;
+    int       txn;
+    txn = free_txn(core);
+    if (txn < 0) return;
+    q.core = core;
+    q.op   = op;
+    q.line = lines[index];
+    q.txn  = txn_t'(txn);
+    q.part = '0;
+    unique case (op)
+      REQ_READ_SHARED: pend[core][index] = P_READ_SHARED;
+      REQ_READ_UNIQUE: pend[core][index] = P_READ_UNIQUE;
+      REQ_UPGRADE:     pend[core][index] = P_UPGRADE;
+      REQ_EVICT: begin
+        pend[core][index]  = P_EVICT;
+        state[core][index] = C_I;
+      end
+      default: begin
+        pend[core][index]  = P_WRITEBACK;
+        state[core][index] = C_I;
+      end
+    endcase
+    txn_busy[core][txn] = 1'b1;
+    txn_line[core][txn] = index;
+    pend_cycle[core][index] = cycle;
+    req_queue.push_back(q);
+  endtask
+
+  task automatic core_step();
+    core_id_t    core;
+    int unsigned index;
+    core  = core_id_t'(rand_range(0, NUM_CORES - 1));
+    index = rand_range(0, line_count - 1);
+    if (pend[core][index] != P_NONE) return;
+    unique case (state[core][index])
+      C_I:     issue(core, index, chance(50) ? REQ_READ_SHARED : REQ_READ_UNIQUE);
+      C_S:     issue(core, index, chance(50) ? REQ_UPGRADE : REQ_EVICT);
+      C_E: begin
+        if (chance(25)) begin
+          held[core][index]  = store_value(lines[index], core);
+          latest[index]      = held[core][index];
+          state[core][index] = C_M;
+        end else begin
+          issue(core, index, REQ_EVICT);
+        end
+      end
+      default: issue(core, index, REQ_WRITEBACK);
+    endcase
+  endtask
+
+  task automatic accept_data(arrival_t a);
+    txn_t        txn;
+    int unsigned index;
+    core_id_t    core;
+    line_data_t  value;
+    core  = a.core;
+    txn   = a.beat0.beat.txn;
+    value = {a.beat1.beat.data, a.beat0.beat.data};
+    if (!txn_busy[core][txn]) begin
+      check(1'b0, $sformatf("data response for idle txn %0d of core %0d", txn, core));
+      return;
+    end
+    index = txn_line[core][txn];
+    check(pend[core][index] inside {P_READ_SHARED, P_READ_UNIQUE, P_UPGRADE}, $sformatf(
+          "data response to core %0d without a read of line %0d", core, index));
+    check(a.beat0.beat.err == a.beat1.beat.err && a.beat0.beat.state == a.beat1.beat.state,
+          "beats of one response differ in err or state");
+    if (a.beat0.beat.err) begin
+      check(read_error_percent != 0, $sformatf("error response to core %0d line %0d", core, index));
+      check(a.beat0.beat.poison == '1 && a.beat1.beat.poison == '1,
+            "error response not fully poisoned");
+      state[core][index] = C_I;
+      err_responses++;
+    end else begin
+      check(value == latest[index], $sformatf(
+            "core %0d line %0d read %h, latest %h", core, index, value[63:0], latest[index][63:0]));
+      check(a.beat0.beat.poison == '0 && a.beat1.beat.poison == '0, "poisoned data response");
+      if (a.beat0.beat.state == GRANT_E) begin
+        for (int unsigned o = 0; o < NUM_CORES; o++) begin
+          if (o != int'(core)) begin
+            check(state[o][index] == C_I, $sformatf(
+                  "E to core %0d while core %0d holds line %0d", core, o, index));
+          end
+        end
+        state[core][index] = C_E;
+      end else begin
+        check(pend[core][index] == P_READ_SHARED, "S granted to a unique request");
+        for (int unsigned o = 0; o < NUM_CORES; o++) begin
+          check(!(state[o][index] inside {C_E, C_M}), $sformatf(
+                "S to core %0d while core %0d owns line %0d", core, o, index));
+        end
+        state[core][index] = C_S;
+      end
+      held[core][index] = value;
+      if (state[core][index] == C_E && store_percent != 0 && chance(store_percent)) begin
+        held[core][index]  = store_value(lines[index], core);
+        latest[index]      = held[core][index];
+        state[core][index] = C_M;
+      end
+    end
+    data_responses++;
+    pend[core][index]   = P_NONE;
+    txn_busy[core][txn] = 1'b0;
+  endtask
+
+  task automatic accept_rsp(arrival_t a);
+    txn_t        txn;
+    int unsigned index;
+    core_id_t    core;
+    core = a.core;
+    txn  = a.rsp.rsp.txn;
+    if (!txn_busy[core][txn]) begin
+      check(1'b0, $sformatf("response for idle txn %0d of core %0d", txn, core));
+      return;
+    end
+    index = txn_line[core][txn];
+    check(!a.rsp.rsp.err, "dataless response with err");
+    unique case (a.rsp.rsp.kind)
+      RSP_GRANT_E: begin
+        check(pend[core][index] == P_UPGRADE && state[core][index] == C_S, $sformatf(
+              "dataless E to core %0d that is no sharer of line %0d", core, index));
+        for (int unsigned o = 0; o < NUM_CORES; o++) begin
+          if (o != int'(core)) begin
+            check(state[o][index] == C_I, $sformatf(
+                  "E to core %0d while core %0d holds line %0d", core, o, index));
+          end
+        end
+        state[core][index] = C_E;
+        dataless_grants++;
+      end
+      RSP_EVICT_ACK: check(pend[core][index] == P_EVICT, "Evict acknowledgement without Evict");
+      RSP_WB_ACK:
+      check(pend[core][index] == P_WRITEBACK, "WriteBack acknowledgement without WriteBack");
+      default: check(1'b0, "unknown response kind");
+    endcase
+    if (a.rsp.rsp.kind != RSP_GRANT_E) acks++;
+    pend[core][index]   = P_NONE;
+    txn_busy[core][txn] = 1'b0;
+  endtask
+
+  // the answers of the core rules, including a notice in flight
+  task automatic accept_snoop(core_id_t core, core_snp_t s);
+    int unsigned index;
+    answer_t     a;
+    index = index_of(s.line);
+    check(s.tag.slice == slice_id_t'(SLICE), "snoop tag names another slice");
+    a.answer.core    = core;
+    a.answer.tracker = s.tag.tracker;
+    a.answer.held    = 1'b1;
+    a.answer.dirty   = 1'b0;
+    a.dirty          = 1'b0;
+    a.data           = '0;
+    if (pend[core][index] == P_WRITEBACK) begin
+      a.answer.dirty = 1'b1;
+      a.dirty        = 1'b1;
+      a.data         = held[core][index];
+    end else if (pend[core][index] == P_EVICT) begin
+      a.answer.held = 1'b0;
+    end else begin
+      check(state[core][index] != C_I, $sformatf(
+            "snoop to core %0d that holds nothing of line %0d", core, index));
+      check(!(s.op == SNP_DOWNGRADE && state[core][index] == C_S), "SnpDowngrade to a sharer");
+      if (state[core][index] == C_M) begin
+        a.answer.dirty = 1'b1;
+        a.dirty        = 1'b1;
+        a.data         = held[core][index];
+      end
+      if (state[core][index] == C_I) begin
+        a.answer.held = 1'b0;
+      end else if (s.op == SNP_DOWNGRADE) begin
+        state[core][index] = C_S;
+      end else begin
+        state[core][index] = C_I;
+      end
+    end
+    if (a.dirty) dirty_answers++;
+    snoops++;
+    answer_queue.push_back(a);
+  endtask
+
+  // ingress model
+
+  task automatic push_beats(core_id_t core, wdata_kind_e kind, trk_id_t tracker, line_data_t data);
+    slc_wdata_t beat;
+    beat.core    = core;
+    beat.kind    = kind;
+    beat.tracker = tracker;
+    for (int k = 0; k < BEATS; k++) begin
+      beat.beat = k[0];
+      beat.data = data[k*BEAT_W+:BEAT_W];
+      wdata_queue[core].push_back(beat);
+      wdata_due[core].push_back(cycle + 1);
+    end
+  endtask
+
+  function automatic slc_grant_t pick_grant(core_vec_t offer, bit allowed);
+    slc_grant_t grant;
+    int         cores [$];
+    grant = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (offer[c]) cores.push_back(c);
+    end
+    if (allowed && cores.size() > 0 && chance(80)) begin
+      grant.valid = 1'b1;
+      grant.core  = core_id_t'(cores[rand_range(0, cores.size()-1)]);
+    end
+    return grant;
+  endfunction
+
+  int unsigned credits;
+  int unsigned wdata_next;
+  bit          beat1_expected;
+  arrival_t    data_arrival;
+  int unsigned hit_latency;
+
+  task automatic ingress_cycle();
+    trk_vec_t delivered;
+
+    if (credit) credits++;
+
+    // requests against credits
+    if (credits > 0 && req_queue.size() > 0 && chance(80)) begin
+      slc_req_t q;
+      q = req_queue.pop_front();
+      req_valid <= 1'b1;
+      req       <= q;
+      req_cycle[q.core][q.txn] = cycle + 1;
+      credits--;
+      if (q.op == REQ_WRITEBACK) begin
+        push_beats(q.core, WDATA_WRITEBACK, '0, held[q.core][index_of(q.line)]);
+      end
+    end else begin
+      req_valid <= 1'b0;
+    end
+
+    // snoop answers, the dirty data follows
+    if (answer_queue.size() > 0 && chance(70)) begin
+      answer_t a;
+      a = answer_queue.pop_front();
+      snprsp_valid <= 1'b1;
+      snprsp       <= a.answer;
+      if (a.dirty) push_beats(a.answer.core, WDATA_SNOOP, a.answer.tracker, a.data);
+    end else begin
+      snprsp_valid <= 1'b0;
+    end
+
+    // write data, one beat a cycle, each core's beats in order
+    wdata_valid <= 1'b0;
+    if (chance(85)) begin
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        int unsigned c;
+        c = (wdata_next + k) % NUM_CORES;
+        if (wdata_queue[c].size() > 0 && wdata_due[c][0] <= cycle) begin
+          wdata_valid <= 1'b1;
+          wdata       <= wdata_queue[c].pop_front();
+          void'(wdata_due[c].pop_front());
+          wdata_next = c + 1;
+          break;
+        end
+      end
+    end
+
+    // data responses, beat 1 right after beat 0
+    if (rdata_valid) begin
+      if (beat1_expected) begin
+        check(rdata.beat.beat && rdata.tracker == data_arrival.tracker,
+              "beat 1 does not follow beat 0");
+        data_arrival.beat1 = rdata;
+        data_arrival.due   = cycle + rand_range(0, 3);
+        arrivals.push_back(data_arrival);
+        beat1_expected = 1'b0;
+      end else begin
+        check(rdata_grant.valid && !rdata.beat.beat, "data beat 0 without a grant");
+        data_arrival.data    = 1'b1;
+        data_arrival.tracker = rdata.tracker;
+        data_arrival.core    = rdata_grant.core;
+        data_arrival.beat0   = rdata;
+        beat1_expected       = 1'b1;
+        if (cycle - req_cycle[rdata_grant.core][rdata.beat.txn] < hit_latency) begin
+          hit_latency = cycle - req_cycle[rdata_grant.core][rdata.beat.txn];
+        end
+      end
+    end else if (beat1_expected) begin
+      check(1'b0, "data beat 1 missing");
+      beat1_expected = 1'b0;
+    end
+    if (rsp_valid) begin
+      arrival_t a;
+      check(rsp_grant.valid, "dataless response without a grant");
+      a.data    = 1'b0;
+      a.tracker = rsp.tracker;
+      a.core    = rsp_grant.core;
+      a.rsp     = rsp;
+      a.due     = cycle + rand_range(0, 3);
+      arrivals.push_back(a);
+    end
+    if (snp_valid) begin
+      snoop_t s;
+      check(snp_grant.valid, "snoop without a grant");
+      s.snoop = snp;
+      s.due   = cycle + rand_range(0, snoop_delay);
+      snoop_queue[snp_grant.core].push_back(s);
+    end
+
+    // grants for the offers of this cycle, never rdata in two cycles in a row
+    rdata_grant <= pick_grant(rdata_offer, !rdata_grant.valid);
+    rsp_grant   <= pick_grant(rsp_offer, 1'b1);
+    snp_grant   <= pick_grant(snp_offer, 1'b1);
+
+    // the cores accept responses and snoops, delivery reports follow acceptance
+    delivered = '0;
+    for (int i = 0; i < arrivals.size(); i++) begin
+      if (arrivals[i].due <= cycle) begin
+        if (arrivals[i].data) begin
+          accept_data(arrivals[i]);
+        end else begin
+          accept_rsp(arrivals[i]);
+        end
+        delivered[arrivals[i].tracker] = 1'b1;
+        arrivals.delete(i);
+        i--;
+      end
+    end
+    deliver <= delivered;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      while (snoop_queue[c].size() > 0 && snoop_queue[c][0].due <= cycle) begin
+        snoop_t s;
+        s = snoop_queue[c].pop_front();
+        accept_snoop(core_id_t'(c), s.snoop);
+      end
+    end
+
+    // events and error records
+    if (event_out.hit) hits++;
+    if (event_out.miss) misses++;
+    if (event_out.incl_victim) incl_victims++;
+    if (event_out.dir_victim) dir_victims++;
+    if (event_out.relocation) check(1'b0, "relocation event in the classic policy");
+    for (int k = 0; k < ERR_SOURCES; k++) begin
+      if (err[k].valid) begin
+        if (k == int'(ERR_SRC_SNOOP) && err[k].kind == ERR_SNOOP_TIMEOUT) begin
+          timeouts++;
+          check(snoop_timeout != 0, "snoop timeout reported");
+        end else begin
+          check(k == int'(ERR_SRC_MEM) && err[k].kind == ERR_AXI_READ && read_error_percent != 0,
+                $sformatf("error record of kind %0d from source %0d", err[k].kind, k));
+        end
+      end
+    end
+  endtask
+
+  // memory model: random latency, reads out of order, optional read errors
+
+  typedef struct {
+    axi_ax_t     addr;
+    int unsigned due;
+    int unsigned beat;
+  } read_t;
+
+  typedef struct {
+    axi_b_t      b;
+    int unsigned due;
+  } write_rsp_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    line_t               line;
+  } write_addr_t;
+
+  typedef struct {
+    beat_data_t data;
+    logic       last;
+  } write_beat_t;
+
+  read_t       read_queue[     $];
+  write_addr_t aw_queue  [     $];
+  write_beat_t w_queue   [     $];
+  write_rsp_t  b_queue   [     $];
+  line_data_t  memory    [line_t];
+
+  function automatic line_data_t memory_read(line_t line);
+    if (memory.exists(line)) return memory[line];
+    return initial_value(line);
+  endfunction
+
+  task automatic memory_cycle();
+    if (arvalid && arready) begin
+      read_t rd;
+      rd.addr = ar;
+      rd.due  = cycle + rand_range(10, 50);
+      rd.beat = 0;
+      read_queue.push_back(rd);
+      axi_reads++;
+    end
+    arready <= chance(80);
+
+    if (awvalid && awready) begin
+      write_addr_t wa;
+      check(
+          aw.len == 8'(BEATS - 1) && aw.size == 3'd5 && aw.burst == AXI_BURST_INCR &&
+            aw.lock == 1'b0 && aw.cache == 4'b0011 && aw.prot == '0 && aw.qos == '0 &&
+            aw.user == 1'b0 && aw.addr[LINE_OFFSET_W-1:0] == '0,
+          "AW fields");
+      wa.id   = aw.id;
+      wa.line = line_t'(aw.addr >> LINE_OFFSET_W);
+      aw_queue.push_back(wa);
+    end
+    awready <= chance(80);
+    if (wvalid && wready) begin
+      write_beat_t wb;
+      check(w.strb == '1 && w.user == '0, "W strobes or poison");
+      wb.data = w.data;
+      wb.last = w.last;
+      w_queue.push_back(wb);
+    end
+    wready <= chance(80);
+    if (aw_queue.size() > 0 && w_queue.size() >= BEATS) begin
+      write_addr_t a;
+      write_beat_t first;
+      write_beat_t last;
+      write_rsp_t  wr;
+      a     = aw_queue.pop_front();
+      first = w_queue.pop_front();
+      last  = w_queue.pop_front();
+      check(!first.last && last.last, "WLAST not on the second beat");
+      memory[a.line] = {last.data, first.data};
+      wr.b.id   = a.id;
+      wr.b.resp = AXI_RESP_OKAY;
+      wr.due    = cycle + rand_range(5, 35);
+      b_queue.push_back(wr);
+      axi_writes++;
+    end
+
+    if (!rvalid || rready) begin
+      int pick;
+      pick = -1;
+      for (int i = 0; i < read_queue.size(); i++) begin
+        if (read_queue[i].due <= cycle) begin
+          pick = i;
+          break;
+        end
+      end
+      if (pick >= 0 && chance(80)) begin
+        line_data_t value;
+        value = memory_read(line_t'(read_queue[pick].addr.addr >> LINE_OFFSET_W));
+        rvalid <= 1'b1;
+        r.id   <= read_queue[pick].addr.id;
+        r.data <= value[read_queue[pick].beat*BEAT_W+:BEAT_W];
+        r.resp <= chance(read_error_percent) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        r.last <= read_queue[pick].beat == BEATS - 1;
+        r.user <= '0;
+        if (read_queue[pick].beat == BEATS - 1) begin
+          read_queue.delete(pick);
+        end else begin
+          read_queue[pick].beat++;
+        end
+      end else begin
+        rvalid <= 1'b0;
+      end
+    end
+
+    if (!bvalid || bready) begin
+      if (b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+        write_rsp_t wr;
+        wr = b_queue.pop_front();
+        bvalid <= 1'b1;
+        b      <= wr.b;
+      end else begin
+        bvalid <= 1'b0;
+      end
+    end
+  endtask
+
+  // run
+
+  task automatic wait_idle(int unsigned limit, string what);
+    int unsigned start;
+    start = cycle;
+    while (any_pending() && cycle - start < limit) @(posedge clk);
+    check(!any_pending(), $sformatf("%s not finished within %0d cycles", what, limit));
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      for (int unsigned i = 0; i < line_count; i++) begin
+        if (pend[c][i] != P_NONE) begin
+          $display("  core %0d line %0d request %s since cycle %0d", c, i, pend[c][i].name(),
+                   pend_cycle[c][i]);
+        end
+      end
+    end
+  endtask
+
+  task automatic final_reads();
+    for (int unsigned i = 0; i < line_count; i++) begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (state[c][i] == C_I && pend[c][i] == P_NONE && free_txn(core_id_t'(c)) >= 0) begin
+          issue(core_id_t'(c), i, REQ_READ_SHARED);
+          break;
+        end
+      end
+    end
+    wait_idle(20000, "final reads");
+  endtask
+
+  // a reset discards the cache, so the cores and the memory are reset with the slice
+  task automatic reset_all();
+    rst_n <= 1'b0;
+    req_valid <= 1'b0;
+    wdata_valid <= 1'b0;
+    snprsp_valid <= 1'b0;
+    deliver <= '0;
+    rdata_grant <= '0;
+    rsp_grant <= '0;
+    snp_grant <= '0;
+    arready <= 1'b0;
+    awready <= 1'b0;
+    wready <= 1'b0;
+    rvalid <= 1'b0;
+    bvalid <= 1'b0;
+    @(posedge clk);
+    req_queue.delete();
+    answer_queue.delete();
+    arrivals.delete();
+    read_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    b_queue.delete();
+    memory.delete();
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      wdata_queue[c].delete();
+      wdata_due[c].delete();
+      snoop_queue[c].delete();
+      for (int k = 0; k < TXNS; k++) txn_busy[c][k] = 1'b0;
+    end
+    for (int unsigned i = 0; i < line_count; i++) begin
+      latest[i] = initial_value(lines[i]);
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        state[c][i] = C_I;
+        pend[c][i]  = P_NONE;
+      end
+    end
+    credits        = 0;
+    beat1_expected = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    int unsigned store;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // hot lines, victims of both kinds, read errors, slow snoops
+    unique case (seed % 4)
+      0: begin
+        line_count = 24;
+        store_percent = 50;
+        read_error_percent = 0;
+        snoop_delay = 6;
+        snoop_timeout = 0;
+      end
+      1: begin
+        line_count = 96;
+        store_percent = 40;
+        read_error_percent = 0;
+        snoop_delay = 6;
+        snoop_timeout = 0;
+      end
+      2: begin
+        line_count = 64;
+        store_percent = 30;
+        read_error_percent = 3;
+        snoop_delay = 6;
+        snoop_timeout = 0;
+      end
+      default: begin
+        line_count = 80;
+        store_percent = 20;
+        read_error_percent = 0;
+        snoop_delay = 40;
+        snoop_timeout = 25;
+      end
+    endcase
+
+    // lines in LLC sets 0 and 8, which share directory set 0, and in set 1
+    for (int unsigned i = 0; i < line_count; i++) begin
+      lines[i]  = line_t'({32'(i / 3 + 5), 4'(i % 3 == 0 ? 0 : i % 3 == 1 ? 8 : 1)});
+      latest[i] = initial_value(lines[i]);
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        state[c][i] = C_I;
+        pend[c][i]  = P_NONE;
+      end
+    end
+
+    cfg               = '0;
+    cfg.incl          = POLICY_CLASSIC;
+    cfg.repl          = seed % 2 == 0 ? REPL_SRRIP : REPL_PLRU;
+    cfg.slices        = SLICES_8;
+    cfg.reloc_limit   = 4'd4;
+    cfg.snoop_timeout = SNOOP_TIMEOUT_W'(snoop_timeout);
+    for (int p = 0; p < NUM_PARTS; p++) cfg.part_mask[p] = '1;
+
+    passed         = 0;
+    failed         = 0;
+    cycle          = 0;
+    credits        = 0;
+    wdata_next     = 0;
+    beat1_expected = 1'b0;
+    hit_latency    = '1;
+    traffic        = 1'b0;
+    rst_n          = 1'b0;
+    req_valid      = 1'b0;
+    wdata_valid    = 1'b0;
+    snprsp_valid   = 1'b0;
+    deliver        = '0;
+    rdata_grant    = '0;
+    rsp_grant      = '0;
+    snp_grant      = '0;
+    arready        = 1'b0;
+    awready        = 1'b0;
+    wready         = 1'b0;
+    rvalid         = 1'b0;
+    bvalid         = 1'b0;
+    r              = '0;
+    b              = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      forever begin
+        @(posedge clk);
+        cycle++;
+        if (rst_n) begin
+          if (traffic && chance(60)) core_step();
+          ingress_cycle();
+          memory_cycle();
+        end
+      end
+    join_none
+
+    wait (init_done);
+    repeat (60) @(posedge clk);
+
+    // an unloaded hit: miss, Evict, then read the line again, without stores
+    store = store_percent;
+    store_percent = 0;
+    issue(core_id_t'(0), 0, REQ_READ_SHARED);
+    wait_idle(500, "first read");
+    issue(core_id_t'(0), 0, REQ_EVICT);
+    wait_idle(500, "Evict");
+    hit_latency = '1;
+    issue(core_id_t'(0), 0, REQ_READ_SHARED);
+    wait_idle(500, "hit");
+    check(hit_latency + PORT_CYCLES <= HIT_TARGET, $sformatf(
+          "unloaded hit takes %0d cycles at the port", hit_latency + PORT_CYCLES));
+    $display("unloaded hit: %0d cycles from req_i to beat 0 on rdata_o, %0d at the port",
+             hit_latency, hit_latency + PORT_CYCLES);
+
+    // random traffic, then every request must finish
+    store_percent = store;
+    traffic = 1'b1;
+    repeat (20000) @(posedge clk);
+    traffic = 1'b0;
+    wait_idle(20000, "random traffic");
+
+    // read every line once more from a core that does not hold it
+    final_reads();
+
+    // reset in mid-traffic, then traffic from the first cycle in which credits come back
+    traffic = 1'b1;
+    repeat (rand_range(500, 3000)) @(posedge clk);
+    traffic = 1'b0;
+    reset_all();
+    traffic = 1'b1;
+    wait (init_done);
+    repeat (5000) @(posedge clk);
+    traffic = 1'b0;
+    wait_idle(20000, "traffic after reset");
+    final_reads();
+    repeat (10) @(posedge clk);
+    check(idle, "tag pipeline busy at the end");
+
+    check(read_error_percent == 0 || err_responses > 0, "no error response seen");
+    check(snoop_timeout == 0 || timeouts > 0, "no snoop timeout seen");
+
+    $display("lines %0d: %0d data responses (%0d with err), %0d dataless grants, %0d acks",
+             line_count, data_responses, err_responses, dataless_grants, acks);
+    $display("%0d snoops (%0d dirty, %0d timeouts), %0d hits, %0d misses, %0d inclusion victims",
+             snoops, dirty_answers, timeouts, hits, misses, incl_victims);
+    $display("%0d directory victims, %0d AXI reads, %0d AXI writes", dir_victims, axi_reads,
+             axi_writes);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "slice test failed");
+    $finish;
+  end
+
+endmodule

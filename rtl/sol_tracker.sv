@@ -1,0 +1,609 @@
+`include "sol_assert.svh"
+
+module sol_tracker
+  import sol_pkg::*;
+  import sol_tracker_pkg::*;
+#(
+    parameter int unsigned SLICE_ID = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // only the inclusion policy is read, in an assertion
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic init_done_i,
+
+    // requests and write data
+    input  logic       req_valid_i,
+    input  slc_req_t   req_i,
+    output logic       credit_o,
+    input  logic       wdata_valid_i,
+    input  slc_wdata_t wdata_i,
+    input  trk_vec_t   deliver_i,
+
+    // responses
+    output core_vec_t  rdata_offer_o,
+    input  slc_grant_t rdata_grant_i,
+    output logic       rdata_valid_o,
+    output slc_rdata_t rdata_o,
+    output core_vec_t  rsp_offer_o,
+    input  slc_grant_t rsp_grant_i,
+    output logic       rsp_valid_o,
+    output slc_rsp_t   rsp_o,
+
+    // tag pipeline
+    output logic     [TRACKERS-1:0] op_valid_o,
+    output tp_op_t   [TRACKERS-1:0] op_o,
+    input  logic     [TRACKERS-1:0] op_grant_i,
+    output loc_rec_t [TRACKERS-1:0] loc_o,
+    input  logic                    res_valid_i,
+    input  tp_res_t                 res_i,
+    input  logic                    cam_valid_i,
+    input  line_t    [         1:0] cam_line_i,
+    input  logic     [         1:0] cam_line_valid_i,
+    output logic                    cam_hit_o,
+
+    // data array
+    input  logic         data_rsp_valid_i,
+    input  data_rd_rsp_t data_rsp_i,
+    output logic         data_wr_valid_o,
+    output data_wr_t     data_wr_o,
+    input  logic         data_wr_ready_i,
+
+    // memory
+    output logic                            ar_valid_o,
+    output mem_ar_t                         ar_o,
+    input  logic                            ar_ready_i,
+    input  logic                            fill_valid_i,
+    input  mem_fill_t                       fill_i,
+    output logic                            wbdata_valid_o,
+    output mem_wbdata_t                     wbdata_o,
+    output logic                            wb_release_valid_o,
+    output mem_wb_release_t                 wb_release_o,
+    input  mem_line_t       [MEM_LINES-1:0] mem_lines_i,
+
+    // snoops
+    output logic      snp_req_valid_o,
+    input  logic      snp_req_ready_i,
+    output snp_op_e   snp_req_op_o,
+    output line_t     snp_req_line_o,
+    output trk_id_t   snp_req_tracker_o,
+    output core_vec_t snp_req_targets_o,
+    input  logic      snp_done_valid_i,
+    input  trk_id_t   snp_done_tracker_i,
+    input  core_vec_t snp_done_held_i,
+    input  logic      snp_done_dirty_i
+);
+
+  // allocation stage
+  logic                                        alloc_valid_q;
+  slc_req_t                                    alloc_req_q;
+  trk_id_t                                     alloc_index;
+  trk_vec_t                                    alloc;
+  trk_vec_t                                    start;
+
+  // tracker state
+  trk_vec_t                                    busy;
+  trk_vec_t                                    waiting;
+  slc_req_t        [  TRACKERS-1:0]            req;
+  line_t           [  TRACKERS-1:0]            line;
+  core_id_t        [  TRACKERS-1:0]            core;
+  trk_vec_t                                    wb_lacking;
+  trk_vec_t                                    free;
+  trk_vec_t                                    sec_valid;
+  line_t           [  TRACKERS-1:0]            sec_line;
+  trk_vec_t                                    sec_set;
+  trk_vec_t                                    sec_drop;
+  trk_vec_t                                    loc_drop;
+  sec_set_t                                    sec_bypass;
+  logic                                        kick;
+  trk_vec_t                                    lbuf_clear;
+  logic            [  TRACKERS-1:0][BEATS-1:0] present;
+
+  // requests of the trackers
+  trk_vec_t                                    ar_req;
+  trk_vec_t                                    ar_grant;
+  trk_vec_t                                    rel_req;
+  mem_wb_release_t [  TRACKERS-1:0]            rel;
+  trk_vec_t                                    rel_grant;
+  trk_vec_t                                    snp_to_wb;
+  wb_id_t          [  TRACKERS-1:0]            vic_wb;
+  logic            [  TRACKERS-1:0][BEATS-1:0] wr_req;
+  trk_wr_t         [  TRACKERS-1:0]            wr;
+  trk_vec_t                                    wr_grant;
+  logic                                        wr_beat;
+  trk_vec_t                                    snp_req;
+  trk_snp_t        [  TRACKERS-1:0]            snp;
+  trk_vec_t                                    snp_grant;
+  trk_rsp_t        [  TRACKERS-1:0]            trk_rsp;
+  trk_vec_t                                    sent;
+
+  // write data routing
+  logic                                        wdata_wb;
+  logic                                        wdata_snoop;
+  trk_vec_t                                    wb_match;
+  trk_id_t                                     wb_index;
+  logic                                        core_write;
+  trk_id_t                                     core_index;
+
+  // line buffer read ports
+  trk_id_t         [LBUF_PORTS-1:0]            lbuf_rd_index;
+  logic            [LBUF_PORTS-1:0]            lbuf_rd_beat;
+  beat_data_t      [LBUF_PORTS-1:0]            lbuf_rd_data;
+  poison_t         [LBUF_PORTS-1:0]            lbuf_rd_poison;
+
+  // output arbiters
+  trk_vec_t                                    ar_gnt;
+  trk_id_t                                     ar_index;
+  logic                                        ar_any;
+  logic                                        ar_load;
+  logic                                        ar_valid_q;
+  mem_ar_t                                     ar_q;
+  trk_vec_t                                    snp_gnt;
+  trk_id_t                                     snp_index;
+  logic                                        snp_any;
+  logic                                        snp_load;
+  logic                                        snp_valid_q;
+  snp_op_e                                     snp_op_q;
+  line_t                                       snp_line_q;
+  trk_id_t                                     snp_tracker_q;
+  core_vec_t                                   snp_targets_q;
+  trk_vec_t                                    wr_any_req;
+  trk_vec_t                                    wr_gnt;
+  trk_id_t                                     wr_index;
+  logic                                        wr_any;
+  logic                                        wr_load;
+  logic                                        wr_valid_q;
+  data_wr_t                                    wr_q;
+  trk_vec_t                                    rel_gnt;
+  trk_id_t                                     rel_index;
+  logic                                        rel_any;
+  logic                                        rel_valid_q;
+  mem_wb_release_t                             rel_q;
+  logic                                        wbdata_valid_q;
+  mem_wbdata_t                                 wbdata_q;
+
+  // credits
+  logic                                        init_seen_q;
+  logic            [  CREDIT_W-1:0]            owed_q;
+  logic            [  CREDIT_W-1:0]            owed_d;
+  logic            [  CREDIT_W-1:0]            free_count;
+
+  // allocation in the cycle after arrival, into the lowest free tracker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      alloc_req_q   <= '0;
+    end else begin
+      alloc_valid_q <= req_valid_i;
+      if (req_valid_i) begin
+        alloc_req_q <= req_i;
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_index = '0;
+    for (int t = TRACKERS - 1; t >= 0; t--) begin
+      if (!busy[t]) begin
+        alloc_index = trk_id_t'(t);
+      end
+    end
+    alloc = '0;
+    alloc[alloc_index] = alloc_valid_q;
+  end
+
+  // credits, one per cycle
+  // Freed trackers all return as credits. Internal requests (maintenance by address) will
+  // claim a freed tracker here, ahead of the credit, so that they progress under full load.
+  always_comb begin
+    free_count = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      free_count += CREDIT_W'(free[t]);
+    end
+    owed_d = owed_q + free_count - CREDIT_W'(credit_o);
+    if (init_done_i && !init_seen_q) begin
+      owed_d = owed_d + CREDIT_W'(TRACKERS);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_seen_q <= 1'b0;
+      owed_q      <= '0;
+    end else begin
+      init_seen_q <= init_seen_q || init_done_i;
+      owed_q      <= owed_d;
+    end
+  end
+
+  assign credit_o = owed_q != '0;
+
+  // line compare, wait chains, age order
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      line[t] = req[t].line;
+      core[t] = req[t].core;
+    end
+  end
+
+  assign sec_bypass.valid = |sec_set;
+  assign sec_bypass.tracker = res_i.tracker;
+  assign sec_bypass.line = res_i.status == RES_DIR_VICTIM ? res_i.dvic_line : res_i.vic_line;
+
+  assign wdata_wb = wdata_valid_i && wdata_i.kind == WDATA_WRITEBACK;
+  assign wdata_snoop = wdata_valid_i && wdata_i.kind == WDATA_SNOOP;
+
+  sol_tracker_cam u_cam (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .busy_i          (busy),
+      .line_i          (line),
+      .core_i          (core),
+      .sec_valid_i     (sec_valid),
+      .sec_line_i      (sec_line),
+      .sec_set_i       (sec_bypass),
+      .free_i          (free),
+      .sec_drop_i      (sec_drop),
+      .arrive_valid_i  (req_valid_i),
+      .arrive_line_i   (req_i.line),
+      .alloc_valid_i   (alloc_valid_q),
+      .alloc_index_i   (alloc_index),
+      .alloc_line_i    (alloc_req_q.line),
+      .alloc_wb_i      (alloc_req_q.op == REQ_WRITEBACK),
+      .alloc_core_i    (alloc_req_q.core),
+      .start_o         (start),
+      .mem_lines_i     (mem_lines_i),
+      .cam_valid_i     (cam_valid_i),
+      .cam_line_i      (cam_line_i),
+      .cam_line_valid_i(cam_line_valid_i),
+      .cam_hit_o       (cam_hit_o),
+      .wb_valid_i      (wdata_wb),
+      .wb_core_i       (wdata_i.core),
+      .wb_lacking_i    (wb_lacking),
+      .wb_match_o      (wb_match)
+  );
+
+  // any released lock or line lets replayed operations try again
+  assign kick = |free || |sec_drop || |loc_drop;
+
+  // trackers
+  for (genvar t = 0; t < TRACKERS; t++) begin : gen_entry
+    sol_tracker_entry #(
+        .INDEX(t)
+    ) u_entry (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .alloc_i(alloc[t]),
+        .alloc_req_i(alloc_req_q),
+        .start_i(start[t]),
+        .busy_o(busy[t]),
+        .waiting_o(waiting[t]),
+        .req_o(req[t]),
+        .wb_lacking_o(wb_lacking[t]),
+        .free_o(free[t]),
+        .sec_valid_o(sec_valid[t]),
+        .sec_line_o(sec_line[t]),
+        .sec_set_o(sec_set[t]),
+        .sec_drop_o(sec_drop[t]),
+        .loc_drop_o(loc_drop[t]),
+        .op_valid_o(op_valid_o[t]),
+        .op_o(op_o[t]),
+        .op_grant_i(op_grant_i[t]),
+        .kick_i(kick),
+        .res_valid_i(res_valid_i && res_i.tracker == trk_id_t'(t)),
+        .res_i(res_i),
+        .loc_o(loc_o[t]),
+        .lbuf_clear_o(lbuf_clear[t]),
+        .present_i(present[t]),
+        .array_valid_i(data_rsp_valid_i && data_rsp_i.dest == DEST_TRACKER &&
+                     data_rsp_i.dest_id == trk_id_t'(t)),
+        .array_beat_i(data_rsp_i.beat),
+        .fill_valid_i(fill_valid_i && fill_i.tracker == trk_id_t'(t)),
+        .fill_beat_i(fill_i.beat),
+        .fill_err_i(fill_i.err),
+        .ar_req_o(ar_req[t]),
+        .ar_grant_i(ar_grant[t]),
+        .rel_req_o(rel_req[t]),
+        .rel_o(rel[t]),
+        .rel_grant_i(rel_grant[t]),
+        .snp_to_wb_o(snp_to_wb[t]),
+        .vic_wb_o(vic_wb[t]),
+        .wr_req_o(wr_req[t]),
+        .wr_o(wr[t]),
+        .wr_grant_i(wr_grant[t]),
+        .wr_beat_i(wr_beat),
+        .snp_req_o(snp_req[t]),
+        .snp_o(snp[t]),
+        .snp_grant_i(snp_grant[t]),
+        .snp_done_i(snp_done_valid_i && snp_done_tracker_i == trk_id_t'(t)),
+        .snp_dirty_i(snp_done_dirty_i),
+        .snp_held_i(snp_done_held_i),
+        .rsp_o(trk_rsp[t]),
+        .sent_i(sent[t]),
+        .deliver_i(deliver_i[t])
+    );
+  end
+
+  // line buffers
+  always_comb begin
+    wb_index = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (wb_match[t]) begin
+        wb_index = trk_id_t'(t);
+      end
+    end
+  end
+
+  // snoop data of an inclusion victim bypasses the line buffer into its writeback entry
+  assign core_write = wdata_wb ? |wb_match : wdata_snoop && !snp_to_wb[wdata_i.tracker];
+  assign core_index = wdata_wb ? wb_index : wdata_i.tracker;
+
+  sol_tracker_lbuf u_lbuf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (lbuf_clear),
+      .array_valid_i (data_rsp_valid_i && data_rsp_i.dest == DEST_TRACKER),
+      .array_index_i (data_rsp_i.dest_id),
+      .array_beat_i  (data_rsp_i.beat),
+      .array_data_i  (data_rsp_i.data),
+      .array_poison_i(data_rsp_i.poison),
+      .fill_valid_i  (fill_valid_i),
+      .fill_index_i  (fill_i.tracker),
+      .fill_beat_i   (fill_i.beat),
+      .fill_data_i   (fill_i.data),
+      .fill_poison_i (fill_i.poison),
+      .core_valid_i  (core_write),
+      .core_index_i  (core_index),
+      .core_beat_i   (wdata_i.beat),
+      .core_data_i   (wdata_i.data),
+      .core_snoop_i  (wdata_snoop),
+      .rd_index_i    (lbuf_rd_index),
+      .rd_beat_i     (lbuf_rd_beat),
+      .rd_data_o     (lbuf_rd_data),
+      .rd_poison_o   (lbuf_rd_poison),
+      .present_o     (present)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbdata_valid_q <= 1'b0;
+      wbdata_q       <= '0;
+    end else begin
+      wbdata_valid_q <= wdata_snoop && snp_to_wb[wdata_i.tracker];
+      if (wdata_snoop) begin
+        wbdata_q.entry  <= vic_wb[wdata_i.tracker];
+        wbdata_q.beat   <= wdata_i.beat;
+        wbdata_q.data   <= wdata_i.data;
+        wbdata_q.poison <= '0;
+      end
+    end
+  end
+
+  assign wbdata_valid_o = wbdata_valid_q;
+  assign wbdata_o = wbdata_q;
+
+  // responses
+  sol_tracker_out u_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .trk_i        (trk_rsp),
+      .present_i    (present),
+      .lbuf_index_o (lbuf_rd_index[LBUF_PORT_RDATA]),
+      .lbuf_beat_o  (lbuf_rd_beat[LBUF_PORT_RDATA]),
+      .lbuf_data_i  (lbuf_rd_data[LBUF_PORT_RDATA]),
+      .lbuf_poison_i(lbuf_rd_poison[LBUF_PORT_RDATA]),
+      .rdata_offer_o(rdata_offer_o),
+      .rdata_grant_i(rdata_grant_i),
+      .rdata_valid_o(rdata_valid_o),
+      .rdata_o      (rdata_o),
+      .rsp_offer_o  (rsp_offer_o),
+      .rsp_grant_i  (rsp_grant_i),
+      .rsp_valid_o  (rsp_valid_o),
+      .rsp_o        (rsp_o),
+      .sent_o       (sent)
+  );
+
+  // fill requests
+  assign ar_load = !ar_valid_q || ar_ready_i;
+
+  sol_rr_arb #(
+      .N(TRACKERS)
+  ) u_ar_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ar_req),
+      .advance_i  (ar_load),
+      .gnt_o      (ar_gnt),
+      .gnt_idx_o  (ar_index),
+      .gnt_valid_o(ar_any)
+  );
+
+  assign ar_grant = ar_load ? ar_gnt : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q       <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= ar_any;
+      ar_q.tracker <= ar_index;
+      ar_q.line <= line[ar_index];
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o = ar_q;
+
+  // snoop requests
+  assign snp_load = !snp_valid_q || snp_req_ready_i;
+
+  sol_rr_arb #(
+      .N(TRACKERS)
+  ) u_snp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (snp_req),
+      .advance_i  (snp_load),
+      .gnt_o      (snp_gnt),
+      .gnt_idx_o  (snp_index),
+      .gnt_valid_o(snp_any)
+  );
+
+  assign snp_grant = snp_load ? snp_gnt : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_valid_q   <= 1'b0;
+      snp_op_q      <= SNP_INVALIDATE;
+      snp_line_q    <= '0;
+      snp_tracker_q <= '0;
+      snp_targets_q <= '0;
+    end else if (snp_load) begin
+      snp_valid_q   <= snp_any;
+      snp_op_q      <= snp[snp_index].op;
+      snp_line_q    <= snp[snp_index].line;
+      snp_tracker_q <= snp_index;
+      snp_targets_q <= snp[snp_index].targets;
+    end
+  end
+
+  assign snp_req_valid_o = snp_valid_q;
+  assign snp_req_op_o = snp_op_q;
+  assign snp_req_line_o = snp_line_q;
+  assign snp_req_tracker_o = snp_tracker_q;
+  assign snp_req_targets_o = snp_targets_q;
+
+  // array writes, beat 0 of a line first
+  assign wr_load = !wr_valid_q || data_wr_ready_i;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      wr_any_req[t] = |wr_req[t];
+    end
+  end
+
+  sol_rr_arb #(
+      .N(TRACKERS)
+  ) u_wr_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (wr_any_req),
+      .advance_i  (wr_load),
+      .gnt_o      (wr_gnt),
+      .gnt_idx_o  (wr_index),
+      .gnt_valid_o(wr_any)
+  );
+
+  assign wr_grant = wr_load ? wr_gnt : '0;
+  assign wr_beat = !wr_req[wr_index][0];
+  assign lbuf_rd_index[LBUF_PORT_ARRAY] = wr_index;
+  assign lbuf_rd_beat[LBUF_PORT_ARRAY] = wr_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+      wr_q       <= '0;
+    end else if (wr_load) begin
+      wr_valid_q  <= wr_any;
+      wr_q.set    <= wr[wr_index].set;
+      wr_q.way    <= wr[wr_index].way;
+      wr_q.beat   <= wr_beat;
+      wr_q.data   <= lbuf_rd_data[LBUF_PORT_ARRAY];
+      wr_q.poison <= lbuf_rd_poison[LBUF_PORT_ARRAY];
+    end
+  end
+
+  assign data_wr_valid_o = wr_valid_q;
+  assign data_wr_o = wr_q;
+
+  // writeback entry releases
+  sol_rr_arb #(
+      .N(TRACKERS)
+  ) u_rel_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (rel_req),
+      .advance_i  (1'b1),
+      .gnt_o      (rel_gnt),
+      .gnt_idx_o  (rel_index),
+      .gnt_valid_o(rel_any)
+  );
+
+  assign rel_grant = rel_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_q <= 1'b0;
+      rel_q       <= '0;
+    end else begin
+      rel_valid_q <= rel_any;
+      rel_q       <= rel[rel_index];
+    end
+  end
+
+  assign wb_release_valid_o = rel_valid_q;
+  assign wb_release_o = rel_q;
+
+  // assertions
+`ifndef SYNTHESIS
+  // credits handed out and not yet used by a request
+  logic [CREDIT_W-1:0] outstanding_q;
+  logic [CREDIT_W-1:0] idle_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + CREDIT_W'(credit_o) - CREDIT_W'(req_valid_i);
+    end
+  end
+
+  always_comb begin
+    idle_count = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      idle_count += CREDIT_W'(!busy[t]);
+    end
+  end
+
+  `SOL_ASSERT(request_has_credit, req_valid_i |-> outstanding_q != '0, clk_i, rst_ni)
+  `SOL_ASSERT(credits_bounded, int'(outstanding_q) + int'(owed_q) <= TRACKERS, clk_i, rst_ni)
+  `SOL_ASSERT(credits_match_free_trackers,
+              init_seen_q |-> int'(idle_count) ==
+              int'(outstanding_q) + int'(owed_q) + int'(alloc_valid_q),
+              clk_i, rst_ni)
+`endif
+
+  `SOL_ASSERT_INIT(slice_id_in_range, SLICE_ID < NUM_SLICES)
+
+  `SOL_ASSERT(classic_policy_only, init_done_i |-> cfg_i.incl == POLICY_CLASSIC, clk_i, rst_ni)
+  `SOL_ASSERT(no_credit_before_init, !init_seen_q |-> !credit_o, clk_i, rst_ni)
+  `SOL_ASSERT(alloc_finds_tracker, alloc_valid_q |-> !busy[alloc_index], clk_i, rst_ni)
+  `SOL_ASSERT(deliver_to_busy, (deliver_i & ~busy) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(op_grant_onehot, $onehot0(op_grant_i), clk_i, rst_ni)
+  `SOL_ASSERT(op_grant_to_valid, (op_grant_i & ~op_valid_o) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(op_valid_drops_after_grant, |op_grant_i |=> (op_valid_o & $past(op_grant_i)) == '0,
+              clk_i, rst_ni)
+  `SOL_ASSERT(result_to_busy, res_valid_i |-> busy[res_i.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(fill_to_busy, fill_valid_i |-> busy[fill_i.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(snoop_done_to_busy, snp_done_valid_i |-> busy[snp_done_tracker_i], clk_i, rst_ni)
+  `SOL_ASSERT(snoop_data_to_busy, wdata_snoop |-> busy[wdata_i.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(array_data_to_busy,
+              data_rsp_valid_i && data_rsp_i.dest == DEST_TRACKER |-> busy[data_rsp_i.dest_id],
+              clk_i, rst_ni)
+  `SOL_ASSERT(waiters_issue_nothing, (waiting & op_valid_o) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(ar_held, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o), clk_i, rst_ni)
+  `SOL_ASSERT(snoop_held, snp_req_valid_o && !snp_req_ready_i |=> snp_req_valid_o && $stable
+                          (snp_req_line_o) && $stable(snp_req_tracker_o), clk_i, rst_ni)
+  `SOL_ASSERT(snoop_has_targets, snp_req_valid_o |-> |snp_req_targets_o, clk_i, rst_ni)
+  `SOL_ASSERT(write_held, data_wr_valid_o && !data_wr_ready_i |=> data_wr_valid_o && $stable
+                          (data_wr_o), clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(req_valid_known, req_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(wdata_valid_known, wdata_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(res_valid_known, res_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(fill_valid_known, fill_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(deliver_known, deliver_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(op_grant_known, op_grant_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,300 @@
+`include "sol_assert.svh"
+
+module sol_tracker_cam
+  import sol_pkg::*;
+  import sol_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // tracker lines
+    input trk_vec_t                busy_i,
+    input line_t    [TRACKERS-1:0] line_i,
+    input core_id_t [TRACKERS-1:0] core_i,
+    input trk_vec_t                sec_valid_i,
+    input line_t    [TRACKERS-1:0] sec_line_i,
+    input sec_set_t                sec_set_i,
+    input trk_vec_t                free_i,
+    input trk_vec_t                sec_drop_i,
+
+    // allocation
+    input  logic     arrive_valid_i,
+    input  line_t    arrive_line_i,
+    input  logic     alloc_valid_i,
+    input  trk_id_t  alloc_index_i,
+    input  line_t    alloc_line_i,
+    input  logic     alloc_wb_i,
+    input  core_id_t alloc_core_i,
+    output trk_vec_t start_o,
+
+    // lines on their way to memory
+    input mem_line_t [MEM_LINES-1:0] mem_lines_i,
+
+    // victim check of the tag pipeline
+    input  logic        cam_valid_i,
+    input  line_t [1:0] cam_line_i,
+    input  logic  [1:0] cam_line_valid_i,
+    output logic        cam_hit_o,
+
+    // writeback data
+    input  logic     wb_valid_i,
+    input  core_id_t wb_core_i,
+    input  trk_vec_t wb_lacking_i,
+    output trk_vec_t wb_match_o
+);
+
+  // wait chains
+  trk_vec_t                wait_line_q;
+  trk_vec_t                wait_line_d;
+  trk_vec_t                wait_mem_q;
+  trk_vec_t                wait_mem_d;
+  trk_id_t  [TRACKERS-1:0] pred_q;
+  trk_id_t  [TRACKERS-1:0] pred_d;
+  trk_vec_t                pred_sec_q;
+  trk_vec_t                pred_sec_d;
+  trk_vec_t                tail_q;
+  trk_vec_t                tail_d;
+  trk_vec_t                sec_tail_q;
+  trk_vec_t                sec_tail_d;
+
+  // age order, older_q[i][j] is set when tracker i was allocated before tracker j
+  trk_vec_t [TRACKERS-1:0] older_q;
+  trk_vec_t [TRACKERS-1:0] older_d;
+
+  trk_vec_t                prim_match;
+  trk_vec_t                sec_match;
+  trk_vec_t                prim_tail;
+  trk_vec_t                sec_tail;
+  trk_vec_t                pred_cand;
+  trk_id_t                 pred_index;
+  logic                    alloc_mem_match;
+  trk_vec_t                released;
+
+  trk_vec_t                recheck_req;
+  trk_vec_t                recheck_gnt;
+  trk_id_t                 recheck_index;
+  logic                    recheck_valid;
+  logic                    recheck_mem_match;
+
+  trk_vec_t                wb_cand;
+  trk_vec_t                wb_oldest;
+  logic                    wb_alloc_cand;
+
+  function automatic logic mem_hit(mem_line_t [MEM_LINES-1:0] lines, line_t line);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < MEM_LINES; k++) begin
+      hit |= lines[k].valid && lines[k].line == line;
+    end
+    return hit;
+  endfunction
+
+  function automatic logic tracker_hit(trk_vec_t busy, line_t [TRACKERS-1:0] line_of,
+                                       trk_vec_t sec_valid, line_t [TRACKERS-1:0] sec_line,
+                                       line_t line);
+    logic hit;
+    hit = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      hit |= busy[t] && line_of[t] == line;
+      hit |= sec_valid[t] && sec_line[t] == line;
+    end
+    return hit;
+  endfunction
+
+  // line compare at allocation
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      prim_match[t] = busy_i[t] && line_i[t] == alloc_line_i;
+      sec_match[t]  = sec_valid_i[t] && sec_line_i[t] == alloc_line_i;
+    end
+    prim_tail = prim_match & tail_q & ~free_i;
+    sec_tail  = sec_match & sec_tail_q & ~sec_drop_i;
+    if (sec_set_i.valid && sec_set_i.line == alloc_line_i) begin
+      sec_tail[sec_set_i.tracker] = 1'b1;
+    end
+    pred_cand  = alloc_valid_i ? prim_tail | sec_tail : '0;
+    pred_index = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (pred_cand[t]) begin
+        pred_index = trk_id_t'(t);
+      end
+    end
+  end
+
+  assign alloc_mem_match = mem_hit(mem_lines_i, alloc_line_i);
+
+  // a waiter leaves its chain when the line it waits for is given up
+  always_comb begin
+    for (int w = 0; w < TRACKERS; w++) begin
+      released[w] = wait_line_q[w] && (pred_sec_q[w] ? sec_drop_i[pred_q[w]] : free_i[pred_q[w]]);
+    end
+  end
+
+  // released waiters and memory waiters compare with the memory lines, one per cycle
+  assign recheck_req = wait_mem_q;
+
+  sol_rr_arb #(
+      .N(TRACKERS)
+  ) u_recheck_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (recheck_req),
+      .advance_i  (1'b1),
+      .gnt_o      (recheck_gnt),
+      .gnt_idx_o  (recheck_index),
+      .gnt_valid_o(recheck_valid)
+  );
+
+  assign recheck_mem_match = mem_hit(mem_lines_i, line_i[recheck_index]);
+
+  always_comb begin
+    wait_line_d = wait_line_q & ~released;
+    wait_mem_d  = wait_mem_q | released;
+    pred_d      = pred_q;
+    pred_sec_d  = pred_sec_q;
+    tail_d      = tail_q;
+    sec_tail_d  = sec_tail_q;
+    start_o     = '0;
+
+    if (recheck_valid && !recheck_mem_match) begin
+      wait_mem_d = wait_mem_d & ~recheck_gnt;
+      start_o    = recheck_gnt;
+    end
+
+    if (sec_set_i.valid) begin
+      sec_tail_d[sec_set_i.tracker] = 1'b1;
+    end
+
+    if (alloc_valid_i) begin
+      tail_d[alloc_index_i]      = 1'b1;
+      sec_tail_d[alloc_index_i]  = 1'b0;
+      wait_line_d[alloc_index_i] = 1'b0;
+      wait_mem_d[alloc_index_i]  = 1'b0;
+      if (|pred_cand) begin
+        wait_line_d[alloc_index_i] = 1'b1;
+        pred_d[alloc_index_i]      = pred_index;
+        pred_sec_d[alloc_index_i]  = |sec_tail;
+        if (|sec_tail) begin
+          sec_tail_d[pred_index] = 1'b0;
+        end else begin
+          tail_d[pred_index] = 1'b0;
+        end
+      end else if (alloc_mem_match) begin
+        wait_mem_d[alloc_index_i] = 1'b1;
+      end else begin
+        start_o[alloc_index_i] = 1'b1;
+      end
+    end
+  end
+
+  // age order
+  always_comb begin
+    older_d = older_q;
+    if (alloc_valid_i) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        older_d[t][alloc_index_i] = busy_i[t];
+      end
+      older_d[alloc_index_i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_line_q <= '0;
+      wait_mem_q  <= '0;
+      pred_q      <= '0;
+      pred_sec_q  <= '0;
+      tail_q      <= '0;
+      sec_tail_q  <= '0;
+      older_q     <= '0;
+    end else begin
+      wait_line_q <= wait_line_d;
+      wait_mem_q  <= wait_mem_d;
+      pred_q      <= pred_d;
+      pred_sec_q  <= pred_sec_d;
+      tail_q      <= tail_d;
+      sec_tail_q  <= sec_tail_d;
+      older_q     <= older_d;
+    end
+  end
+
+  // victim check, every tracker including waiters and the requests not yet allocated
+  always_comb begin
+    cam_hit_o = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      if (cam_valid_i && cam_line_valid_i[i]) begin
+        cam_hit_o |= tracker_hit(busy_i, line_i, sec_valid_i, sec_line_i, cam_line_i[i]);
+        cam_hit_o |= sec_set_i.valid && sec_set_i.line == cam_line_i[i];
+        cam_hit_o |= alloc_valid_i && alloc_line_i == cam_line_i[i];
+        cam_hit_o |= arrive_valid_i && arrive_line_i == cam_line_i[i];
+      end
+    end
+  end
+
+  // writeback beats go to the oldest writeback of their core that still lacks data
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      wb_cand[t] = wb_lacking_i[t] && core_i[t] == wb_core_i;
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      wb_oldest[t] = 1'b1;
+      for (int j = 0; j < TRACKERS; j++) begin
+        if (wb_cand[j] && older_q[j][t]) begin
+          wb_oldest[t] = 1'b0;
+        end
+      end
+    end
+    wb_alloc_cand = alloc_valid_i && alloc_wb_i && alloc_core_i == wb_core_i;
+    wb_match_o = '0;
+    if (wb_valid_i) begin
+      if (|wb_cand) begin
+        wb_match_o = wb_cand & wb_oldest;
+      end else if (wb_alloc_cand) begin
+        wb_match_o[alloc_index_i] = 1'b1;
+      end
+    end
+  end
+
+  // assertions
+  `SOL_ASSERT(one_predecessor, $onehot0(pred_cand), clk_i, rst_ni)
+  `SOL_ASSERT(alloc_into_free, alloc_valid_i |-> !busy_i[alloc_index_i], clk_i, rst_ni)
+  `SOL_ASSERT(waiters_are_busy, ((wait_line_q | wait_mem_q) & ~busy_i) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(wait_one_kind, (wait_line_q & wait_mem_q) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(writeback_beat_matched, wb_valid_i |-> $onehot(wb_match_o), clk_i, rst_ni)
+
+  for (genvar w = 0; w < TRACKERS; w++) begin : gen_check
+    `SOL_ASSERT(predecessor_holds_line,
+                wait_line_q[w] |-> busy_i[pred_q[w]] &&
+                (pred_sec_q[w] ? sec_valid_i[pred_q[w]] &&
+                 sec_line_i[pred_q[w]] == line_i[w] :
+                 line_i[pred_q[w]] == line_i[w]),
+                clk_i, rst_ni)
+    `SOL_ASSERT(no_wait_on_self, wait_line_q[w] |-> pred_q[w] != trk_id_t'(w), clk_i, rst_ni)
+  end
+
+`ifndef SYNTHESIS
+  // exactly one tracker works on a line, the others wait in its chain
+  trk_vec_t active;
+  trk_vec_t line_shared;
+
+  assign active = busy_i & ~wait_line_q & ~wait_mem_q;
+
+  always_comb begin
+    line_shared = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      for (int j = 0; j < TRACKERS; j++) begin
+        if (j != t && active[t] && active[j]) begin
+          if (line_i[t] == line_i[j] ||
+              (sec_valid_i[j] && sec_line_i[j] == line_i[t]) ||
+              (sec_valid_i[t] && sec_valid_i[j] && sec_line_i[t] == sec_line_i[j])) begin
+            line_shared[t] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  `SOL_ASSERT(one_tracker_per_line, line_shared == '0, clk_i, rst_ni)
+`endif
+
+endmodule

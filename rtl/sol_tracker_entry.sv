@@ -1,0 +1,515 @@
+`include "sol_assert.svh"
+
+module sol_tracker_entry
+  import sol_pkg::*;
+  import sol_tracker_pkg::*;
+#(
+    parameter int unsigned INDEX = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // allocation and start
+    input  logic     alloc_i,
+    input  slc_req_t alloc_req_i,
+    input  logic     start_i,
+    output logic     busy_o,
+    output logic     waiting_o,
+    output slc_req_t req_o,
+    output logic     wb_lacking_o,
+    output logic     free_o,
+
+    // secondary line and released locations
+    output logic  sec_valid_o,
+    output line_t sec_line_o,
+    output logic  sec_set_o,
+    output logic  sec_drop_o,
+    output logic  loc_drop_o,
+
+    // tag pipeline
+    output logic     op_valid_o,
+    output tp_op_t   op_o,
+    input  logic     op_grant_i,
+    input  logic     kick_i,
+    input  logic     res_valid_i,
+    input  tp_res_t  res_i,
+    output loc_rec_t loc_o,
+
+    // line buffer
+    output logic             lbuf_clear_o,
+    input  logic [BEATS-1:0] present_i,
+    input  logic             array_valid_i,
+    input  logic             array_beat_i,
+    input  logic             fill_valid_i,
+    input  logic             fill_beat_i,
+    input  logic             fill_err_i,
+
+    // fills and writeback entries
+    output logic            ar_req_o,
+    input  logic            ar_grant_i,
+    output logic            rel_req_o,
+    output mem_wb_release_t rel_o,
+    input  logic            rel_grant_i,
+    output logic            snp_to_wb_o,
+    output wb_id_t          vic_wb_o,
+
+    // array writes
+    output logic    [BEATS-1:0] wr_req_o,
+    output trk_wr_t             wr_o,
+    input  logic                wr_grant_i,
+    input  logic                wr_beat_i,
+
+    // snoops
+    output logic      snp_req_o,
+    output trk_snp_t  snp_o,
+    input  logic      snp_grant_i,
+    input  logic      snp_done_i,
+    input  logic      snp_dirty_i,
+    input  core_vec_t snp_held_i,
+
+    // response
+    output trk_rsp_t rsp_o,
+    input  logic     sent_i,
+    input  logic     deliver_i
+);
+
+  entry_t                entry_q;
+  entry_t                entry_d;
+
+  logic                  busy;
+  logic                  result;
+  logic                  replayed;
+  logic                  lookup_done;
+  logic                  snp_pend;
+  logic                  work_done;
+  core_vec_t             snp_targets;
+  logic                  prim_open;
+  logic                  data_final;
+  logic                  wb_lacking;
+  logic                  fill_last;
+  logic                  fill_failed;
+  logic                  offer_ready;
+  logic                  free;
+  logic                  dvic_finish;
+  snp_job_e              next_job;
+  logic      [BEATS-1:0] fill_beats_next;
+
+  assign busy = entry_q.state != ENTRY_FREE;
+  assign result = res_valid_i && entry_q.op_busy;
+  assign replayed = result && res_i.status == RES_REPLAY;
+
+  assign snp_pend = entry_q.dvic_pend || entry_q.prim_pend || entry_q.vic_pend;
+  assign prim_open = entry_q.prim_pend || (entry_q.snp_busy && entry_q.snp_job == SNP_JOB_PRIMARY);
+  assign lookup_done = result && res_i.status == RES_DONE &&
+      entry_q.op_kind inside {TP_READ, TP_EVICT, TP_WRITEBACK};
+  assign wb_lacking = busy && entry_q.req.op == REQ_WRITEBACK && present_i != '1;
+
+  // the line buffer holds what goes to the core and the array once every source has landed
+  assign data_final = present_i == '1 && !entry_q.fill_wait && !prim_open;
+
+  assign fill_beats_next = entry_q.fill_beats | (fill_valid_i ? BEATS'(1) << fill_beat_i : '0);
+  assign fill_last = fill_valid_i && entry_q.fill_wait && fill_beats_next == '1;
+  assign fill_failed = entry_q.fill_err || (fill_valid_i && fill_err_i);
+
+  always_comb begin
+    unique case (entry_q.chan)
+      CHAN_RDATA: offer_ready = entry_q.err || entry_q.early || data_final;
+      CHAN_RSP: offer_ready = !prim_open;
+      default: offer_ready = 1'b0;
+    endcase
+  end
+
+  assign dvic_finish = entry_q.state == ENTRY_DIR_VICTIM && entry_q.wr_sec && entry_q.wr_pend == '0;
+
+  // nothing the tracker started is still outstanding
+  assign work_done = !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait &&
+      !entry_q.snp_busy && !snp_pend && !entry_q.ar_req && !entry_q.fill_wait &&
+      !entry_q.array_wait && !entry_q.wr_need && entry_q.wr_pend == '0 && !entry_q.rel_req &&
+      !wb_lacking;
+
+  assign free = entry_q.state == ENTRY_SERVE && entry_q.out == OUT_DELIVERED && work_done;
+
+  always_comb begin
+    if (entry_q.dvic_pend) begin
+      next_job = SNP_JOB_DIR_VICTIM;
+    end else if (entry_q.prim_pend) begin
+      next_job = SNP_JOB_PRIMARY;
+    end else begin
+      next_job = SNP_JOB_VICTIM;
+    end
+  end
+
+  always_comb begin
+    entry_d      = entry_q;
+    sec_set_o    = 1'b0;
+    sec_drop_o   = 1'b0;
+    loc_drop_o   = 1'b0;
+    lbuf_clear_o = 1'b0;
+
+    // start of the lookup
+    if (entry_q.state == ENTRY_WAIT && start_i) begin
+      entry_d.state  = ENTRY_LOOKUP;
+      entry_d.op_req = 1'b1;
+    end
+
+    // issue and replay
+    if (op_grant_i) begin
+      entry_d.op_req    = 1'b0;
+      entry_d.op_busy   = 1'b1;
+      entry_d.kick_seen = 1'b0;
+      if (entry_q.op_kind == TP_READ) begin
+        lbuf_clear_o = 1'b1;
+      end
+    end
+    if (entry_q.op_busy && kick_i) begin
+      entry_d.kick_seen = 1'b1;
+    end
+    if (entry_q.replay_wait && kick_i) begin
+      entry_d.replay_wait = 1'b0;
+      entry_d.op_req = 1'b1;
+    end
+
+    // a replayed operation goes again at once when a lock was released while it was in flight
+    if (result) begin
+      entry_d.op_busy = 1'b0;
+    end
+    if (replayed) begin
+      if (entry_q.kick_seen || kick_i) begin
+        entry_d.op_req = 1'b1;
+      end else begin
+        entry_d.replay_wait = 1'b1;
+      end
+    end
+
+    // lookup result
+    if (result && entry_q.op_kind == TP_READ && res_i.status == RES_DIR_VICTIM) begin
+      entry_d.state         = ENTRY_DIR_VICTIM;
+      entry_d.sec_valid     = 1'b1;
+      entry_d.sec_line      = res_i.dvic_line;
+      sec_set_o             = 1'b1;
+      entry_d.loc           = '0;
+      entry_d.loc.dir_valid = 1'b1;
+      entry_d.loc.dir_set   = line_dir_set(entry_q.req.line);
+      entry_d.loc.dir_way   = res_i.dvic_way;
+      entry_d.dvic_way      = res_i.dvic_way;
+      entry_d.dvic_dirty    = 1'b0;
+      if (|res_i.dvic_targets) begin
+        entry_d.dvic_pend   = 1'b1;
+        entry_d.vic_targets = res_i.dvic_targets;
+      end else begin
+        entry_d.op_req  = 1'b1;
+        entry_d.op_kind = TP_DIR_RELEASE;
+      end
+    end
+
+    if (lookup_done) begin
+      entry_d.state         = ENTRY_SERVE;
+      entry_d.loc.llc_valid = res_i.way_valid;
+      entry_d.loc.set       = line_set(entry_q.req.line);
+      entry_d.loc.way       = res_i.way;
+      entry_d.loc.dir_valid = res_i.dir_valid;
+      entry_d.loc.dir_set   = line_dir_set(entry_q.req.line);
+      entry_d.loc.dir_way   = res_i.dir_way;
+      entry_d.way           = res_i.way;
+      entry_d.way_valid     = res_i.way_valid;
+      entry_d.dir_way       = res_i.dir_way;
+      entry_d.dir_created   = res_i.dir_created;
+      entry_d.out           = OUT_WAIT;
+      entry_d.grant         = res_i.grant;
+      unique case (entry_q.op_kind)
+        TP_EVICT: begin
+          entry_d.chan = CHAN_RSP;
+          entry_d.kind = RSP_EVICT_ACK;
+        end
+        TP_WRITEBACK: begin
+          entry_d.chan = CHAN_RSP;
+          entry_d.kind = RSP_WB_ACK;
+          if (!res_i.stale && res_i.way_valid) begin
+            entry_d.wr_need = 1'b1;
+          end
+        end
+        default: begin
+          entry_d.chan = res_i.dataless && !res_i.poison_err ? CHAN_RSP : CHAN_RDATA;
+          entry_d.kind = RSP_GRANT_E;
+          if (res_i.poison_err) begin
+            entry_d.err = 1'b1;
+          end else begin
+            if (|res_i.snp_targets) begin
+              entry_d.prim_pend    = 1'b1;
+              entry_d.prim_targets = res_i.snp_targets;
+              entry_d.snp_op       = res_i.snp_op;
+            end
+            if (res_i.data_read) begin
+              entry_d.array_wait = 1'b1;
+              entry_d.early      = !(|res_i.snp_targets) && !res_i.fill && !res_i.dataless;
+            end
+            if (res_i.fill) begin
+              entry_d.ar_req    = 1'b1;
+              entry_d.fill_wait = 1'b1;
+              entry_d.wr_need   = 1'b1;
+            end
+            if (res_i.vic_valid) begin
+              entry_d.sec_valid     = 1'b1;
+              entry_d.sec_line      = res_i.vic_line;
+              sec_set_o             = 1'b1;
+              entry_d.vic_wb        = res_i.vic_wb;
+              entry_d.vic_llc_dirty = res_i.vic_llc_dirty;
+              if (|res_i.vic_targets) begin
+                entry_d.vic_pend    = 1'b1;
+                entry_d.vic_targets = res_i.vic_targets;
+              end else begin
+                entry_d.rel_req  = 1'b1;
+                entry_d.rel_drop = !res_i.vic_llc_dirty;
+              end
+            end
+          end
+        end
+      endcase
+    end
+
+    // directory victim released, its dirty data goes to the way returned
+    if (result && res_i.status == RES_DONE && entry_q.op_kind == TP_DIR_RELEASE) begin
+      entry_d.loc.dir_valid = 1'b0;
+      loc_drop_o            = 1'b1;
+      if (entry_q.dvic_dirty && res_i.way_valid) begin
+        entry_d.loc.llc_valid = 1'b1;
+        entry_d.loc.set       = line_set(entry_q.sec_line);
+        entry_d.loc.way       = res_i.way;
+        entry_d.wr_pend       = '1;
+        entry_d.wr_sec        = 1'b1;
+        entry_d.wr_way        = res_i.way;
+      end else begin
+        entry_d.wr_sec = 1'b1;
+      end
+    end
+
+    // back to the lookup once the directory victim is gone
+    if (dvic_finish) begin
+      entry_d.state      = ENTRY_LOOKUP;
+      entry_d.sec_valid  = 1'b0;
+      sec_drop_o         = 1'b1;
+      entry_d.loc        = '0;
+      loc_drop_o         = 1'b1;
+      entry_d.wr_sec     = 1'b0;
+      entry_d.dvic_dirty = 1'b0;
+      entry_d.op_req     = 1'b1;
+      entry_d.op_kind    = TP_READ;
+    end
+
+    // snoops
+    if (snp_grant_i) begin
+      entry_d.snp_busy = 1'b1;
+      entry_d.snp_job  = next_job;
+      unique case (next_job)
+        SNP_JOB_DIR_VICTIM: entry_d.dvic_pend = 1'b0;
+        SNP_JOB_PRIMARY: entry_d.prim_pend = 1'b0;
+        default: entry_d.vic_pend = 1'b0;
+      endcase
+    end
+    if (snp_done_i) begin
+      entry_d.snp_busy = 1'b0;
+      unique case (entry_q.snp_job)
+        SNP_JOB_DIR_VICTIM: begin
+          entry_d.dvic_dirty = snp_dirty_i;
+          entry_d.op_req     = 1'b1;
+          entry_d.op_kind    = TP_DIR_RELEASE;
+        end
+        SNP_JOB_PRIMARY: begin
+          if (snp_dirty_i && !fill_failed) begin
+            entry_d.wr_need = 1'b1;
+          end
+        end
+        default: begin
+          entry_d.rel_req  = 1'b1;
+          entry_d.rel_drop = !(entry_q.vic_llc_dirty || snp_dirty_i);
+        end
+      endcase
+    end
+
+    // victim writeback entry released, the secondary line goes with it
+    if (rel_grant_i) begin
+      entry_d.rel_req = 1'b0;
+      entry_d.sec_valid = 1'b0;
+      sec_drop_o = 1'b1;
+    end
+
+    // fill
+    if (ar_grant_i) begin
+      entry_d.ar_req = 1'b0;
+    end
+    if (fill_valid_i) begin
+      entry_d.fill_beats = fill_beats_next;
+      entry_d.fill_err   = fill_failed;
+    end
+    if (fill_last) begin
+      entry_d.fill_wait = 1'b0;
+      if (fill_failed) begin
+        entry_d.err     = 1'b1;
+        entry_d.wr_need = 1'b0;
+        entry_d.op_req  = 1'b1;
+        entry_d.op_kind = TP_UNDO;
+      end
+    end
+
+    if (array_valid_i && array_beat_i) begin
+      entry_d.array_wait = 1'b0;
+    end
+
+    // array writes
+    if (entry_q.wr_need && data_final && !fill_failed) begin
+      entry_d.wr_need = 1'b0;
+      entry_d.wr_pend = '1;
+      entry_d.wr_sec  = 1'b0;
+      entry_d.wr_way  = entry_q.way;
+    end
+    if (wr_grant_i) begin
+      entry_d.wr_pend[wr_beat_i] = 1'b0;
+    end
+
+    // response
+    if (entry_q.out == OUT_WAIT && offer_ready) begin
+      entry_d.out   = OUT_OFFER;
+      entry_d.early = 1'b0;
+    end
+    if (sent_i) begin
+      entry_d.out = OUT_SENT;
+    end
+    if (deliver_i) begin
+      entry_d.out = OUT_DELIVERED;
+    end
+
+    // release
+    if (free) begin
+      entry_d.state     = ENTRY_FREE;
+      entry_d.sec_valid = 1'b0;
+      sec_drop_o        = entry_q.sec_valid;
+      entry_d.loc       = '0;
+      entry_d.out       = OUT_IDLE;
+      entry_d.chan      = CHAN_NONE;
+    end
+
+    // allocation, every field not named here starts at zero
+    if (alloc_i) begin
+      entry_d         = '0;
+      entry_d.state   = start_i ? ENTRY_LOOKUP : ENTRY_WAIT;
+      entry_d.req     = alloc_req_i;
+      entry_d.op_req  = start_i;
+      entry_d.op_kind = tp_op_of(alloc_req_i.op);
+      lbuf_clear_o    = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+    end
+  end
+
+  // status
+  assign busy_o = busy;
+  assign waiting_o = entry_q.state == ENTRY_WAIT;
+  assign req_o = entry_q.req;
+  assign wb_lacking_o = wb_lacking;
+  assign free_o = free;
+  assign sec_valid_o = entry_q.sec_valid;
+  assign sec_line_o = entry_q.sec_line;
+
+  // the tag pipeline sees a new record in the cycle of its result
+  assign loc_o = result && !replayed ? entry_d.loc : entry_q.loc;
+
+  // operation
+  assign op_valid_o = entry_q.op_req;
+  always_comb begin
+    op_o             = '0;
+    op_o.op          = entry_q.op_kind;
+    op_o.req         = entry_q.req.op;
+    op_o.line        = entry_q.op_kind == TP_DIR_RELEASE ? entry_q.sec_line : entry_q.req.line;
+    op_o.core        = entry_q.req.core;
+    op_o.part        = entry_q.req.part;
+    op_o.tracker     = trk_id_t'(INDEX);
+    op_o.dirty       = entry_q.dvic_dirty;
+    op_o.way         = entry_q.way;
+    op_o.dir_way     = entry_q.op_kind == TP_DIR_RELEASE ? entry_q.dvic_way : entry_q.dir_way;
+    op_o.way_valid   = entry_q.way_valid;
+    op_o.dir_created = entry_q.dir_created;
+  end
+
+  // memory side
+  assign ar_req_o = entry_q.ar_req;
+  assign rel_req_o = entry_q.rel_req;
+  assign rel_o.entry = entry_q.vic_wb;
+  assign rel_o.drop = entry_q.rel_drop;
+  assign snp_to_wb_o = entry_q.snp_busy && entry_q.snp_job == SNP_JOB_VICTIM;
+  assign vic_wb_o = entry_q.vic_wb;
+
+  assign wr_req_o = entry_q.wr_pend;
+  assign wr_o.set = entry_q.wr_sec ? line_set(entry_q.sec_line) : line_set(entry_q.req.line);
+  assign wr_o.way = entry_q.wr_way;
+
+  // snoop request
+  assign snp_targets = entry_q.snp_job == SNP_JOB_PRIMARY ? entry_q.prim_targets :
+      entry_q.vic_targets;
+  assign snp_req_o = !entry_q.snp_busy && snp_pend;
+  always_comb begin
+    unique case (next_job)
+      SNP_JOB_PRIMARY: begin
+        snp_o.op      = entry_q.snp_op;
+        snp_o.line    = entry_q.req.line;
+        snp_o.targets = entry_q.prim_targets;
+      end
+      default: begin
+        snp_o.op      = SNP_INVALIDATE;
+        snp_o.line    = entry_q.sec_line;
+        snp_o.targets = entry_q.vic_targets;
+      end
+    endcase
+  end
+
+  // response
+  assign rsp_o.rdata_offer = entry_q.out == OUT_OFFER && entry_q.chan == CHAN_RDATA;
+  assign rsp_o.rsp_offer = entry_q.out == OUT_OFFER && entry_q.chan == CHAN_RSP;
+  assign rsp_o.core = entry_q.req.core;
+  assign rsp_o.txn = entry_q.req.txn;
+  assign rsp_o.grant = entry_q.err ? GRANT_S : entry_q.grant;
+  assign rsp_o.err = entry_q.err;
+  assign rsp_o.kind = entry_q.kind;
+
+  // assertions
+  `SOL_ASSERT(alloc_when_free, alloc_i |-> !busy, clk_i, rst_ni)
+  `SOL_ASSERT(start_when_waiting, start_i |-> alloc_i || entry_q.state == ENTRY_WAIT, clk_i, rst_ni)
+  `SOL_ASSERT(grant_when_valid, op_grant_i |-> entry_q.op_req, clk_i, rst_ni)
+  `SOL_ASSERT(result_for_this, res_valid_i |-> res_i.tracker == trk_id_t'(INDEX), clk_i, rst_ni)
+  `SOL_ASSERT(result_when_busy, res_valid_i |-> entry_q.op_busy, clk_i, rst_ni)
+  `SOL_ASSERT(dir_victim_only_for_read,
+              result && entry_q.op_kind != TP_READ |-> res_i.status != RES_DIR_VICTIM, clk_i,
+              rst_ni)
+  `SOL_ASSERT(read_result_kind,
+              result && entry_q.op_kind == TP_READ && res_i.status == RES_DONE |-> $onehot
+              ({res_i.poison_err, res_i.dataless, res_i.data_read, res_i.fill}), clk_i, rst_ni)
+  `SOL_ASSERT(fill_is_miss, result && res_i.fill |-> !res_i.llc_hit, clk_i, rst_ni)
+  `SOL_ASSERT(victim_has_holders,
+              result && res_i.status == RES_DONE && res_i.vic_valid |-> |res_i.vic_targets, clk_i,
+              rst_ni)
+  `SOL_ASSERT(one_secondary_line, sec_set_o |-> !entry_q.sec_valid, clk_i, rst_ni)
+  `SOL_ASSERT(fill_expected, fill_valid_i |-> entry_q.fill_wait && !entry_q.fill_beats[fill_beat_i],
+              clk_i, rst_ni)
+  `SOL_ASSERT(array_data_expected, array_valid_i |-> entry_q.array_wait, clk_i, rst_ni)
+  `SOL_ASSERT(snoop_done_expected, snp_done_i |-> entry_q.snp_busy, clk_i, rst_ni)
+  `SOL_ASSERT(snoop_held_in_targets, snp_done_i |-> (snp_held_i & ~snp_targets) == '0, clk_i,
+              rst_ni)
+  `SOL_ASSERT(snoop_grant_when_requested, snp_grant_i |-> snp_req_o, clk_i, rst_ni)
+  `SOL_ASSERT(ar_grant_when_requested, ar_grant_i |-> entry_q.ar_req, clk_i, rst_ni)
+  `SOL_ASSERT(release_grant_when_requested, rel_grant_i |-> entry_q.rel_req, clk_i, rst_ni)
+  `SOL_ASSERT(write_grant_when_requested, wr_grant_i |-> entry_q.wr_pend[wr_beat_i], clk_i, rst_ni)
+  `SOL_ASSERT(write_data_present, |entry_q.wr_pend |-> present_i == '1, clk_i, rst_ni)
+  `SOL_ASSERT(sent_when_offered, sent_i |-> entry_q.out == OUT_OFFER, clk_i, rst_ni)
+  `SOL_ASSERT(deliver_when_sent, deliver_i |-> busy && entry_q.out == OUT_SENT, clk_i, rst_ni)
+  `SOL_ASSERT(loc_only_when_busy, !busy |-> !entry_q.loc.llc_valid && !entry_q.loc.dir_valid,
+              clk_i, rst_ni)
+  `SOL_ASSERT(free_without_secondary, entry_q.state == ENTRY_FREE |-> !entry_q.sec_valid, clk_i,
+              rst_ni)
+  `SOL_ASSERT_KNOWN(state_known, entry_q.state, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,139 @@
+package sol_tracker_pkg;
+
+  import sol_pkg::*;
+
+  // line buffer read ports
+  localparam int unsigned LBUF_PORT_RDATA = 0;
+  localparam int unsigned LBUF_PORT_ARRAY = 1;
+  localparam int unsigned LBUF_PORTS = 2;
+
+  localparam int unsigned CREDIT_W = $clog2(TRACKERS + 1);
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE       = 3'd0,
+    ENTRY_WAIT       = 3'd1,
+    ENTRY_LOOKUP     = 3'd2,
+    ENTRY_DIR_VICTIM = 3'd3,
+    ENTRY_SERVE      = 3'd4
+  } entry_state_e;
+
+  typedef enum logic [1:0] {
+    SNP_JOB_PRIMARY    = 2'd0,
+    SNP_JOB_VICTIM     = 2'd1,
+    SNP_JOB_DIR_VICTIM = 2'd2
+  } snp_job_e;
+
+  typedef enum logic [1:0] {
+    CHAN_NONE  = 2'd0,
+    CHAN_RDATA = 2'd1,
+    CHAN_RSP   = 2'd2
+  } rsp_chan_e;
+
+  typedef enum logic [2:0] {
+    OUT_IDLE      = 3'd0,
+    OUT_WAIT      = 3'd1,
+    OUT_OFFER     = 3'd2,
+    OUT_SENT      = 3'd3,
+    OUT_DELIVERED = 3'd4
+  } out_state_e;
+
+  // state of one tracker, all zero after reset
+  typedef struct packed {
+    entry_state_e state;
+    slc_req_t req;
+
+    // operation issue
+    logic   op_req;
+    logic   op_busy;
+    logic   replay_wait;
+    logic   kick_seen;
+    tp_op_e op_kind;
+
+    // lines and locations
+    logic sec_valid;
+    line_t sec_line;
+    loc_rec_t loc;
+    way_t way;
+    logic way_valid;
+    dir_way_t dir_way;
+    logic dir_created;
+    dir_way_t dvic_way;
+    logic dvic_dirty;
+
+    // snoop jobs
+    logic prim_pend;
+    logic vic_pend;
+    logic dvic_pend;
+    logic snp_busy;
+    snp_job_e snp_job;
+    snp_op_e snp_op;
+    core_vec_t prim_targets;
+    core_vec_t vic_targets;
+
+    // fill and array data
+    logic             ar_req;
+    logic             fill_wait;
+    logic [BEATS-1:0] fill_beats;
+    logic             fill_err;
+    logic             array_wait;
+
+    // victim writeback entry
+    wb_id_t vic_wb;
+    logic   vic_llc_dirty;
+    logic   rel_req;
+    logic   rel_drop;
+
+    // array writes from the line buffer
+    logic             wr_need;
+    logic [BEATS-1:0] wr_pend;
+    logic             wr_sec;
+    way_t             wr_way;
+
+    // response
+    out_state_e out;
+    rsp_chan_e chan;
+    rsp_kind_e kind;
+    grant_e grant;
+    logic err;
+    logic early;
+  } entry_t;
+
+  // what the response path reads from one tracker
+  typedef struct packed {
+    logic      rdata_offer;
+    logic      rsp_offer;
+    core_id_t  core;
+    txn_t      txn;
+    grant_e    grant;
+    logic      err;
+    rsp_kind_e kind;
+  } trk_rsp_t;
+
+  typedef struct packed {
+    snp_op_e   op;
+    line_t     line;
+    core_vec_t targets;
+  } trk_snp_t;
+
+  // array write of one line buffer beat
+  typedef struct packed {
+    set_t set;
+    way_t way;
+  } trk_wr_t;
+
+  // secondary line that a tracker takes from the result in this cycle
+  typedef struct packed {
+    logic    valid;
+    trk_id_t tracker;
+    line_t   line;
+  } sec_set_t;
+
+  function automatic tp_op_e tp_op_of(req_op_e op);
+    unique case (op)
+      REQ_EVICT: return TP_EVICT;
+      REQ_WRITEBACK: return TP_WRITEBACK;
+      default: return TP_READ;
+    endcase
+  endfunction
+
+endpackage
