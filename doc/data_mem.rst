@@ -1,0 +1,257 @@
+Data array and memory interface
+===============================
+
+Each slice keeps its line data in ``sol_data`` and reaches memory through ``sol_mem``. The data array holds two 256-bit beats per line in four single-port sub-banks, protected by SECDED per 64-bit word. The memory interface is the slice's AXI4 master. It fetches fills for the trackers and writes dirty lines out of a writeback buffer, keeping each write in a write table until its response so that no fill or second write of the line can overtake it.
+
+Data array
+----------
+
+Organization
+~~~~~~~~~~~~
+
+The bank of a line is set[1:0], so each of the four sub-banks holds the lines of one quarter of the sets. A sub-bank is one ``sol_ram_1p`` of ``DATA_ROW_W`` (288) bits by ``LLC_SETS / 4 * 16 * 2`` rows (32,768 at full size, 128 in the reduced build), so it is tiled by the wrapper into 128 rows of one ``fakeram7_256x256`` and one ``fakeram7_256x32`` at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - instance of sub-bank b
+     - ``u_data.gen_bank[b].u_ram``
+   * - row address
+     - {set[LLC_SET_BITS-1:2], way, beat}
+   * - word k of the beat
+     - bits [k*72 +: 72], data in the low 64 bits and check bits above
+   * - code
+     - SECDED (72,64) Hsiao code of ``sol_data_ecc_enc`` and ``sol_data_ecc_dec``
+   * - poison
+     - the word's check bits XORed with the fixed mark pattern (8'hff)
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - use
+   * - ``rd_valid_i``, ``rd_i``
+     - in
+     - ``data_rd_t``
+     - read of both beats of (set, way) for destination ``dest``, ``dest_id``, one-cycle pulse
+   * - ``rsp_valid_o``, ``rsp_o``
+     - out
+     - ``data_rd_rsp_t``
+     - one corrected beat with its poison bits, one-cycle pulse
+   * - ``wr_valid_i``, ``wr_i``, ``wr_ready_o``
+     - in, in, out
+     - ``data_wr_t``
+     - write of one beat with its poison bits, valid/ready
+   * - ``wr_wait_o``
+     - out
+     - one bit per sub-bank
+     - a write to that sub-bank has been refused for more than four cycles
+   * - ``err_o``
+     - out
+     - ``err_rec_t``
+     - ``ERR_DATA_CE`` and ``ERR_DATA_UE`` records
+
+Reads
+~~~~~
+
+A read is registered inside the unit and occupies its sub-bank for the two cycles after the request. All timing is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - k
+     - ``rd_valid_i`` with set and way
+   * - k+1
+     - beat 0 row on the sub-bank pins
+   * - k+2
+     - beat 1 row on the pins, beat 0 captured by the wrapper output register
+   * - k+3
+     - beat 0 corrected from that register and presented on ``rsp_o``
+   * - k+4
+     - beat 1 on ``rsp_o``, error record of beat 0 on ``err_o``
+   * - k+5
+     - error record of beat 1 on ``err_o``
+
+``rsp_o`` carries one beat a cycle, so any two reads must be at least two cycles apart, whatever their sub-banks. The rule that two reads of one sub-bank are two cycles apart follows from it. The destination fields are returned unchanged with each beat.
+
+Writes
+~~~~~~
+
+A write carries one beat. It is accepted in a cycle in which ``wr_valid_i`` and ``wr_ready_o`` are both high, encoded and registered, and written on the pins in the next cycle. ``wr_ready_o`` is low when a read was requested on the write's sub-bank in the same cycle or in the one before, because that read owns the pins in the next cycle. It is also low in reset and in the first cycle after it. It depends on ``rd_valid_i``, ``rd_i`` and the set of ``wr_i``, never on ``wr_valid_i``. The writer must hold ``wr_valid_i`` and ``wr_i`` until the write is accepted.
+
+A read requested in or after the cycle in which a write of the same beat is accepted returns the written data. A read requested earlier returns the old data.
+
+``wr_wait_o[b]`` is registered. It is high from the cycle after the fifth consecutive refusal of a write to sub-bank b up to and including the cycle in which that write is accepted. The tag pipeline then issues no read-capable operation to sub-bank b, and the write is accepted two cycles after the last read to that sub-bank already in flight.
+
+Errors and poison
+~~~~~~~~~~~~~~~~~
+
+Every word of the beat in the wrapper register is decoded in the cycle it is presented.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stored word
+     - word on ``rsp_o``
+     - error record
+     - stored word afterwards
+   * - correct
+     - data
+     - none
+     - unchanged
+   * - single-bit error
+     - corrected data
+     - ``ERR_DATA_CE``
+     - rewritten corrected
+   * - double-bit error
+     - poison bit set
+     - ``ERR_DATA_UE``
+     - rewritten with the poison mark
+   * - poison mark
+     - poison bit set
+     - none
+     - unchanged
+
+An error record is registered and follows its beat by one cycle. It holds the kind, set, way and syndrome of one word: an uncorrectable word before a correctable one, and the lowest word first. Further errors in the same beat are corrected or poisoned in the response but not recorded. The line, core and unused fields are zero.
+
+The mark is an even syndrome, so no single-bit error produces it, but 8 of the 2,556 double-bit error patterns of a word do. Such a word is returned poisoned and is not recorded. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as a corrected word and loses its poison.
+
+Scrub
+~~~~~
+
+A beat with a single- or double-bit error is rewritten through a two-entry scrub queue. The entry is taken in the response cycle and holds set, way, beat, the corrected data and the poison bits, which mark the uncorrectable words and the words that were already poisoned. An entry is written when its sub-bank's pins are free in the next cycle, that is when no read owns them and no tracker write was accepted for that sub-bank in the same cycle. Tracker writes therefore come first.
+
+A tracker write of the same beat supersedes a correction. An entry is dropped when such a write is accepted, and a read whose pin cycle came before the write lands does not enqueue at all. When the queue is full the correction is dropped and the error stays stored, so the next read of the beat finds and records it again.
+
+Memory interface
+----------------
+
+The AXI4 usage (IDs, burst, cache and user fields, ordering) is given in the interface specification, section "Memory interface". ``sol_mem`` holds RREADY, BREADY and ``ar_ready_o`` low in reset and in the first cycle after it, and RREADY and BREADY high from then on. Its AXI outputs come from registers.
+
+Fills
+~~~~~
+
+A fill request (``ar_valid_i``, ``ar_i``) is accepted when the AR register is empty or is handed over in the same cycle, and its line is not in ``lines_o`` and not being allocated a writeback entry in the same cycle. A refused request waits until the line has left. Accepted requests go out on AR in the order of acceptance, from the cycle after acceptance, with ARID equal to the tracker index.
+
+Each R beat is registered and appears on ``fill_o`` in the next cycle with the tracker taken from RID. The beat index comes from the beat's place in its burst, counted per ID, so bursts of different IDs may interleave. A beat with RRESP SLVERR or DECERR has ``err`` set and every poison bit set. Otherwise its poison bits are RUSER. The first failing beat of a burst is logged as ``ERR_AXI_READ`` with the line of the request, which is kept per tracker for that purpose.
+
+Writeback buffer
+~~~~~~~~~~~~~~~~
+
+The buffer holds ``WB_ENTRIES`` (16) lines in flops. ``wb_free_o`` is a registered count of free entries. ``wb_alloc_valid_i`` allocates the lowest free entry, whose index is on ``wb_alloc_id_o`` in the same cycle. The index depends only on registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry field
+     - set at
+     - meaning
+   * - valid, line, auto release
+     - allocation
+     - the entry and its line are listed on ``lines_o``
+   * - beat present (per beat)
+     - array beat (``DEST_WB``) or tracker beat (``wbdata_*``)
+     - both beats are needed before the write
+   * - from tracker (per beat)
+     - tracker beat
+     - a later array beat of that beat is ignored
+   * - released
+     - ``wb_release_*`` with ``drop`` clear
+     - the write may go out
+   * - older lines
+     - allocation
+     - entries of the same line allocated earlier and still present
+   * - sent
+     - address issue
+     - the entry is in the W order queue
+
+A tracker beat and an array beat of the same beat in the same cycle also leave the tracker's data. A release with ``drop`` set frees the entry at once without a write. A release, with or without ``drop``, must come after the array beats read into the entry have arrived, because a late array beat would land in a freed or reused entry. The tracker releases only after its snoops have completed, which is always later than the array read four cycles after allocation.
+
+Writes and the write table
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry is ready when both beats are present, auto release is set or the entry was released, it is not yet sent, and no older entry of the same line is present. Each cycle a round-robin arbiter picks one ready entry. The pick issues when its line is in no write table entry, a table entry is free and the AW register is free or handed over. It then takes the lowest free table entry as AWID, loads AW with AWUSER set when any of its eight words is poisoned, and joins the W order queue. A pick whose line is in the table moves the arbiter on and is tried again later, so a second write to a line waits for the first one's B without blocking other lines.
+
+W beats leave in AW order from a 16-entry queue of buffer indices. They do not wait for the AW handshake. Beat 1 has WLAST, WSTRB is all ones and WUSER holds the beat's poison bits. The buffer entry is freed when its beat 1 is loaded into the W register.
+
+The write table has ``WRITE_TABLE`` (48) entries of line and valid. A B response is registered and frees its entry in the next cycle. A response with SLVERR or DECERR is logged as ``ERR_AXI_WRITE`` with the line from the table. The data of that write is lost.
+
+Lines in flight
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lines_o`` index
+     - content
+     - valid
+   * - 0 to 15
+     - writeback buffer entry
+     - from the cycle after allocation until the cycle of release with drop or of beat 1 loaded into W
+   * - 16 to 63
+     - write table entry
+     - from the cycle after address issue until the cycle after the B response
+
+Every line is listed from the cycle after its allocation until the cycle after its B response without a gap, because a table entry is filled when its write issues and the buffer entry is freed only later.
+
+Error log
+~~~~~~~~~
+
+``err_o`` carries one registered record a cycle. A read error and a write error waiting in the same cycle are reported one after the other, alternating between the kinds. Each kind holds one waiting record, and a further error of that kind that arrives while its record waits is not logged.
+
+Throughput
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - load at 0.4 dirty victims a cycle
+     - capacity
+   * - W channel
+     - 0.8 beats a cycle
+     - 1 beat a cycle
+   * - AW channel and address issue
+     - 0.4 a cycle
+     - 1 a cycle
+   * - writeback buffer
+     - about 8 cycles per line (array beats 3 and 4 cycles after allocation, issue, two W beats), 3 to 4 entries
+     - 16 entries
+   * - write table
+     - address issue to B response plus one cycle, 0.4 x 100 = 40 entries at a write latency of 100 cycles
+     - 48 entries, enough up to a latency of 120 cycles
+   * - fills at 0.4 lines a cycle
+     - 0.4 AR and 0.8 R beats a cycle
+     - 1 AR and 1 R beat a cycle
+   * - data array reads
+     - 0.45 lines a cycle for hits
+     - 0.5 lines a cycle, one read every two cycles
+
+Unit tests
+----------
+
+Two self-checking Verilator testbenches are kept in ``dv/unit/mem``. Both print a line per check group and end with ``N passed, M failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - what is checked
+   * - ``tb_sol_mem``
+     - full size
+     - AXI slave model with random ready, random latency, out-of-order B, interleaved R and SLVERR or DECERR on either beat, against random fills, allocations, array and tracker beats in either order, releases and drops on a pool of 20 lines. It checks every AXI field, the W data and poison against the allocation order of each line, fill beats, victim-before-fill and one write per line at the slave, ``lines_o`` every cycle, error records, drain, a reset in mid-traffic with a request in the first cycle after it, and a streaming phase of 0.4 victims a cycle at a fixed write latency of 100 cycles.
+   * - ``tb_sol_data``
+     - reduced (``SOL_LLC_SET_BITS`` = 4)
+     - random reads two cycles apart and held writes with poison on 48 beats, single- and double-bit errors injected through the backdoor and judged against the stored code at each read's pin cycle. It checks response timing and destination, data, poison, error records, ``wr_ready_o`` against the sub-bank rule, ``wr_wait_o``, that every macro write is a tracker write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, and a reset in mid-traffic with a read and a write presented in the first cycle after it, where the read is served and the write is accepted one cycle later.
+
+``tb_sol_mem`` passed on seeds 1 to 8 and ``tb_sol_data`` on seeds 1 to 8. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. Synthesis and timing of the two units have not been run.

@@ -1,0 +1,592 @@
+module tb_sol_data;
+  import sol_pkg::*;
+
+  localparam int unsigned TRAFFIC_CYCLES = 6000;
+  localparam int unsigned MAX_REPORTS = 10;
+  localparam int unsigned ROWS = LLC_SETS / BANKS * LLC_WAYS * BEATS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned POOL_SETS = 8;
+  localparam int unsigned POOL_WAYS = 3;
+  localparam int unsigned LOCATIONS = POOL_SETS * POOL_WAYS * BEATS;
+  localparam int unsigned WAIT_LIMIT = 4;
+  localparam int unsigned CYCLE_LIMIT = 40000;
+
+  // the word code as its package defines it, to tell which double-bit errors alias the mark
+  localparam sol_secded_pkg::columns_t COLUMNS = sol_secded_pkg::hsiao_columns(WORD_W, DATA_ECC_W);
+  localparam sol_secded_pkg::column_t MARK = sol_secded_pkg::mark_syndrome(
+      COLUMNS, WORD_W, DATA_ECC_W
+  );
+
+  typedef enum logic [3:0] {
+    CHECK_TIMING,
+    CHECK_DATA,
+    CHECK_POISON,
+    CHECK_ERRORS,
+    CHECK_WRITE_READY,
+    CHECK_WRITE_WAIT,
+    CHECK_SCRUB,
+    CHECK_RESET,
+    CHECK_GROUPS
+  } check_e;
+
+  typedef struct {
+    data_dest_e       dest;
+    trk_id_t          dest_id;
+    logic             beat;
+    int unsigned      location;
+    beat_data_t       data;
+    poison_t          poison;
+    logic [WORDS-1:0] single;
+    logic [WORDS-1:0] double;
+    int               due;
+  } response_t;
+
+  typedef struct {
+    set_t set;
+    way_t way;
+    logic beat;
+    int   lands;
+  } landing_t;
+
+  logic                     clk;
+  logic                     rst_n;
+  logic                     rd_valid;
+  data_rd_t                 rd;
+  logic                     rsp_valid;
+  data_rd_rsp_t             rsp;
+  logic                     wr_valid;
+  data_wr_t                 wr;
+  logic                     wr_ready;
+  logic         [BANKS-1:0] wr_wait;
+  err_rec_t                 err;
+
+  sol_data #(
+      .SLICE_ID(0)
+  ) dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rd_valid_i (rd_valid),
+      .rd_i       (rd),
+      .rsp_valid_o(rsp_valid),
+      .rsp_o      (rsp),
+      .wr_valid_i (wr_valid),
+      .wr_i       (wr),
+      .wr_ready_o (wr_ready),
+      .wr_wait_o  (wr_wait),
+      .err_o      (err)
+  );
+
+  // sub-bank pins, observed to follow every write into the macros
+  logic [BANKS-1:0]            pin_req;
+  logic [BANKS-1:0]            pin_we;
+  logic [BANKS-1:0][ROW_W-1:0] pin_addr;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_probe
+    assign pin_req[bank]  = dut.gen_bank[bank].u_ram.req_i;
+    assign pin_we[bank]   = dut.gen_bank[bank].u_ram.we_i;
+    assign pin_addr[bank] = dut.gen_bank[bank].u_ram.addr_i;
+  end
+
+  // results
+  int unsigned                  passes          [       16];
+  int unsigned                  failures        [       16];
+  int unsigned                  reports;
+
+  // reference model, per location: contents, clean stored code and state
+  beat_data_t                   model_data      [LOCATIONS];
+  poison_t                      model_poison    [LOCATIONS];
+  logic        [DATA_ROW_W-1:0] clean_code      [LOCATIONS];
+  bit                           known           [LOCATIONS];
+  bit                           scrub_allowed   [LOCATIONS];
+  response_t                    pending         [        $];
+  response_t                    responses_due   [        $];
+  response_t                    errors_due      [        $];
+  landing_t                     landings        [        $];
+  int unsigned                  captures        [        $];
+
+  int                           cycle;
+  int                           last_read;
+  logic        [     BANKS-1:0] last_read_banks;
+  int unsigned                  refused_run;
+  bit                           write_taken;
+  int unsigned                  since_reset;
+  int unsigned                  scrub_writes;
+  int unsigned                  error_count;
+  int unsigned                  aliased;
+  int                           hold_bank;
+  int unsigned                  read_percent;
+  int unsigned                  inject_percent;
+
+  function automatic void check(check_e group, bit condition, string message);
+    if (condition) begin
+      passes[group]++;
+    end else begin
+      failures[group]++;
+      if (reports < MAX_REPORTS) begin
+        $display("[%0d] FAIL %s: %s", cycle, group.name(), message);
+      end
+      reports++;
+    end
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  function automatic beat_data_t random_beat();
+    beat_data_t value;
+    for (int unsigned part = 0; part < BEAT_W / 32; part++) begin
+      value[part*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  // locations: eight sets over the four sub-banks, three ways, two beats
+  function automatic set_t location_set(int unsigned location);
+    return set_t'(location / (POOL_WAYS * BEATS));
+  endfunction
+
+  function automatic way_t location_way(int unsigned location);
+    int unsigned index = (location / BEATS) % POOL_WAYS;
+    return index == 0 ? way_t'(0) : index == 1 ? way_t'(5) : way_t'(LLC_WAYS - 1);
+  endfunction
+
+  function automatic logic location_beat(int unsigned location);
+    return 1'(location % BEATS);
+  endfunction
+
+  function automatic int unsigned location_of(set_t set, way_t way, logic beat);
+    int unsigned way_index = way == way_t'(0) ? 0 : way == way_t'(5) ? 1 : 2;
+    return (32'(set) * POOL_WAYS + way_index) * BEATS + 32'(beat);
+  endfunction
+
+  function automatic int unsigned location_bank(int unsigned location);
+    return 32'(location_set(location)) % BANKS;
+  endfunction
+
+  // row {set[high:2], way, beat} as the arrays chapter gives it
+  function automatic int unsigned location_row(int unsigned location);
+    logic [LLC_SET_BITS-BANK_W-1:0] set_row = (LLC_SET_BITS - BANK_W)'(location_set(
+        location
+    ) >> BANK_W);
+    return 32'({set_row, location_way(location), location_beat(location)});
+  endfunction
+
+  function automatic logic [DATA_ROW_W-1:0] peek(int unsigned location);
+    int unsigned row = location_row(location);
+    case (location_bank(
+        location
+    ))
+      0: return dut.gen_bank[0].u_ram.backdoor_read(row);
+      1: return dut.gen_bank[1].u_ram.backdoor_read(row);
+      2: return dut.gen_bank[2].u_ram.backdoor_read(row);
+      default: return dut.gen_bank[3].u_ram.backdoor_read(row);
+    endcase
+  endfunction
+
+  task automatic poke(int unsigned location, logic [DATA_ROW_W-1:0] value);
+    int unsigned row = location_row(location);
+    case (location_bank(
+        location
+    ))
+      0: dut.gen_bank[0].u_ram.backdoor_write(row, value);
+      1: dut.gen_bank[1].u_ram.backdoor_write(row, value);
+      2: dut.gen_bank[2].u_ram.backdoor_write(row, value);
+      default: dut.gen_bank[3].u_ram.backdoor_write(row, value);
+    endcase
+  endtask
+
+  function automatic logic [DATA_ECC_W-1:0] flip_syndrome(int unsigned location, int unsigned word);
+    logic [DATA_ROW_W-1:0] difference = peek(location) ^ clean_code[location];
+    logic [DATA_ECC_W-1:0] syndrome = '0;
+    for (int unsigned position = 0; position < DATA_CODE_W; position++) begin
+      if (difference[word*DATA_CODE_W+position]) begin
+        syndrome ^= position < WORD_W ? COLUMNS[position][DATA_ECC_W-1:0] :
+            DATA_ECC_W'(1) << (position - WORD_W);
+      end
+    end
+    return syndrome;
+  endfunction
+
+  function automatic int unsigned word_flips(int unsigned location, int unsigned word);
+    logic [DATA_ROW_W-1:0] difference = peek(location) ^ clean_code[location];
+    return $countones(difference[word*DATA_CODE_W+:DATA_CODE_W]);
+  endfunction
+
+  // pins: writes landing in the macros and the stored codes they leave
+  task automatic observe_pins();
+    foreach (captures[index]) begin
+      clean_code[captures[index]] = peek(captures[index]);
+    end
+    captures.delete();
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (pin_req[bank] && pin_we[bank]) begin
+        int match = -1;
+        int unsigned location = LOCATIONS;
+        for (int unsigned candidate = 0; candidate < LOCATIONS; candidate++) begin
+          if (location_bank(
+                  candidate
+              ) == bank && location_row(
+                  candidate
+              ) == 32'(pin_addr[bank])) begin
+            location = candidate;
+          end
+        end
+        check(CHECK_SCRUB, location < LOCATIONS, $sformatf(
+              "write to row %0d of bank %0d", pin_addr[bank], bank));
+        if (location == LOCATIONS) continue;
+        foreach (landings[index]) begin
+          if (match < 0 && landings[index].lands == cycle && location_of(
+                  landings[index].set, landings[index].way, landings[index].beat
+              ) == location) begin
+            match = index;
+          end
+        end
+        if (match >= 0) begin
+          landings.delete(match);
+          scrub_allowed[location] = 1'b0;
+        end else begin
+          check(CHECK_SCRUB, scrub_allowed[location], $sformatf(
+                "scrub write to location %0d without an error", location));
+          scrub_writes++;
+        end
+        captures.push_back(location);
+      end
+    end
+    foreach (landings[index]) begin
+      check(CHECK_TIMING, landings[index].lands > cycle, "accepted write missing on the pins");
+    end
+  endtask
+
+  // a read beat is judged against the stored code at its pin cycle
+  task automatic observe_reads();
+    for (int index = pending.size() - 1; index >= 0; index--) begin
+      if (pending[index].due == cycle) begin
+        response_t   expected = pending[index];
+        int unsigned location = expected.location;
+        pending.delete(index);
+        expected.data   = model_data[location];
+        expected.poison = model_poison[location];
+        for (int unsigned word = 0; word < WORDS; word++) begin
+          int unsigned flips = word_flips(location, word);
+          bit          marked = flips == 2 && flip_syndrome(location, word) == MARK[DATA_ECC_W-1:0];
+          expected.single[word] = flips == 1;
+          expected.double[word] = flips == 2 && !marked;
+          if (flips == 2) begin
+            model_poison[location][word] = 1'b1;
+            expected.poison[word] = 1'b1;
+          end
+          if (flips != 0) scrub_allowed[location] = 1'b1;
+          if (marked) aliased++;
+        end
+        expected.due = cycle + 2;
+        responses_due.push_back(expected);
+      end
+    end
+  endtask
+
+  task automatic check_response();
+    response_t expected;
+    if (responses_due.size() > 0 && responses_due[0].due == cycle) begin
+      expected = responses_due.pop_front();
+      check(CHECK_TIMING,
+            rsp_valid && rsp.beat == expected.beat && rsp.dest == expected.dest &&
+            rsp.dest_id == expected.dest_id,
+            "response missing or out of its cycle");
+      check(CHECK_POISON, rsp.poison == expected.poison, $sformatf(
+            "poison %b, expected %b at location %0d", rsp.poison, expected.poison, expected.location
+            ));
+      for (int unsigned word = 0; word < WORDS; word++) begin
+        if (!expected.poison[word]) begin
+          check(CHECK_DATA, rsp.data[word*WORD_W+:WORD_W] == expected.data[word*WORD_W+:WORD_W],
+                $sformatf("word %0d of location %0d", word, expected.location));
+        end
+      end
+      if (expected.single != '0 || expected.double != '0) begin
+        expected.due = cycle + 1;
+        errors_due.push_back(expected);
+        error_count++;
+      end
+    end else begin
+      check(CHECK_TIMING, !rsp_valid, "response without a read");
+    end
+  endtask
+
+  task automatic check_error();
+    if (errors_due.size() > 0 && errors_due[0].due == cycle) begin
+      response_t expected = errors_due.pop_front();
+      err_kind_e kind = expected.double != '0 ? ERR_DATA_UE : ERR_DATA_CE;
+      check(CHECK_ERRORS, err.valid && err.kind == kind && err.set == location_set(expected.location
+            ) && err.way == location_way(expected.location) && err.syndrome != '0, $sformatf(
+            "error record %p for location %0d, expected %s", err, expected.location, kind.name()));
+    end else begin
+      check(CHECK_ERRORS, !err.valid, $sformatf("error record %p without an error", err));
+    end
+  endtask
+
+  // a write is refused exactly when a read owns its sub-bank in the next cycle
+  task automatic observe_write();
+    int unsigned bank = 32'(wr.set) % BANKS;
+    bit          busy = (rd_valid && 32'(rd.set) % BANKS == bank) || last_read_banks[bank] ||
+        since_reset == 1;
+    bit wait_due = refused_run > WAIT_LIMIT;
+    if (wr_valid) begin
+      check(CHECK_WRITE_READY, wr_ready == !busy, $sformatf(
+            "ready %0d with the sub-bank %s", wr_ready, busy ? "busy" : "free"));
+    end
+    check(CHECK_WRITE_WAIT, wr_wait == (wait_due ? BANKS'(1) << hold_bank : '0), $sformatf(
+          "wait %b after %0d refusals", wr_wait, refused_run));
+    hold_bank   = int'(bank);
+    refused_run = wr_valid && !wr_ready ? refused_run + 1 : 0;
+    write_taken = wr_valid && wr_ready;
+    if (wr_valid && wr_ready) begin
+      automatic int unsigned location = location_of(wr.set, wr.way, wr.beat);
+      landings.push_back('{set: wr.set, way: wr.way, beat: wr.beat, lands: cycle + 1});
+      model_data[location]   = wr.data;
+      model_poison[location] = wr.poison;
+      known[location]        = 1'b1;
+    end
+  endtask
+
+  task automatic observe_read_request();
+    last_read_banks = '0;
+    if (rd_valid) begin
+      int unsigned location = location_of(rd.set, rd.way, 1'b0);
+      last_read_banks[32'(rd.set)%BANKS] = 1'b1;
+      for (int unsigned beat = 0; beat < BEATS; beat++) begin
+        response_t read_beat;
+        read_beat.dest     = rd.dest;
+        read_beat.dest_id  = rd.dest_id;
+        read_beat.beat     = 1'(beat);
+        read_beat.location = location + beat;
+        read_beat.due      = cycle + 1 + beat;
+        pending.push_back(read_beat);
+      end
+      last_read = cycle;
+    end
+  endtask
+
+  // stimulus, driven at the falling edge
+  task automatic drive(bit traffic, int only_bank);
+    // writes held until taken
+    if (!wr_valid || write_taken) begin
+      wr_valid = 1'b0;
+      if (traffic && chance(40)) begin
+        int unsigned location = $urandom_range(0, LOCATIONS - 1);
+        if (only_bank < 0 || location_bank(location) == only_bank) begin
+          wr_valid = 1'b1;
+          wr = '{
+              set: location_set(location),
+              way: location_way(location),
+              beat: location_beat(location),
+              data: random_beat(),
+              poison: chance(10) ? poison_t'($urandom_range(1, 15)) : '0
+          };
+        end
+      end
+    end
+
+    // reads two cycles apart, the way the tag pipeline sends them
+    rd_valid = 1'b0;
+    if (traffic && cycle > last_read && chance(read_percent)) begin
+      int unsigned location = $urandom_range(0, LOCATIONS / BEATS - 1) * BEATS;
+      if (only_bank >= 0) begin
+        location = (location % (POOL_WAYS * BEATS)) + POOL_WAYS * BEATS * 32'(only_bank);
+      end
+      if (known[location] && known[location+1] && !wr_wait[location_bank(location)]) begin
+        rd_valid = 1'b1;
+        rd = '{
+            set: location_set(location),
+            way: location_way(location),
+            dest: data_dest_e'($urandom_range(0, 2)),
+            dest_id: trk_id_t'($urandom_range(0, WB_ENTRIES - 1))
+        };
+      end
+    end
+
+    // errors injected into clean, unpoisoned words
+    if (traffic && chance(inject_percent)) begin
+      int unsigned location = $urandom_range(0, LOCATIONS - 1);
+      int unsigned word = $urandom_range(0, WORDS - 1);
+      if (known[location] && !model_poison[location][word] && word_flips(location, word) == 0) begin
+        logic [DATA_ROW_W-1:0] code = peek(location);
+        int unsigned first = $urandom_range(0, DATA_CODE_W - 1);
+        code[word*DATA_CODE_W+first] ^= 1'b1;
+        if (chance(35)) begin
+          code[word*DATA_CODE_W+(first+$urandom_range(1, DATA_CODE_W-1))%DATA_CODE_W] ^= 1'b1;
+        end
+        poke(location, code);
+      end
+    end
+  endtask
+
+  task automatic step(bit traffic, int only_bank);
+    @(posedge clk);
+    cycle++;
+    since_reset++;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "tb_sol_data stopped at cycle %0d", cycle);
+    observe_pins();
+    observe_reads();
+    check_response();
+    check_error();
+    observe_write();
+    observe_read_request();
+    @(negedge clk);
+    drive(traffic, only_bank);
+  endtask
+
+  task automatic idle_inputs();
+    rd_valid = 1'b0;
+    rd       = '0;
+    wr_valid = 1'b0;
+    wr       = '0;
+  endtask
+
+  // every location written once so its stored code is known
+  task automatic fill_all();
+    for (int unsigned location = 0; location < LOCATIONS; location++) begin
+      wr_valid = 1'b1;
+      wr = '{
+          set: location_set(location),
+          way: location_way(location),
+          beat: location_beat(location),
+          data: random_beat(),
+          poison: '0
+      };
+      step(1'b0, -1);
+      while (!write_taken) step(1'b0, -1);
+    end
+    wr_valid = 1'b0;
+    repeat (4) step(1'b0, -1);
+  endtask
+
+  // reads of every location, two cycles apart
+  task automatic sweep();
+    for (int unsigned location = 0; location < LOCATIONS; location += BEATS) begin
+      rd_valid = 1'b1;
+      rd = '{
+          set: location_set(location),
+          way: location_way(location),
+          dest: DEST_TRACKER,
+          dest_id: trk_id_t'(location / BEATS)
+      };
+      step(1'b0, -1);
+      rd_valid = 1'b0;
+      step(1'b0, -1);
+    end
+    repeat (8) step(1'b0, -1);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    automatic int unsigned seed = 1;
+    automatic int unsigned groups_passed = 0;
+    automatic int unsigned groups_failed = 0;
+    automatic int unsigned errors_before;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_sol_data seed %0d", seed);
+
+    cycle = 0;
+    last_read = -10;
+    hold_bank = 0;
+    refused_run = 0;
+    last_read_banks = '0;
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    since_reset = 0;
+
+    fill_all();
+
+    // reads and writes on a few rows, then errors as well
+    read_percent   = 60;
+    inject_percent = 0;
+    repeat (TRAFFIC_CYCLES) step(1'b1, -1);
+    check(CHECK_SCRUB, scrub_writes == 0, "scrub write without an injected error");
+    inject_percent = 6;
+    repeat (TRAFFIC_CYCLES) step(1'b1, -1);
+    repeat (8) step(1'b0, -1);
+
+    // every error found again until its scrub lands, and none after that
+    sweep();
+    sweep();
+    errors_before = error_count;
+    sweep();
+    check(CHECK_SCRUB, error_count == errors_before, $sformatf(
+          "%0d errors still stored after two sweeps", error_count - errors_before));
+    check(CHECK_SCRUB, scrub_writes > 0, "no scrub write seen");
+
+    // a write kept out of its sub-bank by back-to-back reads raises wait
+    read_percent   = 100;
+    inject_percent = 0;
+    repeat (400) step(1'b1, 1);
+    check(CHECK_WRITE_WAIT, passes[CHECK_WRITE_WAIT] > 0, "wait never checked");
+
+    // reset in mid-traffic, then a read and a write in the first cycle
+    read_percent = 60;
+    repeat (300) step(1'b1, -1);
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (3) begin
+      @(posedge clk);
+      cycle++;
+      check(CHECK_RESET, !rsp_valid && !err.valid && wr_wait == '0 && pin_req == '0,
+            "array active in reset");
+    end
+    @(negedge clk);
+    pending.delete();
+    responses_due.delete();
+    errors_due.delete();
+    foreach (landings[index]) begin
+      known[location_of(landings[index].set, landings[index].way, landings[index].beat)] = 1'b0;
+    end
+    landings.delete();
+    last_read_banks = '0;
+    refused_run = 0;
+    last_read = cycle - 10;
+    rst_n = 1'b1;
+    since_reset = 0;
+    if (known[0] && known[1]) begin
+      rd_valid = 1'b1;
+      rd = '{set: location_set(0), way: location_way(0), dest: DEST_WB, dest_id: trk_id_t'(3)};
+    end
+    wr_valid = 1'b1;
+    wr = '{
+        set: location_set(13),
+        way: location_way(13),
+        beat: location_beat(13),
+        data: random_beat(),
+        poison: '0
+    };
+    step(1'b0, -1);
+    check(CHECK_RESET, !write_taken, "write taken in the first cycle after reset");
+    step(1'b0, -1);
+    check(CHECK_RESET, write_taken, "write refused in the second cycle after reset");
+    fill_all();
+    repeat (TRAFFIC_CYCLES / 2) step(1'b1, -1);
+    repeat (8) step(1'b0, -1);
+
+    for (int group = 0; group < CHECK_GROUPS; group++) begin
+      automatic check_e name = check_e'(group);
+      automatic bit good = failures[group] == 0 && passes[group] > 0;
+      $display("%-18s %8d checks %6d failures %s", name.name(), passes[group] + failures[group],
+               failures[group], good ? "pass" : "FAIL");
+      if (good) groups_passed++;
+      else groups_failed++;
+    end
+    $display("errors found %0d, scrub writes %0d, double-bit errors read as poison %0d",
+             error_count, scrub_writes, aliased);
+    $display("%0d passed, %0d failed", groups_passed, groups_failed);
+    if (groups_failed != 0) $fatal(1, "tb_sol_data failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,458 @@
+`include "sol_assert.svh"
+
+module sol_data
+  import sol_pkg::*;
+#(
+    parameter int unsigned SLICE_ID = 0
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     rd_valid_i,
+    input  data_rd_t                 rd_i,
+    output logic                     rsp_valid_o,
+    output data_rd_rsp_t             rsp_o,
+    input  logic                     wr_valid_i,
+    input  data_wr_t                 wr_i,
+    output logic                     wr_ready_o,
+    output logic         [BANKS-1:0] wr_wait_o,
+    output err_rec_t                 err_o
+);
+
+  localparam int unsigned ROWS = LLC_SETS / BANKS * LLC_WAYS * BEATS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned KEY_W = BANK_W + ROW_W;
+  localparam int unsigned WAIT_LIMIT = 4;
+  localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 2);
+  localparam int unsigned SCRUB_DEPTH = 2;
+  localparam int unsigned WORD_INDEX_W = $clog2(WORDS);
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [KEY_W-1:0] key_t;
+
+  // a key holds the sub-bank above the row {set[high:2], way, beat}
+  function automatic key_t key_of(set_t set, way_t way, logic beat);
+    return {set[BANK_W-1:0], set[LLC_SET_BITS-1:BANK_W], way, beat};
+  endfunction
+
+  // ready from the first cycle after reset, so nothing is taken while in reset
+  logic                                          active_q;
+
+  // read schedule
+  key_t                                          read_key;
+  key_t                                          follow_key;
+  row_t                                          next_read_row;
+  logic                                          follow_valid_q;
+  data_rd_t                                      follow_q;
+  logic       [       BANKS-1:0]                 read_next;
+
+  // read stages: on the pins, in the macro, in the wrapper register
+  logic                                          issue_valid_q;
+  data_rd_t                                      issue_q;
+  logic                                          issue_beat_q;
+  logic                                          macro_valid_q;
+  data_rd_t                                      macro_q;
+  logic                                          macro_beat_q;
+  logic                                          macro_stale_q;
+  logic                                          out_valid_q;
+  data_rd_t                                      out_q;
+  logic                                          out_beat_q;
+  logic                                          out_stale_q;
+  key_t                                          issue_key;
+  key_t                                          macro_key;
+  key_t                                          out_key;
+
+  // writes
+  key_t                                          write_key;
+  bank_t                                         write_bank;
+  logic                                          write_accept;
+  logic                                          write_refused;
+  logic       [  DATA_ROW_W-1:0]                 write_code;
+  logic       [       BANKS-1:0]                 write_to;
+  logic       [      WAIT_W-1:0]                 wait_count_q;
+  logic       [       BANKS-1:0]                 wait_q;
+
+  // scrub queue
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_valid_q;
+  data_wr_t   [ SCRUB_DEPTH-1:0]                 scrub_q;
+  key_t       [ SCRUB_DEPTH-1:0]                 scrub_key;
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_cancel;
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_eligible;
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_issue;
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_slot;
+  data_wr_t                                      scrub_pick;
+  key_t                                          scrub_pick_key;
+  logic       [  DATA_ROW_W-1:0]                 scrub_code;
+  logic       [       BANKS-1:0]                 scrub_to;
+  logic                                          scrub_enqueue;
+  data_wr_t                                      scrub_entry;
+
+  // sub-bank pins
+  logic       [       BANKS-1:0]                 pin_req_q;
+  logic       [       BANKS-1:0]                 pin_we_q;
+  row_t       [       BANKS-1:0]                 pin_addr_q;
+  logic       [       BANKS-1:0][DATA_ROW_W-1:0] pin_wdata_q;
+  logic       [       BANKS-1:0][DATA_ROW_W-1:0] bank_rdata;
+
+  // correction
+  beat_data_t                                    fixed_data;
+  poison_t                                       fixed_poison;
+  logic       [       WORDS-1:0]                 word_single;
+  logic       [       WORDS-1:0]                 word_double;
+  logic       [       WORDS-1:0][DATA_ECC_W-1:0] word_syndrome;
+  logic                                          out_error;
+  logic       [WORD_INDEX_W-1:0]                 report_word;
+  err_rec_t                                      err_d;
+  err_rec_t                                      err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // read schedule
+  // beat 0 is on the pins in the cycle after the request and beat 1 in the cycle after that
+  assign read_key = key_of(rd_i.set, rd_i.way, 1'b0);
+  assign follow_key = key_of(follow_q.set, follow_q.way, 1'b1);
+  assign next_read_row = rd_valid_i ? read_key[ROW_W-1:0] : follow_key[ROW_W-1:0];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      read_next[bank] = (rd_valid_i && read_key[ROW_W+:BANK_W] == bank_t'(bank)) ||
+          (follow_valid_q && follow_key[ROW_W+:BANK_W] == bank_t'(bank));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_valid_q <= 1'b0;
+      follow_q       <= '0;
+    end else begin
+      follow_valid_q <= rd_valid_i;
+      if (rd_valid_i) begin
+        follow_q <= rd_i;
+      end
+    end
+  end
+
+  // read stages
+  // a write that lands after a read's pin cycle makes that read's scrub stale
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_q       <= '0;
+      issue_beat_q  <= 1'b0;
+      macro_valid_q <= 1'b0;
+      macro_q       <= '0;
+      macro_beat_q  <= 1'b0;
+      macro_stale_q <= 1'b0;
+      out_valid_q   <= 1'b0;
+      out_q         <= '0;
+      out_beat_q    <= 1'b0;
+      out_stale_q   <= 1'b0;
+    end else begin
+      issue_valid_q <= rd_valid_i || follow_valid_q;
+      issue_q       <= rd_valid_i ? rd_i : follow_q;
+      issue_beat_q  <= !rd_valid_i;
+      macro_valid_q <= issue_valid_q;
+      macro_q       <= issue_q;
+      macro_beat_q  <= issue_beat_q;
+      macro_stale_q <= write_accept && issue_key == write_key;
+      out_valid_q   <= macro_valid_q;
+      out_q         <= macro_q;
+      out_beat_q    <= macro_beat_q;
+      out_stale_q   <= macro_stale_q || (write_accept && macro_key == write_key);
+    end
+  end
+
+  assign issue_key = key_of(issue_q.set, issue_q.way, issue_beat_q);
+  assign macro_key = key_of(macro_q.set, macro_q.way, macro_beat_q);
+  assign out_key = key_of(out_q.set, out_q.way, out_beat_q);
+
+  // writes
+  assign write_key = key_of(wr_i.set, wr_i.way, wr_i.beat);
+  assign write_bank = write_key[ROW_W+:BANK_W];
+  assign wr_ready_o = active_q && !read_next[write_bank];
+  assign write_accept = wr_valid_i && wr_ready_o;
+  assign write_refused = wr_valid_i && !wr_ready_o;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      write_to[bank] = write_accept && write_bank == bank_t'(bank);
+    end
+  end
+
+  sol_data_ecc_enc u_write_enc (
+      .data_i  (wr_i.data),
+      .poison_i(wr_i.poison),
+      .code_o  (write_code)
+  );
+
+  // write wait
+  // a write refused five cycles in a row makes the tag pipeline hold back reads to its bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= '0;
+      wait_q       <= '0;
+    end else begin
+      if (!write_refused) begin
+        wait_count_q <= '0;
+      end else if (wait_count_q <= WAIT_W'(WAIT_LIMIT)) begin
+        wait_count_q <= wait_count_q + 1'b1;
+      end
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        wait_q[bank] <= write_refused && write_bank == bank_t'(bank) &&
+            wait_count_q >= WAIT_W'(WAIT_LIMIT);
+      end
+    end
+  end
+
+  assign wr_wait_o = wait_q;
+
+  // scrub issue
+  // a tracker write to the same beat supersedes a queued correction, so the entry is dropped
+  always_comb begin
+    for (int unsigned slot = 0; slot < SCRUB_DEPTH; slot++) begin
+      scrub_key[slot] = key_of(scrub_q[slot].set, scrub_q[slot].way, scrub_q[slot].beat);
+      scrub_cancel[slot] = scrub_valid_q[slot] && write_accept && scrub_key[slot] == write_key;
+      scrub_eligible[slot] = scrub_valid_q[slot] && !scrub_cancel[slot] &&
+          !read_next[scrub_key[slot][ROW_W+:BANK_W]] && !write_to[scrub_key[slot][ROW_W+:BANK_W]];
+    end
+  end
+
+  always_comb begin
+    scrub_issue = '0;
+    for (int slot = SCRUB_DEPTH - 1; slot >= 0; slot--) begin
+      if (scrub_eligible[slot]) begin
+        scrub_issue = '0;
+        scrub_issue[slot] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    scrub_pick = scrub_q[0];
+    for (int unsigned slot = 0; slot < SCRUB_DEPTH; slot++) begin
+      if (scrub_issue[slot]) begin
+        scrub_pick = scrub_q[slot];
+      end
+    end
+  end
+
+  assign scrub_pick_key = key_of(scrub_pick.set, scrub_pick.way, scrub_pick.beat);
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      scrub_to[bank] = |scrub_issue && scrub_pick_key[ROW_W+:BANK_W] == bank_t'(bank);
+    end
+  end
+
+  sol_data_ecc_enc u_scrub_enc (
+      .data_i  (scrub_pick.data),
+      .poison_i(scrub_pick.poison),
+      .code_o  (scrub_code)
+  );
+
+  // scrub enqueue
+  // with the queue full the correction is dropped and the error is found again on the next read
+  assign scrub_enqueue = out_error && !out_stale_q && !(write_accept && out_key == write_key);
+
+  assign scrub_entry = '{
+          set: out_q.set,
+          way: out_q.way,
+          beat: out_beat_q,
+          data: fixed_data,
+          poison: fixed_poison
+      };
+
+  always_comb begin
+    scrub_slot = '0;
+    for (int slot = SCRUB_DEPTH - 1; slot >= 0; slot--) begin
+      if (!scrub_valid_q[slot] || scrub_issue[slot] || scrub_cancel[slot]) begin
+        scrub_slot = '0;
+        scrub_slot[slot] = scrub_enqueue;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_valid_q <= '0;
+    end else begin
+      scrub_valid_q <= (scrub_valid_q & ~scrub_issue & ~scrub_cancel) | scrub_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < SCRUB_DEPTH; slot++) begin
+      if (scrub_slot[slot]) begin
+        scrub_q[slot] <= scrub_entry;
+      end
+    end
+  end
+
+  // sub-bank pins
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_req_q  <= '0;
+      pin_we_q   <= '0;
+      pin_addr_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        pin_req_q[bank] <= read_next[bank] || write_to[bank] || scrub_to[bank];
+        pin_we_q[bank]  <= !read_next[bank] && (write_to[bank] || scrub_to[bank]);
+        if (read_next[bank]) begin
+          pin_addr_q[bank] <= next_read_row;
+        end else if (write_to[bank]) begin
+          pin_addr_q[bank] <= write_key[ROW_W-1:0];
+        end else if (scrub_to[bank]) begin
+          pin_addr_q[bank] <= scrub_pick_key[ROW_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (write_to[bank]) begin
+        pin_wdata_q[bank] <= write_code;
+      end else if (scrub_to[bank]) begin
+        pin_wdata_q[bank] <= scrub_code;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+    sol_ram_1p #(
+        .WIDTH(DATA_ROW_W),
+        .DEPTH(ROWS)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (pin_req_q[bank]),
+        .we_i   (pin_we_q[bank]),
+        .addr_i (pin_addr_q[bank]),
+        .wdata_i(pin_wdata_q[bank]),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  // correction
+  sol_data_ecc_dec u_dec (
+      .code_i    (bank_rdata[out_key[ROW_W+:BANK_W]]),
+      .data_o    (fixed_data),
+      .poison_o  (fixed_poison),
+      .single_o  (word_single),
+      .double_o  (word_double),
+      .syndrome_o(word_syndrome)
+  );
+
+  assign rsp_valid_o = out_valid_q;
+  assign rsp_o = '{
+          dest: out_q.dest,
+          dest_id: out_q.dest_id,
+          beat: out_beat_q,
+          data: fixed_data,
+          poison: fixed_poison
+      };
+
+  // error report
+  // one record a cycle, an uncorrectable word ahead of a corrected one, the lowest word first
+  assign out_error = out_valid_q && (|word_single || |word_double);
+
+  always_comb begin
+    report_word = '0;
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      if (word_single[word]) begin
+        report_word = WORD_INDEX_W'(word);
+      end
+    end
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      if (word_double[word]) begin
+        report_word = WORD_INDEX_W'(word);
+      end
+    end
+  end
+
+  always_comb begin
+    err_d          = '0;
+    err_d.valid    = out_error;
+    err_d.kind     = |word_double ? ERR_DATA_UE : ERR_DATA_CE;
+    err_d.set      = out_q.set;
+    err_d.way      = out_q.way;
+    err_d.syndrome = SYNDROME_W'(word_syndrome[report_word]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= out_error ? err_d : '0;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // assertions
+  `SOL_ASSERT_INIT(slice_id_in_range, SLICE_ID < NUM_SLICES)
+  `SOL_ASSERT_INIT(rows_power_of_two, ROWS == 1 << ROW_W)
+  `SOL_ASSERT_INIT(syndrome_fits, DATA_ECC_W <= SYNDROME_W)
+
+  `SOL_ASSERT_KNOWN(rd_valid_known, rd_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(rd_known, rd_valid_i ? rd_i : '0, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(wr_valid_known, wr_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(wr_key_known, wr_valid_i ? write_key : '0, clk_i, rst_ni)
+
+  // the response carries one beat a cycle, so any two reads are two cycles apart
+  `SOL_ASSERT(reads_two_cycles_apart, rd_valid_i |=> !rd_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT(read_dest_fits,
+              rd_valid_i && rd_i.dest == DEST_WB |-> 32'(rd_i.dest_id) < WB_ENTRIES, clk_i, rst_ni)
+  `SOL_ASSERT(read_dest_legal, rd_valid_i |-> rd_i.dest != 2'd3, clk_i, rst_ni)
+  `SOL_ASSERT(write_held, wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(wr_i), clk_i, rst_ni)
+
+  `SOL_ASSERT(write_not_on_read_slot, (read_next & (write_to | scrub_to)) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(one_write_per_bank, (write_to & scrub_to) == '0, clk_i, rst_ni)
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_pin_check
+    `SOL_ASSERT(read_on_pins, read_next[bank] |=> pin_req_q[bank] && !pin_we_q[bank], clk_i, rst_ni)
+    `SOL_ASSERT(read_row, read_next[bank] |=> pin_addr_q[bank] == $past(next_read_row), clk_i,
+                rst_ni)
+    `SOL_ASSERT(write_on_pins, write_to[bank] |=> pin_req_q[bank] && pin_we_q[bank], clk_i, rst_ni)
+    `SOL_ASSERT(write_row, write_to[bank] |=> pin_addr_q[bank] == $past(write_key[ROW_W-1:0]),
+                clk_i, rst_ni)
+    `SOL_ASSERT(scrub_on_pins, scrub_to[bank] |=> pin_req_q[bank] && pin_we_q[bank], clk_i, rst_ni)
+    `SOL_ASSERT(pins_idle,
+                !read_next[bank] && !write_to[bank] && !scrub_to[bank] |=> !pin_req_q[bank], clk_i,
+                rst_ni)
+  end
+
+  `SOL_ASSERT(beat0_timing, rd_valid_i |-> ##3 rsp_valid_o && !rsp_o.beat, clk_i, rst_ni)
+  `SOL_ASSERT(beat1_timing, rd_valid_i |-> ##4 rsp_valid_o && rsp_o.beat, clk_i, rst_ni)
+  `SOL_ASSERT(beat0_dest, rsp_valid_o && !rsp_o.beat |-> rsp_o.dest_id == $past(rd_i.dest_id, 3),
+              clk_i, rst_ni)
+  `SOL_ASSERT(beat1_dest, rsp_valid_o && rsp_o.beat |-> rsp_o.dest_id == $past(rd_i.dest_id, 4),
+              clk_i, rst_ni)
+  `SOL_ASSERT(response_after_read, rsp_valid_o |-> $past(rd_valid_i, 3) || $past(rd_valid_i, 4),
+              clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(rsp_known, rsp_valid_o ? rsp_o : '0, clk_i, rst_ni)
+
+  `SOL_ASSERT(error_after_response, err_o.valid |-> $past(rsp_valid_o), clk_i, rst_ni)
+  `SOL_ASSERT(double_returned_poisoned, rsp_valid_o |-> (word_double & ~rsp_o.poison) == '0, clk_i,
+              rst_ni)
+
+  `SOL_ASSERT(scrub_issue_onehot, $onehot0(scrub_issue), clk_i, rst_ni)
+  `SOL_ASSERT(scrub_issue_from_entry, (scrub_issue & ~scrub_valid_q) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(scrub_slot_onehot, $onehot0(scrub_slot), clk_i, rst_ni)
+  `SOL_ASSERT(scrub_slot_free, (scrub_slot & scrub_valid_q & ~scrub_issue & ~scrub_cancel) == '0,
+              clk_i, rst_ni)
+  `SOL_ASSERT(scrub_only_after_error, scrub_slot != '0 |-> scrub_enqueue, clk_i, rst_ni)
+  `SOL_COVER(scrub_queue_full, scrub_enqueue && scrub_slot == '0, clk_i, rst_ni)
+  `SOL_COVER(scrub_cancelled, scrub_cancel != '0, clk_i, rst_ni)
+
+  `SOL_ASSERT(wait_only_while_refused, wr_wait_o != '0 |-> $past(write_refused), clk_i, rst_ni)
+  `SOL_ASSERT(wait_onehot, $onehot0(wr_wait_o), clk_i, rst_ni)
+
+endmodule
