@@ -17,7 +17,7 @@ candidates() {
   for f in "$@"; do
     awk -v f="$f" '
       /^[[:space:]]*(\/\/|`|logic|input|output|localparam|parameter|typedef|import|module|endmodule|end|begin|else[[:space:]]*begin|\)|\(|[a-z_]+[[:space:]]*:[[:space:]]*assert)/ { next }
-      /(rst_n|for \(|SOL_ASSERT|\$display|\$error)/ { next }
+      /(rst_n|for \(|SOL_ASSERT|\$display|\$error|\|->|\|=>|\$past|\$stable|\$onehot)/ { next }
       /(==|!=|&&|\|\||1'"'"'b[01]| \+ | - | & | \| | \^ |'"'"'0|!|~)/ { print f "\t" NR "\t" $0 }
     ' "$f"
   done
