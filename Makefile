@@ -9,7 +9,7 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 RUMUR       ?= rumur
 
-FULL_F  := rtl/sol_llc.f
+FULL_F  := rtl/lint/sol_llc_lint.f
 SMALL_F := rtl/sol_llc_small.f
 VLT     := rtl/lint/verilator.vlt
 FLOW_HOME ?= /opt/orfs/flow
@@ -17,14 +17,17 @@ FLOW_HOME ?= /opt/orfs/flow
 .PHONY: all lint test elab model mutants clean
 all: lint test elab
 
-# lint: Verilator -Wall and slang on each shipped build
+# lint: Verilator -Wall and slang on the full-size synthesis view and the reduced simulation build.
+# The synthesis view compiles the assertions out, so signals that only assertions read
+# are unused there; the reduced build lints them with the assertions in.
 lint:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall --top-module sol_llc $(VLT) -f $(FULL_F)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module sol_llc $(VLT) -f $(FULL_F)
 	$(VERILATOR) --lint-only -Wall --top-module sol_llc $(VLT) -f $(SMALL_F)
 	$(SLANG) --top sol_llc -f $(FULL_F) -q
+	$(SLANG) --top sol_llc -f rtl/sol_llc_sim.f -q
 	$(SLANG) --top sol_llc -f $(SMALL_F) -q
-	@echo "lint: full and reduced builds clean"
+	@echo "lint: full-size and reduced builds clean"
 
 # elab: yosys reads the whole design, no latch, loop, undriven or multi-driven net
 elab:
@@ -40,6 +43,6 @@ clean:
 test: unit
 
 # mutants: the table's rows whose test is listed, each against its test
-MUTANT_TESTS ?= unit-common unit-csr
+MUTANT_TESTS ?= unit-common unit-csr unit-tagpipe unit-ingress unit-data unit-mem unit-slice
 mutants:
 	dv/mutants/run.sh $(MUTANT_TESTS)

@@ -13,3 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sim/sol_sim_pkg.sv" -match "*'mem'*"
 
 // the synchronizer's own assertion samples its output on the clock to check that it follows the reset
 lint_off -rule SYNCASYNCNET -file "*rtl/sol_rst_sync.sv"
+
+// the macro black boxes only declare pins for the lint of the synthesis view
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lint/bbox/*"
+lint_off -rule UNDRIVEN -file "*rtl/lint/bbox/*"

@@ -1,0 +1,2 @@
+-f rtl/sol_llc.f
+-f rtl/sol_sim_macros.f
