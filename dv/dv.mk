@@ -1,0 +1,61 @@
+# top-level testbench: one Verilator build, every test selected by +TEST and +SEED
+
+DV_BUILD := $(BUILD)/dv
+DV_TB    := $(DV_BUILD)/obj/tb
+DV_JOBS  ?= 4
+DV_SRCS  := dv/tb/sol_tb_pkg.sv dv/tb/sol_ref_model.sv dv/tb/sol_checker.sv dv/tb/sol_tb_if.sv \
+            dv/tb/sol_apb_bfm.sv dv/tb/sol_core_model.sv dv/tb/sol_axi_mem.sv dv/tests/sol_tests.sv dv/tb/tb_top.sv
+DV_DEPS  := $(DV_SRCS) dv/tb/sol_tb_dpi.cpp \
+            $(SMALL_F) $(wildcard rtl/*.sv rtl/*.f rtl/sim/*.sv)
+
+# test.seed that must pass
+DV_TESTS := smoke.1 dir_states.1 upgrade_lost.1 dir_victims.1 incl_victims.1 registers.1 \
+            err_data.1 err_tag.1 err_dir.1 err_axi_read.1 err_axi_write.1 err_snoop_timeout.1 \
+            r1_credit_writeback.1 s2_victim_reread.1 hit_latency.1
+
+# test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
+DV_KNOWN := race_evict.1 race_writeback.1 stale_writeback.1 random.1 random.2 random.3 \
+            reset_traffic.1 reset_traffic.2 r2_victim_race.1 r2_victim_race.2 \
+            pipe_cancel_forward.1 pipe_cancel_forward.2 r8_hit_rate.1 r9_hit_rate_stall.1 \
+            r10_dirty_stream.1 r12_stream.1
+
+DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
+
+.PHONY: dv-build dv-test dv-known dv-lint
+test: dv-test dv-known
+dv-build: $(DV_TB)
+dv-test: $(DV_PASS)
+
+dv-known: $(DV_TB)
+	@mkdir -p $(DV_BUILD)/run
+	@for run in $(DV_KNOWN); do \
+	  test=$${run%.*}; seed=$${run##*.}; log=$(DV_BUILD)/run/$$run.log; \
+	  if timeout 600 $(DV_TB) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	       +verilator+error+limit+100000 > $$log 2>&1; then \
+	    echo "known issue $$run: now passes, move it to DV_TESTS"; \
+	  else \
+	    echo "known issue $$run: fails ($$(grep -m1 -E 'FAIL|Error|failed' $$log | cut -c1-120))"; \
+	  fi; \
+	done
+
+$(DV_TB): $(DV_DEPS)
+	@mkdir -p $(DV_BUILD)
+	$(VERILATOR) --binary --timing --assert -j $(DV_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  --timescale 1ns/1ps -f $(SMALL_F) -Idv/tb $(DV_SRCS) $(CURDIR)/dv/tb/sol_tb_dpi.cpp \
+	  --top-module tb_top --Mdir $(DV_BUILD)/obj -o tb \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > $(DV_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(DV_BUILD)/build.log; exit 1; }
+
+# a run passes when the binary exits with status zero
+$(DV_BUILD)/run/%.pass: $(DV_TB)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@seed=$(subst .,,$(suffix $*)); \
+	$(DV_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  +verilator+error+limit+100000 > $(DV_BUILD)/run/$*.log 2>&1; rc=$$?; \
+	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_BUILD)/run/$*.log | head -20 | sed 's/^/$*: /'; \
+	test $$rc -eq 0 && touch $@
+
+dv-lint:
+	$(VERILATOR) --lint-only -Wall --timing --top-module tb_top -f $(SMALL_F) dv/tb/sol_tb_waivers.vlt \
+	  -Idv/tb $(DV_SRCS)

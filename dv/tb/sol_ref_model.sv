@@ -1,0 +1,411 @@
+package sol_ref_pkg;
+  import sol_pkg::*;
+  import sol_tb_pkg::*;
+
+  typedef struct {
+    line_data_t   latest;
+    line_poison_t bad;
+    bit           err_ok;
+    core_vec_t    s_vec;
+    core_vec_t    e_vec;
+    core_vec_t    m_vec;
+    core_vec_t    evicting;
+    core_vec_t    reading;
+  } line_rec_t;
+
+  typedef struct {
+    core_vec_t s_vec;
+    core_vec_t e_vec;
+    core_vec_t m_vec;
+    core_vec_t evicting;
+  } holder_snap_t;
+
+  typedef struct {
+    int unsigned  core;
+    line_t        line;
+    req_op_e      op;
+    grant_e       state;
+    line_data_t   data;
+    line_poison_t poison;
+    bit           err;
+    bit           dataless;
+  } grant_rec_t;
+
+  typedef enum int unsigned {
+    FOUND_NO_HOLDER,
+    FOUND_SHARERS,
+    FOUND_OTHER_OWNER,
+    FOUND_REQUESTER_HOLDS
+  } found_e;
+
+  typedef enum int unsigned {
+    RACE_EVICT_SNOOP,
+    RACE_WRITEBACK_SNOOP,
+    RACE_UPGRADE_LOST,
+    RACE_STALE_WRITEBACK
+  } race_e;
+
+  typedef enum int unsigned {
+    VICTIM_SHARED,
+    VICTIM_EXCLUSIVE,
+    VICTIM_MODIFIED,
+    VICTIM_WRITEBACK,
+    VICTIM_EVICTING
+  } victim_e;
+
+  class sol_coverage;
+    int unsigned req_hits[5][4];
+    int unsigned race_hits[4];
+    int unsigned victim_hits[5];
+    int unsigned error_hits[16];
+    int unsigned counter_hits[6];
+    int unsigned rsp_err_hits;
+    int unsigned rsp_poison_hits;
+
+    covergroup cg_req with function sample (req_op_e req_op, found_e req_found);
+      cp_op: coverpoint req_op {
+        bins read_shared = {REQ_READ_SHARED};
+        bins read_unique = {REQ_READ_UNIQUE};
+        bins upgrade = {REQ_UPGRADE};
+        bins evict = {REQ_EVICT};
+        bins writeback = {REQ_WRITEBACK};
+      }
+      cp_found: coverpoint req_found {
+        bins no_holder = {FOUND_NO_HOLDER};
+        bins sharers = {FOUND_SHARERS};
+        bins other_owner = {FOUND_OTHER_OWNER};
+        bins requester_holds = {FOUND_REQUESTER_HOLDS};
+      }
+      op_x_found: cross cp_op, cp_found;
+    endgroup
+
+    covergroup cg_race with function sample (race_e race_kind);
+      cp_race: coverpoint race_kind {
+        bins evict_snoop = {RACE_EVICT_SNOOP};
+        bins writeback_snoop = {RACE_WRITEBACK_SNOOP};
+        bins upgrade_lost = {RACE_UPGRADE_LOST};
+        bins stale_writeback = {RACE_STALE_WRITEBACK};
+      }
+    endgroup
+
+    covergroup cg_victim with function sample (victim_e victim_state);
+      cp_victim: coverpoint victim_state {
+        bins shared = {VICTIM_SHARED};
+        bins exclusive = {VICTIM_EXCLUSIVE};
+        bins modified = {VICTIM_MODIFIED};
+        bins writeback = {VICTIM_WRITEBACK};
+        bins evicting = {VICTIM_EVICTING};
+      }
+    endgroup
+
+    covergroup cg_counter with function sample (int unsigned counter_index);
+      cp_counter: coverpoint counter_index {
+        bins hits = {0};
+        bins misses = {1};
+        bins relocations = {2};
+        bins inclusion_victims = {3};
+        bins directory_victims = {4};
+        bins corrected_errors = {5};
+      }
+    endgroup
+
+    covergroup cg_error with function sample (int unsigned error_kind);
+      cp_kind: coverpoint error_kind {
+        bins data_ce = {ERR_DATA_CE};
+        bins data_ue = {ERR_DATA_UE};
+        bins tag_ce = {ERR_TAG_CE};
+        bins tag_ue = {ERR_TAG_UE};
+        bins dir_ce = {ERR_DIR_CE};
+        bins dir_ue = {ERR_DIR_UE};
+        bins axi_read = {ERR_AXI_READ};
+        bins axi_write = {ERR_AXI_WRITE};
+        bins snoop_timeout = {ERR_SNOOP_TIMEOUT};
+        bins response_err = {14};
+        bins response_poison = {15};
+      }
+    endgroup
+
+    function new();
+      cg_req = new();
+      cg_race = new();
+      cg_victim = new();
+      cg_counter = new();
+      cg_error = new();
+    endfunction
+
+    function void req(req_op_e op, found_e found);
+      cg_req.sample(op, found);
+      req_hits[int'(op)][int'(found)]++;
+    endfunction
+
+    function void race(race_e kind);
+      cg_race.sample(kind);
+      race_hits[int'(kind)]++;
+    endfunction
+
+    function void victim(victim_e state);
+      cg_victim.sample(state);
+      victim_hits[int'(state)]++;
+    endfunction
+
+    function void counter(int unsigned index);
+      cg_counter.sample(index);
+      counter_hits[index]++;
+    endfunction
+
+    function void error(int unsigned kind);
+      cg_error.sample(kind);
+      error_hits[kind]++;
+    endfunction
+
+    function void report();
+      string text;
+      string names[5] = '{"ReadShared", "ReadUnique", "Upgrade", "Evict", "WriteBack"};
+      for (int op = 0; op < 5; op++) begin
+        $display("COVER request %-10s no_holder %0d sharers %0d other_owner %0d requester_holds %0d",
+                 names[op], req_hits[op][0], req_hits[op][1], req_hits[op][2], req_hits[op][3]);
+      end
+      $display("COVER race evict_snoop %0d writeback_snoop %0d upgrade_lost %0d stale_writeback %0d",
+               race_hits[0], race_hits[1], race_hits[2], race_hits[3]);
+      $display("COVER victim_snoop shared %0d exclusive %0d modified %0d writeback %0d evicting %0d",
+               victim_hits[0], victim_hits[1], victim_hits[2], victim_hits[3], victim_hits[4]);
+      $display("COVER counter hits %0d misses %0d relocations %0d inclusion_victims %0d directory_victims %0d corrected %0d",
+               counter_hits[0], counter_hits[1], counter_hits[2], counter_hits[3], counter_hits[4],
+               counter_hits[5]);
+      text = "";
+      for (int k = 1; k < 10; k++) text = {text, $sformatf(" %0d", error_hits[k])};
+      $display("COVER error_log kinds 1..9%s response_err %0d response_poison %0d", text, rsp_err_hits,
+               rsp_poison_hits);
+    endfunction
+  endclass
+
+  class sol_ref_model;
+    line_rec_t lines[line_t];
+    holder_snap_t pre[line_t];
+    line_t changed[$];
+    grant_rec_t grants[$];
+    longint unsigned grants_checked;
+    sol_coverage cov;
+
+    function new();
+      cov = new();
+    endfunction
+
+    function void reset();
+      lines.delete();
+      pre.delete();
+      changed.delete();
+      grants.delete();
+    endfunction
+
+    function void ensure(line_t line);
+      line_rec_t rec;
+      if (lines.exists(line)) return;
+      rec.latest = mem_image.read_data(line);
+      rec.bad = mem_image.read_poison(line);
+      rec.err_ok = 1'b0;
+      rec.s_vec = '0;
+      rec.e_vec = '0;
+      rec.m_vec = '0;
+      rec.evicting = '0;
+      rec.reading = '0;
+      lines[line] = rec;
+    endfunction
+
+    // keep the holders as they were at the start of the cycle
+    function void touch(line_t line);
+      holder_snap_t snap;
+      ensure(line);
+      if (pre.exists(line)) return;
+      snap.s_vec = lines[line].s_vec;
+      snap.e_vec = lines[line].e_vec;
+      snap.m_vec = lines[line].m_vec;
+      snap.evicting = lines[line].evicting;
+      pre[line] = snap;
+      changed.push_back(line);
+    endfunction
+
+    function void set_state(int unsigned core, line_t line, mesi_e state);
+      touch(line);
+      lines[line].s_vec[core] = state == MESI_S;
+      lines[line].e_vec[core] = state == MESI_E;
+      lines[line].m_vec[core] = state == MESI_M;
+    endfunction
+
+    function void set_evicting(int unsigned core, line_t line, bit value);
+      touch(line);
+      lines[line].evicting[core] = value;
+    endfunction
+
+    function void set_reading(int unsigned core, line_t line, bit value);
+      ensure(line);
+      lines[line].reading[core] = value;
+    endfunction
+
+    function bit other_reading(int unsigned core, line_t line);
+      core_vec_t others;
+      ensure(line);
+      others = lines[line].reading;
+      others[core] = 1'b0;
+      return others != '0;
+    endfunction
+
+    function found_e found(int unsigned core, line_t line);
+      core_vec_t self;
+      core_vec_t owners;
+      core_vec_t sharers;
+      ensure(line);
+      self = '0;
+      self[core] = 1'b1;
+      owners = (lines[line].e_vec | lines[line].m_vec) & ~self;
+      sharers = lines[line].s_vec & ~self;
+      if (owners != '0) return FOUND_OTHER_OWNER;
+      if (sharers != '0) return FOUND_SHARERS;
+      return FOUND_NO_HOLDER;
+    endfunction
+
+    function void store(int unsigned core, line_t line, int unsigned word, logic [WORD_W-1:0] value);
+      ensure(line);
+      if (!lines[line].e_vec[core] && !lines[line].m_vec[core])
+        fail($sformatf("core %0d stores to %s without ownership", core, hex_line(line)));
+      lines[line].latest[word*WORD_W+:WORD_W] = value;
+      lines[line].bad[word] = 1'b0;
+    endfunction
+
+    function line_data_t latest(line_t line);
+      ensure(line);
+      return lines[line].latest;
+    endfunction
+
+    function void check_load(int unsigned core, line_t line, line_data_t data, line_poison_t poison);
+      ensure(line);
+      for (int unsigned k = 0; k < LINE_WORDS; k++) begin
+        if (poison[k]) continue;
+        if (data[k*WORD_W+:WORD_W] !== lines[line].latest[k*WORD_W+:WORD_W])
+          fail($sformatf("core %0d load of %s word %0d: expected 0x%016h, seen 0x%016h", core,
+                         hex_line(line), k, lines[line].latest[k*WORD_W+:WORD_W],
+                         data[k*WORD_W+:WORD_W]));
+        else pass();
+      end
+    endfunction
+
+    // data is compared at once, before the requester's own store, the granted state at the end of the cycle
+    function void grant(int unsigned core, line_t line, req_op_e op, grant_e state, line_data_t data,
+                        line_poison_t poison, bit err, bit dataless);
+      grant_rec_t rec;
+      rec.core = core;
+      rec.line = line;
+      rec.op = op;
+      rec.state = state;
+      rec.data = data;
+      rec.poison = poison;
+      rec.err = err;
+      rec.dataless = dataless;
+      ensure(line);
+      check_data(rec);
+      if (!err) grants.push_back(rec);
+    endfunction
+
+    // allow errors and poison on a line, for injected faults
+    function void mark_bad(line_t line, line_poison_t words, bit err_ok);
+      ensure(line);
+      lines[line].bad |= words;
+      if (err_ok) lines[line].err_ok = 1'b1;
+    endfunction
+
+    // a write answered with an error leaves memory as it was
+    function void write_lost(line_t line);
+      ensure(line);
+      lines[line].latest = mem_image.read_data(line);
+      lines[line].bad |= mem_image.read_poison(line);
+    endfunction
+
+    function void check_data(grant_rec_t g);
+      string what;
+      line_rec_t rec;
+      grants_checked++;
+      rec = lines[g.line];
+      what = $sformatf("core %0d %s of %s", g.core, g.op.name(), hex_line(g.line));
+      if (g.err) begin
+        cov.rsp_err_hits++;
+        cov.error(14);
+        if (!rec.err_ok) fail($sformatf("%s: err response with no injected fault", what));
+        else pass();
+        if (g.poison != '1) fail($sformatf("%s: err response with poison 0x%02h", what, g.poison));
+        else pass();
+        return;
+      end
+      if (g.poison != '0) begin
+        cov.rsp_poison_hits++;
+        cov.error(15);
+      end
+      if (!g.dataless) begin
+        for (int unsigned k = 0; k < LINE_WORDS; k++) begin
+          if (g.poison[k]) begin
+            if (!rec.bad[k]) fail($sformatf("%s: word %0d poisoned with no injected fault", what, k));
+            else pass();
+          end else if (g.data[k*WORD_W+:WORD_W] !== rec.latest[k*WORD_W+:WORD_W]) begin
+            fail($sformatf("%s: word %0d expected 0x%016h, seen 0x%016h", what, k,
+                           rec.latest[k*WORD_W+:WORD_W], g.data[k*WORD_W+:WORD_W]));
+          end else pass();
+        end
+      end
+    endfunction
+
+    function void check_grant(grant_rec_t g);
+      holder_snap_t snap;
+      core_vec_t self;
+      core_vec_t holders_before;
+      core_vec_t evicting_now;
+      core_vec_t evicting_before;
+      string what;
+      line_rec_t rec;
+      rec = lines[g.line];
+      what = $sformatf("core %0d %s of %s", g.core, g.op.name(), hex_line(g.line));
+      self = '0;
+      self[g.core] = 1'b1;
+      if (pre.exists(g.line)) snap = pre[g.line];
+      else begin
+        snap.s_vec = rec.s_vec;
+        snap.e_vec = rec.e_vec;
+        snap.m_vec = rec.m_vec;
+        snap.evicting = rec.evicting;
+      end
+      holders_before = (snap.s_vec | snap.e_vec | snap.m_vec) & ~self;
+      evicting_now = rec.evicting & ~self;
+      evicting_before = snap.evicting & ~self;
+      if (g.op == REQ_READ_SHARED) begin
+        if ((holders_before & ~evicting_now) != '0) begin
+          if (g.state != GRANT_S)
+            fail($sformatf("%s: granted E while cores 0x%04h hold the line", what, holders_before));
+          else pass();
+        end else if ((evicting_now | evicting_before) == '0) begin
+          if (g.state != GRANT_E) fail($sformatf("%s: granted S with no other holder", what));
+          else pass();
+        end
+      end else begin
+        if (g.state != GRANT_E) fail($sformatf("%s: granted S", what));
+        else pass();
+      end
+    endfunction
+
+    function void end_of_cycle();
+      core_vec_t owners;
+      core_vec_t sharers;
+      foreach (grants[i]) check_grant(grants[i]);
+      foreach (changed[i]) begin
+        owners = lines[changed[i]].e_vec | lines[changed[i]].m_vec;
+        sharers = lines[changed[i]].s_vec;
+        if ($countones(owners) > 1 || (owners != '0 && (sharers & ~owners) != '0))
+          fail($sformatf("single writer broken on %s: owners 0x%04h sharers 0x%04h",
+                         hex_line(changed[i]), owners, sharers));
+      end
+      grants.delete();
+      changed.delete();
+      pre.delete();
+    endfunction
+  endclass
+
+  sol_ref_model ref_model = new();
+
+endpackage

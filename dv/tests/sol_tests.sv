@@ -1,0 +1,1421 @@
+package sol_tests_pkg;
+  import sol_pkg::*;
+  import sol_tb_pkg::*;
+  import sol_ref_pkg::*;
+  import sol_checker_pkg::*;
+  import sol_core_pkg::*;
+  import sol_apb_pkg::*;
+
+  // register map
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_PARAMS = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h010;
+  localparam logic [11:0] REG_CFG = 12'h020;
+  localparam logic [11:0] REG_RETIRE = 12'h024;
+  localparam logic [11:0] REG_RELOC_LIMIT = 12'h028;
+  localparam logic [11:0] REG_SNOOP_TIMEOUT = 12'h02C;
+  localparam logic [11:0] REG_COMMIT = 12'h030;
+  localparam logic [11:0] REG_PART_MASK = 12'h040;
+  localparam logic [11:0] REG_ACTIVE_CFG = 12'h080;
+  localparam logic [11:0] REG_ACTIVE_RETIRE = 12'h084;
+  localparam logic [11:0] REG_ACTIVE_PART_MASK = 12'h0C0;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h100;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h104;
+  localparam logic [11:0] REG_ERR_STATUS = 12'h110;
+  localparam logic [11:0] REG_ERR_COUNT = 12'h114;
+  localparam logic [11:0] REG_ERR_INFO = 12'h118;
+  localparam logic [11:0] REG_ERR_SET = 12'h11C;
+  localparam logic [11:0] REG_ERR_ADDR_LO = 12'h120;
+  localparam logic [11:0] REG_ERR_ADDR_HI = 12'h124;
+  localparam logic [11:0] REG_COUNTER_CTRL = 12'h300;
+  localparam logic [11:0] REG_COUNTER = 12'h400;
+
+  localparam int unsigned CNT_HITS = 0;
+  localparam int unsigned CNT_MISSES = 1;
+  localparam int unsigned CNT_INCL_VICTIMS = 3;
+  localparam int unsigned CNT_DIR_VICTIMS = 4;
+  localparam int unsigned CNT_CORRECTED = 5;
+
+  localparam int unsigned IRQ_UE = 0;
+  localparam int unsigned IRQ_CE = 1;
+  localparam int unsigned IRQ_AXI_WRITE = 2;
+  localparam int unsigned IRQ_SNOOP_TIMEOUT = 3;
+  localparam int unsigned IRQ_COMMIT = 4;
+
+
+  class sol_tests;
+    virtual sol_tb_if vif;
+    sol_apb_bfm apb;
+
+    function new(virtual sol_tb_if bus);
+      vif = bus;
+      apb = new(bus);
+      if ($value$plusargs("TRACE_LINE=%h", trace_line)) trace_on = 1'b1;
+    endfunction
+
+    // waiting
+
+    task wait_cycles(int unsigned count);
+      repeat (count) @(posedge vif.clk);
+    endtask
+
+    task wait_init();
+      int unsigned waited;
+      waited = 0;
+      while (vif.core_req_ready == '0) begin
+        @(posedge vif.clk);
+        waited++;
+        if (waited > 16 * LLC_SETS + 256) begin
+          fail("initialization did not end");
+          return;
+        end
+      end
+    endtask
+
+    function bit cores_idle();
+      for (int c = 0; c < NUM_CORES; c++) if (!core_ctl[c].idle()) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // all cores idle and memory idle for a settling time
+    task wait_idle(longint unsigned timeout = 0);
+      longint unsigned start;
+      int unsigned quiet;
+      if (timeout == 0) timeout = completion_bound() * 2;
+      start = cycle;
+      quiet = 0;
+      while (quiet < 64) begin
+        @(posedge vif.clk);
+        if (cores_idle() && mem_ctl.outstanding == 0 && vif.axi_busy == '0)
+          quiet++;
+        else quiet = 0;
+        if (cycle - start > timeout) begin
+          fail($sformatf("no quiesce point within %0d cycles", timeout));
+          for (int c = 0; c < NUM_CORES; c++)
+            if (!core_ctl[c].idle())
+              $display("  core %0d busy: %0d outstanding, %0d commands", c, core_ctl[c].outstanding,
+                       core_ctl[c].cmd_q.size());
+          $display("  memory transactions outstanding %0d", mem_ctl.outstanding);
+          return;
+        end
+      end
+    endtask
+
+    task wait_core(int unsigned core);
+      longint unsigned start;
+      start = cycle;
+      @(posedge vif.clk);
+      while (!core_ctl[core].idle()) begin
+        @(posedge vif.clk);
+        if (cycle - start > completion_bound() * 2) begin
+          fail($sformatf("core %0d did not finish its commands", core));
+          return;
+        end
+      end
+    endtask
+
+    // one directed command, completed
+    task do_cmd(int unsigned core, cmd_kind_e kind, line_t line, bit store_after = 1'b0);
+      core_ctl[core].push(kind, line, store_after);
+      wait_core(core);
+    endtask
+
+    task reset_dut(int unsigned cycles = 8);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b0;
+      ref_model.reset();
+      repeat (cycles) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+    endtask
+
+    // registers
+
+    task reg_write(logic [11:0] addr, logic [31:0] data, bit expect_err = 1'b0);
+      logic err;
+      apb.write(addr, data, err);
+      check(err == expect_err, $sformatf("APB write 0x%08h to 0x%03h: PSLVERR %0d, expected %0d", data, addr,
+                                         err, expect_err));
+    endtask
+
+    task reg_read(logic [11:0] addr, output logic [31:0] data, input bit expect_err = 1'b0);
+      logic err;
+      apb.read(addr, data, err);
+      check(err == expect_err, $sformatf("APB read of 0x%03h: PSLVERR %0d, expected %0d", addr, err,
+                                         expect_err));
+    endtask
+
+    task reg_expect(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = '1,
+                              string what = "");
+      logic [31:0] data;
+      reg_read(addr, data);
+      check((data & mask) == (expected & mask),
+            $sformatf("register 0x%03h%s: expected 0x%08h, seen 0x%08h (mask 0x%08h)", addr,
+                      what == "" ? "" : {" ", what}, expected, data, mask));
+    endtask
+
+    function logic [11:0] counter_addr(int unsigned slice, int unsigned index);
+      return REG_COUNTER + 12'(slice * 32 + index * 4);
+    endfunction
+
+    task read_counter(int unsigned slice, int unsigned index, output logic [31:0] value);
+      reg_read(counter_addr(slice, index), value);
+    endtask
+
+    task counter_sum(int unsigned index, output longint unsigned total);
+      logic [31:0] value;
+      total = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        read_counter(s, index, value);
+        total += 64'(value);
+      end
+      if (total != 0) ref_model.cov.counter(index);
+    endtask
+
+    task clear_error_log();
+      logic [31:0] status;
+      reg_write(REG_ERR_STATUS, 32'h1);
+      reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+      reg_read(REG_ERR_STATUS, status);
+      check(status[0] == 1'b0, "error log still valid after clearing");
+    endtask
+
+    // reads the log and returns its kind, or ERR_NONE when empty
+    task read_error_log(output int unsigned kind, output logic [31:0] info,
+                                  output logic [31:0] set, output line_t line);
+      logic [31:0] status;
+      logic [31:0] addr_lo;
+      logic [31:0] addr_hi;
+      reg_read(REG_ERR_STATUS, status);
+      reg_read(REG_ERR_INFO, info);
+      reg_read(REG_ERR_SET, set);
+      reg_read(REG_ERR_ADDR_LO, addr_lo);
+      reg_read(REG_ERR_ADDR_HI, addr_hi);
+      line = line_t'({addr_hi[15:0], addr_lo} >> LINE_OFFSET_W);
+      kind = status[0] ? int'(info[3:0]) : int'(ERR_NONE);
+      if (kind != int'(ERR_NONE)) ref_model.cov.error(kind);
+    endtask
+
+    // traffic settings
+
+    task set_core_backpressure(int unsigned core, int unsigned ready_pct, int unsigned valid_pct);
+      core_ctl[core].rsp_ready_pct = ready_pct;
+      core_ctl[core].rdata_ready_pct = ready_pct;
+      core_ctl[core].snp_ready_pct = ready_pct;
+      core_ctl[core].req_valid_pct = valid_pct;
+      core_ctl[core].wdata_valid_pct = valid_pct;
+    endtask
+
+    task set_all_backpressure(int unsigned ready_pct, int unsigned valid_pct);
+      for (int unsigned c = 0; c < NUM_CORES; c++) set_core_backpressure(c, ready_pct, valid_pct);
+    endtask
+
+    task set_random(bit on);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].random_on = on;
+    endtask
+
+    task set_mix(int unsigned load, int unsigned store, int unsigned evict, int unsigned issue,
+                           int unsigned outstanding);
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].w_load = load;
+        core_ctl[c].w_store = store;
+        core_ctl[c].w_evict = evict;
+        core_ctl[c].issue_pct = issue;
+        core_ctl[c].max_outstanding = outstanding;
+      end
+    endtask
+
+    task flush_all();
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].push(CMD_FLUSH, '0);
+      wait_idle();
+    endtask
+
+    // array snapshots
+
+    task snapshot(bit with_data);
+      @(negedge vif.clk);
+      vif.snap_arrays = 1'b1;
+      vif.snap_data = with_data;
+      @(negedge vif.clk);
+      vif.snap_arrays = 1'b0;
+      vif.snap_data = 1'b0;
+    endtask
+
+    task poke_array_row(array_e array, int unsigned slice, int unsigned bank, int unsigned row,
+                                  logic [BD_W-1:0] value);
+      @(negedge vif.clk);
+      vif.poke_array = array;
+      vif.poke_slice = slice;
+      vif.poke_bank = bank;
+      vif.poke_row = row;
+      vif.poke_value = value;
+      vif.poke = 1'b1;
+      @(negedge vif.clk);
+      vif.poke = 1'b0;
+    endtask
+
+    task quiesce_check(string where, bit with_data = 1'b0);
+      wait_idle();
+      snapshot(with_data);
+      if (verbose) note($sformatf("quiesce check %s", where));
+      arrays.check_invariants(with_data);
+    endtask
+
+    // helpers shared by the tests
+
+    int unsigned case_count;
+
+    // a fresh line per directed case, spread over slices and sets
+    function line_t case_line(int unsigned region = 2);
+      line_t line;
+      line = make_line(case_count % NUM_SLICES, (case_count * 5) % LLC_SETS, case_count / NUM_SLICES, region);
+      case_count++;
+      return line;
+    endfunction
+
+    function mesi_e ref_state(int unsigned core, line_t line);
+      if (!ref_model.lines.exists(line)) return MESI_I;
+      if (ref_model.lines[line].m_vec[core]) return MESI_M;
+      if (ref_model.lines[line].e_vec[core]) return MESI_E;
+      if (ref_model.lines[line].s_vec[core]) return MESI_S;
+      return MESI_I;
+    endfunction
+
+    function void expect_state(int unsigned core, line_t line, mesi_e state, string what);
+      mesi_e seen;
+      seen = ref_state(core, line);
+      check(seen == state, $sformatf("%s: core %0d holds %s in %s, expected %s", what, core, hex_line(line),
+                                     seen.name(), state.name()));
+    endfunction
+
+    function void expect_owned(int unsigned core, line_t line, string what);
+      mesi_e seen;
+      seen = ref_state(core, line);
+      check(seen == MESI_E || seen == MESI_M, $sformatf("%s: core %0d holds %s in %s, expected E or M", what,
+                                                        core, hex_line(line), seen.name()));
+    endfunction
+
+    function void require(bit cond, string what);
+      check(cond, $sformatf("case not exercised: %s", what));
+    endfunction
+
+    function void measured(string name, real value, real target, bit at_most);
+      $display("MEASURED %s %0.3f target %0.3f", name, value, target);
+      if (at_most) check(value <= target, $sformatf("%s %0.3f above target %0.3f", name, value, target));
+      else check(value >= target, $sformatf("%s %0.3f below target %0.3f", name, value, target));
+    endfunction
+
+    task quiet_settings();
+      set_random(1'b0);
+      set_all_backpressure(100, 100);
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].snp_delay_min = 0;
+        core_ctl[c].snp_delay_max = 0;
+        core_ctl[c].stall_low = 0;
+        core_ctl[c].max_outstanding = 8;
+        core_ctl[c].stream_on = 1'b0;
+        core_ctl[c].allow_unheld_snoop = 1'b0;
+      end
+      mem_ctl.rd_lat_min = 20;
+      mem_ctl.rd_lat_max = 40;
+      mem_ctl.wr_lat_min = 20;
+      mem_ctl.wr_lat_max = 40;
+      mem_ctl.ready_pct = 100;
+      mem_ctl.valid_pct = 100;
+    endtask
+
+    task busy_settings();
+      set_all_backpressure(70, 80);
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].snp_delay_min = 0;
+        core_ctl[c].snp_delay_max = 24;
+        core_ctl[c].snp_ready_pct = 75;
+      end
+      mem_ctl.rd_lat_min = 8;
+      mem_ctl.rd_lat_max = 90;
+      mem_ctl.wr_lat_min = 8;
+      mem_ctl.wr_lat_max = 90;
+      mem_ctl.ready_pct = 75;
+      mem_ctl.valid_pct = 75;
+    endtask
+
+    // a region of consecutive lines, which the hash spreads over every slice and set
+    task set_footprint(int unsigned core, line_t base, int unsigned count, int unsigned hot = 0,
+                                 int unsigned hot_weight = 0);
+      core_ctl[core].footprint.delete();
+      for (int unsigned i = 0; i < count; i++) core_ctl[core].footprint.push_back(base + line_t'(i));
+      for (int unsigned w = 0; w < hot_weight; w++)
+        for (int unsigned i = 0; i < hot; i++) core_ctl[core].footprint.push_back(base + line_t'(i));
+    endtask
+
+    task commit_cfg(logic [31:0] cfg, output bit refused);
+      logic [31:0] status;
+      int unsigned polls;
+      reg_write(REG_CFG, cfg);
+      reg_write(REG_COMMIT, 32'h1);
+      polls = 0;
+      do begin
+        reg_read(REG_STATUS, status);
+        polls++;
+      end while (status[1] && polls < 2000);
+      check(!status[1], "commit still busy");
+      refused = status[2];
+    endtask
+
+    task irq_expect(int unsigned bit_index, string what);
+      logic [31:0] status;
+      reg_read(REG_IRQ_STATUS, status);
+      check(status[bit_index], $sformatf("%s: IRQ_STATUS bit %0d not set (0x%08h)", what, bit_index, status));
+    endtask
+
+    task log_expect(err_kind_e kind, int unsigned slice, string what, output logic [31:0] info,
+                              output logic [31:0] set, output line_t line);
+      int unsigned seen;
+      read_error_log(seen, info, set, line);
+      check(seen == int'(kind), $sformatf("%s: error log kind %0d, expected %0d (%s)", what, seen, kind, kind.name()));
+      check(int'(info[6:4]) == slice, $sformatf("%s: error log slice %0d, expected %0d", what, info[6:4], slice));
+    endtask
+
+    // array positions of one line from a fresh snapshot
+
+    task locate(line_t line, output int way, output int dir_way);
+      snapshot(1'b1);
+      way = arrays.find_way(line);
+      dir_way = arrays.find_dir_way(line);
+    endtask
+
+    function int tag_field_bit(int unsigned which);
+      tag_entry_t entry;
+      entry = '0;
+      case (which)
+        0: entry.tag = 1;
+        1: entry.part = 1;
+        default: entry.dirty = 1'b1;
+      endcase
+      for (int unsigned i = 0; i < TAG_ENTRY_W; i++) if (entry[i]) return int'(i);
+      return 0;
+    endfunction
+
+    function int dir_field_bit(int unsigned which);
+      dir_entry_t entry;
+      entry = '0;
+      case (which)
+        0: entry.tag = 1;
+        default: entry.sharers = 1;
+      endcase
+      for (int unsigned i = 0; i < DIR_ENTRY_W; i++) if (entry[i]) return int'(i);
+      return 0;
+    endfunction
+
+    task flip_data(line_t line, int unsigned beat, int unsigned word, int unsigned bit_a,
+                             int bit_b = -1);
+      int way;
+      int dir_way;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned row;
+      logic [BD_W-1:0] value;
+      locate(line, way, dir_way);
+      if (way < 0) begin
+        fail($sformatf("cannot inject: %s not in the LLC", hex_line(line)));
+        return;
+      end
+      slice = home_slice(line);
+      set = int'(line_set(line));
+      row = arrays.data_row(set, way, beat);
+      value = '0;
+      value[DATA_ROW_W-1:0] = arrays.data_rows[slice][set%BANKS][row];
+      value[word*DATA_CODE_W+bit_a] = ~value[word*DATA_CODE_W+bit_a];
+      if (bit_b >= 0) value[word*DATA_CODE_W+bit_b] = ~value[word*DATA_CODE_W+bit_b];
+      poke_array_row(ARRAY_DATA, slice, set % BANKS, row, value);
+    endtask
+
+    task flip_tag(line_t line, int unsigned bit_a, int bit_b, output int way);
+      int dir_way;
+      int unsigned slice;
+      int unsigned set;
+      logic [BD_W-1:0] value;
+      locate(line, way, dir_way);
+      if (way < 0) begin
+        fail($sformatf("cannot inject: %s not in the LLC", hex_line(line)));
+        return;
+      end
+      slice = home_slice(line);
+      set = int'(line_set(line));
+      value = '0;
+      value[TAG_ROW_W-1:0] = arrays.tag_rows[slice][set%BANKS][set/BANKS];
+      value[way*TAG_CODE_W+bit_a] = ~value[way*TAG_CODE_W+bit_a];
+      if (bit_b >= 0) value[way*TAG_CODE_W+bit_b] = ~value[way*TAG_CODE_W+bit_b];
+      poke_array_row(ARRAY_TAG, slice, set % BANKS, set / BANKS, value);
+    endtask
+
+    task flip_dir(line_t line, int unsigned bit_a, int bit_b, output int dir_way);
+      int way;
+      int unsigned slice;
+      int unsigned set;
+      logic [BD_W-1:0] value;
+      locate(line, way, dir_way);
+      if (dir_way < 0) begin
+        fail($sformatf("cannot inject: %s has no directory entry", hex_line(line)));
+        return;
+      end
+      slice = home_slice(line);
+      set = int'(line_dir_set(line));
+      value = '0;
+      value[DIR_ROW_W-1:0] = arrays.dir_rows[slice][set%BANKS][set/BANKS];
+      value[dir_way*DIR_CODE_W+bit_a] = ~value[dir_way*DIR_CODE_W+bit_a];
+      if (bit_b >= 0) value[dir_way*DIR_CODE_W+bit_b] = ~value[dir_way*DIR_CODE_W+bit_b];
+      poke_array_row(ARRAY_DIR, slice, set % BANKS, set / BANKS, value);
+    endtask
+
+    // a line left in the LLC with no private copy, dirty or clean
+    task park_line(line_t line, bit dirty, int unsigned core = 0);
+      do_cmd(core, dirty ? CMD_STORE : CMD_READ_SHARED, line);
+      do_cmd(core, CMD_EVICT, line);
+    endtask
+
+    task slice_counter(int unsigned slice, int unsigned index, output longint unsigned value);
+      logic [31:0] raw;
+      read_counter(slice, index, raw);
+      value = 64'(raw);
+    endtask
+
+    // directed: every request type against every directory state
+
+    task test_dir_states();
+      line_t l;
+      int unsigned a;
+      int unsigned b;
+      int unsigned c;
+      quiet_settings();
+      a = 1;
+      b = 2;
+      c = 3;
+
+      l = case_line();
+      do_cmd(a, CMD_READ_SHARED, l);
+      expect_state(a, l, MESI_E, "ReadShared, miss, no holder");
+
+      l = case_line();
+      park_line(l, 1'b0, b);
+      do_cmd(a, CMD_READ_SHARED, l);
+      expect_state(a, l, MESI_E, "ReadShared, hit, no holder");
+
+      l = case_line();
+      do_cmd(b, CMD_READ_SHARED, l);
+      do_cmd(c, CMD_READ_SHARED, l);
+      do_cmd(a, CMD_READ_SHARED, l);
+      expect_state(a, l, MESI_S, "ReadShared, sharers");
+      expect_state(b, l, MESI_S, "ReadShared, sharers");
+      expect_state(c, l, MESI_S, "ReadShared, sharers");
+
+      l = case_line();
+      do_cmd(b, CMD_READ_SHARED, l);
+      do_cmd(a, CMD_READ_SHARED, l);
+      expect_state(a, l, MESI_S, "ReadShared, owner in E");
+      expect_state(b, l, MESI_S, "ReadShared, owner in E");
+
+      l = case_line();
+      do_cmd(b, CMD_STORE, l);
+      do_cmd(a, CMD_READ_SHARED, l);
+      expect_state(a, l, MESI_S, "ReadShared, owner in M");
+      expect_state(b, l, MESI_S, "ReadShared, owner in M");
+
+      l = case_line();
+      do_cmd(a, CMD_READ_UNIQUE, l);
+      expect_state(a, l, MESI_E, "ReadUnique, miss");
+
+      l = case_line();
+      park_line(l, 1'b1, b);
+      do_cmd(a, CMD_READ_UNIQUE, l);
+      expect_state(a, l, MESI_E, "ReadUnique, hit on a dirty line, no holder");
+
+      l = case_line();
+      do_cmd(b, CMD_READ_SHARED, l);
+      do_cmd(c, CMD_READ_SHARED, l);
+      do_cmd(a, CMD_READ_UNIQUE, l);
+      expect_state(a, l, MESI_E, "ReadUnique, sharers");
+      expect_state(b, l, MESI_I, "ReadUnique, sharers");
+      expect_state(c, l, MESI_I, "ReadUnique, sharers");
+
+      l = case_line();
+      do_cmd(b, CMD_READ_SHARED, l);
+      do_cmd(a, CMD_READ_UNIQUE, l);
+      expect_state(a, l, MESI_E, "ReadUnique, owner in E");
+      expect_state(b, l, MESI_I, "ReadUnique, owner in E");
+
+      l = case_line();
+      do_cmd(b, CMD_STORE, l);
+      do_cmd(a, CMD_READ_UNIQUE, l, 1'b1);
+      expect_state(a, l, MESI_M, "ReadUnique, owner in M");
+      expect_state(b, l, MESI_I, "ReadUnique, owner in M");
+
+      l = case_line();
+      do_cmd(a, CMD_READ_SHARED, l);
+      do_cmd(b, CMD_READ_SHARED, l);
+      do_cmd(b, CMD_EVICT, l);
+      do_cmd(a, CMD_UPGRADE, l, 1'b1);
+      expect_state(a, l, MESI_M, "Upgrade, requester the only sharer");
+
+      l = case_line();
+      do_cmd(a, CMD_READ_SHARED, l);
+      do_cmd(b, CMD_READ_SHARED, l);
+      do_cmd(c, CMD_READ_SHARED, l);
+      do_cmd(a, CMD_UPGRADE, l);
+      expect_state(a, l, MESI_E, "Upgrade, requester and other sharers");
+      expect_state(b, l, MESI_I, "Upgrade, requester and other sharers");
+      expect_state(c, l, MESI_I, "Upgrade, requester and other sharers");
+
+      l = case_line();
+      do_cmd(a, CMD_READ_SHARED, l);
+      do_cmd(a, CMD_EVICT, l);
+      expect_state(a, l, MESI_I, "Evict from E");
+      do_cmd(b, CMD_READ_SHARED, l);
+      expect_state(b, l, MESI_E, "ReadShared after an Evict from E");
+
+      l = case_line();
+      do_cmd(a, CMD_READ_SHARED, l);
+      do_cmd(b, CMD_READ_SHARED, l);
+      do_cmd(a, CMD_EVICT, l);
+      expect_state(b, l, MESI_S, "Evict from S with another sharer");
+      do_cmd(b, CMD_EVICT, l);
+      do_cmd(c, CMD_READ_SHARED, l);
+      expect_state(c, l, MESI_E, "ReadShared after the last sharer left");
+
+      l = case_line();
+      do_cmd(a, CMD_STORE, l);
+      do_cmd(a, CMD_EVICT, l);
+      do_cmd(b, CMD_READ_SHARED, l);
+      expect_state(b, l, MESI_E, "ReadShared after a WriteBack");
+      do_cmd(b, CMD_STORE, l);
+      do_cmd(b, CMD_EVICT, l);
+      do_cmd(c, CMD_READ_UNIQUE, l);
+      expect_state(c, l, MESI_E, "ReadUnique after a second WriteBack");
+
+      quiesce_check("directory states", 1'b1);
+    endtask
+
+    // directed races, swept over the relative timing of the two cores
+
+    task race_sweep(int unsigned owner, int unsigned reader, bit dirty, bit reader_unique,
+                              int unsigned steps, string what);
+      line_t l;
+      for (int unsigned d = 0; d < steps; d++) begin
+        l = case_line(3);
+        do_cmd(owner, dirty ? CMD_STORE : CMD_READ_SHARED, l);
+        core_ctl[reader].push(reader_unique ? CMD_READ_UNIQUE : CMD_READ_SHARED, l);
+        core_ctl[owner].push_wait(int'(d));
+        core_ctl[owner].push(CMD_EVICT, l);
+        wait_core(reader);
+        wait_core(owner);
+        expect_state(owner, l, MESI_I, what);
+        if (reader_unique) expect_state(reader, l, MESI_E, what);
+        else check(ref_state(reader, l) != MESI_I, $sformatf("%s: reader lost %s", what, hex_line(l)));
+        do_cmd(reader, CMD_EVICT, l);
+      end
+    endtask
+
+    task test_race_evict();
+      int unsigned earlier;
+      quiet_settings();
+      earlier = ref_model.cov.race_hits[RACE_EVICT_SNOOP];
+      race_sweep(4, 5, 1'b0, 1'b1, 40, "Evict racing SnpInvalidate");
+      race_sweep(6, 7, 1'b0, 1'b0, 40, "Evict racing SnpDowngrade");
+      require(ref_model.cov.race_hits[RACE_EVICT_SNOOP] > earlier, "Evict in flight met by a snoop");
+      quiesce_check("Evict races", 1'b1);
+    endtask
+
+    task test_race_writeback();
+      int unsigned earlier;
+      quiet_settings();
+      earlier = ref_model.cov.race_hits[RACE_WRITEBACK_SNOOP];
+      race_sweep(8, 9, 1'b1, 1'b1, 40, "WriteBack racing SnpInvalidate");
+      race_sweep(10, 11, 1'b1, 1'b0, 40, "WriteBack racing SnpDowngrade");
+      require(ref_model.cov.race_hits[RACE_WRITEBACK_SNOOP] > earlier, "WriteBack in flight met by a snoop");
+      quiesce_check("WriteBack races", 1'b1);
+    endtask
+
+    task test_stale_writeback();
+      int unsigned earlier;
+      quiet_settings();
+      earlier = ref_model.cov.race_hits[RACE_STALE_WRITEBACK];
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].snp_delay_min = 0;
+      race_sweep(12, 13, 1'b1, 1'b1, 48, "stale WriteBack after SnpInvalidate");
+      race_sweep(14, 15, 1'b1, 1'b0, 48, "stale WriteBack after SnpDowngrade");
+      require(ref_model.cov.race_hits[RACE_STALE_WRITEBACK] > earlier,
+              "WriteBack acknowledged after a snoop took its data");
+      quiesce_check("stale WriteBack", 1'b1);
+    endtask
+
+    task test_upgrade_lost();
+      line_t l;
+      int unsigned earlier;
+      quiet_settings();
+      earlier = ref_model.cov.race_hits[RACE_UPGRADE_LOST];
+      for (int unsigned d = 0; d < 32; d++) begin
+        l = case_line(4);
+        do_cmd(2, CMD_READ_SHARED, l);
+        do_cmd(3, CMD_READ_SHARED, l);
+        core_ctl[2].push(CMD_UPGRADE, l, 1'b1);
+        core_ctl[3].push_wait(int'(d % 8));
+        core_ctl[3].push(CMD_UPGRADE, l, 1'b1);
+        wait_core(2);
+        wait_core(3);
+        check((ref_state(2, l) == MESI_M) != (ref_state(3, l) == MESI_M),
+              $sformatf("Upgrade race on %s: not exactly one owner", hex_line(l)));
+        do_cmd(ref_state(2, l) == MESI_M ? 2 : 3, CMD_EVICT, l);
+      end
+      require(ref_model.cov.race_hits[RACE_UPGRADE_LOST] > earlier, "Upgrade served as ReadUnique after losing its copy");
+      quiesce_check("Upgrade races", 1'b1);
+    endtask
+
+    // directory victims: more held lines in one directory set than it has entries
+
+    task test_dir_victims();
+      line_t lines[$];
+      longint unsigned victims;
+      int unsigned slice;
+      slice = 2;
+      quiet_settings();
+      for (int unsigned i = 0; i < LLC_WAYS; i++) begin
+        lines.push_back(make_line(slice, 3, i, 5));
+        lines.push_back(make_line(slice, 3 + DIR_SETS, i, 5));
+      end
+      foreach (lines[i]) core_ctl[i % NUM_CORES].push(i % 3 == 0 ? CMD_STORE : CMD_READ_SHARED, lines[i]);
+      wait_idle();
+      quiesce_check("directory victims, first pass", 1'b1);
+      foreach (lines[i]) core_ctl[(i + 5) % NUM_CORES].push(i % 2 == 0 ? CMD_STORE : CMD_LOAD, lines[i]);
+      wait_idle();
+      slice_counter(slice, CNT_DIR_VICTIMS, victims);
+      $display("COVER slice %0d directory victims %0d", slice, victims);
+      require(victims > 0, "directory victims counted");
+      if (victims > 0) ref_model.cov.counter(CNT_DIR_VICTIMS);
+      quiesce_check("directory victims", 1'b1);
+      flush_all();
+      quiesce_check("directory victims, flushed", 1'b1);
+    endtask
+
+    // classic inclusion victims: the LLC victim has holders
+
+    task test_incl_victims();
+      line_t lines[$];
+      longint unsigned victims;
+      longint unsigned earlier;
+      int unsigned slice;
+      slice = 5;
+      quiet_settings();
+      slice_counter(slice, CNT_INCL_VICTIMS, earlier);
+      for (int unsigned i = 0; i < LLC_WAYS + 8; i++) lines.push_back(make_line(slice, 6, i, 6));
+      foreach (lines[i]) do_cmd(i % NUM_CORES, i % 4 == 1 ? CMD_STORE : CMD_READ_SHARED, lines[i]);
+      wait_idle();
+      slice_counter(slice, CNT_INCL_VICTIMS, victims);
+      $display("COVER slice %0d inclusion victims %0d", slice, victims - earlier);
+      require(victims > earlier, "inclusion victims counted in classic mode");
+      if (victims > earlier) ref_model.cov.counter(CNT_INCL_VICTIMS);
+      require(ref_model.cov.victim_hits[VICTIM_SHARED] + ref_model.cov.victim_hits[VICTIM_EXCLUSIVE] +
+              ref_model.cov.victim_hits[VICTIM_MODIFIED] > 0, "back-invalidation seen by a core");
+      quiesce_check("inclusion victims", 1'b1);
+      foreach (lines[i]) do_cmd((i + 3) % NUM_CORES, CMD_LOAD, lines[i]);
+      flush_all();
+      quiesce_check("inclusion victims, flushed", 1'b1);
+    endtask
+
+    // random traffic on every core and slice
+
+    task random_phase(longint unsigned cycles, int unsigned checks);
+      for (int unsigned k = 0; k < checks; k++) begin
+        set_random(1'b1);
+        wait_cycles(int'(cycles / 64'(checks)));
+        set_random(1'b0);
+        quiesce_check($sformatf("random, pass %0d", k));
+      end
+    endtask
+
+    task test_random();
+      longint unsigned cycles;
+      longint unsigned incl;
+      longint unsigned dir;
+      longint unsigned hits;
+      longint unsigned misses;
+      if (!$value$plusargs("RANDOM_CYCLES=%d", cycles)) cycles = 24000;
+      quiet_settings();
+      busy_settings();
+      set_mix(50, 30, 20, 60, 8);
+      for (int unsigned c = 0; c < NUM_CORES; c++) set_footprint(c, line_t'(42'h7_0000_0000), 3072, 64, 8);
+      core_ctl[5].stall_low = 160;
+      core_ctl[5].stall_high = 240;
+      random_phase(cycles, 4);
+      core_ctl[5].stall_low = 0;
+      flush_all();
+      quiesce_check("random, flushed", 1'b1);
+      counter_sum(CNT_INCL_VICTIMS, incl);
+      counter_sum(CNT_DIR_VICTIMS, dir);
+      counter_sum(CNT_HITS, hits);
+      counter_sum(CNT_MISSES, misses);
+      $display("COVER counters hits %0d misses %0d inclusion_victims %0d directory_victims %0d", hits, misses,
+               incl, dir);
+      require(incl > 0, "classic mode shows back-invalidations (inclusion-victim counter)");
+      require(ref_model.grants_checked > 1000, "random traffic produced grants");
+    endtask
+
+    // reset in mid-traffic, then a request in the first cycle its port is ready
+
+    task test_reset_traffic();
+      line_t first[NUM_CORES];
+      logic [31:0] id;
+      logic err;
+      quiet_settings();
+      busy_settings();
+      set_mix(50, 30, 20, 60, 8);
+      for (int unsigned c = 0; c < NUM_CORES; c++) set_footprint(c, line_t'(42'h7_1000_0000), 2048, 32, 4);
+      for (int unsigned round = 0; round < 2; round++) begin
+        set_random(1'b1);
+        wait_cycles(2000 + $urandom_range(1500));
+        set_random(1'b0);
+        set_all_backpressure(100, 100);
+        reset_dut(6 + round * 7);
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          first[c] = make_line(c % NUM_SLICES, c, round, 9);
+          core_ctl[c].push(CMD_STORE, first[c]);
+        end
+        @(posedge vif.clk);
+        apb.read(REG_ID, id, err);
+        check(id == 32'h534F_4C4C && !err, $sformatf("APB read in the first cycle out of reset: 0x%08h err %0d",
+                                                    id, err));
+        wait_init();
+        wait_idle();
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          check(core_ctl[c].req_ready_first_cycle == first_ready[c],
+                $sformatf("core %0d: first request taken in cycle %0d, port first ready in cycle %0d", c,
+                          core_ctl[c].req_ready_first_cycle, first_ready[c]));
+          expect_state(c, first[c], MESI_M, "first request after reset");
+        end
+        quiesce_check($sformatf("after reset %0d", round), 1'b1);
+        busy_settings();
+      end
+      random_phase(6000, 2);
+      flush_all();
+      quiesce_check("reset test, flushed", 1'b1);
+    endtask
+
+    // registers: reset values, access types and PSLVERR
+
+    typedef enum int {
+      ACC_RO,
+      ACC_RW,
+      ACC_WO,
+      ACC_W1C
+    } access_e;
+
+    typedef struct {
+      logic [11:0] addr;
+      access_e     access;
+      logic [31:0] reset;
+      logic [31:0] mask;
+      logic [31:0] pattern;
+    } reg_desc_t;
+
+    task test_registers();
+      reg_desc_t regs[$];
+      logic [31:0] data;
+      logic [31:0] params;
+      logic [11:0] undefined[$];
+      bit refused;
+      params = {8'(TRACKERS), 4'($clog2(LLC_WAYS)), 4'(LLC_SET_BITS), 8'(NUM_SLICES), 8'(NUM_CORES)};
+      regs.push_back('{REG_ID, ACC_RO, 32'h534F_4C4C, '1, 0});
+      regs.push_back('{REG_VERSION, ACC_RO, 32'h0001_0000, '1, 0});
+      regs.push_back('{REG_PARAMS, ACC_RO, params, '1, 0});
+      regs.push_back('{REG_STATUS, ACC_RO, 32'h1, 32'h7, 0});
+      regs.push_back('{REG_CFG, ACC_RW, 32'h1, 32'h37, 32'h15});
+      regs.push_back('{REG_RETIRE, ACC_RW, 32'h0, 32'hFFFF, 32'hA5C3});
+      regs.push_back('{REG_RELOC_LIMIT, ACC_RW, 32'h4, 32'hF, 32'h9});
+      regs.push_back('{REG_SNOOP_TIMEOUT, ACC_RW, 32'h4000, 32'hFF_FFFF, 32'h12_3456});
+      regs.push_back('{REG_COMMIT, ACC_WO, 32'h0, '1, 0});
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        regs.push_back('{REG_PART_MASK + 12'(4 * p), ACC_RW, 32'hFFFF, 32'hFFFF, 32'(16'h1234 ^ (p * 16'h0F1)) });
+        regs.push_back('{REG_ACTIVE_PART_MASK + 12'(4 * p), ACC_RO, 32'hFFFF, '1, 0});
+      end
+      regs.push_back('{REG_ACTIVE_CFG, ACC_RO, 32'h1, '1, 0});
+      regs.push_back('{REG_ACTIVE_RETIRE, ACC_RO, 32'h0, '1, 0});
+      regs.push_back('{REG_IRQ_STATUS, ACC_W1C, 32'h0, 32'h3F, 0});
+      regs.push_back('{REG_IRQ_ENABLE, ACC_RW, 32'h0, 32'h3F, 32'h2A});
+      regs.push_back('{REG_ERR_STATUS, ACC_RO, 32'h0, 32'h3, 0});
+      regs.push_back('{REG_ERR_COUNT, ACC_RO, 32'h0, '1, 0});
+      regs.push_back('{REG_ERR_INFO, ACC_RO, 32'h0, '1, 0});
+      regs.push_back('{REG_ERR_SET, ACC_RO, 32'h0, '1, 0});
+      regs.push_back('{REG_ERR_ADDR_LO, ACC_RO, 32'h0, '1, 0});
+      regs.push_back('{REG_ERR_ADDR_HI, ACC_RO, 32'h0, '1, 0});
+      regs.push_back('{REG_COUNTER_CTRL, ACC_WO, 32'h0, '1, 0});
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned k = 0; k < 6; k++) regs.push_back('{counter_addr(s, k), ACC_RO, 32'h0, '1, 0});
+
+      // reset values
+      foreach (regs[i]) reg_expect(regs[i].addr, regs[i].reset, regs[i].mask, "reset value");
+
+      // access types
+      foreach (regs[i]) begin
+        case (regs[i].access)
+          ACC_RO: begin
+            if (regs[i].addr == REG_ERR_STATUS) begin
+              reg_write(regs[i].addr, 32'h1);
+            end else begin
+              reg_write(regs[i].addr, ~regs[i].reset, 1'b1);
+            end
+            reg_expect(regs[i].addr, regs[i].reset, regs[i].mask, "after a refused write");
+          end
+          ACC_RW: begin
+            reg_write(regs[i].addr, 32'hFFFF_FFFF);
+            reg_expect(regs[i].addr, regs[i].mask, '1, "all ones written, reserved bits read 0");
+            reg_write(regs[i].addr, regs[i].pattern);
+            reg_expect(regs[i].addr, regs[i].pattern, '1, "written value");
+            begin
+              logic err;
+              apb.write(regs[i].addr, ~regs[i].pattern, err, 4'b0111);
+              check(err, $sformatf("write to 0x%03h with PSTRB 0111 completes without PSLVERR", regs[i].addr));
+            end
+            reg_expect(regs[i].addr, regs[i].pattern, regs[i].mask, "after a partial-strobe write");
+            reg_write(regs[i].addr, regs[i].reset);
+            reg_expect(regs[i].addr, regs[i].reset, regs[i].mask, "restored");
+          end
+          ACC_WO: begin
+            reg_expect(regs[i].addr, 32'h0, '1, "write-only reads zero");
+          end
+          ACC_W1C: begin
+            reg_write(regs[i].addr, 32'hFFFF_FFFF);
+            reg_expect(regs[i].addr, 32'h0, regs[i].mask, "W1C with nothing set");
+          end
+          default: ;
+        endcase
+      end
+
+      // undefined and reserved addresses
+      undefined = '{12'h00C, 12'h014, 12'h018, 12'h034, 12'h03C, 12'h108, 12'h10C, 12'h128, 12'h1FC, 12'h220,
+                    12'h2FC, 12'h304, 12'h3FC, 12'h418, 12'h41C, 12'h4F8, 12'h500, 12'h7FC, 12'hFFC};
+      for (int unsigned a = 32'h200; a <= 32'h21C; a += 4) undefined.push_back(12'(a));
+      undefined.push_back(12'h001);
+      undefined.push_back(12'h022);
+      undefined.push_back(12'h403);
+      foreach (undefined[i]) begin
+        reg_read(undefined[i], data, 1'b1);
+        check(data == 0, $sformatf("erroneous read of 0x%03h returns 0x%08h", undefined[i], data));
+        reg_write(undefined[i], 32'hFFFF_FFFF, 1'b1);
+      end
+      reg_expect(REG_CFG, 32'h1, '1, "after writes to undefined offsets");
+
+      // commit, interrupt and W1C
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_COMMIT);
+      commit_cfg(32'h5, refused);
+      check(!refused, "commit of classic with tree-PLRU refused");
+      reg_expect(REG_ACTIVE_CFG, 32'h5, 32'h37, "active copy after commit");
+      irq_expect(IRQ_COMMIT, "commit done");
+      @(posedge vif.clk);
+      check(vif.irq === 1'b1, "irq_o low with commit done pending and enabled");
+      reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT);
+      reg_expect(REG_IRQ_STATUS, 32'h0, 32'h1 << IRQ_COMMIT, "commit done cleared by W1C");
+      repeat (2) @(posedge vif.clk);
+      check(vif.irq === 1'b0, "irq_o high after the status bit was cleared");
+      commit_cfg(32'h0, refused);
+      reg_read(REG_ACTIVE_CFG, data);
+      check(refused ? data[1:0] == 2'd1 : data[1:0] == 2'd0,
+            $sformatf("relocating commit: refused %0d, active policy %0d", refused, data[1:0]));
+      commit_cfg(32'h1, refused);
+      check(!refused, "commit back to classic with SRRIP refused");
+      reg_expect(REG_ACTIVE_CFG, 32'h1, 32'h37, "active copy restored");
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+      reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+      // counters move and clear
+      do_cmd(0, CMD_READ_SHARED, make_line(1, 2, 0, 8));
+      do_cmd(0, CMD_EVICT, make_line(1, 2, 0, 8));
+      do_cmd(1, CMD_READ_SHARED, make_line(1, 2, 0, 8));
+      reg_read(counter_addr(1, CNT_MISSES), data);
+      check(data != 0, "miss counter of slice 1 did not move");
+      reg_read(counter_addr(1, CNT_HITS), data);
+      check(data != 0, "hit counter of slice 1 did not move");
+      reg_write(REG_COUNTER_CTRL, 32'h1);
+      reg_expect(counter_addr(1, CNT_MISSES), 32'h0, '1, "miss counter after clear");
+      reg_expect(counter_addr(1, CNT_HITS), 32'h0, '1, "hit counter after clear");
+    endtask
+
+    // errors
+
+    task test_err_data();
+      line_t l;
+      longint unsigned earlier;
+      longint unsigned after;
+      longint unsigned poisoned;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      quiet_settings();
+      for (int unsigned dirty = 0; dirty < 2; dirty++) begin
+        // single-bit error, corrected and counted
+        l = case_line(10);
+        park_line(l, dirty[0], 0);
+        clear_error_log();
+        slice_counter(home_slice(l), CNT_CORRECTED, earlier);
+        flip_data(l, 0, 1, 7);
+        flip_data(l, 1, 3, 40);
+        do_cmd(1, CMD_READ_SHARED, l);
+        slice_counter(home_slice(l), CNT_CORRECTED, after);
+        check(after > earlier, $sformatf("data single-bit error on a %s line not counted", dirty != 0 ? "dirty" : "clean"));
+        log_expect(ERR_DATA_CE, home_slice(l), "data single-bit error", info, set, logged);
+        check(set[LLC_SET_BITS-1:0] == line_set(l), $sformatf("data error logged in set %0d, expected %0d",
+                                                             set[LLC_SET_BITS-1:0], line_set(l)));
+        irq_expect(IRQ_CE, "data single-bit error");
+        do_cmd(1, CMD_EVICT, l);
+        do_cmd(2, CMD_READ_SHARED, l);
+        do_cmd(2, CMD_EVICT, l);
+
+        // double-bit error, poisoned and logged
+        l = case_line(10);
+        park_line(l, dirty[0], 0);
+        clear_error_log();
+        ref_model.mark_bad(l, line_poison_t'(1) << (WORDS + 2), 1'b1);
+        flip_data(l, 1, 2, 3, 50);
+        poisoned = core_ctl[3].poison_seen + core_ctl[3].errors_seen;
+        do_cmd(3, CMD_READ_SHARED, l);
+        check(core_ctl[3].poison_seen + core_ctl[3].errors_seen > poisoned,
+              $sformatf("double-bit error on a %s line returned without poison or err", dirty != 0 ? "dirty" : "clean"));
+        log_expect(ERR_DATA_UE, home_slice(l), "data double-bit error", info, set, logged);
+        irq_expect(IRQ_UE, "data double-bit error");
+        if (ref_state(3, l) != MESI_I) do_cmd(3, CMD_EVICT, l);
+      end
+      quiesce_check("data errors", 1'b1);
+    endtask
+
+    task test_err_tag();
+      line_t l;
+      int way;
+      longint unsigned earlier;
+      longint unsigned after;
+      longint unsigned seen;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      quiet_settings();
+
+      l = case_line(11);
+      park_line(l, 1'b0, 0);
+      clear_error_log();
+      slice_counter(home_slice(l), CNT_CORRECTED, earlier);
+      flip_tag(l, tag_field_bit(0), -1, way);
+      do_cmd(1, CMD_READ_SHARED, l);
+      slice_counter(home_slice(l), CNT_CORRECTED, after);
+      check(after > earlier, "tag single-bit error not counted");
+      log_expect(ERR_TAG_CE, home_slice(l), "tag single-bit error", info, set, logged);
+      check(int'(info[15:12]) == way, $sformatf("tag error logged in way %0d, expected %0d", info[15:12], way));
+      irq_expect(IRQ_CE, "tag single-bit error");
+      do_cmd(1, CMD_EVICT, l);
+
+      for (int unsigned dirty = 0; dirty < 2; dirty++) begin
+        l = case_line(11);
+        park_line(l, dirty[0], 0);
+        clear_error_log();
+        flip_tag(l, tag_field_bit(0), tag_field_bit(0) + 1, way);
+        arrays.skip_tag[loc_key(home_slice(l), int'(line_set(l)), way)] = 1'b1;
+        ref_model.mark_bad(l, '1, 1'b1);
+        seen = core_ctl[1].poison_seen + core_ctl[1].errors_seen;
+        do_cmd(1, CMD_READ_SHARED, l);
+        if (dirty != 0)
+          check(core_ctl[1].poison_seen + core_ctl[1].errors_seen > seen,
+                "read after a double-bit error on a dirty tag returned without poison or err");
+        log_expect(ERR_TAG_UE, home_slice(l), "tag double-bit error", info, set, logged);
+        irq_expect(IRQ_UE, "tag double-bit error");
+        if (ref_state(1, l) != MESI_I) do_cmd(1, CMD_EVICT, l);
+      end
+      quiesce_check("tag errors", 1'b1);
+    endtask
+
+    task test_err_dir();
+      line_t l;
+      int dir_way;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      quiet_settings();
+
+      l = case_line(12);
+      do_cmd(0, CMD_READ_SHARED, l);
+      do_cmd(1, CMD_READ_SHARED, l);
+      clear_error_log();
+      flip_dir(l, dir_field_bit(0), -1, dir_way);
+      do_cmd(2, CMD_READ_UNIQUE, l);
+      expect_state(0, l, MESI_I, "ReadUnique after a directory single-bit error");
+      expect_state(1, l, MESI_I, "ReadUnique after a directory single-bit error");
+      log_expect(ERR_DIR_CE, home_slice(l), "directory single-bit error", info, set, logged);
+      irq_expect(IRQ_CE, "directory single-bit error");
+      do_cmd(2, CMD_EVICT, l);
+
+      l = case_line(12);
+      do_cmd(0, CMD_STORE, l);
+      clear_error_log();
+      flip_dir(l, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+      arrays.skip_dir[loc_key(home_slice(l), int'(line_dir_set(l)), dir_way)] = 1'b1;
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+      ref_model.mark_bad(l, '1, 1'b1);
+      do_cmd(1, CMD_READ_SHARED, l);
+      check(ref_state(0, l) inside {MESI_S, MESI_I},
+            $sformatf("ReadShared after a directory double-bit error: owner left in %s", ref_state(0, l).name()));
+      log_expect(ERR_DIR_UE, home_slice(l), "directory double-bit error", info, set, logged);
+      irq_expect(IRQ_UE, "directory double-bit error");
+      if (ref_state(0, l) != MESI_I) do_cmd(0, CMD_EVICT, l);
+      if (ref_state(1, l) != MESI_I) do_cmd(1, CMD_EVICT, l);
+      quiesce_check("directory errors", 1'b1);
+    endtask
+
+    task test_err_axi_read();
+      line_t l;
+      longint unsigned errs;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      quiet_settings();
+      for (int unsigned k = 0; k < 2; k++) begin
+        l = case_line(13);
+        mem_ctl.rd_err[l] = k == 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+        clear_error_log();
+        errs = core_ctl[0].errors_seen;
+        do_cmd(0, k == 0 ? CMD_READ_SHARED : CMD_READ_UNIQUE, l);
+        check(core_ctl[0].errors_seen == errs + 1, "AXI read error did not give an err response");
+        expect_state(0, l, MESI_I, "after an err response");
+        log_expect(ERR_AXI_READ, home_slice(l), "AXI read error", info, set, logged);
+        check(logged == l, $sformatf("AXI read error logged for %s, expected %s", hex_line(logged), hex_line(l)));
+        irq_expect(IRQ_UE, "AXI read error");
+        mem_ctl.rd_err.delete(l);
+        quiesce_check("after an AXI read error");
+        do_cmd(0, CMD_READ_SHARED, l);
+        expect_state(0, l, MESI_E, "read after the error cleared");
+        do_cmd(0, CMD_EVICT, l);
+      end
+      quiesce_check("AXI read errors", 1'b1);
+    endtask
+
+    task test_err_axi_write();
+      line_t l;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned filled;
+      logic [31:0] info;
+      logic [31:0] set_reg;
+      line_t logged;
+      quiet_settings();
+      l = make_line(4, 9, 0, 14);
+      slice = 4;
+      set = 9;
+      park_line(l, 1'b1, 0);
+      mem_ctl.wr_err[l] = AXI_RESP_SLVERR;
+      clear_error_log();
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_AXI_WRITE);
+      filled = 0;
+      while (mem_ctl.write_errors == 0 && filled < 4 * LLC_WAYS) begin
+        filled++;
+        park_line(make_line(slice, set, filled, 14), 1'b0, 1 + filled % 15);
+      end
+      wait_idle();
+      require(mem_ctl.write_errors > 0, "dirty victim written to an address that answers with an error");
+      log_expect(ERR_AXI_WRITE, slice, "AXI write error", info, set_reg, logged);
+      check(logged == l, $sformatf("AXI write error logged for %s, expected %s", hex_line(logged), hex_line(l)));
+      irq_expect(IRQ_AXI_WRITE, "AXI write error");
+      check(vif.irq === 1'b1, "irq_o low after an AXI write error with its enable set");
+      mem_ctl.wr_err.delete(l);
+      do_cmd(2, CMD_READ_SHARED, l);
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+      quiesce_check("AXI write error", 1'b1);
+    endtask
+
+    task test_err_snoop_timeout();
+      line_t l;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      quiet_settings();
+      l = case_line(15);
+      do_cmd(0, CMD_STORE, l);
+      clear_error_log();
+      reg_write(REG_SNOOP_TIMEOUT, 32'd64);
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_SNOOP_TIMEOUT);
+      core_ctl[0].snp_delay_min = 400;
+      core_ctl[0].snp_delay_max = 400;
+      do_cmd(1, CMD_READ_UNIQUE, l);
+      expect_state(1, l, MESI_E, "ReadUnique behind a late snoop answer");
+      expect_state(0, l, MESI_I, "ReadUnique behind a late snoop answer");
+      log_expect(ERR_SNOOP_TIMEOUT, home_slice(l), "snoop timeout", info, set, logged);
+      check(info[19:16] == 0, $sformatf("snoop timeout logged for core %0d, expected 0", info[19:16]));
+      check(logged == l, $sformatf("snoop timeout logged for %s, expected %s", hex_line(logged), hex_line(l)));
+      irq_expect(IRQ_SNOOP_TIMEOUT, "snoop timeout");
+      check(vif.irq === 1'b1, "irq_o low after a snoop timeout with its enable set");
+      core_ctl[0].snp_delay_min = 0;
+      core_ctl[0].snp_delay_max = 0;
+      reg_write(REG_SNOOP_TIMEOUT, 32'h4000);
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+      do_cmd(1, CMD_EVICT, l);
+      quiesce_check("snoop timeout", 1'b1);
+    endtask
+
+    // design review cases
+
+    // every credit of slice 3 taken by requests waiting on core 0, which then writes back to slice 3
+    task test_r1_credit_writeback();
+      line_t held[$];
+      line_t wb_line;
+      int unsigned slice;
+      int unsigned waiting;
+      slice = 3;
+      quiet_settings();
+      for (int unsigned i = 0; i < CORE_LINES - 1; i++) held.push_back(make_line(slice, i % LLC_SETS, i / LLC_SETS, 16));
+      wb_line = make_line(slice, 7, 9, 16);
+      core_ctl[0].max_outstanding = 16;
+      foreach (held[i]) core_ctl[0].push(CMD_STORE, held[i]);
+      core_ctl[0].push(CMD_STORE, wb_line);
+      wait_core(0);
+      core_ctl[0].snp_delay_min = 600;
+      core_ctl[0].snp_delay_max = 600;
+      for (int unsigned c = 1; c < NUM_CORES; c++) begin
+        core_ctl[c].max_outstanding = 8;
+        for (int unsigned k = 0; k < 5; k++) core_ctl[c].push(CMD_READ_SHARED, held[(c * 3 + k * 7) % held.size()]);
+      end
+      wait_cycles(150);
+      waiting = 0;
+      for (int unsigned c = 1; c < NUM_CORES; c++) waiting += agents[c].outstanding_to(slice);
+      $display("COVER r1 requests waiting on slice %0d: %0d", slice, waiting);
+      require(waiting >= TRACKERS, $sformatf("slice %0d holds %0d requests, fewer than its %0d credits", slice,
+                                             waiting, TRACKERS));
+      core_ctl[0].push(CMD_EVICT, wb_line);
+      wait_idle();
+      core_ctl[0].snp_delay_min = 0;
+      core_ctl[0].snp_delay_max = 0;
+      quiesce_check("R1", 1'b1);
+    endtask
+
+    // victims chosen from lines that other requests are about to look up
+    task hot_set(int unsigned slice, int unsigned set, int unsigned per_set, int unsigned region);
+      line_t lines[$];
+      for (int unsigned i = 0; i < per_set; i++) begin
+        lines.push_back(make_line(slice, set, i, region));
+        lines.push_back(make_line(slice, set + DIR_SETS, i, region));
+      end
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].footprint.delete();
+        foreach (lines[i]) core_ctl[c].footprint.push_back(lines[i]);
+      end
+    endtask
+
+    task test_r2_victim_race();
+      longint unsigned incl;
+      longint unsigned dir;
+      quiet_settings();
+      hot_set(1, 5, 24, 17);
+      set_mix(40, 20, 40, 70, 4);
+      random_phase(16000, 8);
+      flush_all();
+      quiesce_check("R2, flushed", 1'b1);
+      slice_counter(1, CNT_INCL_VICTIMS, incl);
+      slice_counter(1, CNT_DIR_VICTIMS, dir);
+      $display("COVER r2 slice 1 inclusion victims %0d directory victims %0d", incl, dir);
+      require(incl > 0, "inclusion victims on the hot set");
+      require(dir > 0, "directory victims on the hot set");
+      require(ref_model.cov.race_hits[RACE_EVICT_SNOOP] > 0, "Evict met by a victim snoop");
+    endtask
+
+    // hits and misses in tight bursts on sets that share a directory row
+    task test_pipe_cancel_forward();
+      quiet_settings();
+      hot_set(6, 2, 18, 18);
+      set_mix(45, 30, 25, 100, 6);
+      for (int unsigned k = 0; k < 40; k++) begin
+        set_random(1'b1);
+        wait_cycles(24);
+        set_random(1'b0);
+        wait_idle();
+        if (k % 8 == 7) quiesce_check($sformatf("burst %0d", k));
+      end
+      flush_all();
+      quiesce_check("pipeline bursts, flushed", 1'b1);
+    endtask
+
+    // a dirty victim on its way to memory while other cores read it again
+    task test_s2_victim_reread();
+      line_t parked[$];
+      line_t fresh;
+      int unsigned slice;
+      int unsigned set;
+      slice = 7;
+      set = 13;
+      quiet_settings();
+      for (int unsigned round = 0; round < 6; round++) begin
+        parked.delete();
+        for (int unsigned i = 0; i < LLC_WAYS; i++) begin
+          parked.push_back(make_line(slice, set, round * 64 + i, 21));
+          park_line(parked[i], 1'b1, i % NUM_CORES);
+        end
+        mem_ctl.ready_pct = 10;
+        fresh = make_line(slice, set, round * 64 + 40, 21);
+        core_ctl[0].push(CMD_READ_SHARED, fresh);
+        foreach (parked[i]) begin
+          core_ctl[1 + i % 15].push_wait(int'(round + i % 4));
+          core_ctl[1 + i % 15].push(CMD_LOAD, parked[i]);
+        end
+        wait_idle();
+        mem_ctl.ready_pct = 100;
+        flush_all();
+      end
+      quiesce_check("dirty victims read again", 1'b1);
+    endtask
+
+    // unloaded read hit: first beat within 16 cycles of acceptance
+    task test_hit_latency();
+      line_t l;
+      longint unsigned worst;
+      quiet_settings();
+      worst = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        l = make_line(s, (s * 3) % LLC_SETS, 0, 19);
+        park_line(l, s % 2 == 1, 0);
+        wait_idle();
+        do_cmd(1, CMD_READ_SHARED, l);
+        if (core_ctl[1].last_first_beat_latency > worst) worst = core_ctl[1].last_first_beat_latency;
+        do_cmd(1, CMD_EVICT, l);
+        wait_idle();
+      end
+      measured("read_hit_first_beat_cycles", real'(worst), 16.0, 1'b1);
+    endtask
+
+    // hit throughput with 16 requesters over 8 slices, optionally one core holding ready low
+    task hit_rate(bit stall_one, string name);
+      longint unsigned start_lines;
+      longint unsigned start_cycle;
+      longint unsigned lines;
+      longint unsigned window;
+      longint unsigned misses_before;
+      longint unsigned misses_after;
+      line_t mine[NUM_CORES][$];
+      quiet_settings();
+      // eight lines per set and slice, spread so that no directory set can overflow
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned i = 0; i < 8; i++) mine[(set * 8 + i + s) % NUM_CORES].push_back(make_line(s, set, i, 20));
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        foreach (mine[c][i]) begin
+          core_ctl[c].push(CMD_READ_SHARED, mine[c][i]);
+          core_ctl[c].push(CMD_EVICT, mine[c][i]);
+        end
+        core_ctl[c].footprint = mine[c];
+      end
+      wait_idle();
+      counter_sum(CNT_MISSES, misses_before);
+      set_mix(100, 0, 0, 100, 24);
+      if (stall_one) begin
+        core_ctl[0].stall_low = 200;
+        core_ctl[0].stall_high = 60;
+      end
+      set_random(1'b1);
+      wait_cycles(1500);
+      start_lines = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) start_lines += core_ctl[c].lines_received;
+      start_cycle = cycle;
+      wait_cycles(4000);
+      lines = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      window = cycle - start_cycle;
+      set_random(1'b0);
+      core_ctl[0].stall_low = 0;
+      wait_idle();
+      counter_sum(CNT_MISSES, misses_after);
+      check(misses_after == misses_before, $sformatf("%0d misses during the hit measurement",
+                                                     misses_after - misses_before));
+      measured(name, real'(lines - start_lines) / real'(window) / real'(NUM_SLICES), 0.45, 1'b0);
+      flush_all();
+      quiesce_check(name, 1'b1);
+    endtask
+
+    task test_r8_hit_rate();
+      hit_rate(1'b0, "hit_lines_per_cycle_per_slice");
+    endtask
+
+    task test_r9_hit_rate_stall();
+      hit_rate(1'b1, "hit_lines_per_cycle_per_slice_one_core_stalled");
+    endtask
+
+    // streaming misses with 86-cycle memory, clean or dirty
+    task stream(bit dirty, string name);
+      longint unsigned start_lines;
+      longint unsigned start_cycle;
+      longint unsigned lines;
+      quiet_settings();
+      mem_ctl.fixed_latency(86);
+      set_mix(100, 0, 0, 100, 40);
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].stream_on = 1'b1;
+        core_ctl[c].stream_dirty = dirty;
+        core_ctl[c].stream_step = 1;
+        core_ctl[c].stream_next = line_t'(42'h100_0000) * line_t'(c) + line_t'(42'h100_0000);
+      end
+      set_random(1'b1);
+      wait_cycles(3000);
+      start_lines = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) start_lines += core_ctl[c].lines_received;
+      start_cycle = cycle;
+      wait_cycles(5000);
+      lines = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      measured(name, real'(lines - start_lines) / real'(cycle - start_cycle) / real'(NUM_SLICES), 0.4, 1'b0);
+      set_random(1'b0);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].stream_on = 1'b0;
+      flush_all();
+      quiesce_check(name, 1'b1);
+    endtask
+
+    task test_r10_dirty_stream();
+      stream(1'b1, "dirty_stream_lines_per_cycle_per_slice");
+    endtask
+
+    task test_r12_stream();
+      stream(1'b0, "stream_lines_per_cycle_per_slice");
+    endtask
+
+    task test_smoke();
+      line_t l;
+      quiet_settings();
+      l = make_line(0, 1, 0);
+      do_cmd(0, CMD_LOAD, l);
+      do_cmd(1, CMD_STORE, l);
+      do_cmd(0, CMD_LOAD, l);
+      do_cmd(2, CMD_LOAD, l);
+      quiesce_check("smoke", 1'b1);
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "smoke": test_smoke();
+        "dir_states": test_dir_states();
+        "race_evict": test_race_evict();
+        "race_writeback": test_race_writeback();
+        "stale_writeback": test_stale_writeback();
+        "upgrade_lost": test_upgrade_lost();
+        "dir_victims": test_dir_victims();
+        "incl_victims": test_incl_victims();
+        "random": test_random();
+        "reset_traffic": test_reset_traffic();
+        "registers": test_registers();
+        "err_data": test_err_data();
+        "err_tag": test_err_tag();
+        "err_dir": test_err_dir();
+        "err_axi_read": test_err_axi_read();
+        "err_axi_write": test_err_axi_write();
+        "err_snoop_timeout": test_err_snoop_timeout();
+        "r1_credit_writeback": test_r1_credit_writeback();
+        "r2_victim_race": test_r2_victim_race();
+        "pipe_cancel_forward": test_pipe_cancel_forward();
+        "s2_victim_reread": test_s2_victim_reread();
+        "hit_latency": test_hit_latency();
+        "r8_hit_rate": test_r8_hit_rate();
+        "r9_hit_rate_stall": test_r9_hit_rate_stall();
+        "r10_dirty_stream": test_r10_dirty_stream();
+        "r12_stream": test_r12_stream();
+        default: fail($sformatf("unknown test %s", name));
+      endcase
+    endtask
+  endclass
+
+endpackage
