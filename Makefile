@@ -46,3 +46,12 @@ test: unit
 MUTANT_TESTS ?= unit-common unit-csr unit-tagpipe unit-ingress unit-data unit-mem unit-slice
 mutants:
 	dv/mutants/run.sh $(MUTANT_TESTS)
+
+# model: the rumur models, outside CI; each run is cut at five minutes
+MODELS := $(basename $(notdir $(wildcard model/*.m)))
+model: $(addprefix model-,$(MODELS))
+model-%:
+	@mkdir -p $(BUILD)/model
+	$(RUMUR) --output $(BUILD)/model/$*.c model/$*.m
+	cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout 300 $(BUILD)/model/$* | tee $(BUILD)/model/$*.log | tail -20

@@ -24,7 +24,7 @@ Findings
      - (a) A directory victim is taken from a line whose fill is still in flight, so a core ends up exclusive without an entry. (b) An older miss relocates a line whose Evict is allocated but not yet looked up, and the moved line becomes unreachable.
      - serious
      - Location locks cover directory entries as well as LLC ways. The lines of the chosen victims are compared with every tracker's line in the cycle after the decision, and a match cancels the operation before its rows are written.
-     - top-level test ``r2_victim_race``; tag pipeline unit test (line compare and cancels)
+     - top-level test ``r2_victim_race`` (fails today, see the known issues); tag pipeline unit test (line compare and cancels)
    * - R3
      - One line is chosen both as relocation victim and as directory victim, so it is moved with no entry pointing to it.
      - serious
@@ -54,17 +54,17 @@ Findings
      - One request queue per port blocks at its head and caps the request crossbar near 0.79 requests per cycle per slice, below the 0.9 that 0.45 hit lines per cycle need.
      - serious
      - Each port keeps a two-entry queue per slice, and each slice arbitrates over the 16 queue heads.
-     - top-level test ``r8_hit_rate``; ingress unit test (request throughput)
+     - top-level test ``r8_hit_rate`` (fails today, see the known issues); ingress unit test (request throughput)
    * - R9
      - A slice that loses one core's round-robin holds its beat and sends nothing that cycle, capping the return crossbar near 0.395 lines per cycle.
      - serious
      - Slices offer every core they have work for, and a request-grant-accept match pairs slices and cores every cycle.
-     - top-level test ``r9_hit_rate_stall``; ingress unit test (one core stalled)
+     - top-level test ``r9_hit_rate_stall`` (fails today, see the known issues); ingress unit test (one core stalled)
    * - R10
      - Writeback entries held until the write response cap dirty streaming near 0.17 lines per cycle.
      - serious
      - The 16 data entries are freed once W is sent. A 48-entry write table keeps address and ID until the response and serves the ordering checks.
-     - top-level test ``r10_dirty_stream``; memory unit test (0.4 writes per cycle at 100-cycle latency)
+     - top-level test ``r10_dirty_stream`` (fails today, see the known issues); memory unit test (0.4 writes per cycle at 100-cycle latency)
    * - R11
      - The victim decision (lock mask, class choice, row composition in series) takes at least 2.4 ns against 1,739 ps.
      - serious
@@ -74,7 +74,7 @@ Findings
      - The line and writeback buffers need a read and a write per cycle but would land in single-port macros, capping streaming at 0.25 lines per cycle.
      - serious
      - Both buffers are built from flops.
-     - top-level test ``r12_stream``
+     - top-level test ``r12_stream`` (fails today, see the known issues)
    * - R13
      - Lines re-enter retired ways through return-home or a move locked before the commit.
      - minor
@@ -89,7 +89,7 @@ Findings
      - The tracker budget for streaming misses is thin.
      - minor
      - Internal requests take the next free tracker ahead of core requests, and the AR issues within four cycles of the decision.
-     - top-level tests ``r10_dirty_stream`` and ``r12_stream``
+     - top-level tests ``r10_dirty_stream`` and ``r12_stream`` (both below target today)
    * - R16
      - A retirement walk's share of the pipeline leaks through the line requests and moves it causes.
      - minor
@@ -114,7 +114,7 @@ Findings
      - Miss A issues at cycle 4 and picks victim Y at 8. B, a hit on another line of the same set, issues at 6 and compares against A's forwarded row. At 9 the line compare cancels A, but B writes back the whole row with A's tag in Y's way, so Y is lost. Sets that share a directory row have the same exposure.
      - serious
      - Operations that share a tag row or a directory row issue at least three cycles apart, so a row is forwarded only after its operation has passed its line compare, and a cancelled operation forwards nothing.
-     - top-level test ``pipe_cancel_forward``; tag pipeline unit test (forwarded-row assertion), and the pipeline model
+     - top-level test ``pipe_cancel_forward`` (fails today, see the known issues); tag pipeline unit test (forwarded-row assertion), and the pipeline model
    * - S2
      - A dirty victim waits for AW while its line is in neither a tracker nor the write table, so a read of it misses and returns old memory data.
      - serious

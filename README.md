@@ -1,0 +1,90 @@
+# Solsona-LLC
+
+Solsona-LLC is a shared, inclusive last-level cache for 16 cores with MESI private caches. It has 8 slices of 4 MiB (4,096 sets of 16 ways, 64-byte lines), a sparse directory of 2,048 sets by 16 ways per slice, one AXI4 master with 256-bit data per slice and an APB4 register port. It is written in SystemVerilog for one 575 MHz clock on ASAP7 with the fakeram7 SRAM macros.
+
+```
+            16 core ports: req, wdata, rsp, rdata, snp, snprsp
+                                  |
+   +------------------------------------------------------------+
+   | sol_ingress: slice hash, per-slice queues and credits,      |
+   |              request crossbar, return matcher, delivery     |
+   +------------------------------------------------------------+
+        |               |                             |
+   +-----------+   +-----------+                 +-----------+
+   | sol_slice |   | sol_slice |   ...  (8)      | sol_slice |
+   +-----------+   +-----------+                 +-----------+
+        |               |                             |
+      AXI4            AXI4                          AXI4
+
+   sol_slice:  sol_tracker (48 trackers, line buffers, line compare)
+                 |    \______ sol_snoop (multicast snoops, timeout)
+               sol_tagpipe + sol_dir (tag and directory RAMs, decision)
+                 |
+               sol_data (4 sub-banks, SECDED, poison)    sol_mem (AXI4, writeback buffer, write table)
+
+   APB4 --> sol_csr: configuration, commit, error log, counters --> irq_o
+```
+
+## Features
+
+What is built and tested today:
+
+- 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice with per-slice credits, the one-uncredited-WriteBack rule, and a request-grant-accept return matcher that runs every cycle.
+- Per slice: 48 trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
+- The classic back-invalidating inclusion policy.
+- SECDED on tag and directory entries with correction and quarantine of uncorrectable entries.
+- APB4 registers with shadow configuration committed at a pipeline quiesce point, an error log, an interrupt and per-slice counters, and a C register header checked against the RTL by a test.
+- Two rumur models of the protocol and of the tag pipeline (`make model`).
+
+Not built yet: the relocating and non-inclusive policies, maintenance operations, way-retirement walks and slice-count changes. `doc/known_issues.rst` lists these and every failing test.
+
+## Measured results
+
+| target | requirement | measured | make target (test) |
+|---|---|---|---|
+| read hit, acceptance to first beat | at most 16 cycles | 13 cycles | `make test` (`hit_latency`) |
+| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.441, missed | `make test` (`r8_hit_rate`, known issue) |
+| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.426, missed | `make test` (`r9_hit_rate_stall`, known issue) |
+| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.359, missed | `make test` (`r12_stream`, known issue) |
+| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.215, missed | `make test` (`r10_dirty_stream`, known issue) |
+| 575 MHz on ASAP7 | no negative slack | not measured yet | `make synth` |
+
+The throughput figures are from the reduced build (16 LLC sets per slice).
+
+## Layout
+
+| folder | contents |
+|---|---|
+| rtl/ | the design, `sol_pkg.sv` and one module per file; `rtl/sim/` holds simulation models of the SRAM macros; `*.f` are the file lists of the builds |
+| dv/ | testbench (`dv/tb/`), top-level tests (`dv/tests/`), unit testbenches (`dv/unit/`), mutant table and scripts (`dv/mutants/`) |
+| doc/ | reference manual in reStructuredText, starting at `doc/index.rst`; the interface specification is `doc/interface.rst` |
+| model/ | rumur models of the coherence messages and of the tag pipeline |
+| syn/ | elaboration check and synthesis scripts |
+| sw/include/ | C register header `sol_llc_regs.h` |
+
+## Builds
+
+| file list | build |
+|---|---|
+| rtl/sol_llc.f | full size, for synthesis (macros are black boxes) |
+| rtl/sol_llc_sim.f | full size with the macro simulation models |
+| rtl/sol_llc_small.f | reduced size (16 LLC sets and 8 directory sets per slice) with the macro models, used by the tests |
+
+## Use
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model` rumur (Debian package `rumur`).
+
+| command | what it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on the full and reduced builds |
+| `make test` | unit testbenches and top-level tests on fixed seeds |
+| `make elab` | Yosys reads the full design and checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the mutant table's rows for units whose tests pass, each against its test |
+| `make model` | the two rumur models (not part of CI) |
+| `make synth` | ASAP7 synthesis and timing (not part of CI) |
+
+CI runs `bash .ci/run`, which runs `make lint test elab mutants`.
+
+## Known issues
+
+See `doc/known_issues.rst`.
