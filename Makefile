@@ -47,11 +47,24 @@ MUTANT_TESTS ?= unit-common unit-csr unit-tagpipe unit-ingress unit-data unit-me
 mutants:
 	dv/mutants/run.sh $(MUTANT_TESTS)
 
-# model: the rumur models, outside CI; each run is cut at five minutes
-MODELS := $(basename $(notdir $(wildcard model/*.m)))
-model: $(addprefix model-,$(MODELS))
-model-%:
-	@mkdir -p $(BUILD)/model
-	$(RUMUR) --output $(BUILD)/model/$*.c model/$*.m
+# model: the rumur models, outside CI; each run is cut at five minutes.
+# sol_pipe_plan runs the plan's original issue rule and must find its counterexample.
+MODEL_RUNS := sol_msg sol_msg_three_lines sol_pipe sol_pipe_plan
+model: $(addprefix model-,$(MODEL_RUNS))
+
+$(BUILD)/model/sol_msg.m: model/sol_msg.m ; @mkdir -p $(@D) && cp $< $@
+$(BUILD)/model/sol_pipe.m: model/sol_pipe.m ; @mkdir -p $(@D) && cp $< $@
+$(BUILD)/model/sol_msg_three_lines.m: model/sol_msg.m
+	@mkdir -p $(@D) && sed 's/^  THREE_LINES: false;/  THREE_LINES: true;/' $< > $@
+$(BUILD)/model/sol_pipe_plan.m: model/sol_pipe.m
+	@mkdir -p $(@D) && sed 's/^  PLAN_ISSUE_RULE: false;/  PLAN_ISSUE_RULE: true;/' $< > $@
+
+model-%: $(BUILD)/model/%.m
+	$(RUMUR) --output $(BUILD)/model/$*.c $<
 	cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
-	timeout 300 $(BUILD)/model/$* | tee $(BUILD)/model/$*.log | tail -20
+	@rc=0; timeout 300 $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || rc=$$?; tail -5 $(BUILD)/model/$*.log; \
+	if [ "$*" = sol_pipe_plan ]; then \
+	  test $$rc -eq 1 && grep -q 'invariant "directory matches holders" failed' $(BUILD)/model/$*.log; \
+	else \
+	  test $$rc -eq 0 && grep -q 'No error found' $(BUILD)/model/$*.log; \
+	fi

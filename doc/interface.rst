@@ -238,8 +238,12 @@ Snoops
      - held, dirty, two data beats
      - S
    * - either
-     - WriteBack in flight
+     - WriteBack in flight, data not yet given to a snoop
      - held, dirty, the WriteBack data again
+     - I
+   * - either
+     - WriteBack in flight, data already given to a snoop
+     - not held
      - I
    * - either
      - Evict in flight

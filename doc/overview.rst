@@ -246,7 +246,7 @@ Inclusion policies
    * - non-inclusive
      - chosen by the replacement policy, evicted, and its directory entry kept with LLC-absent set
 
-Only the classic policy is built. The register block refuses a commit of the other two.
+Only the classic policy is built. The register block refuses a commit of the other two. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target, and the retirement commit must check this once relocation exists.
 
 Errors
 ------
