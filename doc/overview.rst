@@ -252,3 +252,13 @@ Errors
 ------
 
 Data words carry SECDED (72,64). Poison is stored as a fixed check pattern that decodes as uncorrectable, so it needs no extra bits. Single-bit errors are corrected and counted, and double-bit errors poison the affected words in the response and in the stored line and are logged. Tag and directory entries carry SECDED too. A single-bit error is corrected and written back, and a double-bit error quarantines the entry instead of invalidating it, because the line it described may be dirty or held by cores. A read error from memory fails its request and undoes what the request added. A write error is logged with its address. The error log keeps the first error with an overflow flag and a count, and the interrupt is raised for every logged class that software enables.
+
+Rules for parts not built yet
+-----------------------------
+
+These rules are fixed now so that the relocation and maintenance units are built to them.
+
+* In relocating mode, when the search for a target within the victim's partition mask fails, it continues with any way of the slice that no agent holds, that is not retired and that is invalid or has no holders. When every such way is held, the move is retried. Relocating mode never back-invalidates.
+* A WriteBack in a directory set marked after an uncorrectable error also snoops its sender and keeps the data when the sender answers dirty. Before misses are served in such a set, the tags are walked for relocated lines of the set and their pointers are restored as dirty.
+* Whole-cache clean and invalidate run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does.
+* A dirty victim's line takes part in the line compare from the moment its data leaves the LLC until the memory write is acknowledged (built: the writeback buffer's lines are compared from allocation).

@@ -1,0 +1,297 @@
+Verification
+============
+
+The block is verified at its top level by a module-based SystemVerilog testbench (``tb_top``) that connects sixteen MESI core models, one AXI4 memory shared by the eight masters and an APB4 master to ``sol_llc``. Every transaction is checked against one transaction-level reference model, and invariant checkers read the tag and directory arrays through the RAM wrappers' backdoor at quiesce points. The testbench and its reference model are written from the interface specification and the port list. Expected values come from the models and never from the design.
+
+One Verilator build of the reduced configuration (``SOL_LLC_SET_BITS`` = 4, 16 LLC sets and 8 directory sets of 16 ways per slice) runs every test. A test is selected with ``+TEST=name`` and ``+SEED=n``. ``make test`` builds the testbench once into ``build/dv`` and runs each test of the list below on its fixed seeds. A run passes when its binary exits with status 0, and its last line of its own output is ``N passed, M failed``, where N and M count individual checks.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - file
+     - content
+   * - package
+     - ``dv/tb/sol_tb_pkg.sv``
+     - sizes, check counters, initial memory contents, memory image, per-core and memory settings, completion bound
+   * - reference model
+     - ``dv/tb/sol_ref_model.sv``
+     - latest value and holders of every line, scoreboard, cover groups
+   * - array checker
+     - ``dv/tb/sol_checker.sv``
+     - decode of the backdoor copies of the tag, directory and data arrays, the invariants, the final data check
+   * - interface
+     - ``dv/tb/sol_tb_if.sv``
+     - reset, APB signals and backdoor requests shared by ``tb_top`` and the tests
+   * - core model
+     - ``dv/tb/sol_core_model.sv``
+     - one MESI private cache per core port (16 instances)
+   * - memory model
+     - ``dv/tb/sol_axi_mem.sv``
+     - one memory behind the eight AXI4 masters, AXI protocol assertions
+   * - APB master
+     - ``dv/tb/sol_apb_bfm.sv``
+     - read and write tasks returning PSLVERR
+   * - tests
+     - ``dv/tests/sol_tests.sv``
+     - helpers and every test
+   * - top
+     - ``dv/tb/tb_top.sv``
+     - instances, clock and reset, backdoor access, port checks during reset, test selection and the final line
+   * - error count
+     - ``dv/tb/sol_tb_dpi.cpp``
+     - returns Verilator's error count, so that assertion failures of the design are counted as failures
+
+Each model is a module whose per-cycle behaviour is a class method, because Verilator inlines module functions at every call site. Random numbers come from ``$urandom``, seeded in every process from ``+SEED``. ``+verilator+seed`` sets the random initial contents of the RAM macro models and ``+verilator+rand+reset+2`` those of the flops. ``randomize()`` is not used.
+
+Core model
+~~~~~~~~~~
+
+Each core model holds a fully associative private cache of 32 lines, a quarter of the reduced LLC for sixteen cores. It runs directed commands from its queue or random traffic with these settings, which a test can change at any time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - effect
+   * - ``w_load``, ``w_store``, ``w_evict``, ``issue_pct``
+     - mix of loads, stores and evictions and the chance of an operation in a cycle
+   * - ``footprint``
+     - lines the random traffic picks from, with repeated entries for hot lines
+   * - ``stream_on``, ``stream_dirty``
+     - a fresh line per operation, read (clean) or read for ownership and stored (dirty), evicting the oldest line
+   * - ``max_outstanding``
+     - requests in flight, up to 64
+   * - ``rsp_ready_pct``, ``rdata_ready_pct``, ``snp_ready_pct``
+     - random ready on the three channels from the block, with at most three low cycles in a row
+   * - ``stall_low``, ``stall_high``
+     - ready held low on those channels for ``stall_low`` cycles out of every ``stall_low + stall_high``
+   * - ``req_valid_pct``, ``wdata_valid_pct``
+     - random gaps before a request or a line of write data
+   * - ``snp_delay_min``, ``snp_delay_max``
+     - cycles from a snoop to its answer
+
+A load of a line held in S, E or M is served locally and compared with the latest value. A load of a line in I sends ReadShared. A store to E or M is local and turns E into M. A store to S sends Upgrade and a store to I sends ReadUnique, and the store is made when the grant arrives. An eviction sends Evict from S or E and WriteBack from M, and the line leaves the cache when the request is created. A store writes one 64-bit word with the value 0x5C, the core number and the core's store count. A line that holds poisoned words is never stored to.
+
+The model obeys the rules for the core of the interface specification: one outstanding request per line, WriteBack data after the request's transfer in request order with beat 1 in the cycle after beat 0, snoop data after its snoop response in the same way, and every snoop accepted and answered whatever the model waits for. It answers snoops from the snoop table, including a WriteBack in flight (held, dirty, the WriteBack data again) and an Evict in flight (not held). A snoop accepted in the same cycle as the last beat of a grant sees the state before the grant.
+
+It checks these rules of the LLC and of the specification:
+
+* every response names an outstanding transaction, with the response kind of its request, ``rsp.err`` clear and the same ``err`` and state on both data beats;
+* ReadUnique and Upgrade are granted E;
+* an Upgrade is answered with ``RSP_GRANT_E`` exactly when the core still holds the line in S, and with data otherwise;
+* beat 1 of a data response is valid in the cycle after beat 0 is accepted, and valid and payload of rsp, rdata and snp stay stable until ready;
+* a snoop is legal in the core's state: SnpDowngrade only to a line held in E or M or an Evict from E in flight, SnpInvalidate only to a line held or in flight, and no second snoop after the core has answered for a line in flight. A test that corrupts a directory entry allows snoops to cores that do not hold the line;
+* wdata and snprsp are not held back for 48 cycles in a row;
+* every transaction completes within the completion bound.
+
+Memory model
+~~~~~~~~~~~~
+
+One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
+
+It checks AxLEN 1, AxSIZE 5, INCR, line-aligned addresses, IDs below 48, AxLOCK, AxCACHE, AxPROT, AxQOS and ARUSER as specified, AWUSER against the poison of the write data, WSTRB all ones, WLAST on beat 1 only, at most 48 reads and 48 writes outstanding per port, no read of a line and no second write to it while a write to it awaits its response, and (as concurrent assertions) valid held and payload stable until ready.
+
+Reference model and scoreboard
+------------------------------
+
+The reference model keeps for every line that a test touched its latest value, the words that may come back poisoned, whether an error response is acceptable, and for each core whether it holds the line in S, E or M, has an eviction not yet acknowledged or waits for a read. The core models report every state change, store and grant to it. The memory image is the memory model's.
+
+Its checks are:
+
+* every unpoisoned word of a data response equals the latest write, and every local load on a held line does too;
+* a poisoned word or an error response is accepted only for a line with an injected fault, and an error response has every word poisoned, so a response to corrupted data can never be silent and no fault is reported where none was made;
+* a ReadShared is granted S when another core held the line at the start of the cycle of its last beat and has no eviction of it in flight, E when no other core holds it or evicts it, and either state when another core's eviction is not yet acknowledged;
+* after every cycle, single writer or multiple readers holds for every line that changed.
+
+Checkers
+--------
+
+At a quiesce point (all core models idle, no AXI transaction outstanding for 64 cycles) the testbench copies the tag and directory rows of every slice through ``backdoor_read`` of the RAM wrappers, decodes the entries from the row formats of the slice interface chapter, section Arrays, ignoring check bits, and checks:
+
+* every line held by a core has a valid LLC copy and a directory entry;
+* every valid directory entry lists exactly the cores that hold its line, is exclusive when a core holds it in E or M and shared when cores hold it in S only, lies in the line's home slice and is not LLC-absent in an inclusive policy;
+* every valid LLC line lies in its home slice, appears once, and is reached either from its home set or through exactly one directory pointer, never both, and every pointer reaches a relocated line;
+* the private bit of every valid LLC line is set exactly when a core holds the line.
+
+When the data array is copied as well, every line that no core holds in M must equal its latest value in the LLC, and in memory when the LLC copy is clean or absent. This is the check that no write was lost.
+
+Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
+
+The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 336 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction.
+
+Cover points
+------------
+
+The cover groups live in the reference model and are sampled by the core models and the tests. Every test prints its bins as ``COVER`` lines, because Verilator does not report covergroup coverage through ``get_coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bins
+     - sampled
+   * - ``cg_req``
+     - request type crossed with the directory state found: no holder, sharers, another owner, requester already holder
+     - at the response, from the holders when the request was sent; an Evict that met a snoop counts as no holder, a stale WriteBack and an Upgrade served with data as another owner
+   * - ``cg_race``
+     - Evict met by a snoop, WriteBack met by a snoop, Upgrade that lost its copy, WriteBack acknowledged after a snoop took its data
+     - in the core model
+   * - ``cg_victim``
+     - snoop with no read of the line waiting in any core, by the state it finds (S, E, M, WriteBack or Evict in flight)
+     - at the snoop; these are back-invalidations of inclusion and directory victims
+   * - ``cg_counter``
+     - hits, misses, relocations, inclusion victims, directory victims, corrected errors
+     - when a test reads a counter that moved
+   * - ``cg_error``
+     - every error kind in the log, error response, poisoned response
+     - when a test reads the log, at every response
+
+Tests
+-----
+
+Directed tests set the mix and the backpressure they need and check their outcome and the invariants with data at their end. A test that is meant to produce a case (a race, a victim, an error) fails when the case did not happen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seeds
+     - what it checks
+   * - ``smoke``
+     - 1
+     - loads and a store on one line across three cores
+   * - ``dir_states``
+     - 1
+     - ReadShared and ReadUnique against no holder (miss and hit, clean and dirty), sharers, an owner in E and an owner in M, Upgrade by the only sharer and with other sharers, Evict from E, from S with another sharer and by the last sharer, WriteBack, and the resulting states
+   * - ``race_evict``
+     - 1
+     - Evict from E sent 0 to 39 cycles after another core's ReadUnique or ReadShared
+   * - ``race_writeback``
+     - 1
+     - WriteBack sent 0 to 39 cycles after another core's ReadUnique or ReadShared
+   * - ``stale_writeback``
+     - 1
+     - as above over 48 offsets, requiring a WriteBack acknowledged after a snoop took its data
+   * - ``upgrade_lost``
+     - 1
+     - two sharers send Upgrade 0 to 7 cycles apart, one is served as ReadUnique
+   * - ``dir_victims``
+     - 1
+     - 32 held lines in one directory set of slice 2, stores and loads over them, directory-victim counter
+   * - ``incl_victims``
+     - 1
+     - 24 held lines in one LLC set of slice 5, inclusion-victim counter and back-invalidations seen by the cores
+   * - ``random``
+     - 1, 2, 3
+     - 16 cores over 3,072 lines with 64 hot lines, backpressure on every port, one core stalling, random memory latency, four quiesce checks, flush and data check, inclusion victims in classic mode
+   * - ``reset_traffic``
+     - 1, 2
+     - reset in mid-traffic twice, every core's first request in the first cycle its port is ready, an APB read in the first cycle out of reset, traffic afterwards
+   * - ``registers``
+     - 1
+     - reset value and access type of every register, reserved bits, partial strobes, undefined, unaligned and reserved offsets with PSLVERR and read data 0, commit with the interrupt, a refused commit, counters and their clear
+   * - ``err_data``
+     - 1
+     - single-bit data errors on clean and dirty lines corrected, counted and logged, double-bit errors poisoned and logged
+   * - ``err_tag``
+     - 1
+     - single-bit tag error corrected and logged with its way, double-bit tag errors on clean and dirty lines logged, a dirty one never returned silently
+   * - ``err_dir``
+     - 1
+     - single-bit directory error corrected with the sharers still snooped, double-bit error on a line held in M logged and the line still returned correctly
+   * - ``err_axi_read``
+     - 1
+     - SLVERR and DECERR on a fill give an error response, nothing granted and nothing left in the arrays, then a good read
+   * - ``err_axi_write``
+     - 1
+     - SLVERR on the write of a dirty victim logged with its address and the interrupt, then the old memory value read
+   * - ``err_snoop_timeout``
+     - 1
+     - a core that answers after 400 cycles with a timeout of 64, logged with core and address, interrupt, transaction complete
+   * - ``r1_credit_writeback``
+     - 1
+     - review case R1: 48 or more requests of slice 3 wait on snoop data from core 0, which then sends a WriteBack to slice 3
+   * - ``r2_victim_race``
+     - 1, 2
+     - review case R2: 16 cores on 48 lines of two LLC sets that share a directory set, with many evictions, so victims are chosen from lines that other requests are about to look up
+   * - ``pipe_cancel_forward``
+     - 1, 2
+     - pipeline counterexample: hits and misses in bursts of 24 cycles on sets 2 and 10 of slice 6
+   * - ``s2_victim_reread``
+     - 1
+     - review case S2: dirty victims read again while their write waits for AW
+   * - ``hit_latency``
+     - 1
+     - first beat of an unloaded read hit on each slice
+   * - ``r8_hit_rate``
+     - 1
+     - review case R8: hit throughput of 16 cores over 8 slices
+   * - ``r9_hit_rate_stall``
+     - 1
+     - review case R9: the same with one core holding ready low for 200 of every 260 cycles
+   * - ``r10_dirty_stream``
+     - 1
+     - review case R10: streaming misses with dirty victims and 86-cycle memory
+   * - ``r12_stream``
+     - 1
+     - review case R12: streaming misses with fills and 86-cycle memory
+
+Measured targets
+----------------
+
+Each measurement is printed as ``MEASURED name value target t`` and fails its test when it misses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - test
+     - target
+     - method
+   * - ``read_hit_first_beat_cycles``
+     - ``hit_latency``
+     - at most 16
+     - cycles from the request transfer to the first cycle in which beat 0 is valid, worst of eight slices
+   * - ``hit_lines_per_cycle_per_slice``
+     - ``r8_hit_rate``
+     - at least 0.45
+     - lines delivered over 4,000 cycles after 1,500 cycles of warm-up, divided by 8, with 1,024 lines resident in the LLC and no miss
+   * - ``hit_lines_per_cycle_per_slice_one_core_stalled``
+     - ``r9_hit_rate_stall``
+     - at least 0.45
+     - as above with core 0 stalling
+   * - ``stream_lines_per_cycle_per_slice``
+     - ``r12_stream``
+     - at least 0.4
+     - lines delivered over 5,000 cycles after 3,000 cycles of warm-up, divided by 8
+   * - ``dirty_stream_lines_per_cycle_per_slice``
+     - ``r10_dirty_stream``
+     - at least 0.4
+     - as above with every line stored and written back
+
+Planned cases
+-------------
+
+These cases belong to parts that are not built yet, or came from the protocol models, and have no test yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - planned test
+   * - a WriteBack from the real owner in a directory set marked after an uncorrectable error, and a relocated dirty line whose pointer was in the lost entry (design-review case S3)
+     - ``err_dir_marked_writeback``, ``err_dir_marked_relocated``
+   * - relocating mode with eight cores sharing a two-way partition, where the search within the mask fails and must continue outside it (S4); the inclusion-victim counter must stay zero
+     - ``reloc_partition_full``
+   * - a whole-cache clean under traffic while relocations move dirty lines behind the walker, and in non-inclusive mode with a modified LLC-absent line (S5)
+     - ``maint_clean_all_traffic``
+   * - a second snoop to a core whose WriteBack data was already taken by a snoop (protocol model ``race_writeback_second_snoop``)
+     - ``race_writeback_second_snoop``
+   * - a fill to a line whose write is still in the write table (``race_fill_behind_writeback``)
+     - ``race_fill_behind_writeback``
+   * - operations on two sets that share a directory row issued back to back (``race_directory_row_back_to_back``)
+     - covered in part by ``pipe_cancel_forward``, which issues on sets S and S+8
