@@ -311,6 +311,16 @@ Let M be the memory's worst time from an address transfer to the last data beat 
 
 cycles in normal operation. The factor covers up to 16 requests queued on one line, each of which may wait for its line's write to memory before its fill, and a tracker that replays while the ways it needs are held. The testbench's per-transaction watchdog enforces B.
 
+.. list-table::
+   :header-rows: 1
+
+   * - reconfiguration
+     - bound for a transaction that meets it
+   * - commit of inclusion policy, replacement policy, partition masks or retired ways
+     - B + 64, because issue stops for at most the time the tag pipelines need to drain (ten cycles) and the load takes two
+   * - way retirement walk, change of active slice count, maintenance by address, by set and way or of the whole cache
+     - not built; a commit that would start them is refused
+
 Memory interface
 ----------------
 
