@@ -44,8 +44,9 @@ test: unit
 
 # mutants: the table's rows whose test is listed, each against its test
 MUTANT_TESTS ?= unit-common unit-csr unit-tagpipe unit-ingress unit-data unit-mem unit-slice
+MUTANT_JOBS  ?= 3
 mutants:
-	dv/mutants/run.sh $(MUTANT_TESTS)
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_TESTS)
 
 # model: the rumur models, outside CI; each run is cut at five minutes.
 # sol_pipe_plan runs the plan's original issue rule and must find its counterexample.
@@ -68,3 +69,4 @@ model-%: $(BUILD)/model/%.m
 	else \
 	  test $$rc -eq 0 && grep -q 'No error found' $(BUILD)/model/$*.log; \
 	fi
+include syn/syn.mk

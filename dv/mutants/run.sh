@@ -23,7 +23,7 @@ one() {
     return
   fi
   if timeout 1800 make -C "$dir" --no-print-directory BUILD=build "${test/unit-/unit-run-}" > "$dir/run.log" 2>&1; then
-    echo -e "$id\tSURVIVED\t$file:$line $old -> $new ($test)$([ "$status" = waived ] && echo ' waived')"
+    echo -e "$id\tSURVIVED\t$file:$line $old -> $new ($test)$([[ "$status" == waived* ]] && echo ' waived')"
   elif [ $? -eq 124 ]; then
     echo -e "$id\tTIMEOUT\t$file:$line $old -> $new ($test)"
   else

@@ -1,0 +1,41 @@
+export PLATFORM        = asap7
+export DESIGN_NAME     ?= sol_llc
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# source tree holding rtl/, normally this checkout
+SOL_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+SOL_SRC     ?= $(abspath $(SOL_SYN_DIR)/..)
+SOL_LLC_SET_BITS ?= 12
+
+# synthesis file list with the nested list expanded in place
+SOL_FILE_LIST := $(shell cd $(SOL_SRC) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' rtl/sol_llc.f | grep -v '^+')
+
+export VERILOG_FILES        = $(addprefix $(SOL_SRC)/,$(SOL_FILE_LIST))
+export VERILOG_INCLUDE_DIRS = $(SOL_SRC)/rtl
+export VERILOG_DEFINES      = -DSOL_LLC_SET_BITS=$(SOL_LLC_SET_BITS)
+export SDC_FILE             = $(SOL_SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# the tracker line buffer is a flop array on purpose (three writers and two
+# readers a cycle), and Yosys still infers it as a memory of 32,768 bits
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# the platform adder map places half adders from the dont-use list
+export ADDER_MAP_FILE :=
+
+# macros the RAM wrappers can place
+SOL_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SOL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SOL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
