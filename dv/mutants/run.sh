@@ -12,7 +12,7 @@ one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 status=$7
   local dir=$out/$id
   rm -rf "$dir" && mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$dir/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/syn" "$root/Makefile" "$dir/"
   if ! python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"
   then
     echo -e "$id\tGONE\t$file:$line no longer holds the text"
