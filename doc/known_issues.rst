@@ -69,6 +69,12 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 
 The tag pipeline unit testbench stops with "granted -1" when run with random power-up values (``+verilator+rand+reset+2``). ``make test`` runs it without them, so this is not yet known to be a design fault.
 
+Checks
+------
+
+* The CI run is far beyond its ten-minute aim. On this machine under load from other builds, ``make lint`` took about 8 minutes, the top-level testbench build about 15, ``make elab`` about 9, and each mutant needs a rebuild of its unit testbench.
+* ``make synth`` is set up (``syn/``) but has produced no timing figure yet.
+
 Weaknesses
 ----------
 
