@@ -427,7 +427,7 @@ module tb_tagpipe;
     end
     if (issued[5].valid && issued[5].dset[BANK_W-1:0] == bank) return 1'b0;
     if (read) begin
-      if (issued[1].valid && issued[1].read && issued[1].dset[BANK_W-1:0] == bank) return 1'b0;
+      if (issued[1].valid && issued[1].read) return 1'b0;  // one TP_READ per two cycles
       if (data_wr_wait[bank]) return 1'b0;
       for (int k = 1; k <= 5; k++) begin
         if (issued[k].valid && issued[k].read) reserved++;
@@ -1642,6 +1642,16 @@ module tb_tagpipe;
     run_traffic(10000, 1);
     spurious_percent = 3;
     notice_delay_max = 40;
+
+    // one way per partition, so misses find every candidate locked and replay
+    quiesce_and(0, 0);
+    cfg_next = random_cfg(0);
+    for (int p = 0; p < NUM_PARTS; p++) cfg_next.part_mask[p] = way_vec_t'(1) << (p % 2);
+    wait_cycles(1);
+    resume();
+    request_percent = 100;
+    run_traffic(2000, 0);
+    request_percent = 60;
 
     // correctable errors, then uncorrectable ones
     for (int i = 0; i < 12; i++) begin
