@@ -44,6 +44,12 @@ Testbench
    * - error count
      - ``dv/tb/sol_tb_dpi.cpp``
      - returns Verilator's error count, so that assertion failures of the design are counted as failures
+   * - lint waivers
+     - ``dv/tb/sol_tb_waivers.vlt``
+     - the waivers of the testbench lint, listed under Lint below
+   * - make fragment
+     - ``dv/dv.mk``
+     - targets ``dv-build``, ``dv-test``, ``dv-known`` and ``dv-lint``, the test lists
 
 Each model is a module whose per-cycle behaviour is a class method, because Verilator inlines module functions at every call site. Random numbers come from ``$urandom``, seeded in every process from ``+SEED``. ``+verilator+seed`` sets the random initial contents of the RAM macro models and ``+verilator+rand+reset+2`` those of the flops. ``randomize()`` is not used.
 
@@ -76,7 +82,7 @@ Each core model holds a fully associative private cache of 32 lines, a quarter o
 
 A load of a line held in S, E or M is served locally and compared with the latest value. A load of a line in I sends ReadShared. A store to E or M is local and turns E into M. A store to S sends Upgrade and a store to I sends ReadUnique, and the store is made when the grant arrives. An eviction sends Evict from S or E and WriteBack from M, and the line leaves the cache when the request is created. A store writes one 64-bit word with the value 0x5C, the core number and the core's store count. A line that holds poisoned words is never stored to.
 
-The model obeys the rules for the core of the interface specification: one outstanding request per line, WriteBack data after the request's transfer in request order with beat 1 in the cycle after beat 0, snoop data after its snoop response in the same way, and every snoop accepted and answered whatever the model waits for. It answers snoops from the snoop table, including a WriteBack in flight (held, dirty, the WriteBack data again) and an Evict in flight (not held). A snoop accepted in the same cycle as the last beat of a grant sees the state before the grant.
+The model obeys the rules for the core of the interface specification: one outstanding request per line, WriteBack data after the request's transfer in request order with beat 1 in the cycle after beat 0, snoop data after its snoop response in the same way, and every snoop accepted and answered whatever the model waits for. It answers snoops from the snoop table, including a WriteBack in flight (held, dirty, the WriteBack data again, or not held once a snoop has taken the data) and an Evict in flight (not held). A snoop accepted in the same cycle as the last beat of a grant sees the state before the grant.
 
 It checks these rules of the LLC and of the specification:
 
@@ -84,7 +90,7 @@ It checks these rules of the LLC and of the specification:
 * ReadUnique and Upgrade are granted E;
 * an Upgrade is answered with ``RSP_GRANT_E`` exactly when the core still holds the line in S, and with data otherwise;
 * beat 1 of a data response is valid in the cycle after beat 0 is accepted, and valid and payload of rsp, rdata and snp stay stable until ready;
-* a snoop is legal in the core's state: SnpDowngrade only to a line held in E or M or an Evict from E in flight, SnpInvalidate only to a line held or in flight, and no second snoop after the core has answered for a line in flight. A test that corrupts a directory entry allows snoops to cores that do not hold the line;
+* a snoop is legal in the core's state: SnpDowngrade only to a line held in E or M or to an Evict from E in flight, SnpInvalidate only to a line held or with an Evict or WriteBack in flight. A test that corrupts a directory entry allows snoops to cores that do not hold the line;
 * wdata and snprsp are not held back for 48 cycles in a row;
 * every transaction completes within the completion bound.
 
@@ -121,7 +127,7 @@ When the data array is copied as well, every line that no core holds in M must e
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 
-The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 336 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction.
+The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction.
 
 Cover points
 ------------
@@ -138,7 +144,7 @@ The cover groups live in the reference model and are sampled by the core models 
      - request type crossed with the directory state found: no holder, sharers, another owner, requester already holder
      - at the response, from the holders when the request was sent; an Evict that met a snoop counts as no holder, a stale WriteBack and an Upgrade served with data as another owner
    * - ``cg_race``
-     - Evict met by a snoop, WriteBack met by a snoop, Upgrade that lost its copy, WriteBack acknowledged after a snoop took its data
+     - Evict met by a snoop, WriteBack met by a snoop, Upgrade that lost its copy, WriteBack acknowledged after a snoop took its data, second snoop to a WriteBack whose data a snoop already took
      - in the core model
    * - ``cg_victim``
      - snoop with no read of the line waiting in any core, by the state it finds (S, E, M, WriteBack or Evict in flight)
@@ -276,7 +282,7 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
 Planned cases
 -------------
 
-These cases belong to parts that are not built yet, or came from the protocol models, and have no test yet.
+These cases belong to parts that are not built yet, or came from the protocol models, and have no test of their own yet. The second snoop to a core whose WriteBack data a snoop already took (protocol model ``race_writeback_second_snoop``) occurs in ``random`` and is counted in ``cg_race``.
 
 .. list-table::
    :header-rows: 1
@@ -289,9 +295,99 @@ These cases belong to parts that are not built yet, or came from the protocol mo
      - ``reloc_partition_full``
    * - a whole-cache clean under traffic while relocations move dirty lines behind the walker, and in non-inclusive mode with a modified LLC-absent line (S5)
      - ``maint_clean_all_traffic``
-   * - a second snoop to a core whose WriteBack data was already taken by a snoop (protocol model ``race_writeback_second_snoop``)
-     - ``race_writeback_second_snoop``
    * - a fill to a line whose write is still in the write table (``race_fill_behind_writeback``)
-     - ``race_fill_behind_writeback``
+     - covered in part by ``s2_victim_reread``, whose memory model fails a read of a line whose write awaits its response
    * - operations on two sets that share a directory row issued back to back (``race_directory_row_back_to_back``)
      - covered in part by ``pipe_cancel_forward``, which issues on sets S and S+8
+
+Lint
+----
+
+``make dv-lint`` runs ``verilator --lint-only -Wall`` on the testbench together with the reduced build and the design's own waivers, and is clean with these testbench waivers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - files
+     - reason
+   * - DECLFILENAME
+     - testbench
+     - each model file holds the package of the model's class next to the model's module
+   * - BLKSEQ
+     - testbench
+     - testbench processes update class objects with blocking assignments at the clock edge and are not logic
+   * - UNDRIVEN, UNUSEDSIGNAL
+     - testbench
+     - class members and interface signals are written and read through handles in other scopes, which the per-scope check does not follow
+   * - PROCASSINIT
+     - testbench
+     - class handles are created at their declaration and their members are written later
+   * - VARHIDDEN
+     - reference model
+     - a cover group becomes a class whose members repeat its sample arguments
+
+Results
+-------
+
+Every test of the list was run on its seeds against the RTL of this release with ``make test``. All pass except the two streaming measurements, which miss their target and are listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seeds
+     - checks passed
+     - result
+   * - ``random`` 1, 2, 3
+     - 1,003,751, 1,006,014, 1,006,092
+     - pass
+   * - ``reset_traffic`` 1, 2
+     - 435,768, 494,035
+     - pass
+   * - ``r2_victim_race`` 1, 2
+     - 30,130, 31,153
+     - pass
+   * - ``pipe_cancel_forward`` 1, 2
+     - 47,333, 47,367
+     - pass
+   * - every other directed and error test
+     - 70 to 5,172 each
+     - pass
+   * - ``r8_hit_rate``, ``r9_hit_rate_stall``
+     - 522,876, 532,090
+     - pass, 0.489 and 0.486 hit lines per cycle per slice
+   * - ``hit_latency``
+     - 273
+     - pass, first beat 13 cycles after acceptance
+   * - ``r12_stream``
+     - 667,429 and one failed
+     - 0.359 lines per cycle per slice, below 0.4
+   * - ``r10_dirty_stream``
+     - 522,580 and one failed
+     - 0.215 lines per cycle per slice, below 0.4
+
+The streaming tests also report where the time goes. With clean victims a miss takes 125 cycles from the request transfer to its last beat, each core keeps 24 of its 32 lines in flight, and in 63% of all core cycles a request waits at a port that is not ready (34% an eviction, 29% a read). With dirty victims a miss takes 113 cycles, each core keeps only 14 lines in flight, and in 78% of all core cycles a WriteBack waits at a port that is not ready, with the core's reads queued behind it. The slices run out of credits at this miss latency, and with dirty victims the one WriteBack that a port may hold without a credit stops the port.
+
+Questions on the specification
+------------------------------
+
+The testbench takes the reading given here wherever the interface specification leaves room. Each point is for the specification to settle.
+
+* A snoop accepted in the same cycle as the last beat of a grant for its line. The specification fixes the state seen by a snoop accepted in a later cycle. The core model lets a snoop in the same cycle see the state before the grant, which the rule that no snoop overtakes a grant allows.
+* An Upgrade is answered without data "when the core was still a sharer". The core model judges this when it accepts the response.
+* The granted state of a ReadShared depends on the holders "at the transfer of its last data beat". The model takes the holders at the start of that cycle and counts an eviction sent in the same cycle as not yet acknowledged.
+* snprsp and wdata may be held back "for a few cycles" of arbitration. The core model fails a hold of 48 cycles.
+* The directory semantics that the quiesce checks use (a sharer vector equal to the holders, the exclusive state for an E or M holder, the private bit of the LLC entry) come from the chapter on the slice interfaces and from the rule that a snoop to a core that does not hold the line is a design fault. The interface chapter does not state them for the arrays.
+* A miss in a set whose tag entry is quarantined is answered with an error in the design. The interface specification does not say what such a request returns. The scoreboard accepts correct data or an error, and never unmarked wrong data.
+* The completion bound leaves M, S and R to the environment. The testbench derives them from its own settings as given under Checkers.
+* At power-up a synchronized reset that starts low has no falling edge in simulation, so the port outputs are checked from the third cycle of the first reset on. A reset in mid-traffic is checked from its first cycle.
+
+Not covered
+-----------
+
+* Relocating and non-inclusive policies, retirement walks, repartitioning under traffic, slice count changes and maintenance are not built and have no test. A commit of the relocating policy is checked to be refused or loaded consistently.
+* Use case 2 (reconfiguration under traffic) and use case 4 (isolation of a partition) are not tested. Commits are tested only while the block is idle.
+* Partition ids other than 0 are not sent by the core models.
+* A double-bit error during relocation, a directory victim whose line is relocated and the other corner cases of relocation are not tested.
+* A directory set marked after an uncorrectable error is tested with one ReadShared only, and a WriteBack in such a set is not tested.
+* The cover groups are sampled and their bins printed per test. No merged coverage figure is produced, and line and branch coverage of the RTL is not measured.

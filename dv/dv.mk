@@ -9,15 +9,14 @@ DV_DEPS  := $(DV_SRCS) dv/tb/sol_tb_dpi.cpp \
             $(SMALL_F) $(wildcard rtl/*.sv rtl/*.f rtl/sim/*.sv)
 
 # test.seed that must pass
-DV_TESTS := smoke.1 dir_states.1 upgrade_lost.1 dir_victims.1 incl_victims.1 registers.1 \
-            err_data.1 err_tag.1 err_dir.1 err_axi_read.1 err_axi_write.1 err_snoop_timeout.1 \
-            r1_credit_writeback.1 s2_victim_reread.1 hit_latency.1
+DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1 upgrade_lost.1 \
+            dir_victims.1 incl_victims.1 random.1 random.2 random.3 reset_traffic.1 reset_traffic.2 \
+            registers.1 err_data.1 err_tag.1 err_dir.1 err_axi_read.1 err_axi_write.1 err_snoop_timeout.1 \
+            r1_credit_writeback.1 r2_victim_race.1 r2_victim_race.2 pipe_cancel_forward.1 \
+            pipe_cancel_forward.2 s2_victim_reread.1 hit_latency.1 r8_hit_rate.1 r9_hit_rate_stall.1
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := race_evict.1 race_writeback.1 stale_writeback.1 random.1 random.2 random.3 \
-            reset_traffic.1 reset_traffic.2 r2_victim_race.1 r2_victim_race.2 \
-            pipe_cancel_forward.1 pipe_cancel_forward.2 r8_hit_rate.1 r9_hit_rate_stall.1 \
-            r10_dirty_stream.1 r12_stream.1
+DV_KNOWN := r10_dirty_stream.1 r12_stream.1
 
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
 
@@ -57,5 +56,5 @@ $(DV_BUILD)/run/%.pass: $(DV_TB)
 	test $$rc -eq 0 && touch $@
 
 dv-lint:
-	$(VERILATOR) --lint-only -Wall --timing --top-module tb_top -f $(SMALL_F) dv/tb/sol_tb_waivers.vlt \
-	  -Idv/tb $(DV_SRCS)
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps --top-module tb_top -f $(SMALL_F) $(VLT) \
+	  dv/tb/sol_tb_waivers.vlt -Idv/tb $(DV_SRCS)

@@ -547,6 +547,7 @@ package sol_core_pkg;
       ref_model.set_state(core, line, state == GRANT_E ? MESI_E : MESI_S);
       ref_model.grant(core, line, pend[t].op, state, data, poison, 1'b0, 1'b0);
       ctl.lines_received++;
+      ctl.read_latency_sum += cycle - pend[t].start;
       if (pend[t].store_after && state == GRANT_E) local_store(line);
       complete(t);
     endfunction
@@ -567,19 +568,23 @@ package sol_core_pkg;
       answer.data = '0;
       if (line_busy(line) && (pend[line_txn[line]].op == REQ_EVICT || pend[line_txn[line]].op == REQ_WRITEBACK)) begin
         t = line_txn[line];
-        if (pend[t].snooped) legal = 1'b0;
         if (!ref_model.other_reading(core, line))
           ref_model.cov.victim(pend[t].op == REQ_WRITEBACK ? VICTIM_WRITEBACK : VICTIM_EVICTING);
-        pend[t].snooped = 1'b1;
+        // the WriteBack data goes to the first snoop only, later snoops find the line gone
         if (pend[t].op == REQ_WRITEBACK) begin
-          answer.rsp.held = 1'b1;
-          answer.rsp.dirty = 1'b1;
-          answer.data = pend[t].wb_data;
+          if (!pend[t].snooped) begin
+            answer.rsp.held = 1'b1;
+            answer.rsp.dirty = 1'b1;
+            answer.data = pend[t].wb_data;
+          end else begin
+            ref_model.cov.race(RACE_SECOND_SNOOP);
+          end
           ref_model.cov.race(RACE_WRITEBACK_SNOOP);
         end else begin
           if (snp.op == SNP_DOWNGRADE && pend[t].evict_state == MESI_S) legal = 1'b0;
           ref_model.cov.race(RACE_EVICT_SNOOP);
         end
+        pend[t].snooped = 1'b1;
       end else if (cache.exists(line)) begin
         answer.rsp.held = 1'b1;
         if (!ref_model.other_reading(core, line)) begin

@@ -42,7 +42,8 @@ package sol_ref_pkg;
     RACE_EVICT_SNOOP,
     RACE_WRITEBACK_SNOOP,
     RACE_UPGRADE_LOST,
-    RACE_STALE_WRITEBACK
+    RACE_STALE_WRITEBACK,
+    RACE_SECOND_SNOOP
   } race_e;
 
   typedef enum int unsigned {
@@ -55,7 +56,7 @@ package sol_ref_pkg;
 
   class sol_coverage;
     int unsigned req_hits[5][4];
-    int unsigned race_hits[4];
+    int unsigned race_hits[5];
     int unsigned victim_hits[5];
     int unsigned error_hits[16];
     int unsigned counter_hits[6];
@@ -85,6 +86,7 @@ package sol_ref_pkg;
         bins writeback_snoop = {RACE_WRITEBACK_SNOOP};
         bins upgrade_lost = {RACE_UPGRADE_LOST};
         bins stale_writeback = {RACE_STALE_WRITEBACK};
+        bins second_snoop = {RACE_SECOND_SNOOP};
       }
     endgroup
 
@@ -165,8 +167,8 @@ package sol_ref_pkg;
         $display("COVER request %-10s no_holder %0d sharers %0d other_owner %0d requester_holds %0d",
                  names[op], req_hits[op][0], req_hits[op][1], req_hits[op][2], req_hits[op][3]);
       end
-      $display("COVER race evict_snoop %0d writeback_snoop %0d upgrade_lost %0d stale_writeback %0d",
-               race_hits[0], race_hits[1], race_hits[2], race_hits[3]);
+      $display("COVER race evict_snoop %0d writeback_snoop %0d upgrade_lost %0d stale_writeback %0d second_snoop %0d",
+               race_hits[0], race_hits[1], race_hits[2], race_hits[3], race_hits[4]);
       $display("COVER victim_snoop shared %0d exclusive %0d modified %0d writeback %0d evicting %0d",
                victim_hits[0], victim_hits[1], victim_hits[2], victim_hits[3], victim_hits[4]);
       $display("COVER counter hits %0d misses %0d relocations %0d inclusion_victims %0d directory_victims %0d corrected %0d",

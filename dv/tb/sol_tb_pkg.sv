@@ -214,6 +214,7 @@ package sol_tb_pkg;
     bit busy;
     longint unsigned requests;
     longint unsigned lines_received;
+    longint unsigned read_latency_sum;
     longint unsigned hits_local;
     longint unsigned stores;
     longint unsigned snoops;

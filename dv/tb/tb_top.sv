@@ -199,14 +199,15 @@ module tb_top;
     if (!rst_n) begin
       init_phase = 1'b1;
       foreach (first_ready[c]) first_ready[c] = 0;
-      if (u_if.pready !== 1'b0 || u_if.prdata !== '0) fail("APB PREADY or PRDATA not low in reset");
+      if (cycle > 2 && (u_if.pready !== 1'b0 || u_if.prdata !== '0)) fail("APB PREADY or PRDATA not low in reset");
     end else begin
       for (int c = 0; c < NUM_CORES; c++)
         if (core_req_ready[c] && first_ready[c] == 0) first_ready[c] = cycle;
       if (init_phase && core_req_ready != '0) init_phase = 1'b0;
     end
-    // flops behind the reset synchronizer take their reset at the first edge, so cycle 0 shows power-up values
-    if (init_phase && cycle > 0) begin
+    // at power-up a synchronized reset that starts low has no falling edge, so the flops behind it take their
+    // reset at the first clock edges and the first cycles show power-up values
+    if (init_phase && cycle > 2) begin
       if (core_req_ready != '0 || core_wdata_ready != '0 || core_snprsp_ready != '0)
         fail($sformatf("core port ready during reset or initialization: req 0x%04h wdata 0x%04h snprsp 0x%04h",
                        core_req_ready, core_wdata_ready, core_snprsp_ready));

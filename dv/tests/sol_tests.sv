@@ -1339,12 +1339,17 @@ package sol_tests_pkg;
 
     // streaming misses with 86-cycle memory, clean or dirty
     task stream(bit dirty, string name);
+      longint unsigned blocked_evict;
+      longint unsigned blocked_read;
+      longint unsigned requests;
+      longint unsigned latency;
+      longint unsigned in_flight;
       longint unsigned start_lines;
       longint unsigned start_cycle;
       longint unsigned lines;
       quiet_settings();
       mem_ctl.fixed_latency(86);
-      set_mix(100, 0, 0, 100, 40);
+      set_mix(100, 0, 0, 100, MAX_TXN - 4);
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         core_ctl[c].stream_on = 1'b1;
         core_ctl[c].stream_dirty = dirty;
@@ -1356,9 +1361,33 @@ package sol_tests_pkg;
       start_lines = 0;
       for (int unsigned c = 0; c < NUM_CORES; c++) start_lines += core_ctl[c].lines_received;
       start_cycle = cycle;
-      wait_cycles(5000);
+      latency = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) latency -= core_ctl[c].read_latency_sum;
+      in_flight = 0;
+      requests = 0;
+      blocked_evict = 0;
+      blocked_read = 0;
+      for (int unsigned k = 0; k < 5000; k++) begin
+        @(posedge vif.clk);
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          in_flight += 64'(agents[c].fills_pending);
+          requests += 64'(core_ctl[c].outstanding);
+          if (agents[c].req_valid && !vif.core_req_ready[c]) begin
+            if (agents[c].req.op == REQ_WRITEBACK || agents[c].req.op == REQ_EVICT) blocked_evict++;
+            else blocked_read++;
+          end
+        end
+      end
       lines = 0;
-      for (int unsigned c = 0; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        lines += core_ctl[c].lines_received;
+        latency += core_ctl[c].read_latency_sum;
+      end
+      $display("COVER %s average miss latency %0d cycles, per core %0d fills of %0d lines and %0d requests of %0d in flight",
+               name, latency / (lines - start_lines), in_flight / 64'(5000 * NUM_CORES), CORE_LINES,
+               requests / 64'(5000 * NUM_CORES), MAX_TXN - 4);
+      $display("COVER %s request port not ready with a valid request: %0d%% of core cycles behind an eviction, %0d%% behind a read",
+               name, blocked_evict * 100 / 64'(5000 * NUM_CORES), blocked_read * 100 / 64'(5000 * NUM_CORES));
       measured(name, real'(lines - start_lines) / real'(cycle - start_cycle) / real'(NUM_SLICES), 0.4, 1'b0);
       set_random(1'b0);
       for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].stream_on = 1'b0;
