@@ -18,6 +18,10 @@ export SDC_FILE             = $(SOL_SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# Modules are mapped one by one, which takes a slice through synthesis in about 50
+# minutes instead of two and a half hours flat, and gives area by block.
+export SYNTH_HIERARCHICAL = 1
+
 # the tracker line buffer is a flop array on purpose (three writers and two
 # readers a cycle), and Yosys still infers it as a memory of 32,768 bits
 export SYNTH_MEMORY_MAX_BITS = 32768
