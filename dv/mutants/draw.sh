@@ -6,7 +6,7 @@ set -euo pipefail
 seed=$1 count=$2 test=$3
 shift 3
 table=$(dirname "$0")/mutants.tsv
-[ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\tstatus\n' > "$table"
+[ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\tstatus\ttext\n' > "$table"
 next=$(awk -F'\t' 'NR > 1 && $1 + 0 > max { max = $1 + 0 } END { print max + 1 }' "$table")
 
 # fixed operator list, tried in order on each drawn line
@@ -43,7 +43,8 @@ while IFS=$'\t' read -r file line text; do
     old=${olds[$k]} new=${news[$k]}
     [ "$old" = '!' ] && { [[ "$text" =~ \![^=] ]] || continue; }
     if [[ "$text" == *"$old"* ]]; then
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$class" "$old" "$new" "$test" "new" >> "$table"
+      stripped=$(sed -E 's/^[[:space:]]+|[[:space:]]+$//g' <<<"$text")
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$class" "$old" "$new" "$test" "new" "$stripped" >> "$table"
       next=$(( next + 1 ))
       break
     fi

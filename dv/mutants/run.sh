@@ -9,25 +9,26 @@ parallel=${MUTANT_JOBS:-3}
 mkdir -p "$out"
 
 one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 status=$7
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 status=$7 text=$8
   local dir=$out/$id
   rm -rf "$dir" && mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/syn" "$root/Makefile" "$dir/"
-  if ! python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"
+  local at
+  if ! at=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new" "$text")
   then
-    echo -e "$id\tGONE\t$file:$line no longer holds the text"
+    echo -e "$id\tGONE\t$file no longer holds: $text"
     return
   fi
   if ! make -C "$dir" --no-print-directory BUILD=build JOBS=2 "${test/unit-/unit-build-}" > "$dir/build.log" 2>&1; then
-    echo -e "$id\tNOBUILD\t$file:$line"
+    echo -e "$id\tNOBUILD\t$file:$at"
     return
   fi
   if timeout 1800 make -C "$dir" --no-print-directory BUILD=build "${test/unit-/unit-run-}" > "$dir/run.log" 2>&1; then
-    echo -e "$id\tSURVIVED\t$file:$line $old -> $new ($test)$([[ "$status" == waived* ]] && echo ' waived')"
+    echo -e "$id\tSURVIVED\t$file:$at $old -> $new ($test)$([[ "$status" == waived* ]] && echo ' waived')"
   elif [ $? -eq 124 ]; then
-    echo -e "$id\tTIMEOUT\t$file:$line $old -> $new ($test)"
+    echo -e "$id\tTIMEOUT\t$file:$at $old -> $new ($test)"
   else
-    echo -e "$id\tKILLED\t$file:$line ($test)"
+    echo -e "$id\tKILLED\t$file:$at ($test)"
     rm -rf "$dir"
   fi
 }
@@ -35,10 +36,10 @@ export -f one
 export root out
 
 tests=" $* "
-awk -F'\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id file line class old new test status; do
+awk -F'\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id file line class old new test status text; do
   [[ "$tests" == *" $test "* ]] || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$status"
-done | xargs -0 -n 7 -P "$parallel" bash -c 'one "$@"' _ | sort -n | tee "$out/results.txt"
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$status" "$text"
+done | xargs -0 -n 8 -P "$parallel" bash -c 'one "$@"' _ | sort -n | tee "$out/results.txt"
 
 killed=$(grep -c $'\tKILLED' "$out/results.txt" || true)
 survived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -vc ' waived$' || true)
