@@ -147,10 +147,9 @@ module sol_llc
 
   // slices
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
-    sol_slice #(
-        .SLICE_ID(s)
-    ) u_slice (
+    sol_slice u_slice (
         .clk_i          (clk_i),
+        .slice_id_i     (slice_id_t'(s)),
         .rst_ni         (rst_n),
         .cfg_i          (cfg),
         .quiesce_i      (quiesce),

@@ -2,11 +2,10 @@
 
 module sol_slice
   import sol_pkg::*;
-#(
-    parameter int unsigned SLICE_ID = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
+    input slice_id_t slice_id_i,
 
     // configuration and status
     input  cfg_t cfg_i,
@@ -113,9 +112,7 @@ module sol_slice
 
   assign idle_o = pipe_idle;
 
-  sol_tracker #(
-      .SLICE_ID(SLICE_ID)
-  ) u_tracker (
+  sol_tracker u_tracker (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
@@ -171,9 +168,7 @@ module sol_slice
       .snp_done_dirty_i  (snp_done_dirty)
   );
 
-  sol_tagpipe #(
-      .SLICE_ID(SLICE_ID)
-  ) u_tagpipe (
+  sol_tagpipe u_tagpipe (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
@@ -201,9 +196,7 @@ module sol_slice
       .err_o           (err_o[ERR_SRC_TAGPIPE])
   );
 
-  sol_data #(
-      .SLICE_ID(SLICE_ID)
-  ) u_data (
+  sol_data u_data (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .rd_valid_i (data_rd_valid),
@@ -217,9 +210,7 @@ module sol_slice
       .err_o      (err_o[ERR_SRC_DATA])
   );
 
-  sol_mem #(
-      .SLICE_ID(SLICE_ID)
-  ) u_mem (
+  sol_mem u_mem (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .m_axi_awvalid_o   (m_axi_awvalid_o),
@@ -256,10 +247,9 @@ module sol_slice
       .err_o             (err_o[ERR_SRC_MEM])
   );
 
-  sol_snoop #(
-      .SLICE_ID(SLICE_ID)
-  ) u_snoop (
+  sol_snoop u_snoop (
       .clk_i         (clk_i),
+      .slice_id_i    (slice_id_i),
       .rst_ni        (rst_ni),
       .cfg_i         (cfg_i),
       .req_valid_i   (snp_req_valid),

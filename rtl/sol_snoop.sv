@@ -2,11 +2,10 @@
 
 module sol_snoop
   import sol_pkg::*;
-#(
-    parameter int unsigned SLICE_ID = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
+    input slice_id_t slice_id_i,
     // only the snoop timeout is read
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
@@ -150,7 +149,7 @@ module sol_snoop
     snp_o             = '0;
     snp_o.op          = op_q[send_index];
     snp_o.line        = line_q[send_index];
-    snp_o.tag.slice   = slice_id_t'(SLICE_ID);
+    snp_o.tag.slice   = slice_id_i;
     snp_o.tag.tracker = send_index;
   end
 
@@ -324,7 +323,6 @@ module sol_snoop
   assign rsp_unanswered = unanswered_q[snprsp_i.tracker][snprsp_i.core];
   assign rsp_unsent = unsent_q[snprsp_i.tracker][snprsp_i.core];
 
-  `SOL_ASSERT_INIT(slice_id_in_range, SLICE_ID < NUM_SLICES)
 
   `SOL_ASSERT(request_for_idle_tracker, req_valid_i |-> !active_q[req_tracker_i], clk_i, rst_ni)
   `SOL_ASSERT(request_has_targets, req_valid_i |-> req_targets_i != '0, clk_i, rst_ni)

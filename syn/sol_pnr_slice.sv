@@ -1,0 +1,236 @@
+module sol_pnr_slice
+  import sol_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // core ports
+    input  logic         [NUM_CORES-1:0] core_req_valid_i,
+    output logic         [NUM_CORES-1:0] core_req_ready_o,
+    input  core_req_t    [NUM_CORES-1:0] core_req_i,
+    input  logic         [NUM_CORES-1:0] core_wdata_valid_i,
+    output logic         [NUM_CORES-1:0] core_wdata_ready_o,
+    input  core_wdata_t  [NUM_CORES-1:0] core_wdata_i,
+    output logic         [NUM_CORES-1:0] core_rsp_valid_o,
+    input  logic         [NUM_CORES-1:0] core_rsp_ready_i,
+    output core_rsp_t    [NUM_CORES-1:0] core_rsp_o,
+    output logic         [NUM_CORES-1:0] core_rdata_valid_o,
+    input  logic         [NUM_CORES-1:0] core_rdata_ready_i,
+    output core_rdata_t  [NUM_CORES-1:0] core_rdata_o,
+    output logic         [NUM_CORES-1:0] core_snp_valid_o,
+    input  logic         [NUM_CORES-1:0] core_snp_ready_i,
+    output core_snp_t    [NUM_CORES-1:0] core_snp_o,
+    input  logic         [NUM_CORES-1:0] core_snprsp_valid_i,
+    output logic         [NUM_CORES-1:0] core_snprsp_ready_o,
+    input  core_snprsp_t [NUM_CORES-1:0] core_snprsp_i,
+
+    // memory
+    output logic    m_axi_awvalid_o,
+    input  logic    m_axi_awready_i,
+    output axi_ax_t m_axi_aw_o,
+    output logic    m_axi_wvalid_o,
+    input  logic    m_axi_wready_i,
+    output axi_w_t  m_axi_w_o,
+    input  logic    m_axi_bvalid_i,
+    output logic    m_axi_bready_o,
+    input  axi_b_t  m_axi_b_i,
+    output logic    m_axi_arvalid_o,
+    input  logic    m_axi_arready_i,
+    output axi_ax_t m_axi_ar_o,
+    input  logic    m_axi_rvalid_i,
+    output logic    m_axi_rready_o,
+    input  axi_r_t  m_axi_r_i,
+
+    // configuration
+    input  logic                    apb_psel_i,
+    input  logic                    apb_penable_i,
+    input  logic                    apb_pwrite_i,
+    input  logic [  APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata_i,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb_i,
+    input  logic [             2:0] apb_pprot_i,
+    output logic                    apb_pready_o,
+    output logic [  APB_DATA_W-1:0] apb_prdata_o,
+    output logic                    apb_pslverr_o,
+
+    output logic irq_o
+);
+
+  logic                                          rst_n;
+
+  cfg_t                                          cfg;
+  logic                                          quiesce;
+  logic        [NUM_SLICES-1:0]                  slice_idle;
+  logic        [NUM_SLICES-1:0]                  slice_init_done;
+  logic                                          init_done;
+  slc_event_t  [NUM_SLICES-1:0]                  slice_event;
+  err_rec_t    [NUM_SLICES-1:0][ERR_SOURCES-1:0] slice_err;
+
+  logic        [NUM_SLICES-1:0]                  slc_req_valid;
+  slc_req_t    [NUM_SLICES-1:0]                  slc_req;
+  logic        [NUM_SLICES-1:0]                  slc_credit;
+  logic        [NUM_SLICES-1:0]                  slc_wdata_valid;
+  slc_wdata_t  [NUM_SLICES-1:0]                  slc_wdata;
+  logic        [NUM_SLICES-1:0]                  slc_snprsp_valid;
+  slc_snprsp_t [NUM_SLICES-1:0]                  slc_snprsp;
+  trk_vec_t    [NUM_SLICES-1:0]                  slc_deliver;
+
+  core_vec_t   [NUM_SLICES-1:0]                  slc_rdata_offer;
+  slc_grant_t  [NUM_SLICES-1:0]                  slc_rdata_grant;
+  logic        [NUM_SLICES-1:0]                  slc_rdata_valid;
+  slc_rdata_t  [NUM_SLICES-1:0]                  slc_rdata;
+  core_vec_t   [NUM_SLICES-1:0]                  slc_rsp_offer;
+  slc_grant_t  [NUM_SLICES-1:0]                  slc_rsp_grant;
+  logic        [NUM_SLICES-1:0]                  slc_rsp_valid;
+  slc_rsp_t    [NUM_SLICES-1:0]                  slc_rsp;
+  core_vec_t   [NUM_SLICES-1:0]                  slc_snp_offer;
+  slc_grant_t  [NUM_SLICES-1:0]                  slc_snp_grant;
+  logic        [NUM_SLICES-1:0]                  slc_snp_valid;
+  core_snp_t   [NUM_SLICES-1:0]                  slc_snp;
+
+  // reset
+  sol_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  assign init_done = &slice_init_done;
+
+  // ingress crossbar
+  sol_ingress u_ingress (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .init_done_i        (init_done),
+      .core_req_valid_i   (core_req_valid_i),
+      .core_req_ready_o   (core_req_ready_o),
+      .core_req_i         (core_req_i),
+      .core_wdata_valid_i (core_wdata_valid_i),
+      .core_wdata_ready_o (core_wdata_ready_o),
+      .core_wdata_i       (core_wdata_i),
+      .core_rsp_valid_o   (core_rsp_valid_o),
+      .core_rsp_ready_i   (core_rsp_ready_i),
+      .core_rsp_o         (core_rsp_o),
+      .core_rdata_valid_o (core_rdata_valid_o),
+      .core_rdata_ready_i (core_rdata_ready_i),
+      .core_rdata_o       (core_rdata_o),
+      .core_snp_valid_o   (core_snp_valid_o),
+      .core_snp_ready_i   (core_snp_ready_i),
+      .core_snp_o         (core_snp_o),
+      .core_snprsp_valid_i(core_snprsp_valid_i),
+      .core_snprsp_ready_o(core_snprsp_ready_o),
+      .core_snprsp_i      (core_snprsp_i),
+      .slc_req_valid_o    (slc_req_valid),
+      .slc_req_o          (slc_req),
+      .slc_credit_i       (slc_credit),
+      .slc_wdata_valid_o  (slc_wdata_valid),
+      .slc_wdata_o        (slc_wdata),
+      .slc_snprsp_valid_o (slc_snprsp_valid),
+      .slc_snprsp_o       (slc_snprsp),
+      .slc_deliver_o      (slc_deliver),
+      .slc_rdata_offer_i  (slc_rdata_offer),
+      .slc_rdata_grant_o  (slc_rdata_grant),
+      .slc_rdata_valid_i  (slc_rdata_valid),
+      .slc_rdata_i        (slc_rdata),
+      .slc_rsp_offer_i    (slc_rsp_offer),
+      .slc_rsp_grant_o    (slc_rsp_grant),
+      .slc_rsp_valid_i    (slc_rsp_valid),
+      .slc_rsp_i          (slc_rsp),
+      .slc_snp_offer_i    (slc_snp_offer),
+      .slc_snp_grant_o    (slc_snp_grant),
+      .slc_snp_valid_i    (slc_snp_valid),
+      .slc_snp_i          (slc_snp)
+  );
+
+  // slice 0
+  sol_slice u_slice (
+      .clk_i          (clk_i),
+      .slice_id_i     ('0),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .quiesce_i      (quiesce),
+      .idle_o         (slice_idle[0]),
+      .init_done_o    (slice_init_done[0]),
+      .req_valid_i    (slc_req_valid[0]),
+      .req_i          (slc_req[0]),
+      .credit_o       (slc_credit[0]),
+      .wdata_valid_i  (slc_wdata_valid[0]),
+      .wdata_i        (slc_wdata[0]),
+      .snprsp_valid_i (slc_snprsp_valid[0]),
+      .snprsp_i       (slc_snprsp[0]),
+      .deliver_i      (slc_deliver[0]),
+      .rdata_offer_o  (slc_rdata_offer[0]),
+      .rdata_grant_i  (slc_rdata_grant[0]),
+      .rdata_valid_o  (slc_rdata_valid[0]),
+      .rdata_o        (slc_rdata[0]),
+      .rsp_offer_o    (slc_rsp_offer[0]),
+      .rsp_grant_i    (slc_rsp_grant[0]),
+      .rsp_valid_o    (slc_rsp_valid[0]),
+      .rsp_o          (slc_rsp[0]),
+      .snp_offer_o    (slc_snp_offer[0]),
+      .snp_grant_i    (slc_snp_grant[0]),
+      .snp_valid_o    (slc_snp_valid[0]),
+      .snp_o          (slc_snp[0]),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_aw_o     (m_axi_aw_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_w_o      (m_axi_w_o),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_b_i      (m_axi_b_i),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_ar_o     (m_axi_ar_o),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o),
+      .m_axi_r_i      (m_axi_r_i),
+      .event_o        (slice_event[0]),
+      .err_o          (slice_err[0])
+  );
+
+  // The other seven slices are absent. They never return a credit, so the ingress
+  // keeps what it routes to them, and synthesis removes their lanes.
+  for (genvar s = 1; s < NUM_SLICES; s++) begin : gen_absent
+    assign slice_idle[s]      = 1'b1;
+    assign slice_init_done[s] = 1'b1;
+    assign slice_event[s]     = '0;
+    assign slice_err[s]       = '0;
+    assign slc_credit[s]      = 1'b0;
+    assign slc_rdata_offer[s] = '0;
+    assign slc_rdata_valid[s] = 1'b0;
+    assign slc_rdata[s]       = '0;
+    assign slc_rsp_offer[s]   = '0;
+    assign slc_rsp_valid[s]   = 1'b0;
+    assign slc_rsp[s]         = '0;
+    assign slc_snp_offer[s]   = '0;
+    assign slc_snp_valid[s]   = 1'b0;
+    assign slc_snp[s]         = '0;
+  end
+
+  // registers
+  sol_csr u_csr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .apb_psel_i       (apb_psel_i),
+      .apb_penable_i    (apb_penable_i),
+      .apb_pwrite_i     (apb_pwrite_i),
+      .apb_paddr_i      (apb_paddr_i),
+      .apb_pwdata_i     (apb_pwdata_i),
+      .apb_pstrb_i      (apb_pstrb_i),
+      .apb_pprot_i      (apb_pprot_i),
+      .apb_pready_o     (apb_pready_o),
+      .apb_prdata_o     (apb_prdata_o),
+      .apb_pslverr_o    (apb_pslverr_o),
+      .cfg_o            (cfg),
+      .quiesce_o        (quiesce),
+      .slice_idle_i     (slice_idle),
+      .slice_init_done_i(slice_init_done),
+      .slice_event_i    (slice_event),
+      .slice_err_i      (slice_err),
+      .irq_o            (irq_o)
+  );
+
+endmodule
