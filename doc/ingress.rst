@@ -1,7 +1,7 @@
 Ingress
 =======
 
-The ingress (``sol_ingress``) connects the sixteen core ports to the eight slices. On the way in it hashes each request to its home slice, keeps a small queue per core and slice, and sends one request per cycle to each slice against that slice's credits. Write data and snoop responses follow the same crossbar without credits, because a slice always takes them. On the way out it matches slices to cores every cycle for read data, dataless responses and snoops, queues each message at the core port and reports to the slice when the core has taken a response.
+The ingress (``sol_ingress``) connects the sixteen core ports to the eight slices. On the way in it hashes each request to its home slice, keeps a small queue per core and slice for reads and one queue per core for evictions, and sends one request per cycle to each slice against that slice's credits, of which a few are kept for evictions. Write data and snoop responses follow the same crossbar without credits, because a slice always takes them. On the way out it matches slices to cores every cycle for read data, dataless responses and snoops, queues each message at the core port and reports to the slice when the core has taken a response.
 
 All of it runs on ``clk_i`` and is reset by ``rst_ni`` (active low, asynchronous). The only configuration it reads is the active slice count ``cfg_i.slices``.
 
@@ -19,7 +19,7 @@ Structure
      - ports, delivery decode, the parts below
    * - ``sol_ingress_port``
      - 16
-     - one core port: request queues per slice, WriteBack rule, write data buffer, snoop data and snoop response registers, output queues, delivery registers
+     - one core port: read queues per slice, eviction queue, WriteBack rule, write data buffer, snoop data and snoop response registers, output queues, delivery registers
    * - ``sol_ingress_outq``
      - 3 per port
      - one output queue with its credit counter
@@ -28,7 +28,7 @@ Structure
      - per slice: credit counter, round-robin arbiters for requests, write data and snoop responses, crossbar registers
    * - ``sol_ingress_retxbar``
      - 3
-     - one return channel (rdata, rsp, snp): request masking, grant registers, routing into the output queues
+     - one return channel (rdata, rsp, snp): request masking, grant registers, input registers, routing into the output queues
    * - ``sol_ingress_match``
      - 1 per return channel
      - request-grant-accept matcher of slices to cores
@@ -104,16 +104,36 @@ Ports
 Requests
 --------
 
-A request is hashed with ``slice_hash(line, cfg_i.slices)`` in the cycle it arrives and enters the two-entry queue that its port keeps for that slice. The queue is bypassed when it is empty (``REQ_QUEUE_BYPASS`` in ``sol_ingress_pkg``), so a request can take part in the slice's arbitration in the cycle in which the core presents it. This puts the hash and the arbitration behind the core's output delay. Clearing the parameter registers every request first, which adds one cycle, so the slice allocates in cycle 3 as in the hit path of the Architecture overview. The port is ready when the queue of the request's slice has room, so ``core_req_ready_o`` depends combinationally on the line of the request presented. A full queue stops only the core that filled it, which holds its refused request until that slice takes one from the queue. Requests of other cores are not affected.
+A request is hashed with ``slice_hash(line, cfg_i.slices)`` in the cycle it arrives. Reads (ReadShared, ReadUnique and Upgrade) enter the two-entry queue that the port keeps for their slice. Evictions (Evict and WriteBack) enter the two-entry eviction queue of the port together with their slice. Every request is registered in its queue before it takes part in arbitration (``REQ_QUEUE_BYPASS`` in ``sol_ingress_pkg`` is clear), so the hash and the arbitration each have a cycle of their own and the slice allocates in cycle 3, as in the hit path of the Architecture overview. Setting the parameter lets an empty queue hand a request on in the cycle of its transfer. This saves a cycle but puts the hash and the arbitration behind the core's output delay, which does not fit the clock.
 
-Each slice has a credit counter that starts at zero after reset, counts up on every ``slc_credit_i`` pulse and counts down for every request sent. It never exceeds 48. While it is above zero, a round-robin arbiter picks one of the sixteen queue heads for the slice, and the winner is loaded into the slice's crossbar register, which drives ``slc_req_valid_o`` and ``slc_req_o`` in the next cycle. One credit covers a request and, for a WriteBack, its two data beats. Requests of one core to one slice reach the slice in the order the core sent them. Requests to different slices are not ordered.
+The port is ready when the queue that the request would enter has room, so ``core_req_ready_o`` depends combinationally on the operation and the line presented. A full queue stops only the core that filled it, which holds its refused request until a place is free. Requests of other cores are not affected.
+
+Each slice has a credit counter that starts at zero after reset, counts up on every ``slc_credit_i`` pulse and counts down for every request sent. It never exceeds 48. The last ``EVICT_SHARE`` credits (4) are kept for evictions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - may be sent while the credit counter is
+   * - ReadShared, ReadUnique, Upgrade
+     - above ``EVICT_SHARE``
+   * - Evict, WriteBack
+     - above zero
+
+Reads therefore hold at most 44 trackers of a slice, and an eviction waits for a credit only while other evictions hold the whole share. An eviction needs no memory read and frees its tracker much sooner than a read miss. A core that must evict a line to make room for a fill is therefore not held up by the reads of other cores, because its eviction neither waits for a read's tracker nor queues behind a read.
+
+Each port presents one head per slice. The head of the read queue for that slice qualifies when reads may be sent, and the head of the eviction queue qualifies at its own slice when evictions may be sent. When both qualify at one slice they take turns, and a flag per slice records which went last. A round-robin arbiter per slice picks one of the sixteen port heads that qualify, and the winner is loaded into the slice's crossbar register, which drives ``slc_req_valid_o`` and ``slc_req_o`` in the next cycle. One credit covers a request and, for a WriteBack, its two data beats.
+
+Reads of one core to one slice reach the slice in the order the core sent them, and so do the evictions of one core. An eviction can pass an earlier read of the same core. The Interface specification allows this, because a core has at most one request outstanding per line. Requests to different slices are not ordered.
+
+A head that qualifies in consecutive cycles waits at most 31 of them (2 x 16 - 1) and is sent in the next. Its slice sends one request in every such cycle. The arbiter's pointer never passes a port that keeps requesting, so every other port sends at most once ahead of the head, and the turns between the read and eviction heads of one port double that.
 
 WriteBack data
 --------------
 
 The core sends the two beats of a WriteBack after the request and in the order of its WriteBack requests. The port keeps a record of the home slice of each WriteBack whose data is still to come (two records at most) and a two-beat buffer for the data. Each beat is written into the buffer as soon as it arrives, so the core's write data channel is never blocked by a WriteBack that is waiting for a credit.
 
-A WriteBack counts as pending from its acceptance until its request has been loaded into a slice's crossbar register. The port holds at most one pending WriteBack, and it refuses a further WriteBack request (ready low) in these cases:
+A WriteBack counts as pending from its acceptance until its request has been loaded into a slice's crossbar register. It waits for a credit only while evictions hold every credit of the eviction share. The port holds at most one pending WriteBack, and it refuses a further WriteBack request (ready low) in these cases:
 
 .. list-table::
    :header-rows: 1
@@ -148,14 +168,14 @@ The rdata, rsp and snp channels each have their own matcher and grant registers 
 
 The matcher makes one request-grant-accept pass over these requests. Each core grants one requesting slice with a round-robin pointer, and each slice accepts one of the cores that granted it with a second round-robin pointer. As in iSLIP, a core's grant pointer moves past a slice only when that slice accepts, and a slice's accept pointer moves past the core it accepted. A slice that offers several cores is matched with any of them that grants it, so a core whose queue is full (its ready held low) drops out of the requests and does not stop the slice from sending to the others.
 
-The match is registered and drives ``slc_*_grant_o`` in the next cycle. The slice answers in that cycle with the message and the ingress writes it into the core's output queue. An rdata grant brings beat 0 in the grant cycle and beat 1 in the cycle after it. Because neither the slice nor the core of an rdata match can be matched again in the next cycle, the two beats of a response enter the core's queue in consecutive cycles with nothing between them, and every queue receives at most one beat per cycle.
+The match is registered and drives ``slc_*_grant_o`` in the next cycle. The slice answers in that cycle with the message, which the ingress registers at its input together with the grant it answers. In the cycle after that the message is routed to the core's output queue, which passes it to the core at once when the queue is empty. The slice forms the message from its trackers in the grant cycle, and the input register keeps that logic out of the routing and the queue write without adding a cycle. An rdata grant brings beat 0 in the grant cycle and beat 1 in the cycle after it. Because neither the slice nor the core of an rdata match can be matched again in the next cycle, the two beats of a response enter the core's queue in consecutive cycles with nothing between them, and every queue receives at most one beat per cycle.
 
-A slice may answer a grant with valid low when it has withdrawn the item. The ingress then returns the space it had reserved, and for rdata it expects no second beat.
+A slice may answer a grant with valid low when it has withdrawn the item. The ingress then returns the space it had reserved, one cycle after the grant, and for rdata it expects no second beat.
 
 Output queues
 -------------
 
-Each core has one queue per return channel. The head of the queue drives the core's valid and payload. Space is reserved at match time with a credit counter per queue, which starts at the queue depth, drops by the message size at each match, rises by one for each entry the core takes and rises by the message size for a withdrawn grant. A match needs a credit count of at least the message size. The counter is registered, so an entry taken by the core is seen by the matcher one cycle later, and the depths below are the smallest that keep a port at one beat or message per cycle.
+Each core has one queue per return channel. The head of the queue drives the core's valid and payload, and an empty queue passes an arriving entry straight through. Space is reserved at match time with a credit counter per queue, which starts at the queue depth, drops by the message size at each match, rises by one for each entry the core takes and rises by the message size for a withdrawn grant. A match needs a credit count of at least the message size. The counter is registered, so an entry taken by the core is seen by the matcher one cycle later, and the depths below are the smallest that keep a port at one beat or message per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -195,9 +215,9 @@ Latency
      - counted from
      - to
    * - request, queue empty, credit available, no contention
-     - 1
+     - 2
      - transfer at the core port (cycle 0)
-     - ``slc_req_valid_o`` (cycle 1), so the slice allocates in cycle 2
+     - ``slc_req_valid_o`` (cycle 2), so the slice allocates in cycle 3
    * - request, queue not empty
      - 1 per request ahead of it
      -
@@ -209,13 +229,13 @@ Latency
    * - return, no contention and room in the queue
      - 2
      - offer seen in cycle N (match, registered at its end)
-     - ``slc_*_grant_o`` and the slice's message in cycle N+1, ``core_*_valid_o`` in cycle N+2
+     - ``slc_*_grant_o`` and the slice's message in cycle N+1 (registered at the input), ``core_*_valid_o`` in cycle N+2
    * - delivery report
      - 1
      - core takes the last beat
      - ``slc_deliver_o``
 
-In the hit path of the Architecture overview, the ingress has cycles 1 and 2 for a request and cycles 13 and 14 from the offer to the port register. This design hands the request to the slice in cycle 1, one cycle early, and presents the first beat in cycle 15 as planned.
+In the hit path of the Architecture overview, the ingress has cycles 1 and 2 for a request and cycles 13 and 14 from the offer to the port register. This design keeps to those cycles.
 
 Initialization and reset
 ------------------------
@@ -238,11 +258,11 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
    * - module
      - checks
    * - ``sol_ingress_port``
-     - core valid and payload held until ready, nothing accepted before initialization, one pending WriteBack, WriteBack data only with a record and in beat order, held beats within the buffer, rdata beats back to back with the same transaction id
+     - core valid and payload held until ready, nothing accepted before initialization, one pending WriteBack, reads taken only while reads may be sent and evictions only with a credit, one eviction head, WriteBack data only with a record and in beat order, held beats within the buffer, rdata beats back to back with the same transaction id
    * - ``sol_ingress_outq``
      - credits plus entries plus reserved entries equal the depth, no reservation without room, no push into a full queue, output held until taken, nothing valid before initialization
    * - ``sol_ingress_reqxbar``
-     - credit counter at most 48, no credit beyond 48, no request without credit, one grant per slice and channel, each winner comes from its own port
+     - credit counter at most 48, no credit beyond 48, no request without credit, no read from the eviction share, one grant per slice and channel, each winner comes from its own port
    * - ``sol_ingress_match``
      - one match per slice and per core, matches only where requested, a core is matched to the slice it granted
    * - ``sol_ingress_retxbar``
@@ -253,7 +273,7 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
 Unit testbench
 --------------
 
-The testbench in ``dv/unit/ingress`` connects the ingress to sixteen core models and eight slice models. The core models send random requests, WriteBack data and snoop answers (dirty ones with data) and put random backpressure on rsp, rdata and snp. The slice models return credits at random, take requests and write data, answer them after random delays, send random snoops, raise offers at random and occasionally withdraw a granted item. A monitor compares everything that reaches a slice or a core with what was sent: every request per core and slice in order, WriteBack data after its request and in order, snoop responses and snoop data, every returned message with its payload, and every delivery report one cycle after the core took the message. It computes the slice hash with its own implementation of the address mapping rule.
+The testbench in ``dv/unit/ingress`` connects the ingress to sixteen core models and eight slice models. The core models send random requests, WriteBack data and snoop answers (dirty ones with data) and put random backpressure on rsp, rdata and snp. The slice models return credits at random, take requests and write data, answer them after random delays, send random snoops, raise offers at random and occasionally withdraw a granted item. A monitor compares everything that reaches a slice or a core with what was sent: the reads and the evictions of every core to every slice, each in order, WriteBack data after its request and in order, snoop responses and snoop data, every returned message with its payload, and every delivery report one cycle after the core took the message. It computes the slice hash with its own implementation of the address mapping rule. The slice models flag a read that arrives while no more than ``EVICT_SHARE`` of the credits they have returned are unused. A fairness monitor counts, for the read heads and the eviction head of every port, the consecutive cycles in which a head qualifies and is not sent, and fails when a count exceeds the bound of 31 given under Requests.
 
 It is built and run from the repository root with::
 
@@ -277,15 +297,17 @@ It prints one line per test with the measured figures, then ``N passed, M failed
    * - random traffic with withdrawn grants
      - reservations are returned when a slice withdraws an item
    * - unloaded latency
-     - request at the slice one cycle after acceptance, read data at the port two cycles after the offer
+     - request at the slice two cycles after acceptance, read data at the port two cycles after the offer
    * - uncredited WriteBack
-     - slice 3 has given every credit to open requests and waits on dirty snoop data from core 0, which first sends a WriteBack to slice 3 with its data and a second WriteBack before it answers the snoop. The snoop data must reach slice 3 while neither WriteBack moves, and both must go once the credits return.
+     - slice 3 has given every credit to open requests (reads of cores 1 to 11, then Evicts of cores 12 to 15 for the eviction share) and waits on dirty snoop data from core 0, which first sends a WriteBack to slice 3 with its data and a second WriteBack before it answers the snoop. The snoop data must reach slice 3 while neither WriteBack moves, and both must go once the credits return.
    * - stalled core
      - every slice streams read data to every core, and the lowest per-slice throughput to the other cores is measured with core 0 holding ready low
    * - port rate
      - all eight slices stream read data and responses to one core
    * - request throughput
      - sixteen cores send a request every cycle to random slices that return each credit at once, and the mean number of requests per cycle and slice is measured
+   * - request fairness
+     - sixteen cores send a request every cycle, a quarter of them Evicts, all to slice 2, which returns each credit at once, and the longest wait of a qualifying head is measured
    * - reset in traffic
      - reset under random traffic, then initialization and traffic again
 
@@ -308,6 +330,9 @@ Measured with seed 1:
      - 1.000 and 1.000
    * - requests at saturation, mean over the slices
      - 0.9 per cycle
-     - 0.946 (lowest slice 0.928)
+     - 0.937 (lowest slice 0.904)
+   * - longest wait of a qualifying head, every core sending to one slice
+     - 31 cycles
+     - 31 (every core 125 of the 2,000 requests)
 
 The request bound is the crossbar load of the hit throughput target (0.45 lines per cycle per slice, one Evict per line read). The read data bound is the return crossbar load of the same target.

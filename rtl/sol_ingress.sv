@@ -58,42 +58,46 @@ module sol_ingress
     input  core_snp_t  [NUM_SLICES-1:0] slc_snp_i
 );
 
+  // credit state per slice
+  logic           [NUM_SLICES-1:0]                 read_open;
+  logic           [NUM_SLICES-1:0]                 credit_open;
+
   // request side
-  logic           [NUM_CORES-1:0][NUM_SLICES-1:0] req_valid;
-  slc_req_t       [NUM_CORES-1:0][NUM_SLICES-1:0] req;
-  logic           [NUM_CORES-1:0][NUM_SLICES-1:0] req_taken;
-  logic           [NUM_CORES-1:0]                 wdata_valid;
-  ingress_wdata_t [NUM_CORES-1:0]                 wdata;
-  logic           [NUM_CORES-1:0]                 wdata_taken;
-  logic           [NUM_CORES-1:0]                 snprsp_valid;
-  slice_id_t      [NUM_CORES-1:0]                 snprsp_slice;
-  slc_snprsp_t    [NUM_CORES-1:0]                 snprsp;
-  logic           [NUM_CORES-1:0]                 snprsp_taken;
+  logic           [ NUM_CORES-1:0][NUM_SLICES-1:0] req_valid;
+  slc_req_t       [ NUM_CORES-1:0][NUM_SLICES-1:0] req;
+  logic           [ NUM_CORES-1:0][NUM_SLICES-1:0] req_taken;
+  logic           [ NUM_CORES-1:0]                 wdata_valid;
+  ingress_wdata_t [ NUM_CORES-1:0]                 wdata;
+  logic           [ NUM_CORES-1:0]                 wdata_taken;
+  logic           [ NUM_CORES-1:0]                 snprsp_valid;
+  slice_id_t      [ NUM_CORES-1:0]                 snprsp_slice;
+  slc_snprsp_t    [ NUM_CORES-1:0]                 snprsp;
+  logic           [ NUM_CORES-1:0]                 snprsp_taken;
 
   // return side
-  logic           [NUM_CORES-1:0]                 rdata_room;
-  logic           [NUM_CORES-1:0]                 rdata_reserve;
-  logic           [NUM_CORES-1:0]                 rdata_cancel;
-  logic           [NUM_CORES-1:0]                 rdata_push_valid;
-  slice_id_t      [NUM_CORES-1:0]                 rdata_push_slice;
-  logic           [NUM_CORES-1:0]                 rdata_push_last;
-  slc_rdata_t     [NUM_CORES-1:0]                 rdata_push;
-  logic           [NUM_CORES-1:0]                 rsp_room;
-  logic           [NUM_CORES-1:0]                 rsp_reserve;
-  logic           [NUM_CORES-1:0]                 rsp_cancel;
-  logic           [NUM_CORES-1:0]                 rsp_push_valid;
-  slice_id_t      [NUM_CORES-1:0]                 rsp_push_slice;
-  logic           [NUM_CORES-1:0]                 rsp_push_last;
-  slc_rsp_t       [NUM_CORES-1:0]                 rsp_push;
-  logic           [NUM_CORES-1:0]                 snp_room;
-  logic           [NUM_CORES-1:0]                 snp_reserve;
-  logic           [NUM_CORES-1:0]                 snp_cancel;
-  logic           [NUM_CORES-1:0]                 snp_push_valid;
-  slice_id_t      [NUM_CORES-1:0]                 snp_push_slice;
-  logic           [NUM_CORES-1:0]                 snp_push_last;
-  core_snp_t      [NUM_CORES-1:0]                 snp_push;
-  delivery_t      [NUM_CORES-1:0]                 rdata_delivery;
-  delivery_t      [NUM_CORES-1:0]                 rsp_delivery;
+  logic           [ NUM_CORES-1:0]                 rdata_room;
+  logic           [ NUM_CORES-1:0]                 rdata_reserve;
+  logic           [ NUM_CORES-1:0]                 rdata_cancel;
+  logic           [ NUM_CORES-1:0]                 rdata_push_valid;
+  slice_id_t      [ NUM_CORES-1:0]                 rdata_push_slice;
+  logic           [ NUM_CORES-1:0]                 rdata_push_last;
+  slc_rdata_t     [ NUM_CORES-1:0]                 rdata_push;
+  logic           [ NUM_CORES-1:0]                 rsp_room;
+  logic           [ NUM_CORES-1:0]                 rsp_reserve;
+  logic           [ NUM_CORES-1:0]                 rsp_cancel;
+  logic           [ NUM_CORES-1:0]                 rsp_push_valid;
+  slice_id_t      [ NUM_CORES-1:0]                 rsp_push_slice;
+  logic           [ NUM_CORES-1:0]                 rsp_push_last;
+  slc_rsp_t       [ NUM_CORES-1:0]                 rsp_push;
+  logic           [ NUM_CORES-1:0]                 snp_room;
+  logic           [ NUM_CORES-1:0]                 snp_reserve;
+  logic           [ NUM_CORES-1:0]                 snp_cancel;
+  logic           [ NUM_CORES-1:0]                 snp_push_valid;
+  slice_id_t      [ NUM_CORES-1:0]                 snp_push_slice;
+  logic           [ NUM_CORES-1:0]                 snp_push_last;
+  core_snp_t      [ NUM_CORES-1:0]                 snp_push;
+  delivery_t      [ NUM_CORES-1:0]                 rdata_delivery;
+  delivery_t      [ NUM_CORES-1:0]                 rsp_delivery;
 
   // core ports
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
@@ -122,6 +126,8 @@ module sol_ingress
         .core_snp_valid_o(core_snp_valid_o[c]),
         .core_snp_ready_i(core_snp_ready_i[c]),
         .core_snp_o(core_snp_o[c]),
+        .read_open_i(read_open),
+        .credit_open_i(credit_open),
         .req_valid_o(req_valid[c]),
         .req_o(req[c]),
         .req_taken_i(req_taken[c]),
@@ -163,6 +169,8 @@ module sol_ingress
   sol_ingress_reqxbar u_reqxbar (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .read_open_o       (read_open),
+      .credit_open_o     (credit_open),
       .req_valid_i       (req_valid),
       .req_i             (req),
       .req_taken_o       (req_taken),

@@ -30,8 +30,9 @@ module sol_ingress_outq #(
 
   // queue
   sol_fifo #(
-      .T    (T),
-      .DEPTH(DEPTH)
+      .T           (T),
+      .DEPTH       (DEPTH),
+      .FALL_THROUGH(1'b1)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

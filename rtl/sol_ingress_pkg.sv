@@ -4,7 +4,8 @@ package sol_ingress_pkg;
 
   // queue sizes
   localparam int unsigned REQ_QUEUE_DEPTH = 2;
-  localparam bit REQ_QUEUE_BYPASS = 1'b1;
+  localparam int unsigned EVICT_QUEUE_DEPTH = 2;
+  localparam bit REQ_QUEUE_BYPASS = 1'b0;
   localparam int unsigned WB_RECORDS = 2;
   localparam int unsigned WB_BUFFER_DEPTH = BEATS;
   localparam int unsigned SNOOP_BUFFER_DEPTH = BEATS;
@@ -12,6 +13,15 @@ package sol_ingress_pkg;
   localparam int unsigned RSP_QUEUE_DEPTH = 3;
   localparam int unsigned SNP_QUEUE_DEPTH = 3;
   localparam int unsigned CREDIT_W = $clog2(TRACKERS + 1);
+
+  // credits of each slice that only Evict and WriteBack may use
+  localparam int unsigned EVICT_SHARE = 4;
+
+  // eviction queue entry with its home slice
+  typedef struct packed {
+    slice_id_t slice;
+    slc_req_t  req;
+  } ingress_req_t;
 
   // write data beat with its destination
   typedef struct packed {

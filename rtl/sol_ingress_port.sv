@@ -31,7 +31,9 @@ module sol_ingress_port
     input  logic         core_snp_ready_i,
     output core_snp_t    core_snp_o,
 
-    // request queue heads
+    // request heads, one per slice
+    input  logic     [NUM_SLICES-1:0] read_open_i,
+    input  logic     [NUM_SLICES-1:0] credit_open_i,
     output logic     [NUM_SLICES-1:0] req_valid_o,
     output slc_req_t [NUM_SLICES-1:0] req_o,
     input  logic     [NUM_SLICES-1:0] req_taken_i,
@@ -69,18 +71,34 @@ module sol_ingress_port
 
   localparam core_id_t CORE = core_id_t'(CORE_ID);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_QUEUE_DEPTH + 1);
+  localparam int unsigned EVICT_COUNT_W = $clog2(EVICT_QUEUE_DEPTH + 1);
   localparam int unsigned RECORD_COUNT_W = $clog2(WB_RECORDS + 1);
   localparam int unsigned BUFFER_COUNT_W = $clog2(WB_BUFFER_DEPTH + 1);
   localparam int unsigned SNOOP_COUNT_W = $clog2(SNOOP_BUFFER_DEPTH + 1);
 
   slice_id_t                                            req_slice;
   logic                                                 req_writeback;
+  logic                                                 req_eviction;
   logic                                                 req_allowed;
   logic                                                 req_accept;
   slc_req_t                                             req_entry;
   logic           [    NUM_SLICES-1:0]                  queue_in_valid;
   logic           [    NUM_SLICES-1:0]                  queue_in_ready;
   logic           [    NUM_SLICES-1:0][REQ_COUNT_W-1:0] queue_count;
+  logic           [    NUM_SLICES-1:0]                  read_valid;
+  slc_req_t       [    NUM_SLICES-1:0]                  read_head;
+  logic           [    NUM_SLICES-1:0]                  read_ready;
+  logic           [    NUM_SLICES-1:0]                  read_taken;
+  logic                                                 evict_in_valid;
+  logic                                                 evict_in_ready;
+  logic                                                 evict_valid;
+  ingress_req_t                                         evict_head;
+  logic           [ EVICT_COUNT_W-1:0]                  evict_count;
+  logic           [    NUM_SLICES-1:0]                  evict_ready;
+  logic                                                 evict_taken;
+  logic           [    NUM_SLICES-1:0]                  pick_eviction;
+  logic           [    NUM_SLICES-1:0]                  contended;
+  logic           [    NUM_SLICES-1:0]                  prefer_read_q;
 
   logic           [    NUM_SLICES-1:0]                  writeback_taken;
   logic                                                 writeback_sent;
@@ -130,10 +148,12 @@ module sol_ingress_port
   // request acceptance
   assign req_slice = slice_hash(core_req_i.line, slices_i);
   assign req_writeback = core_req_i.op == REQ_WRITEBACK;
+  assign req_eviction = req_writeback || core_req_i.op == REQ_EVICT;
 
   // a WriteBack waits at the port while another one has not reached its slice
   assign req_allowed = init_done_i && !(req_writeback && (wb_pending_q || !record_ready));
-  assign core_req_ready_o = req_allowed && queue_in_ready[req_slice];
+  assign core_req_ready_o = req_allowed &&
+      (req_eviction ? evict_in_ready : queue_in_ready[req_slice]);
   assign req_accept = core_req_valid_i && core_req_ready_o;
 
   assign req_entry = '{
@@ -144,9 +164,10 @@ module sol_ingress_port
           part: core_req_i.part
       };
 
-  // request queues per slice
+  // read queues per slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_queue
-    assign queue_in_valid[s] = core_req_valid_i && req_allowed && req_slice == slice_id_t'(s);
+    assign queue_in_valid[s] = core_req_valid_i && req_allowed && !req_eviction &&
+        req_slice == slice_id_t'(s);
 
     sol_fifo #(
         .T           (slc_req_t),
@@ -158,12 +179,54 @@ module sol_ingress_port
         .in_valid_i (queue_in_valid[s]),
         .in_ready_o (queue_in_ready[s]),
         .in_data_i  (req_entry),
-        .out_valid_o(req_valid_o[s]),
-        .out_ready_i(req_taken_i[s]),
-        .out_data_o (req_o[s]),
+        .out_valid_o(read_valid[s]),
+        .out_ready_i(read_taken[s]),
+        .out_data_o (read_head[s]),
         .count_o    (queue_count[s])
     );
   end
+
+  // one eviction queue for every slice
+  assign evict_in_valid = core_req_valid_i && req_allowed && req_eviction;
+
+  sol_fifo #(
+      .T           (ingress_req_t),
+      .DEPTH       (EVICT_QUEUE_DEPTH),
+      .FALL_THROUGH(REQ_QUEUE_BYPASS)
+  ) u_evict_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (evict_in_valid),
+      .in_ready_o (evict_in_ready),
+      .in_data_i  ('{slice: req_slice, req: req_entry}),
+      .out_valid_o(evict_valid),
+      .out_ready_i(evict_taken),
+      .out_data_o (evict_head),
+      .count_o    (evict_count)
+  );
+
+  // Each slice sees one head of this port. Reads need a credit beyond the eviction
+  // share, and an eviction any credit. When both heads may go to the same slice they
+  // take turns, so that neither class can hold the other back.
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_head
+    assign read_ready[s] = read_valid[s] && read_open_i[s];
+    assign evict_ready[s] = evict_valid && evict_head.slice == slice_id_t'(s) && credit_open_i[s];
+    assign pick_eviction[s] = evict_ready[s] && (!read_ready[s] || !prefer_read_q[s]);
+    assign req_valid_o[s] = read_ready[s] || evict_ready[s];
+    assign req_o[s] = pick_eviction[s] ? evict_head.req : read_head[s];
+    assign read_taken[s] = req_taken_i[s] && !pick_eviction[s];
+    assign contended[s] = req_taken_i[s] && read_ready[s] && evict_ready[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prefer_read_q[s] <= 1'b0;
+      end else if (contended[s]) begin
+        prefer_read_q[s] <= pick_eviction[s];
+      end
+    end
+  end
+
+  assign evict_taken = |(req_taken_i & pick_eviction);
 
   // writeback in flight to its slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_writeback_taken
@@ -443,7 +506,18 @@ module sol_ingress_port
               clk_i, rst_ni)
 
   // request queues and writeback rule
-  `SOL_ASSERT(pending_writeback_queued, wb_pending_q |-> queue_count != '0, clk_i, rst_ni)
+  `SOL_ASSERT(pending_writeback_queued, wb_pending_q |-> evict_count != '0, clk_i, rst_ni)
+  `SOL_ASSERT(one_eviction_head, $onehot0(evict_ready), clk_i, rst_ni)
+  `SOL_ASSERT(read_only_in_share, (req_taken_i & ~pick_eviction & ~read_open_i) == '0, clk_i,
+              rst_ni)
+  `SOL_ASSERT(eviction_needs_credit, (req_taken_i & pick_eviction & ~credit_open_i) == '0, clk_i,
+              rst_ni)
+  `SOL_ASSERT(eviction_queue_consistent, evict_valid == (evict_count != '0) || REQ_QUEUE_BYPASS,
+              clk_i, rst_ni)
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_queue_check
+    `SOL_ASSERT(read_queue_consistent, read_valid[s] == (queue_count[s] != '0) || REQ_QUEUE_BYPASS,
+                clk_i, rst_ni)
+  end
   `SOL_ASSERT(one_writeback_sent, $onehot0(writeback_taken), clk_i, rst_ni)
   `SOL_ASSERT(sent_writeback_known,
               writeback_sent |-> wb_pending_q || (req_accept && req_writeback), clk_i, rst_ni)

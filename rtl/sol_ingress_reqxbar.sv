@@ -7,6 +7,10 @@ module sol_ingress_reqxbar
     input logic clk_i,
     input logic rst_ni,
 
+    // credit state per slice
+    output logic [NUM_SLICES-1:0] read_open_o,
+    output logic [NUM_SLICES-1:0] credit_open_o,
+
     // from the ports
     input  logic           [NUM_CORES-1:0][NUM_SLICES-1:0] req_valid_i,
     input  slc_req_t       [NUM_CORES-1:0][NUM_SLICES-1:0] req_i,
@@ -30,6 +34,7 @@ module sol_ingress_reqxbar
 );
 
   localparam logic [CREDIT_W-1:0] MAX_CREDITS = CREDIT_W'(TRACKERS);
+  localparam logic [CREDIT_W-1:0] SHARE = CREDIT_W'(EVICT_SHARE);
 
   logic [NUM_SLICES-1:0][NUM_CORES-1:0] req_taken;
   logic [NUM_SLICES-1:0][NUM_CORES-1:0] wdata_taken;
@@ -53,6 +58,8 @@ module sol_ingress_reqxbar
 
     // credits
     assign has_credit = credit_q != '0;
+    assign credit_open_o[s] = has_credit;
+    assign read_open_o[s] = credit_q > SHARE;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -164,6 +171,10 @@ module sol_ingress_reqxbar
     `SOL_ASSERT(credit_not_over, slc_credit_i[s] |-> credit_q != MAX_CREDITS || req_send, clk_i,
                 rst_ni)
     `SOL_ASSERT(send_needs_credit, req_send |-> has_credit, clk_i, rst_ni)
+    `SOL_ASSERT(
+        read_within_share,
+        req_send && !(req_selected.op inside {REQ_EVICT, REQ_WRITEBACK}) |-> credit_q > SHARE,
+        clk_i, rst_ni)
     `SOL_ASSERT(req_from_its_core, req_send |-> req_selected.core == req_index, clk_i, rst_ni)
     `SOL_ASSERT(wdata_from_its_core, wdata_send |-> wdata_selected.core == wdata_index, clk_i,
                 rst_ni)

@@ -35,6 +35,10 @@ module sol_ingress_retxbar
   slc_grant_t [NUM_SLICES-1:0]                grant_q;
   slc_grant_t [NUM_SLICES-1:0]                second_q;
   logic       [ NUM_CORES-1:0]                core_busy_q;
+  logic       [NUM_SLICES-1:0]                arrive_valid_q;
+  T           [NUM_SLICES-1:0]                arrive_msg_q;
+  slc_grant_t [NUM_SLICES-1:0]                arrive_first_q;
+  slc_grant_t [NUM_SLICES-1:0]                arrive_second_q;
 
   // a two-beat message keeps its slice and its core busy for the cycle after the grant
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice_free
@@ -95,14 +99,37 @@ module sol_ingress_retxbar
     assign second_q = '0;
   end
 
+  // Messages are registered where they enter, with the grant they answer, because the
+  // slice forms them from its trackers in the grant cycle. The output queues pass an entry
+  // straight to the core when they are empty, so the register adds no cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_valid_q  <= '0;
+      arrive_first_q  <= '0;
+      arrive_second_q <= '0;
+    end else begin
+      arrive_valid_q  <= valid_i;
+      arrive_first_q  <= grant_q;
+      arrive_second_q <= second_q;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_arrive
+    always_ff @(posedge clk_i) begin
+      if (valid_i[s]) begin
+        arrive_msg_q[s] <= msg_i[s];
+      end
+    end
+  end
+
   // route each slice's message to the core it was granted for
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_route
     logic [NUM_SLICES-1:0] first_beat;
     logic [NUM_SLICES-1:0] second_beat;
 
     for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
-      assign first_beat[s]  = grant_q[s].valid && grant_q[s].core == core_id_t'(c);
-      assign second_beat[s] = second_q[s].valid && second_q[s].core == core_id_t'(c);
+      assign first_beat[s]  = arrive_first_q[s].valid && arrive_first_q[s].core == core_id_t'(c);
+      assign second_beat[s] = arrive_second_q[s].valid && arrive_second_q[s].core == core_id_t'(c);
     end
 
     always_comb begin
@@ -112,19 +139,20 @@ module sol_ingress_retxbar
       push_o[c]       = '0;
       cancel_o[c]     = 1'b0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        if (valid_i[s] && (first_beat[s] || second_beat[s])) begin
+        if (arrive_valid_q[s] && (first_beat[s] || second_beat[s])) begin
           push_valid_o[c] = 1'b1;
           push_slice_o[c] = slice_id_t'(s);
           push_last_o[c]  = MESSAGE_BEATS == 1 || second_beat[s];
-          push_o[c]       = msg_i[s];
+          push_o[c]       = arrive_msg_q[s];
         end
-        if (first_beat[s] && !valid_i[s]) begin
+        if (first_beat[s] && !arrive_valid_q[s]) begin
           cancel_o[c] = 1'b1;
         end
       end
     end
 
-    `SOL_ASSERT(one_source_per_core, $onehot0((first_beat | second_beat) & valid_i), clk_i, rst_ni)
+    `SOL_ASSERT(one_source_per_core, $onehot0((first_beat | second_beat) & arrive_valid_q), clk_i,
+                rst_ni)
     `SOL_ASSERT(one_grant_per_core, $onehot0(first_beat), clk_i, rst_ni)
     if (MESSAGE_BEATS > 1) begin : gen_core_spacing
       `SOL_ASSERT(core_not_granted_twice_in_row, core_busy_q[c] |-> !core_matched[c], clk_i, rst_ni)

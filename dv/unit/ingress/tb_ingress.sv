@@ -11,7 +11,7 @@ module tb_ingress;
   localparam real RETURN_BOUND = 0.9;
   localparam real REQUEST_BOUND = 0.9;
   localparam real PORT_BOUND = 0.99;
-  localparam longint REQUEST_LATENCY = 1;
+  localparam longint REQUEST_LATENCY = 2;
   localparam longint RETURN_LATENCY = 2;
 
   logic                          clk = 1'b0;
@@ -205,6 +205,7 @@ module tb_ingress;
   core_vec_t                     measured_cores = '1;
   int                            return_beats        [NUM_SLICES];
   int                            requests_sent       [NUM_SLICES];
+  int                            requests_from_core  [ NUM_CORES];
   int                            port_beats          [ NUM_CORES];
   int                            port_responses      [ NUM_CORES];
 
@@ -213,6 +214,10 @@ module tb_ingress;
     if (monitor_errors <= 20) begin
       $display("[%0t] monitor: %s", $time, message);
     end
+  endfunction
+
+  function automatic logic eviction(req_op_e op);
+    return op inside {REQ_EVICT, REQ_WRITEBACK};
   endfunction
 
   function automatic void clear_scoreboards();
@@ -336,14 +341,27 @@ module tb_ingress;
           core_id_t c;
           c = slc_req[s].core;
           requests_sent[s] += int'(measuring);
-          if (expected_req[c][s].size() == 0) begin
-            fail($sformatf("slice %0d got a request from core %0d that was not sent to it", s, c));
-          end else begin
-            core_req_t sent;
-            sent = expected_req[c][s].pop_front();
-            if (slc_req[s].op != sent.op || slc_req[s].line != sent.line ||
-                slc_req[s].txn != sent.txn || slc_req[s].part != sent.part) begin
-              fail($sformatf("slice %0d request from core %0d differs or is out of order", s, c));
+          requests_from_core[c] += int'(measuring);
+          // reads and evictions each keep their order, and evictions may pass reads
+          begin
+            int index;
+            index = -1;
+            foreach (expected_req[c][s][i]) begin
+              if (index < 0 && eviction(expected_req[c][s][i].op) == eviction(slc_req[s].op)) begin
+                index = i;
+              end
+            end
+            if (index < 0) begin
+              fail($sformatf("slice %0d got a request from core %0d that was not sent to it", s, c
+                   ));
+            end else begin
+              core_req_t sent;
+              sent = expected_req[c][s][index];
+              expected_req[c][s].delete(index);
+              if (slc_req[s].op != sent.op || slc_req[s].line != sent.line ||
+                  slc_req[s].txn != sent.txn || slc_req[s].part != sent.part) begin
+                fail($sformatf("slice %0d request from core %0d differs or is out of order", s, c));
+              end
             end
           end
         end
@@ -431,6 +449,53 @@ module tb_ingress;
         fail("delivery reports differ from the responses accepted in the cycle before");
       end
       expected_delivery = next_delivery;
+    end
+  end
+
+  // A slice sends a request in every cycle in which some head may go to it, and its
+  // round-robin pointer never passes a head that keeps requesting, so such a head waits
+  // for at most one send of every other core. The port's own read and eviction heads for
+  // one slice take turns, which doubles the bound.
+  localparam int STARVATION_BOUND = 2 * NUM_CORES - 1;
+
+  int read_wait[NUM_CORES][NUM_SLICES];
+  int evict_wait[NUM_CORES];
+  int longest_wait = 0;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_fairness
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_wait[c]  = '{default: 0};
+        evict_wait[c] = 0;
+      end else begin
+        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+          if (u_dut.gen_port[c].u_port.read_ready[s] &&
+              !u_dut.gen_port[c].u_port.read_taken[s]) begin
+            read_wait[c][s]++;
+          end else begin
+            read_wait[c][s] = 0;
+          end
+          if (read_wait[c][s] > longest_wait) begin
+            longest_wait = read_wait[c][s];
+          end
+          if (read_wait[c][s] == STARVATION_BOUND + 1) begin
+            fail($sformatf(
+                 "core %0d read head for slice %0d waits past %0d sends", c, s, STARVATION_BOUND));
+          end
+        end
+        if (u_dut.gen_port[c].u_port.evict_ready != '0 &&
+            !u_dut.gen_port[c].u_port.evict_taken) begin
+          evict_wait[c]++;
+        end else begin
+          evict_wait[c] = 0;
+        end
+        if (evict_wait[c] > longest_wait) begin
+          longest_wait = evict_wait[c];
+        end
+        if (evict_wait[c] == STARVATION_BOUND + 1) begin
+          fail($sformatf("core %0d eviction head waits past %0d sends", c, STARVATION_BOUND));
+        end
+      end
     end
   end
 
@@ -592,19 +657,25 @@ module tb_ingress;
     set_quiet();
     cfg.slices = SLICES_8;
 
-    // every credit of slice 3 is taken by requests of other cores that stay open
+    // every credit of slice 3 is taken by requests of other cores that stay open, the last
+    // ones by Evicts from cores 12 to 15, because reads leave the eviction share alone
     slice_knobs[3].hold_credits = 1'b1;
     slice_knobs[3].hold_responses = 1'b1;
-    for (int unsigned c = 1; c < NUM_CORES; c++) begin
+    for (int unsigned c = 1; c < 12; c++) begin
       core_knobs[c].traffic = 1'b1;
       core_knobs[c].req_percent = 8'(50);
       core_knobs[c].aim = 1'b1;
       core_knobs[c].aim_slice = slice_id_t'(3);
     end
     cycles(200);
-    for (int unsigned c = 1; c < NUM_CORES; c++) begin
+    for (int unsigned c = 1; c < 12; c++) begin
       core_knobs[c].traffic = 1'b0;
     end
+    gen_core[12].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
+    gen_core[13].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
+    gen_core[14].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
+    gen_core[15].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
+    cycles(20);
     if (u_dut.u_reqxbar.gen_slice[3].credit_q != '0) begin
       fail("writeback deadlock: slice 3 still has credits");
     end
@@ -785,7 +856,7 @@ module tb_ingress;
     cycles(WINDOW);
     measuring = 1'b0;
     worst = 2.0;
-    mean  = 0.0;
+    mean = 0.0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       real rate;
       rate = real'(requests_sent[s]) / real'(WINDOW);
@@ -805,6 +876,49 @@ module tb_ingress;
     drain("request throughput");
     set_quiet();
     finish_test("request crossbar throughput (R8)", errors_before);
+  endtask
+
+  task automatic test_request_fairness();
+    int errors_before;
+    int fewest;
+    errors_before = total_errors();
+    set_quiet();
+    cfg.slices = SLICES_8;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      slice_knobs[s].sink = 1'b1;
+    end
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      core_knobs[c].traffic = 1'b1;
+      core_knobs[c].req_percent = 8'(100);
+      core_knobs[c].free_run = 1'b1;
+      core_knobs[c].aim = 1'b1;
+      core_knobs[c].aim_slice = slice_id_t'(2);
+    end
+    cycles(200);
+    longest_wait = 0;
+    requests_from_core = '{default: 0};
+    measuring = 1'b1;
+    cycles(WINDOW);
+    measuring = 1'b0;
+    fewest = WINDOW;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (requests_from_core[c] < fewest) begin
+        fewest = requests_from_core[c];
+      end
+    end
+    $display(
+        "  longest wait of an eligible head %0d sends (bound %0d), fewest requests of a core %0d of %0d",
+        longest_wait, STARVATION_BOUND, fewest, WINDOW);
+    if (longest_wait > STARVATION_BOUND) begin
+      fail("a request head waited past the starvation bound");
+    end
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      core_knobs[c].traffic = 1'b0;
+    end
+    cycles(50);
+    drain("request fairness");
+    set_quiet();
+    finish_test("request arbiter fairness at one slice", errors_before);
   endtask
 
   task automatic test_reset_in_traffic();
@@ -845,6 +959,7 @@ module tb_ingress;
     test_return_backpressure();
     test_port_rate();
     test_request_throughput();
+    test_request_fairness();
     test_reset_in_traffic();
     $display("%0d passed, %0d failed", passed, failed);
     exit(failed != 0 ? 1 : 0);

@@ -341,6 +341,10 @@ module tb_ingress_slice
         if (credit_balance <= 0) begin
           fail("request without a credit");
         end
+        if (!(req_i.op inside {REQ_EVICT, REQ_WRITEBACK}) &&
+            credit_balance <= int'(sol_ingress_pkg::EVICT_SHARE)) begin
+          fail("read sent from the eviction share of the credits");
+        end
         credit_balance--;
         if (knobs_i.sink) begin
           credits_owed++;
