@@ -11,6 +11,8 @@ Organization
 
 The bank of a line is set[1:0], so each of the four sub-banks holds the lines of one quarter of the sets. A sub-bank is one ``sol_ram_1p`` of ``DATA_ROW_W`` (288) bits by ``LLC_SETS / 4 * 16 * 2`` rows (32,768 at full size, 128 in the reduced build), so it is tiled by the wrapper into 128 rows of one ``fakeram7_256x256`` and one ``fakeram7_256x32`` at full size.
 
+The sub-banks use the wrapper's distribution stage (parameter ``DISTRIBUTE``), because one register cannot drive the address, enable and data pins of 256 macros within a cycle. The macro rows are split into groups of eight rows (16 macros at full size). Each group has its own request, write enable, address and write data registers, which are placed with its macros and are the only drivers of their pins, and its own read register. A request reaches the macros one cycle after the wrapper pins. The group read register takes the row of its group in the cycle after the macro read, and the group is selected behind that register in the cycle in which ``sol_data`` decodes the beat.
+
 .. list-table::
    :header-rows: 1
 
@@ -61,7 +63,7 @@ Ports
 Reads
 ~~~~~
 
-A read is registered inside the unit and occupies its sub-bank for the two cycles after the request. All timing is fixed.
+A read is registered inside the unit and occupies the pins of its sub-bank for the two cycles after the request. All timing is fixed, and the beats are on ``rsp_o`` four and five cycles after the request.
 
 .. list-table::
    :header-rows: 1
@@ -71,14 +73,16 @@ A read is registered inside the unit and occupies its sub-bank for the two cycle
    * - k
      - ``rd_valid_i`` with set and way
    * - k+1
-     - beat 0 row on the sub-bank pins
+     - beat 0 row on the sub-bank wrapper pins
    * - k+2
-     - beat 1 row on the pins, beat 0 captured by the wrapper output register
+     - beat 0 on the macro pins, beat 1 on the wrapper pins
    * - k+3
-     - beat 0 corrected from that register and presented on ``rsp_o``
+     - beat 0 captured by the group read register, beat 1 on the macro pins
    * - k+4
-     - beat 1 on ``rsp_o``, error record of beat 0 on ``err_o``
+     - beat 0 corrected from that register and presented on ``rsp_o``
    * - k+5
+     - beat 1 on ``rsp_o``, error record of beat 0 on ``err_o``
+   * - k+6
      - error record of beat 1 on ``err_o``
 
 ``rsp_o`` carries one beat a cycle, so any two reads must be at least two cycles apart, whatever their sub-banks. The rule that two reads of one sub-bank are two cycles apart follows from it. The destination fields are returned unchanged with each beat.
@@ -86,7 +90,7 @@ A read is registered inside the unit and occupies its sub-bank for the two cycle
 Writes
 ~~~~~~
 
-A write carries one beat. It is accepted in a cycle in which ``wr_valid_i`` and ``wr_ready_o`` are both high, encoded and registered, and written on the pins in the next cycle. ``wr_ready_o`` is low when a read was requested on the write's sub-bank in the same cycle or in the one before, because that read owns the pins in the next cycle. It is also low in reset and in the first cycle after it. It depends on ``rd_valid_i``, ``rd_i`` and the set of ``wr_i``, never on ``wr_valid_i``. The writer must hold ``wr_valid_i`` and ``wr_i`` until the write is accepted.
+A write carries one beat. It is accepted in a cycle in which ``wr_valid_i`` and ``wr_ready_o`` are both high, encoded and registered, put on the wrapper pins in the next cycle and written into the macro one cycle later. Reads and writes pass the distribution stage in the same order. ``wr_ready_o`` is low when a read was requested on the write's sub-bank in the same cycle or in the one before, because that read owns the pins in the next cycle. It is also low in reset and in the first cycle after it. It depends on ``rd_valid_i``, ``rd_i`` and the set of ``wr_i``, never on ``wr_valid_i``. The writer must hold ``wr_valid_i`` and ``wr_i`` until the write is accepted.
 
 A read requested in or after the cycle in which a write of the same beat is accepted returns the written data. A read requested earlier returns the old data.
 
@@ -130,7 +134,7 @@ Scrub
 
 A beat with a single- or double-bit error is rewritten through a two-entry scrub queue. The entry is taken in the response cycle and holds set, way, beat, the corrected data and the poison bits, which mark the uncorrectable words and the words that were already poisoned. An entry is written when its sub-bank's pins are free in the next cycle, that is when no read owns them and no tracker write was accepted for that sub-bank in the same cycle. Tracker writes therefore come first.
 
-A tracker write of the same beat supersedes a correction. An entry is dropped when such a write is accepted, and a read whose pin cycle came before the write lands does not enqueue at all. When the queue is full the correction is dropped and the error stays stored, so the next read of the beat finds and records it again.
+A tracker write of the same beat supersedes a correction. An entry is dropped when such a write is accepted, and a read whose pin cycle came before the write lands does not enqueue at all. An entry is taken only when a slot is free at the start of the response cycle, so an entry leaving in that cycle makes no room. When both slots are taken the correction is dropped and the error stays stored, so the next read of the beat finds and records it again.
 
 Memory interface
 ----------------
@@ -174,7 +178,7 @@ The buffer holds ``WB_ENTRIES`` (16) lines in flops. ``wb_free_o`` is a register
      - address issue
      - the entry is in the W order queue
 
-A tracker beat and an array beat of the same beat in the same cycle also leave the tracker's data. A release with ``drop`` set frees the entry at once without a write. A release, with or without ``drop``, must come after the array beats read into the entry have arrived, because a late array beat would land in a freed or reused entry. The tracker releases only after its snoops have completed, which is always later than the array read four cycles after allocation.
+A tracker beat and an array beat of the same beat in the same cycle also leave the tracker's data. A release with ``drop`` set frees the entry at once without a write. A release, with or without ``drop``, must come after the array beats read into the entry have arrived, because a late array beat would land in a freed or reused entry. The tracker releases only after its snoops have completed, which is always later than the array beats, four and five cycles after allocation.
 
 Writes and the write table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +228,7 @@ Throughput
      - 0.4 a cycle
      - 1 a cycle
    * - writeback buffer
-     - about 8 cycles per line (array beats 3 and 4 cycles after allocation, issue, two W beats), 3 to 4 entries
+     - about 9 cycles per line (array beats 4 and 5 cycles after allocation, issue, two W beats), 3 to 4 entries
      - 16 entries
    * - write table
      - address issue to B response plus one cycle, 0.4 x 100 = 40 entries at a write latency of 100 cycles
@@ -252,6 +256,6 @@ Two self-checking Verilator testbenches are kept in ``dv/unit/mem``. Both print 
      - AXI slave model with random ready, random latency, out-of-order B, interleaved R and SLVERR or DECERR on either beat, against random fills, allocations, array and tracker beats in either order, releases and drops on a pool of 20 lines. It checks every AXI field, the W data and poison against the allocation order of each line, fill beats, victim-before-fill and one write per line at the slave, ``lines_o`` every cycle, error records, drain, a reset in mid-traffic with a request in the first cycle after it, and a streaming phase of 0.4 victims a cycle at a fixed write latency of 100 cycles.
    * - ``tb_sol_data``
      - reduced (``SOL_LLC_SET_BITS`` = 4)
-     - random reads two cycles apart and held writes with poison on 48 beats, single- and double-bit errors injected through the backdoor and judged against the stored code at each read's pin cycle. It checks response timing and destination, data, poison, error records, ``wr_ready_o`` against the sub-bank rule, ``wr_wait_o``, that every macro write is a tracker write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, and a reset in mid-traffic with a read and a write presented in the first cycle after it, where the read is served and the write is accepted one cycle later.
+     - random reads two cycles apart and held writes with poison on 48 beats, single- and double-bit errors injected through the backdoor and judged against the stored code in the cycle in which each read is on the macro pins. It checks response timing and destination, data, poison, error records, ``wr_ready_o`` against the sub-bank rule, ``wr_wait_o``, that every macro write is a tracker write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, and a reset in mid-traffic with a read and a write presented in the first cycle after it, where the read is served and the write is accepted one cycle later.
 
-``tb_sol_mem`` passed on seeds 1 to 8 and ``tb_sol_data`` on seeds 1 to 8. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. Synthesis and timing of the two units have not been run.
+With the distribution stage, ``tb_sol_mem`` passed on seeds 1 and 2 and ``tb_sol_data`` on seeds 1 and 6. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. Synthesis and timing of the two units have not been run.

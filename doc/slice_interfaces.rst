@@ -9,7 +9,7 @@ Ingress and slice
 Requests
 ~~~~~~~~
 
-A slice has one credit per tracker that it offers to core requests. Credits start at zero after reset. The tracker unit returns one credit per cycle at most (``credit_o``), after initialization and whenever a tracker is freed and no internal request waits for it. The ingress sends a request (``req_valid_i``, ``slc_req_t``) only against a credit, so the slice never refuses one. A request is allocated to a tracker in the cycle after it arrives.
+A slice has one credit per tracker that it offers to core requests. Credits start at zero after reset. The tracker unit returns one credit per cycle at most (``credit_o``), after initialization and whenever a tracker is freed and no internal request waits for it. A tracker is freed in the cycle of its delivery report, and ``credit_o`` can follow ``deliver_i`` combinationally in the same cycle. The ingress sends a request (``req_valid_i``, ``slc_req_t``) only against a credit, so the slice never refuses one. A request is allocated to a tracker in the cycle after it arrives.
 
 Write data
 ~~~~~~~~~~
@@ -143,7 +143,7 @@ Replay. ``RES_REPLAY`` means the operation changed nothing (line compare hit, or
 Data array
 ----------
 
-The tag pipeline issues data reads (``data_rd_valid_o``, ``data_rd_t``) from stage u+5 for operations whose result has ``data_read`` set and for victims read into a writeback entry. A read occupies its sub-bank (set[1:0]) for the two cycles after the request, one beat each, and the response port carries one beat per cycle. The pipeline therefore never issues two read-capable operations less than two cycles apart, whatever their banks. Read data (``data_rsp_t``) appears at a fixed latency of three cycles per beat after the request, beat 0 first. It goes to the destination named in the request (a tracker's line buffer or a writeback entry).
+The tag pipeline issues data reads (``data_rd_valid_o``, ``data_rd_t``) from stage u+5 for operations whose result has ``data_read`` set and for victims read into a writeback entry. A read occupies its sub-bank (set[1:0]) for the two cycles after the request, one beat each, and the response port carries one beat per cycle. The pipeline therefore never issues two read-capable operations less than two cycles apart, whatever their banks. Read data (``data_rsp_t``) appears at a fixed latency, beat 0 four cycles and beat 1 five cycles after the request. It goes to the destination named in the request (a tracker's line buffer or a writeback entry).
 
 Writes (``data_wr_t``, one beat) come from the tracker unit with a valid/ready handshake. A write that meets a read on its sub-bank waits. ``wr_wait_o[b]`` is set while a write to sub-bank b has waited more than four cycles, and the pipeline then issues no read-capable operation to bank b until it clears.
 

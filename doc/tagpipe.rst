@@ -96,7 +96,7 @@ An operation granted in cycle u passes these stages. The stage registers double 
      - tag and directory RAM read, location records compared with the set
    * - u+2
      - output
-     - RAM wrapper output register, lock masks merged
+     - RAM wrapper output register, lock masks merged, forwarding sets compared
    * - u+3
      - lookup
      - forwarding, SECDED decode of 32 entries, tag and directory compare, candidate classes, replacement choice
@@ -131,7 +131,7 @@ Relocation slots will be granted ahead of the trackers and the maintenance walke
 Forwarding
 ~~~~~~~~~~
 
-An operation reads the RAM at the edge ending u+1. Operations on the same row granted at u-3 and u-4 write their rows after that edge, so the lookup stage takes their rows from the write register (granted at u-3) and from its one-cycle-old copy (granted at u-4). Operations granted at u-5 cannot share the bank, and older ones have written before the read. At most one of the two registers can match, because operations on one directory row are at least three cycles apart. A cancelled operation does not load the write register, so it forwards nothing. The rows are forwarded encoded and pass the same decoder as RAM data.
+An operation reads the RAM at the edge ending u+1. Operations on the same row granted at u-3 and u-4 write their rows after that edge, so the lookup stage takes their rows from the write register (granted at u-3) and from its one-cycle-old copy (granted at u-4). Operations granted at u-5 cannot share the bank, and older ones have written before the read. At most one of the two registers can match, because operations on one directory row are at least three cycles apart. The set compares that choose the forwarded row and the claimed ways are made in the output stage, against the operation in the check stage and the write register, which hold these two operations one cycle later. The lookup stage then only gates them with the write register's valid bit. A cancelled operation does not load the write register, so it forwards nothing. The rows are forwarded encoded and pass the same decoder as RAM data.
 
 Locks
 ~~~~~
@@ -260,7 +260,7 @@ A single-bit error is corrected, and the corrected entry is written back by the 
 
 A quarantined tag entry is never matched, chosen or targeted. A ``TP_READ`` that misses in a set holding one returns ``poison_err`` with ``RES_DONE`` and changes nothing, and counts as a miss. A ``TP_WRITEBACK`` from the owner of a line whose tag is quarantined frees the directory entry and returns ``stale``, because the data has no place left.
 
-A quarantined directory entry marks its directory set. The row itself counts as marked while it holds a quarantined entry, which covers the operation that finds the error. The unit also records up to four marked sets and marks the whole slice when a fifth arrives. Only reset clears these records. In a marked set, a line that hits in the LLC with its private bit set but has no directory entry has lost its entry, and any other core may hold it. The unit then acts as follows.
+A quarantined directory entry marks its directory set. The row itself counts as marked while it holds a quarantined entry, which covers the operation that finds the error. The unit also records up to four marked sets and marks the whole slice when a fifth arrives. A record is taken from the directory write register, one cycle after the row is written, so that the line compare's cancel does not reach the records. Until then the quarantined entry in the written or forwarded row marks the set. Only reset clears these records. In a marked set, a line that hits in the LLC with its private bit set but has no directory entry has lost its entry, and any other core may hold it. The unit then acts as follows.
 
 * ``TP_READ`` of any kind sends SnpInvalidate to all other cores, grants E, allocates the entry with the requester as exclusive owner and sets the LLC dirty bit. The entry is rebuilt by invalidation instead of from SnpDowngrade answers, so a ReadShared in this case costs the other sharers their copies.
 * ``TP_WRITEBACK`` is accepted as from the owner. The data goes into the LLC, the dirty bit is set and the private bit cleared. A stale WriteBack cannot reach this case, because the operation that took ownership away also allocated an entry or cleared the private bit.

@@ -2,9 +2,7 @@
 
 module sol_data
   import sol_pkg::*;
-#(
-    parameter int unsigned SLICE_ID = 0
-) (
+(
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     rd_valid_i,
@@ -46,10 +44,14 @@ module sol_data
   data_rd_t                                      follow_q;
   logic       [       BANKS-1:0]                 read_next;
 
-  // read stages: on the pins, in the macro, in the wrapper register
+  // read stages: on the wrapper pins, on the macro pins, in the macro, in the group register
   logic                                          issue_valid_q;
   data_rd_t                                      issue_q;
   logic                                          issue_beat_q;
+  logic                                          dist_valid_q;
+  data_rd_t                                      dist_q;
+  logic                                          dist_beat_q;
+  logic                                          dist_stale_q;
   logic                                          macro_valid_q;
   data_rd_t                                      macro_q;
   logic                                          macro_beat_q;
@@ -59,6 +61,7 @@ module sol_data
   logic                                          out_beat_q;
   logic                                          out_stale_q;
   key_t                                          issue_key;
+  key_t                                          dist_key;
   key_t                                          macro_key;
   key_t                                          out_key;
 
@@ -69,6 +72,7 @@ module sol_data
   logic                                          write_refused;
   logic       [  DATA_ROW_W-1:0]                 write_code;
   logic       [       BANKS-1:0]                 write_to;
+  logic       [       BANKS-1:0]                 write_here;
   logic       [      WAIT_W-1:0]                 wait_count_q;
   logic       [       BANKS-1:0]                 wait_q;
 
@@ -79,11 +83,13 @@ module sol_data
   logic       [ SCRUB_DEPTH-1:0]                 scrub_cancel;
   logic       [ SCRUB_DEPTH-1:0]                 scrub_eligible;
   logic       [ SCRUB_DEPTH-1:0]                 scrub_issue;
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_free;
   logic       [ SCRUB_DEPTH-1:0]                 scrub_slot;
-  data_wr_t                                      scrub_pick;
-  key_t                                          scrub_pick_key;
-  logic       [  DATA_ROW_W-1:0]                 scrub_code;
+  logic       [ SCRUB_DEPTH-1:0][DATA_ROW_W-1:0] scrub_code;
   logic       [       BANKS-1:0]                 scrub_to;
+  logic       [       BANKS-1:0]                 scrub_here;
+  row_t       [       BANKS-1:0]                 scrub_row;
+  logic       [       BANKS-1:0][DATA_ROW_W-1:0] scrub_bank_code;
   logic                                          scrub_enqueue;
   data_wr_t                                      scrub_entry;
 
@@ -145,6 +151,10 @@ module sol_data
       issue_valid_q <= 1'b0;
       issue_q       <= '0;
       issue_beat_q  <= 1'b0;
+      dist_valid_q  <= 1'b0;
+      dist_q        <= '0;
+      dist_beat_q   <= 1'b0;
+      dist_stale_q  <= 1'b0;
       macro_valid_q <= 1'b0;
       macro_q       <= '0;
       macro_beat_q  <= 1'b0;
@@ -157,10 +167,14 @@ module sol_data
       issue_valid_q <= rd_valid_i || follow_valid_q;
       issue_q       <= rd_valid_i ? rd_i : follow_q;
       issue_beat_q  <= !rd_valid_i;
-      macro_valid_q <= issue_valid_q;
-      macro_q       <= issue_q;
-      macro_beat_q  <= issue_beat_q;
-      macro_stale_q <= write_accept && issue_key == write_key;
+      dist_valid_q  <= issue_valid_q;
+      dist_q        <= issue_q;
+      dist_beat_q   <= issue_beat_q;
+      dist_stale_q  <= write_accept && issue_key == write_key;
+      macro_valid_q <= dist_valid_q;
+      macro_q       <= dist_q;
+      macro_beat_q  <= dist_beat_q;
+      macro_stale_q <= dist_stale_q || (write_accept && dist_key == write_key);
       out_valid_q   <= macro_valid_q;
       out_q         <= macro_q;
       out_beat_q    <= macro_beat_q;
@@ -169,6 +183,7 @@ module sol_data
   end
 
   assign issue_key = key_of(issue_q.set, issue_q.way, issue_beat_q);
+  assign dist_key = key_of(dist_q.set, dist_q.way, dist_beat_q);
   assign macro_key = key_of(macro_q.set, macro_q.way, macro_beat_q);
   assign out_key = key_of(out_q.set, out_q.way, out_beat_q);
 
@@ -181,7 +196,8 @@ module sol_data
 
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      write_to[bank] = write_accept && write_bank == bank_t'(bank);
+      write_here[bank] = wr_valid_i && active_q && write_bank == bank_t'(bank);
+      write_to[bank]   = write_here[bank] && !read_next[bank];
     end
   end
 
@@ -234,27 +250,39 @@ module sol_data
   end
 
   always_comb begin
-    scrub_pick = scrub_q[0];
-    for (int unsigned slot = 0; slot < SCRUB_DEPTH; slot++) begin
-      if (scrub_issue[slot]) begin
-        scrub_pick = scrub_q[slot];
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      scrub_to[bank] = 1'b0;
+      for (int unsigned slot = 0; slot < SCRUB_DEPTH; slot++) begin
+        scrub_to[bank] |= scrub_issue[slot] && scrub_key[slot][ROW_W+:BANK_W] == bank_t'(bank);
       end
     end
   end
 
-  assign scrub_pick_key = key_of(scrub_pick.set, scrub_pick.way, scrub_pick.beat);
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      scrub_to[bank] = |scrub_issue && scrub_pick_key[ROW_W+:BANK_W] == bank_t'(bank);
-    end
+  for (genvar slot = 0; slot < SCRUB_DEPTH; slot++) begin : gen_scrub_enc
+    sol_data_ecc_enc u_scrub_enc (
+        .data_i  (scrub_q[slot].data),
+        .poison_i(scrub_q[slot].poison),
+        .code_o  (scrub_code[slot])
+    );
   end
 
-  sol_data_ecc_enc u_scrub_enc (
-      .data_i  (scrub_pick.data),
-      .poison_i(scrub_pick.poison),
-      .code_o  (scrub_code)
-  );
+  // Row and code of the first entry of each sub-bank, taken from registers only. A scrub that
+  // goes to a sub-bank is always its first entry, because the read, the write and a cancel
+  // that keep one entry of a sub-bank out keep all of them out.
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      scrub_here[bank]      = 1'b0;
+      scrub_row[bank]       = scrub_key[0][ROW_W-1:0];
+      scrub_bank_code[bank] = scrub_code[0];
+      for (int slot = SCRUB_DEPTH - 1; slot >= 0; slot--) begin
+        if (scrub_valid_q[slot] && scrub_key[slot][ROW_W+:BANK_W] == bank_t'(bank)) begin
+          scrub_here[bank]      = 1'b1;
+          scrub_row[bank]       = scrub_key[slot][ROW_W-1:0];
+          scrub_bank_code[bank] = scrub_code[slot];
+        end
+      end
+    end
+  end
 
   // scrub enqueue
   // with the queue full the correction is dropped and the error is found again on the next read
@@ -268,15 +296,18 @@ module sol_data
           poison: fixed_poison
       };
 
+  // the slot comes from the registers alone, so an entry leaving in this cycle makes no room
   always_comb begin
-    scrub_slot = '0;
+    scrub_free = '0;
     for (int slot = SCRUB_DEPTH - 1; slot >= 0; slot--) begin
-      if (!scrub_valid_q[slot] || scrub_issue[slot] || scrub_cancel[slot]) begin
-        scrub_slot = '0;
-        scrub_slot[slot] = scrub_enqueue;
+      if (!scrub_valid_q[slot]) begin
+        scrub_free = '0;
+        scrub_free[slot] = 1'b1;
       end
     end
   end
+
+  assign scrub_slot = scrub_enqueue ? scrub_free : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,7 +319,7 @@ module sol_data
 
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < SCRUB_DEPTH; slot++) begin
-      if (scrub_slot[slot]) begin
+      if (scrub_free[slot] && out_error) begin
         scrub_q[slot] <= scrub_entry;
       end
     end
@@ -306,29 +337,31 @@ module sol_data
         pin_we_q[bank]  <= !read_next[bank] && (write_to[bank] || scrub_to[bank]);
         if (read_next[bank]) begin
           pin_addr_q[bank] <= next_read_row;
-        end else if (write_to[bank]) begin
+        end else if (write_here[bank]) begin
           pin_addr_q[bank] <= write_key[ROW_W-1:0];
-        end else if (scrub_to[bank]) begin
-          pin_addr_q[bank] <= scrub_pick_key[ROW_W-1:0];
+        end else if (scrub_here[bank]) begin
+          pin_addr_q[bank] <= scrub_row[bank];
         end
       end
     end
   end
 
+  // write data is loaded whether or not a read takes the pins, so no read reaches these registers
   always_ff @(posedge clk_i) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (write_to[bank]) begin
+      if (write_here[bank]) begin
         pin_wdata_q[bank] <= write_code;
-      end else if (scrub_to[bank]) begin
-        pin_wdata_q[bank] <= scrub_code;
+      end else if (scrub_here[bank]) begin
+        pin_wdata_q[bank] <= scrub_bank_code[bank];
       end
     end
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     sol_ram_1p #(
-        .WIDTH(DATA_ROW_W),
-        .DEPTH(ROWS)
+        .WIDTH     (DATA_ROW_W),
+        .DEPTH     (ROWS),
+        .DISTRIBUTE(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -397,7 +430,6 @@ module sol_data
   assign err_o = err_q;
 
   // assertions
-  `SOL_ASSERT_INIT(slice_id_in_range, SLICE_ID < NUM_SLICES)
   `SOL_ASSERT_INIT(rows_power_of_two, ROWS == 1 << ROW_W)
   `SOL_ASSERT_INIT(syndrome_fits, DATA_ECC_W <= SYNDROME_W)
 
@@ -429,13 +461,13 @@ module sol_data
                 rst_ni)
   end
 
-  `SOL_ASSERT(beat0_timing, rd_valid_i |-> ##3 rsp_valid_o && !rsp_o.beat, clk_i, rst_ni)
-  `SOL_ASSERT(beat1_timing, rd_valid_i |-> ##4 rsp_valid_o && rsp_o.beat, clk_i, rst_ni)
-  `SOL_ASSERT(beat0_dest, rsp_valid_o && !rsp_o.beat |-> rsp_o.dest_id == $past(rd_i.dest_id, 3),
+  `SOL_ASSERT(beat0_timing, rd_valid_i |-> ##4 rsp_valid_o && !rsp_o.beat, clk_i, rst_ni)
+  `SOL_ASSERT(beat1_timing, rd_valid_i |-> ##5 rsp_valid_o && rsp_o.beat, clk_i, rst_ni)
+  `SOL_ASSERT(beat0_dest, rsp_valid_o && !rsp_o.beat |-> rsp_o.dest_id == $past(rd_i.dest_id, 4),
               clk_i, rst_ni)
-  `SOL_ASSERT(beat1_dest, rsp_valid_o && rsp_o.beat |-> rsp_o.dest_id == $past(rd_i.dest_id, 4),
+  `SOL_ASSERT(beat1_dest, rsp_valid_o && rsp_o.beat |-> rsp_o.dest_id == $past(rd_i.dest_id, 5),
               clk_i, rst_ni)
-  `SOL_ASSERT(response_after_read, rsp_valid_o |-> $past(rd_valid_i, 3) || $past(rd_valid_i, 4),
+  `SOL_ASSERT(response_after_read, rsp_valid_o |-> $past(rd_valid_i, 4) || $past(rd_valid_i, 5),
               clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(rsp_known, rsp_valid_o ? rsp_o : '0, clk_i, rst_ni)
 
@@ -446,9 +478,13 @@ module sol_data
   `SOL_ASSERT(scrub_issue_onehot, $onehot0(scrub_issue), clk_i, rst_ni)
   `SOL_ASSERT(scrub_issue_from_entry, (scrub_issue & ~scrub_valid_q) == '0, clk_i, rst_ni)
   `SOL_ASSERT(scrub_slot_onehot, $onehot0(scrub_slot), clk_i, rst_ni)
-  `SOL_ASSERT(scrub_slot_free, (scrub_slot & scrub_valid_q & ~scrub_issue & ~scrub_cancel) == '0,
-              clk_i, rst_ni)
+  `SOL_ASSERT(scrub_slot_free, (scrub_slot & scrub_valid_q) == '0, clk_i, rst_ni)
   `SOL_ASSERT(scrub_only_after_error, scrub_slot != '0 |-> scrub_enqueue, clk_i, rst_ni)
+  for (genvar slot = 0; slot < SCRUB_DEPTH; slot++) begin : gen_scrub_check
+    `SOL_ASSERT(scrub_first_of_bank,
+                scrub_issue[slot] |-> scrub_row[scrub_key[slot][ROW_W+:BANK_W]] == scrub_key[slot][ROW_W-1:0],
+                clk_i, rst_ni)
+  end
   `SOL_COVER(scrub_queue_full, scrub_enqueue && scrub_slot == '0, clk_i, rst_ni)
   `SOL_COVER(scrub_cancelled, scrub_cancel != '0, clk_i, rst_ni)
 

@@ -15,7 +15,8 @@ module sol_dir
     input logic     read_valid_i,
     input dir_set_t read_dir_set_i,
 
-    // lookup, three cycles after issue
+    // lookup, three cycles after issue, and the line of the operation a cycle behind it
+    input  line_t        next_line_i,
     input  logic         look_valid_i,
     input  line_t        look_line_i,
     input  dir_way_vec_t lock_i,
@@ -42,6 +43,7 @@ module sol_dir
 
   pending_t wr_q;
   pending_t hist_q;
+  logic mark_q;
   dir_row_t wr_row_q;
   dir_row_t hist_row_q;
   dir_row_t write_row;
@@ -85,11 +87,25 @@ module sol_dir
     `SOL_ASSERT(no_read_while_written, !(read && (write || init)), clk_i, rst_ni)
   end
 
-  // forwarding from the two rows written after this row was read
+  // Forwarding from the two rows written after this row was read. The sets are compared a
+  // cycle early, against the operations that will be in the write register and its copy.
+  logic fwd_wr_q;
+  logic fwd_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_wr_q   <= 1'b0;
+      fwd_hist_q <= 1'b0;
+    end else begin
+      fwd_wr_q   <= write_dir_set_i == line_dir_set(next_line_i);
+      fwd_hist_q <= wr_q.valid && wr_q.dir_set == line_dir_set(next_line_i);
+    end
+  end
+
   always_comb begin
-    if (wr_q.valid && wr_q.dir_set == look_dir_set) begin
+    if (wr_q.valid && fwd_wr_q) begin
       look_row = wr_row_q;
-    end else if (hist_q.valid && hist_q.dir_set == look_dir_set) begin
+    end else if (fwd_hist_q) begin
       look_row = hist_row_q;
     end else begin
       look_row = bank_rdata[look_dir_set[BANK_W-1:0]];
@@ -201,7 +217,7 @@ module sol_dir
     mark_room  = 1'b0;
     mark_slot  = 0;
     for (int m = MARKED_SETS - 1; m >= 0; m--) begin
-      mark_known |= marked_q[m].valid && marked_q[m].dir_set == write_dir_set_i;
+      mark_known |= marked_q[m].valid && marked_q[m].dir_set == wr_q.dir_set;
       if (!marked_q[m].valid) begin
         mark_room = 1'b1;
         mark_slot = m;
@@ -209,14 +225,25 @@ module sol_dir
     end
   end
 
+  // The record is taken from the write register, a cycle after the row write is decided,
+  // which keeps the line compare's cancel out of it. Until then the quarantined entry in the
+  // written or forwarded row marks the set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= 1'b0;
+    end else begin
+      mark_q <= write_mark_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       marked_q       <= '0;
       marked_whole_q <= 1'b0;
-    end else if (write_valid_i && write_mark_i && !mark_known) begin
+    end else if (wr_q.valid && mark_q && !mark_known) begin
       if (mark_room) begin
         marked_q[mark_slot].valid   <= 1'b1;
-        marked_q[mark_slot].dir_set <= write_dir_set_i;
+        marked_q[mark_slot].dir_set <= wr_q.dir_set;
       end else begin
         marked_whole_q <= 1'b1;
       end
@@ -229,6 +256,10 @@ module sol_dir
   `SOL_ASSERT(victim_entry_unlocked,
               look_valid_i && look_o.victim_valid |-> victim_candidates[look_o.victim_way], clk_i,
               rst_ni)
+  `SOL_ASSERT(
+      forward_match_early,
+      look_valid_i |-> fwd_wr_q == (wr_q.dir_set == look_dir_set) && fwd_hist_q == (hist_q.valid && hist_q.dir_set == look_dir_set),
+      clk_i, rst_ni)
   `SOL_ASSERT(
       forward_sources_exclusive,
       look_valid_i |-> !(wr_q.valid && wr_q.dir_set == look_dir_set && hist_q.valid && hist_q.dir_set == look_dir_set),

@@ -2,9 +2,7 @@
 
 module sol_mem
   import sol_pkg::*;
-#(
-    parameter int unsigned SLICE_ID = 0
-) (
+(
     input  logic                            clk_i,
     input  logic                            rst_ni,
     output logic                            m_axi_awvalid_o,
@@ -52,6 +50,7 @@ module sol_mem
   logic     [MEM_LINES-1:0] line_match;
   logic                     ar_conflict;
   logic                     ar_take;
+  logic                     ar_load;
   logic                     ar_valid_q;
   mem_ar_t                  ar_q;
   line_t    [ TRACKERS-1:0] read_line_q;
@@ -130,21 +129,31 @@ module sol_mem
   assign ar_ready_o = active_q && (!ar_valid_q || m_axi_arready_i) && !ar_conflict;
   assign ar_take = ar_valid_i && ar_ready_o;
 
+  // The request fields are loaded whenever the register is free, also for a request that is
+  // refused, so the late conflict check reaches only the valid bit.
+  assign ar_load = ar_valid_i && (!ar_valid_q || m_axi_arready_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-      ar_q       <= '0;
     end else if (ar_take) begin
       ar_valid_q <= 1'b1;
-      ar_q       <= ar_i;
     end else if (m_axi_arready_i) begin
       ar_valid_q <= 1'b0;
     end
   end
 
-  // kept per tracker for the error log only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_q <= '0;
+    end else if (ar_load) begin
+      ar_q <= ar_i;
+    end
+  end
+
+  // kept per tracker for the error log only, a refused request holds the same line
   always_ff @(posedge clk_i) begin
-    if (ar_take) begin
+    if (ar_load) begin
       read_line_q[ar_i.tracker] <= ar_i.line;
     end
   end
@@ -250,7 +259,6 @@ module sol_mem
   assign err_o = err_q;
 
   // parameters
-  `SOL_ASSERT_INIT(slice_id_in_range, SLICE_ID < NUM_SLICES)
   `SOL_ASSERT_INIT(tracker_ids_fit, TRACKERS <= 1 << AXI_ID_W)
 
   // fill requests

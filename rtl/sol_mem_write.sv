@@ -51,6 +51,7 @@ module sol_mem_write
   beat_data_t [ WB_ENTRIES-1:0][BEATS-1:0] wb_data_q;
   poison_t    [ WB_ENTRIES-1:0][BEATS-1:0] wb_poison_q;
   logic       [    COUNT_W-1:0]            free_count_q;
+  logic       [    COUNT_W-1:0]            free_left;
 
   // buffer events
   wb_vec_t                                 alloc;
@@ -154,7 +155,8 @@ module sol_mem_write
 
   assign freed = release_drop | sent_out;
 
-  // buffer state
+  // Buffer state. The lowest free entry takes the allocation's fields in every cycle and only
+  // its valid bit follows wb_alloc_valid_i, which arrives late in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q    <= '0;
@@ -167,8 +169,8 @@ module sol_mem_write
       wb_after_q    <= '0;
     end else begin
       for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
-        if (alloc[entry]) begin
-          wb_valid_q[entry]    <= 1'b1;
+        if (alloc_lowest[entry]) begin
+          wb_valid_q[entry]    <= wb_alloc_valid_i;
           wb_line_q[entry]     <= wb_alloc_i.line;
           wb_auto_q[entry]     <= wb_alloc_i.auto_release;
           wb_released_q[entry] <= 1'b0;
@@ -209,11 +211,13 @@ module sol_mem_write
   end
 
   // free count
+  assign free_left = free_count_q + COUNT_W'($countones(freed));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_count_q <= COUNT_W'(WB_ENTRIES);
     end else begin
-      free_count_q <= free_count_q - COUNT_W'(|alloc) + COUNT_W'($countones(freed));
+      free_count_q <= |alloc ? free_left - 1'b1 : free_left;
     end
   end
 

@@ -3,9 +3,7 @@
 module sol_tagpipe
   import sol_pkg::*;
   import sol_tagpipe_pkg::*;
-#(
-    parameter int unsigned SLICE_ID = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -198,6 +196,31 @@ module sol_tagpipe
     `SOL_ASSERT(no_read_while_written, !(read && (write || init_busy_q)), clk_i, rst_ni)
   end
 
+  // Matches against the write register and its copy, compared a cycle early against the
+  // operations that will be there during the lookup
+  logic fwd_wr_q;
+  logic fwd_hist_q;
+  logic fwd_dir_wr_q;
+  logic fwd_dir_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_wr_q       <= 1'b0;
+      fwd_hist_q     <= 1'b0;
+      fwd_dir_wr_q   <= 1'b0;
+      fwd_dir_hist_q <= 1'b0;
+    end else begin
+      fwd_wr_q <= line_set(chk_q.op.line) == line_set(out_op_q.line);
+      fwd_hist_q <= wr_q.valid && wr_q.set == line_set(out_op_q.line);
+      fwd_dir_wr_q <= line_dir_set(chk_q.op.line) == line_dir_set(out_op_q.line);
+      fwd_dir_hist_q <= wr_q.valid && line_dir_set(
+          line_t'(wr_q.set)
+      ) == line_dir_set(
+          out_op_q.line
+      );
+    end
+  end
+
   // lookup, with the rows written after this one was read forwarded in
   tag_row_t     look_row;
   way_vec_t     claim_llc_lock;
@@ -207,9 +230,9 @@ module sol_tagpipe
   dir_look_t    dir_look;
 
   always_comb begin
-    if (wr_q.valid && wr_q.set == cmp_set) begin
+    if (wr_q.valid && fwd_wr_q) begin
       look_row = wr_row_q;
-    end else if (hist_q.valid && hist_q.set == cmp_set) begin
+    end else if (fwd_hist_q) begin
       look_row = hist_row_q;
     end else begin
       look_row = bank_rdata[set_bank(cmp_set)];
@@ -221,16 +244,16 @@ module sol_tagpipe
   always_comb begin
     claim_llc_lock = '0;
     claim_dir_lock = '0;
-    if (wr_q.valid && wr_q.llc_valid && wr_q.set == cmp_set) begin
+    if (wr_q.valid && wr_q.llc_valid && fwd_wr_q) begin
       claim_llc_lock[wr_q.way] = 1'b1;
     end
-    if (hist_q.valid && hist_q.llc_valid && hist_q.set == cmp_set) begin
+    if (hist_q.llc_valid && fwd_hist_q) begin
       claim_llc_lock[hist_q.way] = 1'b1;
     end
-    if (wr_q.valid && wr_q.dir_valid && line_dir_set(line_t'(wr_q.set)) == cmp_dir_set) begin
+    if (wr_q.valid && wr_q.dir_valid && fwd_dir_wr_q) begin
       claim_dir_lock[wr_q.dir_way] = 1'b1;
     end
-    if (hist_q.valid && hist_q.dir_valid && line_dir_set(line_t'(hist_q.set)) == cmp_dir_set) begin
+    if (hist_q.dir_valid && fwd_dir_hist_q) begin
       claim_dir_lock[hist_q.dir_way] = 1'b1;
     end
   end
@@ -259,6 +282,7 @@ module sol_tagpipe
       .init_row_i        (dir_row_addr_t'(init_row_q)),
       .read_valid_i      (read_valid_q),
       .read_dir_set_i    (line_dir_set(read_op_q.line)),
+      .next_line_i       (out_op_q.line),
       .look_valid_i      (cmp_valid_q),
       .look_line_i       (cmp_op_q.line),
       .lock_i            (record_dir_lock | claim_dir_lock),
@@ -411,13 +435,17 @@ module sol_tagpipe
   assign unused_cfg = ^{cfg_i.slices, cfg_i.reloc_limit, cfg_i.snoop_timeout};
 
   // checks
-  `SOL_ASSERT_INIT(slice_id_in_range, SLICE_ID < NUM_SLICES)
   `SOL_ASSERT(classic_policy_only, init_done_o |-> cfg_i.incl == POLICY_CLASSIC, clk_i, rst_ni)
   `SOL_ASSERT(init_done_stays, init_done_o |=> init_done_o, clk_i, rst_ni)
   `SOL_ASSERT(no_issue_during_init, !init_done_o |-> !grant_valid, clk_i, rst_ni)
   `SOL_ASSERT(forward_sources_exclusive,
               cmp_valid_q |-> !(wr_q.valid && hist_q.valid && line_dir_set(line_t'(wr_q.set)
               ) == cmp_dir_set && line_dir_set(line_t'(hist_q.set)) == cmp_dir_set), clk_i, rst_ni)
+  `SOL_ASSERT(
+      forward_match_early,
+      cmp_valid_q |-> fwd_wr_q == (wr_q.set == cmp_set) && fwd_hist_q == (hist_q.valid && hist_q.set == cmp_set) && fwd_dir_wr_q == (line_dir_set(
+      line_t'(wr_q.set)) == cmp_dir_set) && fwd_dir_hist_q == (hist_q.valid && line_dir_set(
+      line_t'(hist_q.set)) == cmp_dir_set), clk_i, rst_ni)
   `SOL_ASSERT(data_read_spacing, data_rd_valid_o && $past(data_rd_valid_o) |-> $past
                                  (data_rd_o.set[BANK_W-1:0]) != data_rd_o.set[BANK_W-1:0], clk_i,
               rst_ni)

@@ -94,44 +94,49 @@ package sol_tagpipe_pkg;
     dir_way_t dir_way;
   } claim_t;
 
-  // lowest set bit of a 16-bit vector
+  // Lowest set bit of a 16-bit vector. The priority is built from a prefix OR and an encoder
+  // rather than a chain of compares, because it sits on the lookup and decision paths.
   function automatic way_t first_way(way_vec_t vec);
-    way_t way;
+    way_vec_t below;
+    way_vec_t lowest;
+    way_t     way;
+    below[0] = 1'b0;
+    for (int w = 1; w < LLC_WAYS; w++) begin
+      below[w] = below[w-1] | vec[w-1];
+    end
+    lowest = vec & ~below;
     way = '0;
-    for (int w = LLC_WAYS - 1; w >= 0; w--) begin
-      if (vec[w]) begin
-        way = way_t'(w);
-      end
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      way |= lowest[w] ? way_t'(w) : '0;
     end
     return way;
   endfunction
 
   // Tree-PLRU over 16 leaves in heap order (node n has children 2n+1 and 2n+2). A node
   // bit of 1 sends the next victim to the upper half. The walk takes the pointed half
-  // only when it holds a candidate.
+  // only when it holds a candidate. Every node decides at once from the candidates of its
+  // two halves, and the way bits then select along the path.
   function automatic way_t plru_pick(logic [PLRU_W-1:0] state, way_vec_t candidates);
-    way_t        way;
-    int unsigned node;
-    logic        lower_any;
-    logic        upper_any;
-    logic        go_upper;
-    way  = '0;
-    node = 0;
+    logic [2*LLC_WAYS-2:0] any;
+    logic [    PLRU_W-1:0] go_upper;
+    logic [LLC_WAYS/2-1:0] level_go;
+    way_t                  way;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      any[LLC_WAYS-1+w] = candidates[w];
+    end
+    for (int n = LLC_WAYS - 2; n >= 0; n--) begin
+      any[n] = any[2*n+1] | any[2*n+2];
+    end
+    for (int n = 0; n < PLRU_W; n++) begin
+      go_upper[n] = state[n] ? any[2*n+2] : !any[2*n+1];
+    end
+    way = '0;
     for (int level = 0; level < WAY_W; level++) begin
-      lower_any = 1'b0;
-      upper_any = 1'b0;
-      for (int w = 0; w < LLC_WAYS; w++) begin
-        if ((w >> (WAY_W - level)) == (int'(way) >> (WAY_W - level))) begin
-          if (w[WAY_W-1-level]) begin
-            upper_any |= candidates[w];
-          end else begin
-            lower_any |= candidates[w];
-          end
-        end
+      level_go = '0;
+      for (int k = 0; k < (1 << level); k++) begin
+        level_go[k] = go_upper[(1<<level)-1+k];
       end
-      go_upper = state[node] ? upper_any : !lower_any;
-      way[WAY_W-1-level] = go_upper;
-      node = go_upper ? 2 * node + 2 : 2 * node + 1;
+      way[WAY_W-1-level] = level_go[int'(way)>>(WAY_W-level)];
     end
     return way;
   endfunction

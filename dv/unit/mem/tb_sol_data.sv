@@ -38,6 +38,7 @@ module tb_sol_data;
     poison_t          poison;
     logic [WORDS-1:0] single;
     logic [WORDS-1:0] double;
+    int unsigned      writes;
     int               due;
   } response_t;
 
@@ -60,9 +61,7 @@ module tb_sol_data;
   logic         [BANKS-1:0] wr_wait;
   err_rec_t                 err;
 
-  sol_data #(
-      .SLICE_ID(0)
-  ) dut (
+  sol_data dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .rd_valid_i (rd_valid),
@@ -76,15 +75,24 @@ module tb_sol_data;
       .err_o      (err)
   );
 
-  // sub-bank pins, observed to follow every write into the macros
+  // sub-bank requests, observed in the cycle after the wrapper pins, when the wrapper's own
+  // registers have put them on the macros
   logic [BANKS-1:0]            pin_req;
   logic [BANKS-1:0]            pin_we;
   logic [BANKS-1:0][ROW_W-1:0] pin_addr;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_probe
-    assign pin_req[bank]  = dut.gen_bank[bank].u_ram.req_i;
-    assign pin_we[bank]   = dut.gen_bank[bank].u_ram.we_i;
-    assign pin_addr[bank] = dut.gen_bank[bank].u_ram.addr_i;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pin_req[bank]  <= 1'b0;
+        pin_we[bank]   <= 1'b0;
+        pin_addr[bank] <= '0;
+      end else begin
+        pin_req[bank]  <= dut.gen_bank[bank].u_ram.req_i;
+        pin_we[bank]   <= dut.gen_bank[bank].u_ram.we_i;
+        pin_addr[bank] <= dut.gen_bank[bank].u_ram.addr_i;
+      end
+    end
   end
 
   // results
@@ -97,6 +105,7 @@ module tb_sol_data;
   poison_t                      model_poison    [LOCATIONS];
   logic        [DATA_ROW_W-1:0] clean_code      [LOCATIONS];
   bit                           known           [LOCATIONS];
+  int unsigned                  write_count     [LOCATIONS];
   bit                           scrub_allowed   [LOCATIONS];
   response_t                    pending         [        $];
   response_t                    responses_due   [        $];
@@ -258,22 +267,29 @@ module tb_sol_data;
     end
   endtask
 
-  // a read beat is judged against the stored code at its pin cycle
+  // A read beat returns the data written before it reached the wrapper pins, and its stored
+  // code is judged a cycle later, when it is on the macro pins.
   task automatic observe_reads();
+    for (int index = pending.size() - 1; index >= 0; index--) begin
+      if (pending[index].due == cycle + 1) begin
+        pending[index].data   = model_data[pending[index].location];
+        pending[index].poison = model_poison[pending[index].location];
+        pending[index].writes = write_count[pending[index].location];
+      end
+    end
     for (int index = pending.size() - 1; index >= 0; index--) begin
       if (pending[index].due == cycle) begin
         response_t   expected = pending[index];
         int unsigned location = expected.location;
         pending.delete(index);
-        expected.data   = model_data[location];
-        expected.poison = model_poison[location];
         for (int unsigned word = 0; word < WORDS; word++) begin
           int unsigned flips = word_flips(location, word);
           bit          marked = flips == 2 && flip_syndrome(location, word) == MARK[DATA_ECC_W-1:0];
           expected.single[word] = flips == 1;
           expected.double[word] = flips == 2 && !marked;
+          // a write taken after the read reached the wrapper pins replaces the poisoned word
           if (flips == 2) begin
-            model_poison[location][word] = 1'b1;
+            if (write_count[location] == expected.writes) model_poison[location][word] = 1'b1;
             expected.poison[word] = 1'b1;
           end
           if (flips != 0) scrub_allowed[location] = 1'b1;
@@ -341,9 +357,10 @@ module tb_sol_data;
     write_taken = wr_valid && wr_ready;
     if (wr_valid && wr_ready) begin
       automatic int unsigned location = location_of(wr.set, wr.way, wr.beat);
-      landings.push_back('{set: wr.set, way: wr.way, beat: wr.beat, lands: cycle + 1});
+      landings.push_back('{set: wr.set, way: wr.way, beat: wr.beat, lands: cycle + 2});
       model_data[location]   = wr.data;
       model_poison[location] = wr.poison;
+      write_count[location]++;
       known[location]        = 1'b1;
     end
   endtask
@@ -359,7 +376,7 @@ module tb_sol_data;
         read_beat.dest_id  = rd.dest_id;
         read_beat.beat     = 1'(beat);
         read_beat.location = location + beat;
-        read_beat.due      = cycle + 1 + beat;
+        read_beat.due      = cycle + 2 + beat;
         pending.push_back(read_beat);
       end
       last_read = cycle;
@@ -408,7 +425,11 @@ module tb_sol_data;
     if (traffic && chance(inject_percent)) begin
       int unsigned location = $urandom_range(0, LOCATIONS - 1);
       int unsigned word = $urandom_range(0, WORDS - 1);
-      if (known[location] && !model_poison[location][word] && word_flips(location, word) == 0) begin
+      bit landing = 1'b0;
+      foreach (captures[index]) landing |= captures[index] == location;
+      // a beat whose write has just landed is left alone until its stored code is taken
+      if (known[location] && !model_poison[location][word] && word_flips(location, word) == 0 &&
+          !landing) begin
         logic [DATA_ROW_W-1:0] code = peek(location);
         int unsigned first = $urandom_range(0, DATA_CODE_W - 1);
         code[word*DATA_CODE_W+first] ^= 1'b1;

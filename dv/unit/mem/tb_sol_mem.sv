@@ -116,9 +116,7 @@ module tb_sol_mem;
   mem_line_t       [MEM_LINES-1:0] lines;
   err_rec_t                        err;
 
-  sol_mem #(
-      .SLICE_ID(0)
-  ) dut (
+  sol_mem dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .m_axi_awvalid_o   (awvalid),

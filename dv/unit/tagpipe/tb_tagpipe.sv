@@ -19,7 +19,10 @@ module tb_tagpipe;
   logic clk;
   logic rst_n;
 
-  initial clk = 1'b0;
+  // The clock starts high, so its first falling edge, which runs the models, comes after the
+  // reset is applied. Starting low, a random initial value of one made it fall at time zero
+  // while the reset and init_done still held random values.
+  initial clk = 1'b1;
   always #5 clk = !clk;
 
   cfg_t                         cfg;
@@ -46,9 +49,7 @@ module tb_tagpipe;
   slc_event_t                   event_out;
   err_rec_t                     err;
 
-  sol_tagpipe #(
-      .SLICE_ID(0)
-  ) dut (
+  sol_tagpipe dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
