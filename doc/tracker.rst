@@ -63,12 +63,12 @@ Work in ``ENTRY_SERVE`` is kept in flags that run in parallel: a pending operati
    * - ``OUT_DELIVERED``
      - the core has accepted the response
 
-A tracker frees when it is in ``ENTRY_SERVE`` and ``OUT_DELIVERED`` and nothing it started is outstanding: no operation, snoop, AR, fill beat, array beat, array write, writeback release or WriteBack beat. Because the delivery is registered first, a tracker frees at the earliest in the cycle after ``deliver_i``.
+A tracker frees when it is in ``ENTRY_SERVE``, its response is delivered and nothing it started is outstanding: no operation, snoop, AR, fill beat, array beat, array write, writeback release or WriteBack beat. An array write counts as outstanding until ``sol_data`` has accepted it. A tracker whose work is done when ``deliver_i`` arrives frees in that cycle.
 
 Allocation and credits
 ----------------------
 
-A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 48 credits, and it owes one more for every tracker that frees. It sends one credit per cycle on ``credit_o`` while it owes any. Because the ingress sends only against credits, allocation always finds a free tracker. Internal requests (maintenance by address) are not built. They are to take a freed tracker in ``sol_tracker`` before it is counted as a credit, so that they make progress under full load without a reserved tracker.
+A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 48 credits, and it owes one more for every tracker that frees. It sends one credit per cycle on ``credit_o`` while it owes any or a tracker frees, so a tracker freed while nothing is owed returns its credit in the cycle of its delivery report. Because the ingress sends only against credits, allocation always finds a free tracker. Internal requests (maintenance by address) are not built. They are to take a freed tracker in ``sol_tracker`` before it is counted as a credit, so that they make progress under full load without a reserved tracker.
 
 Line compare and wait chains
 ----------------------------
@@ -84,7 +84,7 @@ A waiter is released when its predecessor frees or, if it waits for the predeces
 Victim check
 ------------
 
-``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters, with the request in the allocation stage, with the request arriving on ``req_i`` and with the secondary line taken from the result of the current cycle. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
+``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters, with the request in the allocation stage, with the request arriving on ``req_i`` and with the secondary line taken from the result of the current cycle. That secondary line is decoded from ``res_i`` directly (a directory victim, or a done result with ``vic_valid``) rather than gathered from the trackers, which keeps the result off the path to ``cam_hit_o``. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
 
 Line buffers
 ------------
@@ -119,7 +119,7 @@ Read hit (ReadShared, ReadUnique, Upgrade served with data)
    1. ``TP_READ`` returns ``RES_DONE`` with ``data_read``, the grant, and ``snp_targets`` when other cores hold the line.
    2. The array beats land in the line buffer in u+8 and u+9.
    3. With snoop targets, the snoop is sent with ``snp_op``. A dirty answer's beats replace the array beats, and both are then written into the array at the hit way.
-   4. Without snoop targets the response is offered in u+8 (see the next section), otherwise when both beats are present and the snoop is done.
+   4. Without snoop targets the response is offered in u+9 (see the next section), otherwise when both beats are present and the snoop is done.
 
 Dataless Upgrade
    1. ``TP_READ`` returns ``dataless`` and the other sharers in ``snp_targets``.
@@ -128,8 +128,9 @@ Dataless Upgrade
 
 Read miss
    1. ``TP_READ`` returns ``fill``, the way that holds the new tag and E.
-   2. The AR (tracker, line) is sent from a register in u+8 when the AR port is free.
-   3. The fill beats land in the line buffer. When both have arrived without error the response is offered, and both beats are written into the array at the way.
+   2. The AR (tracker, line) goes from the result straight into the AR queue and is valid on ``ar_valid_o`` in u+7. When the queue is full, the tracker requests the AR through the arbiter instead.
+   3. The fill beats land in the line buffer. The response is offered in the cycle in which the last beat is written, with ``err`` set if either beat failed.
+   4. Once both beats are present without error, they are written into the array at the way, in parallel with the response.
 
 Inclusion victim, during a read miss
    1. The result has ``vic_valid``. ``vic_line`` becomes the secondary line.
@@ -164,7 +165,7 @@ Poisoned miss
 
 Replay
    1. ``RES_REPLAY`` leaves the tracker waiting for a release: a tracker frees, gives up a secondary line or clears a location record.
-   2. The operation is issued again after the next release, or at once when a release happened while the operation was in the pipeline.
+   2. The operation is issued again after the next release, or at once when a release happened while the operation was in the pipeline. Releases reach the trackers through a register, one cycle after they happen, which can delay a replay by one cycle but never loses a release.
 
 A tracker has at most one snoop in flight. A directory victim's snoop goes first, then the primary snoop of the result, then the inclusion victim's snoop.
 
@@ -173,7 +174,7 @@ Response path and latency
 
 For each core, ``sol_tracker_out`` keeps a round-robin choice among the trackers that offer a response to that core. ``rdata_offer_o`` and ``rsp_offer_o`` are formed from the registered response states, and the granted core is masked out in the grant cycle. A grant sends the chosen tracker's beat 0 at once and beat 1 in the next cycle from the same tracker. A data response offered early can be chosen only from the cycle after it was first offered, so a grant won by another response of the same core never picks it before its beat 0 is in the line buffer.
 
-The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. This relies on the fixed timing of the data array: the read is issued in u+5 together with the result, and its beats arrive three and four cycles later. An assertion checks that every beat sent is present.
+The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. This relies on the fixed timing of the data array: the read is issued in u+5 together with the result, and its beats arrive ``DATA_READ_CYCLES`` (4) and five cycles later. The tracker counts the wait from its result, so the constant in ``sol_tracker_pkg`` must follow the data unit. An offer that comes late only costs latency, while one that comes early is caught by the assertion that every beat sent is present.
 
 .. list-table::
    :header-rows: 1
@@ -196,17 +197,17 @@ The offer of a hit without snoops is raised one cycle before beat 0 reaches the 
    * - 10
      - tracker
      - result, early offer armed
-   * - 12
-     - tracker
-     - offer seen by the ingress, beat 0 into the line buffer
    * - 13
      - tracker
-     - grant, beat 0 on ``rdata_o``, beat 1 into the line buffer
+     - offer seen by the ingress, beat 0 into the line buffer
    * - 14
+     - tracker
+     - grant, beat 0 on ``rdata_o``, beat 1 into the line buffer
+   * - 15
      - tracker, ingress
      - beat 1 on ``rdata_o``, beat 0 at the core port
 
-From ``req_i`` to beat 0 on ``rdata_o`` an unloaded hit takes 11 cycles, so with the ingress timing of the table the first beat reaches the port 14 cycles after acceptance, against the 16-cycle requirement.
+From ``req_i`` to beat 0 on ``rdata_o`` an unloaded hit takes 12 cycles, so with the ingress timing of the table the first beat reaches the port 15 cycles after acceptance, against the 16-cycle requirement.
 
 Location records
 ----------------
@@ -216,7 +217,7 @@ A tracker loads ``loc_o`` from the result and clears it when it frees. The new r
 Requests to other units
 -----------------------
 
-Four round-robin arbiters over the trackers each load one output register.
+Four round-robin arbiters over the trackers each load an output stage. The AR and array write stages are two-entry queues, so that ``ar_ready_i`` and ``data_wr_ready_i`` only move the queues and never reach the arbiters or the trackers. A tracker keeps an array write pending after its grant until the write leaves the queue, because the line must stay held until the array has the data.
 
 .. list-table::
    :header-rows: 1

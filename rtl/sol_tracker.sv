@@ -3,9 +3,7 @@
 module sol_tracker
   import sol_pkg::*;
   import sol_tracker_pkg::*;
-#(
-    parameter int unsigned SLICE_ID = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
     // only the inclusion policy is read, in an assertion
@@ -97,7 +95,7 @@ module sol_tracker
   trk_vec_t                                    sec_drop;
   trk_vec_t                                    loc_drop;
   sec_set_t                                    sec_bypass;
-  logic                                        kick;
+  logic                                        kick_q;
   trk_vec_t                                    lbuf_clear;
   logic            [  TRACKERS-1:0][BEATS-1:0] present;
 
@@ -123,9 +121,7 @@ module sol_tracker
   logic                                        wdata_wb;
   logic                                        wdata_snoop;
   trk_vec_t                                    wb_match;
-  trk_id_t                                     wb_index;
-  logic                                        core_write;
-  trk_id_t                                     core_index;
+  trk_vec_t                                    core_write;
 
   // line buffer read ports
   trk_id_t         [LBUF_PORTS-1:0]            lbuf_rd_index;
@@ -137,9 +133,12 @@ module sol_tracker
   trk_vec_t                                    ar_gnt;
   trk_id_t                                     ar_index;
   logic                                        ar_any;
+  logic                                        ar_room;
+  logic                                        ar_bypass;
   logic                                        ar_load;
-  logic                                        ar_valid_q;
-  mem_ar_t                                     ar_q;
+  trk_id_t                                     ar_in_index;
+  mem_ar_t                                     ar_in;
+  logic            [           1:0]            ar_count;
   trk_vec_t                                    snp_gnt;
   trk_id_t                                     snp_index;
   logic                                        snp_any;
@@ -154,8 +153,10 @@ module sol_tracker
   trk_id_t                                     wr_index;
   logic                                        wr_any;
   logic                                        wr_load;
-  logic                                        wr_valid_q;
-  data_wr_t                                    wr_q;
+  trk_wr_out_t                                 wr_in;
+  trk_wr_out_t                                 wr_out;
+  logic                                        wr_done;
+  logic            [           1:0]            wr_count;
   trk_vec_t                                    rel_gnt;
   trk_id_t                                     rel_index;
   logic                                        rel_any;
@@ -218,7 +219,8 @@ module sol_tracker
     end
   end
 
-  assign credit_o = owed_q != '0;
+  // a tracker freed in this cycle is returned at once when nothing else is owed
+  assign credit_o = owed_q != '0 || |free;
 
   // line compare, wait chains, age order
   always_comb begin
@@ -228,7 +230,9 @@ module sol_tracker
     end
   end
 
-  assign sec_bypass.valid = |sec_set;
+  // decoded from the result itself, so that the victim check does not wait for the trackers
+  assign sec_bypass.valid = res_valid_i && (res_i.status == RES_DIR_VICTIM ||
+      (res_i.status == RES_DONE && res_i.vic_valid));
   assign sec_bypass.tracker = res_i.tracker;
   assign sec_bypass.line = res_i.status == RES_DIR_VICTIM ? res_i.dvic_line : res_i.vic_line;
 
@@ -266,7 +270,15 @@ module sol_tracker
   );
 
   // any released lock or line lets replayed operations try again
-  assign kick = |free || |sec_drop || |loc_drop;
+  // The kick is registered to keep the result off the issue logic of every tracker. A replay
+  // that returns in the cycle after a release then waits one cycle for the kick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kick_q <= 1'b0;
+    end else begin
+      kick_q <= |free || |sec_drop || |loc_drop;
+    end
+  end
 
   // trackers
   for (genvar t = 0; t < TRACKERS; t++) begin : gen_entry
@@ -291,7 +303,7 @@ module sol_tracker
         .op_valid_o(op_valid_o[t]),
         .op_o(op_o[t]),
         .op_grant_i(op_grant_i[t]),
-        .kick_i(kick),
+        .kick_i(kick_q),
         .res_valid_i(res_valid_i && res_i.tracker == trk_id_t'(t)),
         .res_i(res_i),
         .loc_o(loc_o[t]),
@@ -305,6 +317,7 @@ module sol_tracker
         .fill_err_i(fill_i.err),
         .ar_req_o(ar_req[t]),
         .ar_grant_i(ar_grant[t]),
+        .ar_sent_i(ar_bypass),
         .rel_req_o(rel_req[t]),
         .rel_o(rel[t]),
         .rel_grant_i(rel_grant[t]),
@@ -314,6 +327,8 @@ module sol_tracker
         .wr_o(wr[t]),
         .wr_grant_i(wr_grant[t]),
         .wr_beat_i(wr_beat),
+        .wr_done_i(wr_done && wr_out.tracker == trk_id_t'(t)),
+        .wr_done_beat_i(wr_out.wr.beat),
         .snp_req_o(snp_req[t]),
         .snp_o(snp[t]),
         .snp_grant_i(snp_grant[t]),
@@ -326,19 +341,14 @@ module sol_tracker
     );
   end
 
-  // line buffers
+  // line buffers, written through a one-hot select
+  // snoop data of an inclusion victim bypasses the line buffer into its writeback entry
   always_comb begin
-    wb_index = '0;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (wb_match[t]) begin
-        wb_index = trk_id_t'(t);
-      end
+      core_write[t] = wdata_wb ? wb_match[t] :
+          wdata_snoop && wdata_i.tracker == trk_id_t'(t) && !snp_to_wb[t];
     end
   end
-
-  // snoop data of an inclusion victim bypasses the line buffer into its writeback entry
-  assign core_write = wdata_wb ? |wb_match : wdata_snoop && !snp_to_wb[wdata_i.tracker];
-  assign core_index = wdata_wb ? wb_index : wdata_i.tracker;
 
   sol_tracker_lbuf u_lbuf (
       .clk_i         (clk_i),
@@ -354,8 +364,7 @@ module sol_tracker
       .fill_beat_i   (fill_i.beat),
       .fill_data_i   (fill_i.data),
       .fill_poison_i (fill_i.poison),
-      .core_valid_i  (core_write),
-      .core_index_i  (core_index),
+      .core_write_i  (core_write),
       .core_beat_i   (wdata_i.beat),
       .core_data_i   (wdata_i.data),
       .core_snoop_i  (wdata_snoop),
@@ -406,7 +415,10 @@ module sol_tracker
   );
 
   // fill requests
-  assign ar_load = !ar_valid_q || ar_ready_i;
+  // A miss result goes straight into the queue when there is room, one cycle ahead of the
+  // arbiter. The queue takes ar_ready_i off the arbiter.
+  assign ar_bypass = res_valid_i && res_i.status == RES_DONE && res_i.fill && ar_room;
+  assign ar_load   = ar_room && !ar_bypass;
 
   sol_rr_arb #(
       .N(TRACKERS)
@@ -421,20 +433,24 @@ module sol_tracker
   );
 
   assign ar_grant = ar_load ? ar_gnt : '0;
+  assign ar_in_index = ar_bypass ? res_i.tracker : ar_index;
+  assign ar_in.tracker = ar_in_index;
+  assign ar_in.line = line[ar_in_index];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q       <= '0;
-    end else if (ar_load) begin
-      ar_valid_q <= ar_any;
-      ar_q.tracker <= ar_index;
-      ar_q.line <= line[ar_index];
-    end
-  end
-
-  assign ar_valid_o = ar_valid_q;
-  assign ar_o = ar_q;
+  sol_fifo #(
+      .T    (mem_ar_t),
+      .DEPTH(2)
+  ) u_ar_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_bypass || (ar_load && ar_any)),
+      .in_ready_o (ar_room),
+      .in_data_i  (ar_in),
+      .out_valid_o(ar_valid_o),
+      .out_ready_i(ar_ready_i),
+      .out_data_o (ar_o),
+      .count_o    (ar_count)
+  );
 
   // snoop requests
   assign snp_load = !snp_valid_q || snp_req_ready_i;
@@ -476,7 +492,8 @@ module sol_tracker
   assign snp_req_targets_o = snp_targets_q;
 
   // array writes, beat 0 of a line first
-  assign wr_load = !wr_valid_q || data_wr_ready_i;
+  // A queue takes data_wr_ready_i off the arbiter. The tracker keeps its write pending until
+  // the data unit accepts it, so the line stays held until the array has it.
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
@@ -501,22 +518,30 @@ module sol_tracker
   assign lbuf_rd_index[LBUF_PORT_ARRAY] = wr_index;
   assign lbuf_rd_beat[LBUF_PORT_ARRAY] = wr_beat;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-      wr_q       <= '0;
-    end else if (wr_load) begin
-      wr_valid_q  <= wr_any;
-      wr_q.set    <= wr[wr_index].set;
-      wr_q.way    <= wr[wr_index].way;
-      wr_q.beat   <= wr_beat;
-      wr_q.data   <= lbuf_rd_data[LBUF_PORT_ARRAY];
-      wr_q.poison <= lbuf_rd_poison[LBUF_PORT_ARRAY];
-    end
-  end
+  assign wr_in.tracker = wr_index;
+  assign wr_in.wr.set = wr[wr_index].set;
+  assign wr_in.wr.way = wr[wr_index].way;
+  assign wr_in.wr.beat = wr_beat;
+  assign wr_in.wr.data = lbuf_rd_data[LBUF_PORT_ARRAY];
+  assign wr_in.wr.poison = lbuf_rd_poison[LBUF_PORT_ARRAY];
 
-  assign data_wr_valid_o = wr_valid_q;
-  assign data_wr_o = wr_q;
+  sol_fifo #(
+      .T    (trk_wr_out_t),
+      .DEPTH(2)
+  ) u_wr_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wr_load && wr_any),
+      .in_ready_o (wr_load),
+      .in_data_i  (wr_in),
+      .out_valid_o(data_wr_valid_o),
+      .out_ready_i(data_wr_ready_i),
+      .out_data_o (wr_out),
+      .count_o    (wr_count)
+  );
+
+  assign wr_done   = data_wr_valid_o && data_wr_ready_i;
+  assign data_wr_o = wr_out.wr;
 
   // writeback entry releases
   sol_rr_arb #(
@@ -575,7 +600,7 @@ module sol_tracker
               clk_i, rst_ni)
 `endif
 
-  `SOL_ASSERT_INIT(slice_id_in_range, SLICE_ID < NUM_SLICES)
+  `SOL_ASSERT_INIT(early_offer_after_result, DATA_READ_CYCLES >= 3)
 
   `SOL_ASSERT(classic_policy_only, init_done_i |-> cfg_i.incl == POLICY_CLASSIC, clk_i, rst_ni)
   `SOL_ASSERT(no_credit_before_init, !init_seen_q |-> !credit_o, clk_i, rst_ni)
@@ -593,6 +618,12 @@ module sol_tracker
               data_rsp_valid_i && data_rsp_i.dest == DEST_TRACKER |-> busy[data_rsp_i.dest_id],
               clk_i, rst_ni)
   `SOL_ASSERT(waiters_issue_nothing, (waiting & op_valid_o) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(ar_queue_valid, ar_valid_o == (ar_count != '0), clk_i, rst_ni)
+  `SOL_ASSERT(write_queue_valid, data_wr_valid_o == (wr_count != '0), clk_i, rst_ni)
+  `SOL_ASSERT(write_done_to_busy, wr_done |-> busy[wr_out.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(ar_bypass_to_miss, ar_bypass |-> busy[res_i.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(secondary_bypass_exact, sec_bypass.valid == |sec_set, clk_i, rst_ni)
+  `SOL_ASSERT(one_line_buffer_writer, $onehot0(core_write), clk_i, rst_ni)
   `SOL_ASSERT(ar_held, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o), clk_i, rst_ni)
   `SOL_ASSERT(snoop_held, snp_req_valid_o && !snp_req_ready_i |=> snp_req_valid_o && $stable
                           (snp_req_line_o) && $stable(snp_req_tracker_o), clk_i, rst_ni)

@@ -47,6 +47,7 @@ module sol_tracker_entry
     // fills and writeback entries
     output logic            ar_req_o,
     input  logic            ar_grant_i,
+    input  logic            ar_sent_i,
     output logic            rel_req_o,
     output mem_wb_release_t rel_o,
     input  logic            rel_grant_i,
@@ -58,6 +59,8 @@ module sol_tracker_entry
     output trk_wr_t             wr_o,
     input  logic                wr_grant_i,
     input  logic                wr_beat_i,
+    input  logic                wr_done_i,
+    input  logic                wr_done_beat_i,
 
     // snoops
     output logic      snp_req_o,
@@ -89,6 +92,7 @@ module sol_tracker_entry
   logic                  fill_last;
   logic                  fill_failed;
   logic                  offer_ready;
+  logic                  fill_offer;
   logic                  free;
   logic                  dvic_finish;
   snp_job_e              next_job;
@@ -111,9 +115,14 @@ module sol_tracker_entry
   assign fill_last = fill_valid_i && entry_q.fill_wait && fill_beats_next == '1;
   assign fill_failed = entry_q.fill_err || (fill_valid_i && fill_err_i);
 
+  // a fill is offered in the cycle its last beat is written, because a grant comes two cycles
+  // later at the earliest
+  assign fill_offer = entry_q.chan == CHAN_RDATA && fill_last && !prim_open;
+
   always_comb begin
     unique case (entry_q.chan)
-      CHAN_RDATA: offer_ready = entry_q.err || entry_q.early || data_final;
+      CHAN_RDATA:
+      offer_ready = entry_q.err || (entry_q.early && entry_q.early_wait == '0) || data_final;
       CHAN_RSP: offer_ready = !prim_open;
       default: offer_ready = 1'b0;
     endcase
@@ -127,7 +136,9 @@ module sol_tracker_entry
       !entry_q.array_wait && !entry_q.wr_need && entry_q.wr_pend == '0 && !entry_q.rel_req &&
       !wb_lacking;
 
-  assign free = entry_q.state == ENTRY_SERVE && entry_q.out == OUT_DELIVERED && work_done;
+  // a tracker frees in the cycle of its delivery report
+  assign free = entry_q.state == ENTRY_SERVE &&
+      (entry_q.out == OUT_DELIVERED || (entry_q.out == OUT_SENT && deliver_i)) && work_done;
 
   always_comb begin
     if (entry_q.dvic_pend) begin
@@ -242,9 +253,10 @@ module sol_tracker_entry
             if (res_i.data_read) begin
               entry_d.array_wait = 1'b1;
               entry_d.early      = !(|res_i.snp_targets) && !res_i.fill && !res_i.dataless;
+              entry_d.early_wait = EARLY_WAIT_W'(EARLY_WAIT);
             end
             if (res_i.fill) begin
-              entry_d.ar_req    = 1'b1;
+              entry_d.ar_req    = !ar_sent_i;
               entry_d.fill_wait = 1'b1;
               entry_d.wr_need   = 1'b1;
             end
@@ -363,11 +375,20 @@ module sol_tracker_entry
       entry_d.wr_way  = entry_q.way;
     end
     if (wr_grant_i) begin
-      entry_d.wr_pend[wr_beat_i] = 1'b0;
+      entry_d.wr_queued[wr_beat_i] = 1'b1;
+    end
+    if (wr_done_i) begin
+      entry_d.wr_pend[wr_done_beat_i]   = 1'b0;
+      entry_d.wr_queued[wr_done_beat_i] = 1'b0;
     end
 
     // response
-    if (entry_q.out == OUT_WAIT && offer_ready) begin
+    // A hit without snoops is offered one cycle before its beat 0 reaches the line buffer,
+    // counted from the array read that went out with the result.
+    if (entry_q.early && entry_q.early_wait != '0) begin
+      entry_d.early_wait = entry_q.early_wait - EARLY_WAIT_W'(1);
+    end
+    if (entry_q.out == OUT_WAIT && (offer_ready || fill_offer)) begin
       entry_d.out   = OUT_OFFER;
       entry_d.early = 1'b0;
     end
@@ -444,7 +465,7 @@ module sol_tracker_entry
   assign snp_to_wb_o = entry_q.snp_busy && entry_q.snp_job == SNP_JOB_VICTIM;
   assign vic_wb_o = entry_q.vic_wb;
 
-  assign wr_req_o = entry_q.wr_pend;
+  assign wr_req_o = entry_q.wr_pend & ~entry_q.wr_queued;
   assign wr_o.set = entry_q.wr_sec ? line_set(entry_q.sec_line) : line_set(entry_q.req.line);
   assign wr_o.way = entry_q.wr_way;
 
@@ -502,7 +523,13 @@ module sol_tracker_entry
   `SOL_ASSERT(snoop_grant_when_requested, snp_grant_i |-> snp_req_o, clk_i, rst_ni)
   `SOL_ASSERT(ar_grant_when_requested, ar_grant_i |-> entry_q.ar_req, clk_i, rst_ni)
   `SOL_ASSERT(release_grant_when_requested, rel_grant_i |-> entry_q.rel_req, clk_i, rst_ni)
-  `SOL_ASSERT(write_grant_when_requested, wr_grant_i |-> entry_q.wr_pend[wr_beat_i], clk_i, rst_ni)
+  `SOL_ASSERT(write_grant_when_requested,
+              wr_grant_i |-> entry_q.wr_pend[wr_beat_i] && !entry_q.wr_queued[wr_beat_i], clk_i,
+              rst_ni)
+  `SOL_ASSERT(write_done_when_queued, wr_done_i |-> entry_q.wr_queued[wr_done_beat_i], clk_i,
+              rst_ni)
+  `SOL_ASSERT(fill_only_for_read,
+              result && res_i.fill |-> lookup_done && entry_q.op_kind == TP_READ, clk_i, rst_ni)
   `SOL_ASSERT(write_data_present, |entry_q.wr_pend |-> present_i == '1, clk_i, rst_ni)
   `SOL_ASSERT(sent_when_offered, sent_i |-> entry_q.out == OUT_OFFER, clk_i, rst_ni)
   `SOL_ASSERT(deliver_when_sent, deliver_i |-> busy && entry_q.out == OUT_SENT, clk_i, rst_ni)

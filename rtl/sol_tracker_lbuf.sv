@@ -23,9 +23,8 @@ module sol_tracker_lbuf
     input beat_data_t fill_data_i,
     input poison_t    fill_poison_i,
 
-    // writeback or snoop data from a core
-    input logic       core_valid_i,
-    input trk_id_t    core_index_i,
+    // writeback or snoop data from a core, one-hot over the trackers
+    input trk_vec_t   core_write_i,
     input logic       core_beat_i,
     input beat_data_t core_data_i,
     input logic       core_snoop_i,
@@ -52,7 +51,7 @@ module sol_tracker_lbuf
       logic array_hit;
 
       // a beat taken from a snoop is newer than the array copy and the fill
-      assign core_hit = core_valid_i && core_index_i == trk_id_t'(t) && core_beat_i == b[0];
+      assign core_hit = core_write_i[t] && core_beat_i == b[0];
       assign fill_hit = fill_valid_i && fill_index_i == trk_id_t'(t) && fill_beat_i == b[0] &&
           !snooped_q[t][b];
       assign array_hit = array_valid_i && array_index_i == trk_id_t'(t) &&
@@ -91,17 +90,13 @@ module sol_tracker_lbuf
   assign present_o = present_q;
 
   // assertions
-  logic core_present;
-  logic core_snooped;
-
-  assign core_present = present_q[core_index_i][core_beat_i];
-  assign core_snooped = snooped_q[core_index_i][core_beat_i];
-
-  `SOL_ASSERT(core_beat_once,
-              core_valid_i && !core_snoop_i && !clear_i[core_index_i] |-> !core_present, clk_i,
-              rst_ni)
-  `SOL_ASSERT(snoop_beat_once,
-              core_valid_i && core_snoop_i && !clear_i[core_index_i] |-> !core_snooped, clk_i,
-              rst_ni)
+  for (genvar t = 0; t < TRACKERS; t++) begin : gen_check
+    `SOL_ASSERT(core_beat_once,
+                core_write_i[t] && !core_snoop_i && !clear_i[t] |-> !present_q[t][core_beat_i],
+                clk_i, rst_ni)
+    `SOL_ASSERT(snoop_beat_once,
+                core_write_i[t] && core_snoop_i && !clear_i[t] |-> !snooped_q[t][core_beat_i],
+                clk_i, rst_ni)
+  end
 
 endmodule

@@ -9,6 +9,11 @@ package sol_tracker_pkg;
 
   localparam int unsigned CREDIT_W = $clog2(TRACKERS + 1);
 
+  // cycles from an array read request to its beat 0 on the data response
+  localparam int unsigned DATA_READ_CYCLES = 4;
+  localparam int unsigned EARLY_WAIT = DATA_READ_CYCLES - 3;
+  localparam int unsigned EARLY_WAIT_W = EARLY_WAIT > 1 ? $clog2(EARLY_WAIT + 1) : 1;
+
   typedef enum logic [2:0] {
     ENTRY_FREE       = 3'd0,
     ENTRY_WAIT       = 3'd1,
@@ -86,6 +91,7 @@ package sol_tracker_pkg;
     // array writes from the line buffer
     logic             wr_need;
     logic [BEATS-1:0] wr_pend;
+    logic [BEATS-1:0] wr_queued;
     logic             wr_sec;
     way_t             wr_way;
 
@@ -96,6 +102,7 @@ package sol_tracker_pkg;
     grant_e grant;
     logic err;
     logic early;
+    logic [EARLY_WAIT_W-1:0] early_wait;
   } entry_t;
 
   // what the response path reads from one tracker
@@ -120,6 +127,12 @@ package sol_tracker_pkg;
     set_t set;
     way_t way;
   } trk_wr_t;
+
+  // array write on its way to the data unit
+  typedef struct packed {
+    trk_id_t  tracker;
+    data_wr_t wr;
+  } trk_wr_out_t;
 
   // secondary line that a tracker takes from the result in this cycle
   typedef struct packed {

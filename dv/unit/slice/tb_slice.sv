@@ -62,10 +62,9 @@ module tb_slice;
   slc_event_t                    event_out;
   err_rec_t    [ERR_SOURCES-1:0] err;
 
-  sol_slice #(
-      .SLICE_ID(SLICE)
-  ) dut (
+  sol_slice dut (
       .clk_i          (clk),
+      .slice_id_i     (slice_id_t'(SLICE)),
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
       .quiesce_i      (1'b0),
