@@ -79,6 +79,8 @@ Each core model holds a fully associative private cache of 32 lines, a quarter o
      - random gaps before a request or a line of write data
    * - ``snp_delay_min``, ``snp_delay_max``
      - cycles from a snoop to its answer
+   * - ``req_gate``
+     - no new request is presented while it is set, and a request already valid stays valid until its transfer
 
 A load of a line held in S, E or M is served locally and compared with the latest value. A load of a line in I sends ReadShared. A store to E or M is local and turns E into M. A store to S sends Upgrade and a store to I sends ReadUnique, and the store is made when the grant arrives. An eviction sends Evict from S or E and WriteBack from M, and the line leaves the cache when the request is created. A store writes one 64-bit word with the value 0x5C, the core number and the core's store count. A line that holds poisoned words is never stored to.
 
@@ -92,12 +94,13 @@ It checks these rules of the LLC and of the specification:
 * beat 1 of a data response is valid in the cycle after beat 0 is accepted, and valid and payload of rsp, rdata and snp stay stable until ready;
 * a snoop is legal in the core's state: SnpDowngrade only to a line held in E or M or to an Evict from E in flight, SnpInvalidate only to a line held or with an Evict or WriteBack in flight. A test that corrupts a directory entry allows snoops to cores that do not hold the line;
 * wdata and snprsp are not held back for 48 cycles in a row;
+* a ReadShared or ReadUnique sent while a write of its line awaits its response at the memory gets its first data beat only after that response;
 * every transaction completes within the completion bound.
 
 Memory model
 ~~~~~~~~~~~~
 
-One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
+One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests, and set per line for the writes of chosen lines), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
 
 It checks AxLEN 1, AxSIZE 5, INCR, line-aligned addresses, IDs below 48, AxLOCK, AxCACHE, AxPROT, AxQOS and ARUSER as specified, AWUSER against the poison of the write data, WSTRB all ones, WLAST on beat 1 only, at most 48 reads and 48 writes outstanding per port, no read of a line and no second write to it while a write to it awaits its response, and (as concurrent assertions) valid held and payload stable until ready.
 
@@ -132,7 +135,7 @@ The completion bound of the interface specification, B = 32 (2M + S + R + 128), 
 Cover points
 ------------
 
-The cover groups live in the reference model and are sampled by the core models and the tests. Every test prints its bins as ``COVER`` lines, because Verilator does not report covergroup coverage through ``get_coverage``.
+The cover groups live in the reference model and are sampled by the core models and the tests. Every test prints the hit count of each bin as ``COVER`` lines, because Verilator does not report covergroup coverage through ``get_coverage``, and ends them with a ``COVER empty bins`` line that names every bin it never hit.
 
 .. list-table::
    :header-rows: 1
@@ -144,14 +147,14 @@ The cover groups live in the reference model and are sampled by the core models 
      - request type crossed with the directory state found: no holder, sharers, another owner, requester already holder
      - at the response, from the holders when the request was sent; an Evict that met a snoop counts as no holder, a stale WriteBack and an Upgrade served with data as another owner
    * - ``cg_race``
-     - Evict met by a snoop, WriteBack met by a snoop, Upgrade that lost its copy, WriteBack acknowledged after a snoop took its data, second snoop to a WriteBack whose data a snoop already took
-     - in the core model
+     - Evict met by a snoop, WriteBack met by a snoop, Upgrade that lost its copy, WriteBack acknowledged after a snoop took its data, second snoop to a WriteBack whose data a snoop already took, read sent while a write of its line awaits its response (``fill_behind_write``), requests of two cores on lines of one slice in different LLC sets of one directory set transferred at most one cycle apart (``dir_row_back_to_back``)
+     - in the core model at the snoop, the response or the request transfer. The last bin also counts the pairs in which both requests are reads of lines that no core holds, so that both need a new directory entry
    * - ``cg_victim``
      - snoop with no read of the line waiting in any core, by the state it finds (S, E, M, WriteBack or Evict in flight)
      - at the snoop; these are back-invalidations of inclusion and directory victims
    * - ``cg_counter``
      - hits, misses, relocations, inclusion victims, directory victims, corrected errors
-     - when a test reads a counter that moved
+     - whenever a test reads a counter that is not zero
    * - ``cg_error``
      - every error kind in the log, error response, poisoned response
      - when a test reads the log, at every response
@@ -230,6 +233,15 @@ Directed tests set the mix and the backpressure they need and check their outcom
    * - ``s2_victim_reread``
      - 1
      - review case S2: dirty victims read again while their write waits for AW
+   * - ``race_writeback_second_snoop``
+     - 1
+     - protocol-model counterexample: a core holds its WriteBack back at the request channel while another core's ReadShared snoops it and takes the data. An Upgrade or a third core's ReadUnique then snoops it again, and the WriteBack is let go 0 to 44 cycles later (in the last twelve cases already during the first snoop). The second snoop is answered not held, the owner ends in I, and a fresh reader gets the stored value
+   * - ``race_fill_behind_writeback``
+     - 1
+     - protocol-model counterexample: eight dirty lines of slice 3 are pushed out of their set one at a time while the memory holds each write response for 300 to 650 cycles, and four cores read or store the line at staggered times during that wait. Every read returns the written data, with its first beat after the write response
+   * - ``race_directory_row_back_to_back``
+     - 1
+     - protocol-model counterexample: in 48 bursts, four pairs of cores queue loads, stores and evictions in the same cycle, one core of each pair on set 5 and the other on set 13 of slice 4, which share a directory row. Two fresh lines per set and burst mix misses with hits, and the arrays are checked every twelve bursts
    * - ``hit_latency``
      - 1
      - first beat of an unloaded read hit on each slice
@@ -282,7 +294,7 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
 Planned cases
 -------------
 
-These cases belong to parts that are not built yet, or came from the protocol models, and have no test of their own yet. The second snoop to a core whose WriteBack data a snoop already took (protocol model ``race_writeback_second_snoop``) occurs in ``random`` and is counted in ``cg_race``.
+These cases belong to parts that are not built yet and have no test of their own yet. The fourth counterexample of the protocol models (``race_victim_forward``) is covered by ``pipe_cancel_forward``.
 
 .. list-table::
    :header-rows: 1
@@ -295,10 +307,6 @@ These cases belong to parts that are not built yet, or came from the protocol mo
      - ``reloc_partition_full``
    * - a whole-cache clean under traffic while relocations move dirty lines behind the walker, and in non-inclusive mode with a modified LLC-absent line (S5)
      - ``maint_clean_all_traffic``
-   * - a fill to a line whose write is still in the write table (``race_fill_behind_writeback``)
-     - covered in part by ``s2_victim_reread``, whose memory model fails a read of a line whose write awaits its response
-   * - operations on two sets that share a directory row issued back to back (``race_directory_row_back_to_back``)
-     - covered in part by ``pipe_cancel_forward``, which issues on sets S and S+8
 
 Lint
 ----
@@ -339,34 +347,37 @@ Every test of the list was run on its seeds against the RTL of this release with
      - checks passed
      - result
    * - ``random`` 1, 2, 3
-     - 1,003,751, 1,006,014, 1,006,092
+     - 981,216, 980,955, 983,899
      - pass
    * - ``reset_traffic`` 1, 2
-     - 435,768, 494,035
+     - 461,477, 430,083
      - pass
    * - ``r2_victim_race`` 1, 2
-     - 30,130, 31,153
+     - 33,108, 32,989
      - pass
    * - ``pipe_cancel_forward`` 1, 2
-     - 47,333, 47,367
+     - 47,159, 47,237
+     - pass
+   * - ``race_writeback_second_snoop``, ``race_fill_behind_writeback``, ``race_directory_row_back_to_back``
+     - 3,396, 4,847, 20,078
      - pass
    * - every other directed and error test
-     - 70 to 5,172 each
+     - 70 to 5,280 each
      - pass
    * - ``r8_hit_rate``, ``r9_hit_rate_stall``
-     - 522,876, 532,090
-     - pass, 0.489 and 0.486 hit lines per cycle per slice
+     - 470,584, 474,020
+     - pass, 0.458 and 0.452 hit lines per cycle per slice
    * - ``hit_latency``
      - 273
-     - pass, first beat 13 cycles after acceptance
+     - pass, first beat 15 cycles after acceptance
    * - ``r12_stream``
-     - 667,429 and one failed
-     - 0.359 lines per cycle per slice, below 0.4
+     - 644,878 and one failed
+     - 0.346 lines per cycle per slice, below 0.4
    * - ``r10_dirty_stream``
-     - 522,580 and one failed
-     - 0.215 lines per cycle per slice, below 0.4
+     - 524,903 and one failed
+     - 0.216 lines per cycle per slice, below 0.4
 
-The streaming tests also report where the time goes. With clean victims a miss takes 125 cycles from the request transfer to its last beat, each core keeps 24 of its 32 lines in flight, and in 63% of all core cycles a request waits at a port that is not ready (34% an eviction, 29% a read). With dirty victims a miss takes 113 cycles, each core keeps only 14 lines in flight, and in 78% of all core cycles a WriteBack waits at a port that is not ready, with the core's reads queued behind it. The slices run out of credits at this miss latency, and with dirty victims the one WriteBack that a port may hold without a credit stops the port.
+The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
 Questions on the specification
 ------------------------------
@@ -380,6 +391,8 @@ The testbench takes the reading given here wherever the interface specification 
 * The directory semantics that the quiesce checks use (a sharer vector equal to the holders, the exclusive state for an E or M holder, the private bit of the LLC entry) come from the chapter on the slice interfaces and from the rule that a snoop to a core that does not hold the line is a design fault. The interface chapter does not state them for the arrays.
 * A miss in a set whose tag entry is quarantined is answered with an error in the design. The interface specification does not say what such a request returns. The scoreboard accepts correct data or an error, and never unmarked wrong data.
 * The completion bound leaves M, S and R to the environment. The testbench derives them from its own settings as given under Checkers.
+* The core drops a line when it queues the Evict or WriteBack, which can be cycles before it raises valid (``req_gate`` makes this long on purpose). A snoop in between is answered as for a notice in flight. The specification says the line is dropped "when sent", which the testbench reads as the moment the notice is committed to the channel. To the block the two are the same as a notice that waits at a port that is not ready.
+* A read that meets a write of its line still waiting for its response must wait for that response. The core model fails a first data beat presented before the response, also when the data would be correct, because the specification gives no exception for data served from the write table.
 * At power-up a synchronized reset that starts low has no falling edge in simulation, so the port outputs are checked from the third cycle of the first reset on. A reset in mid-traffic is checked from its first cycle.
 
 Not covered

@@ -13,7 +13,8 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             dir_victims.1 incl_victims.1 random.1 random.2 random.3 reset_traffic.1 reset_traffic.2 \
             registers.1 err_data.1 err_tag.1 err_dir.1 err_axi_read.1 err_axi_write.1 err_snoop_timeout.1 \
             r1_credit_writeback.1 r2_victim_race.1 r2_victim_race.2 pipe_cancel_forward.1 \
-            pipe_cancel_forward.2 s2_victim_reread.1 hit_latency.1 r8_hit_rate.1 r9_hit_rate_stall.1
+            pipe_cancel_forward.2 s2_victim_reread.1 hit_latency.1 r8_hit_rate.1 r9_hit_rate_stall.1 \
+            race_writeback_second_snoop.1 race_fill_behind_writeback.1 race_directory_row_back_to_back.1
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := r10_dirty_stream.1 r12_stream.1
@@ -25,25 +26,29 @@ test: dv-test dv-known
 dv-build: $(DV_TB)
 dv-test: $(DV_PASS)
 
-dv-known: $(DV_TB)
-	@mkdir -p $(DV_BUILD)/run
-	@for run in $(DV_KNOWN); do \
-	  test=$${run%.*}; seed=$${run##*.}; log=$(DV_BUILD)/run/$$run.log; \
-	  if timeout 600 $(DV_TB) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	       +verilator+error+limit+100000 > $$log 2>&1; then \
-	    echo "known issue $$run: now passes, move it to DV_TESTS"; \
-	  else \
-	    echo "known issue $$run: fails ($$(grep -m1 -E 'FAIL|Error|failed' $$log | cut -c1-120))"; \
-	  fi; \
-	done
+dv-known: $(addprefix $(DV_BUILD)/run/,$(addsuffix .known,$(DV_KNOWN)))
 
+# a known issue reports its result and never fails the target
+$(DV_BUILD)/run/%.known: $(DV_TB)
+	@mkdir -p $(@D)
+	@seed=$(subst .,,$(suffix $*)); log=$(DV_BUILD)/run/$*.log; \
+	if timeout 600 $(DV_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	     +verilator+error+limit+100000 > $$log 2>&1; then \
+	  echo "known issue $*: now passes, move it to DV_TESTS"; \
+	else \
+	  echo "known issue $*: fails ($$(grep -m1 -E 'FAIL|Error|failed' $$log | cut -c1-120))"; \
+	fi
+
+# Verilator writes the C++, and the compile runs in the job slots of make -j when given, else in DV_JOBS
 $(DV_TB): $(DV_DEPS)
 	@mkdir -p $(DV_BUILD)
-	$(VERILATOR) --binary --timing --assert -j $(DV_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ns/1ps -f $(SMALL_F) -Idv/tb $(DV_SRCS) $(CURDIR)/dv/tb/sol_tb_dpi.cpp \
-	  --top-module tb_top --Mdir $(DV_BUILD)/obj -o tb \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > $(DV_BUILD)/build.log 2>&1 \
+	@$(VERILATOR) --cc --exe --main --timing --assert --verilate-jobs $(DV_JOBS) --output-groups 0 \
+	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -f $(SMALL_F) -Idv/tb $(DV_SRCS) $(CURDIR)/dv/tb/sol_tb_dpi.cpp \
+	  --top-module tb_top --Mdir $(DV_BUILD)/obj -o tb > $(DV_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(DV_BUILD)/build.log; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(DV_BUILD)/obj -f Vtb_top.mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS)) OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	  >> $(DV_BUILD)/build.log 2>&1 || { tail -40 $(DV_BUILD)/build.log; exit 1; }
+	@echo "dv: testbench built"
 
 # a run passes when the binary exits with status zero
 $(DV_BUILD)/run/%.pass: $(DV_TB)

@@ -181,7 +181,7 @@ package sol_axi_mem_pkg;
             check(writes[i].user == (writes[i].poison != '0),
                   $sformatf("slice %0d: AWUSER %0d for %s with poison 0x%02h", slice, writes[i].user,
                             hex_line(writes[i].line), writes[i].poison));
-            writes[i].due = cycle + 64'(latency(mem_ctl.wr_lat_min, mem_ctl.wr_lat_max)) - 1;
+            writes[i].due = cycle + 64'(mem_ctl.write_latency(writes[i].line)) - 1;
           end
         end
       end

@@ -30,6 +30,7 @@ package sol_core_pkg;
       bit              lost;
       bit              snooped;
       bit              overdue;
+      bit              behind_write;
       mesi_e           evict_state;
       line_data_t      wb_data;
       found_e          found;
@@ -238,6 +239,7 @@ package sol_core_pkg;
       pend[t].lost = 1'b0;
       pend[t].snooped = 1'b0;
       pend[t].overdue = 1'b0;
+      pend[t].behind_write = 1'b0;
       pend[t].evict_state = MESI_I;
       pend[t].op = op;
       pend[t].line = line;
@@ -702,6 +704,11 @@ package sol_core_pkg;
       end
       if (in_rdata_valid && in_rdata.beat == 1'b0 && pend[in_rdata.txn].valid && !pend[in_rdata.txn].first_seen) begin
         pend[in_rdata.txn].first_seen = 1'b1;
+        if (pend[in_rdata.txn].behind_write)
+          check(!mem_image.writes_pending.exists(pend[in_rdata.txn].line) ||
+                mem_image.writes_pending[pend[in_rdata.txn].line] == 0,
+                $sformatf("%s: data for %s presented before the memory write of the line was acknowledged", who(),
+                          hex_line(pend[in_rdata.txn].line)));
         ctl.last_first_beat_latency = cycle - pend[in_rdata.txn].start;
         if (ctl.last_first_beat_latency > ctl.first_beat_latency_max)
           ctl.first_beat_latency_max = ctl.last_first_beat_latency;
@@ -716,6 +723,13 @@ package sol_core_pkg;
         pend[t].start = cycle;
         if (tracing(pend[t].line)) note($sformatf("%s: transaction %0d sent", who(), t));
         if (ctl.req_ready_first_cycle == 0) ctl.req_ready_first_cycle = cycle;
+        ref_model.req_sent(core, req.line, req.op);
+        if ((req.op == REQ_READ_SHARED || req.op == REQ_READ_UNIQUE) && mem_image.writes_pending.exists(req.line) &&
+            mem_image.writes_pending[req.line] != 0) begin
+          pend[t].behind_write = 1'b1;
+          ref_model.cov.race(RACE_FILL_BEHIND_WRITE);
+          if (tracing(req.line)) note($sformatf("%s: transaction %0d sent while the line's write awaits B", who(), t));
+        end
         if (req.op == REQ_WRITEBACK) wdata_q.push_back('{kind: WDATA_WRITEBACK, tag: '0, data: pend[t].wb_data});
         void'(req_q.pop_front());
       end
@@ -753,7 +767,7 @@ package sol_core_pkg;
       if (req_valid && !in_req_ready) begin
         req_valid_d = 1'b1;
         req_d = req;
-      end else if (req_q.size() > 0 && $urandom_range(99) < ctl.req_valid_pct) begin
+      end else if (req_q.size() > 0 && !ctl.req_gate && $urandom_range(99) < ctl.req_valid_pct) begin
         req_valid_d = 1'b1;
         req_d = req_q[0];
       end else begin

@@ -43,8 +43,19 @@ package sol_ref_pkg;
     RACE_WRITEBACK_SNOOP,
     RACE_UPGRADE_LOST,
     RACE_STALE_WRITEBACK,
-    RACE_SECOND_SNOOP
+    RACE_SECOND_SNOOP,
+    RACE_FILL_BEHIND_WRITE,
+    RACE_DIR_ROW
   } race_e;
+
+  localparam int unsigned RACE_KINDS = 7;
+
+  typedef struct {
+    int unsigned     core;
+    line_t           line;
+    longint unsigned cycle;
+    bit              allocates;
+  } sent_rec_t;
 
   typedef enum int unsigned {
     VICTIM_SHARED,
@@ -56,7 +67,8 @@ package sol_ref_pkg;
 
   class sol_coverage;
     int unsigned req_hits[5][4];
-    int unsigned race_hits[5];
+    int unsigned race_hits[RACE_KINDS];
+    int unsigned dir_row_alloc_pairs;
     int unsigned victim_hits[5];
     int unsigned error_hits[16];
     int unsigned counter_hits[6];
@@ -87,6 +99,8 @@ package sol_ref_pkg;
         bins upgrade_lost = {RACE_UPGRADE_LOST};
         bins stale_writeback = {RACE_STALE_WRITEBACK};
         bins second_snoop = {RACE_SECOND_SNOOP};
+        bins fill_behind_write = {RACE_FILL_BEHIND_WRITE};
+        bins dir_row_back_to_back = {RACE_DIR_ROW};
       }
     endgroup
 
@@ -162,13 +176,22 @@ package sol_ref_pkg;
 
     function void report();
       string text;
-      string names[5] = '{"ReadShared", "ReadUnique", "Upgrade", "Evict", "WriteBack"};
+      string empty;
+      string ops[5] = '{"ReadShared", "ReadUnique", "Upgrade", "Evict", "WriteBack"};
+      string found_names[4] = '{"no_holder", "sharers", "other_owner", "requester_holds"};
+      string race_names[RACE_KINDS] = '{"evict_snoop", "writeback_snoop", "upgrade_lost", "stale_writeback",
+                                        "second_snoop", "fill_behind_write", "dir_row_back_to_back"};
+      string victim_names[5] = '{"shared", "exclusive", "modified", "writeback", "evicting"};
+      string counter_names[6] = '{"hits", "misses", "relocations", "inclusion_victims", "directory_victims",
+                                  "corrected"};
       for (int op = 0; op < 5; op++) begin
         $display("COVER request %-10s no_holder %0d sharers %0d other_owner %0d requester_holds %0d",
-                 names[op], req_hits[op][0], req_hits[op][1], req_hits[op][2], req_hits[op][3]);
+                 ops[op], req_hits[op][0], req_hits[op][1], req_hits[op][2], req_hits[op][3]);
       end
-      $display("COVER race evict_snoop %0d writeback_snoop %0d upgrade_lost %0d stale_writeback %0d second_snoop %0d",
-               race_hits[0], race_hits[1], race_hits[2], race_hits[3], race_hits[4]);
+      text = "";
+      foreach (race_names[k]) text = {text, $sformatf(" %s %0d", race_names[k], race_hits[k])};
+      $display("COVER race%s", text);
+      $display("COVER race dir_row_back_to_back both allocating %0d", dir_row_alloc_pairs);
       $display("COVER victim_snoop shared %0d exclusive %0d modified %0d writeback %0d evicting %0d",
                victim_hits[0], victim_hits[1], victim_hits[2], victim_hits[3], victim_hits[4]);
       $display("COVER counter hits %0d misses %0d relocations %0d inclusion_victims %0d directory_victims %0d corrected %0d",
@@ -178,6 +201,23 @@ package sol_ref_pkg;
       for (int k = 1; k < 10; k++) text = {text, $sformatf(" %0d", error_hits[k])};
       $display("COVER error_log kinds 1..9%s response_err %0d response_poison %0d", text, rsp_err_hits,
                rsp_poison_hits);
+
+      // bins that this run never hit
+      empty = "";
+      for (int op = 0; op < 5; op++)
+        for (int f = 0; f < 4; f++)
+          if (req_hits[op][f] == 0) empty = {empty, $sformatf(" cg_req.%s.%s", ops[op], found_names[f])};
+      foreach (race_names[k]) if (race_hits[k] == 0) empty = {empty, " cg_race.", race_names[k]};
+      foreach (victim_names[k]) if (victim_hits[k] == 0) empty = {empty, " cg_victim.", victim_names[k]};
+      foreach (counter_names[k]) if (counter_hits[k] == 0) empty = {empty, " cg_counter.", counter_names[k]};
+      for (int k = 1; k < 10; k++) begin
+        err_kind_e kind;
+        kind = err_kind_e'(k);
+        if (error_hits[k] == 0) empty = {empty, " cg_error.", kind.name()};
+      end
+      if (rsp_err_hits == 0) empty = {empty, " cg_error.response_err"};
+      if (rsp_poison_hits == 0) empty = {empty, " cg_error.response_poison"};
+      $display("COVER empty bins:%s", empty == "" ? " none" : empty);
     endfunction
   endclass
 
@@ -186,6 +226,7 @@ package sol_ref_pkg;
     holder_snap_t pre[line_t];
     line_t changed[$];
     grant_rec_t grants[$];
+    sent_rec_t recent[$];
     longint unsigned grants_checked;
     sol_coverage cov;
 
@@ -198,6 +239,7 @@ package sol_ref_pkg;
       pre.delete();
       changed.delete();
       grants.delete();
+      recent.delete();
     endfunction
 
     function void ensure(line_t line);
@@ -250,6 +292,25 @@ package sol_ref_pkg;
       others = lines[line].reading;
       others[core] = 1'b0;
       return others != '0;
+    endfunction
+
+    // requests of two cores on sets that share a directory row, transferred at most one cycle apart
+    function void req_sent(int unsigned core, line_t line, req_op_e op);
+      sent_rec_t rec;
+      ensure(line);
+      while (recent.size() > 0 && recent[0].cycle + 1 < cycle) void'(recent.pop_front());
+      rec.core = core;
+      rec.line = line;
+      rec.cycle = cycle;
+      rec.allocates = (op == REQ_READ_SHARED || op == REQ_READ_UNIQUE) &&
+                      (lines[line].s_vec | lines[line].e_vec | lines[line].m_vec | lines[line].evicting) == '0;
+      foreach (recent[i]) begin
+        if (recent[i].core == core || home_slice(recent[i].line) != home_slice(line)) continue;
+        if (line_dir_set(recent[i].line) != line_dir_set(line) || line_set(recent[i].line) == line_set(line)) continue;
+        cov.race(RACE_DIR_ROW);
+        if (rec.allocates && recent[i].allocates) cov.dir_row_alloc_pairs++;
+      end
+      recent.push_back(rec);
     endfunction
 
     function found_e found(int unsigned core, line_t line);

@@ -137,6 +137,7 @@ package sol_tb_pkg;
     int unsigned ready_pct = 80;
     int unsigned valid_pct = 80;
     int unsigned err_rate_permille;
+    int unsigned wr_lat_line[line_t];
     logic [1:0] rd_err[line_t];
     logic [1:0] wr_err[line_t];
     longint unsigned reads;
@@ -153,10 +154,17 @@ package sol_tb_pkg;
       wr_lat_max = cycles;
     endfunction
 
+    function int unsigned write_latency(line_t line);
+      if (wr_lat_line.exists(line)) return wr_lat_line[line];
+      if (wr_lat_max <= wr_lat_min) return wr_lat_min;
+      return $urandom_range(wr_lat_max, wr_lat_min);
+    endfunction
+
     // worst address-to-last-beat time, queueing behind 48 reads with stall runs of 3 included
     function int unsigned worst_time();
       int unsigned lat;
       lat = rd_lat_max > wr_lat_max ? rd_lat_max : wr_lat_max;
+      foreach (wr_lat_line[line]) if (wr_lat_line[line] > lat) lat = wr_lat_line[line];
       return lat + 4 * 2 * TRACKERS + 8;
     endfunction
   endclass
@@ -206,6 +214,7 @@ package sol_tb_pkg;
     int unsigned snp_delay_max;
 
     bit allow_unheld_snoop;
+    bit req_gate;
     part_t part;
 
     core_cmd_t cmd_q[$];

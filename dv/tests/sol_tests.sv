@@ -160,6 +160,7 @@ package sol_tests_pkg;
 
     task read_counter(int unsigned slice, int unsigned index, output logic [31:0] value);
       reg_read(counter_addr(slice, index), value);
+      if (value != 0) ref_model.cov.counter(index);
     endtask
 
     task counter_sum(int unsigned index, output longint unsigned total);
@@ -169,7 +170,6 @@ package sol_tests_pkg;
         read_counter(s, index, value);
         total += 64'(value);
       end
-      if (total != 0) ref_model.cov.counter(index);
     endtask
 
     task clear_error_log();
@@ -689,7 +689,6 @@ package sol_tests_pkg;
       slice_counter(slice, CNT_DIR_VICTIMS, victims);
       $display("COVER slice %0d directory victims %0d", slice, victims);
       require(victims > 0, "directory victims counted");
-      if (victims > 0) ref_model.cov.counter(CNT_DIR_VICTIMS);
       quiesce_check("directory victims", 1'b1);
       flush_all();
       quiesce_check("directory victims, flushed", 1'b1);
@@ -711,7 +710,6 @@ package sol_tests_pkg;
       slice_counter(slice, CNT_INCL_VICTIMS, victims);
       $display("COVER slice %0d inclusion victims %0d", slice, victims - earlier);
       require(victims > earlier, "inclusion victims counted in classic mode");
-      if (victims > earlier) ref_model.cov.counter(CNT_INCL_VICTIMS);
       require(ref_model.cov.victim_hits[VICTIM_SHARED] + ref_model.cov.victim_hits[VICTIM_EXCLUSIVE] +
               ref_model.cov.victim_hits[VICTIM_MODIFIED] > 0, "back-invalidation seen by a core");
       quiesce_check("inclusion victims", 1'b1);
@@ -1263,6 +1261,178 @@ package sol_tests_pkg;
       quiesce_check("dirty victims read again", 1'b1);
     endtask
 
+    // protocol model counterexamples
+
+    function bit write_pending(line_t line);
+      return mem_image.writes_pending.exists(line) && mem_image.writes_pending[line] != 0;
+    endfunction
+
+    // a second snoop reaches a core whose WriteBack data an earlier snoop already took
+    task test_race_writeback_second_snoop();
+      line_t l;
+      int unsigned owner;
+      int unsigned reader;
+      int unsigned third;
+      int unsigned delay;
+      int unsigned met_before;
+      int unsigned second_before;
+      int unsigned stale_before;
+      quiet_settings();
+      second_before = ref_model.cov.race_hits[RACE_SECOND_SNOOP];
+      stale_before = ref_model.cov.race_hits[RACE_STALE_WRITEBACK];
+      for (int unsigned k = 0; k < 48; k++) begin
+        owner = 1 + k % 5;
+        reader = 6 + k % 5;
+        third = 11 + k % 5;
+        delay = (k / 2) % 12 * 4;
+        l = case_line(22);
+
+        // owner in M with its WriteBack held at the port
+        do_cmd(owner, CMD_READ_SHARED, l);
+        do_cmd(owner, CMD_STORE, l);
+        expect_state(owner, l, MESI_M, "second snoop, owner after its store");
+        core_ctl[owner].req_gate = 1'b1;
+        core_ctl[owner].push(CMD_EVICT, l);
+        wait_cycles(2);
+
+        // the first snoop takes the WriteBack data
+        met_before = ref_model.cov.race_hits[RACE_WRITEBACK_SNOOP];
+        core_ctl[reader].push(CMD_READ_SHARED, l);
+        if (k >= 36) begin
+          // the WriteBack reaches the slice while the reader's tracker holds the line
+          wait_cycles(4 + delay / 4);
+          core_ctl[owner].req_gate = 1'b0;
+        end
+        wait_core(reader);
+        check(ref_model.cov.race_hits[RACE_WRITEBACK_SNOOP] > met_before,
+              $sformatf("second snoop case %0d: the reader's snoop did not meet the WriteBack of %s", k, hex_line(l)));
+
+        // an Upgrade or another core's ReadUnique snoops the owner again
+        if (k % 2 == 0) core_ctl[reader].push(CMD_STORE, l);
+        else core_ctl[third].push(CMD_READ_UNIQUE, l, 1'b1);
+        wait_cycles(delay);
+        core_ctl[owner].req_gate = 1'b0;
+        wait_core(reader);
+        wait_core(third);
+        wait_core(owner);
+        expect_state(owner, l, MESI_I, "second snoop, owner after its WriteBack");
+        expect_owned(k % 2 == 0 ? reader : third, l, "second snoop, writer");
+
+        // the stored value reaches a fresh reader
+        do_cmd(0, CMD_LOAD, l);
+        do_cmd(0, CMD_EVICT, l);
+      end
+      $display("COVER race_writeback_second_snoop second snoops %0d stale WriteBacks %0d",
+               ref_model.cov.race_hits[RACE_SECOND_SNOOP] - second_before,
+               ref_model.cov.race_hits[RACE_STALE_WRITEBACK] - stale_before);
+      require(ref_model.cov.race_hits[RACE_SECOND_SNOOP] > second_before,
+              "second snoop to a WriteBack whose data a snoop already took");
+      require(ref_model.cov.race_hits[RACE_STALE_WRITEBACK] > stale_before,
+              "WriteBack acknowledged after a snoop took its data");
+      flush_all();
+      quiesce_check("second snoop", 1'b1);
+    endtask
+
+    // reads of a dirty victim whose memory write is held for a slow B
+    task test_race_fill_behind_writeback();
+      line_t victim;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned filled;
+      int unsigned reader;
+      int unsigned earlier;
+      slice = 3;
+      set = 11;
+      quiet_settings();
+      earlier = ref_model.cov.race_hits[RACE_FILL_BEHIND_WRITE];
+      filled = 0;
+      for (int unsigned round = 0; round < 8; round++) begin
+        victim = make_line(slice, set, 1000 + round, 23);
+        park_line(victim, 1'b1, round % NUM_CORES);
+        check(ref_model.latest(victim) != init_line(victim),
+              $sformatf("round %0d: %s holds no stored value", round, hex_line(victim)));
+        mem_ctl.wr_lat_line[victim] = 300 + 50 * round;
+
+        // fresh clean lines push the dirty line out of its set
+        for (int unsigned n = 0; n < 4 * LLC_WAYS && !write_pending(victim); n++) begin
+          park_line(make_line(slice, set, filled, 23), 1'b0, 1 + filled % 15);
+          filled++;
+        end
+        require(write_pending(victim), $sformatf("round %0d: write of the dirty victim %s awaits its B", round,
+                                                 hex_line(victim)));
+
+        // reads at staggered times while B is held, the last one a store
+        for (int unsigned i = 0; i < 4; i++) begin
+          reader = (round + 4 * i + 1) % NUM_CORES;
+          core_ctl[reader].push_wait(int'(i * 11 + round * 3));
+          core_ctl[reader].push(i == 3 ? CMD_STORE : CMD_LOAD, victim);
+        end
+        wait_idle();
+        mem_ctl.wr_lat_line.delete(victim);
+        flush_all();
+        if (round % 4 == 3) quiesce_check($sformatf("fill behind write, round %0d", round), 1'b1);
+      end
+      $display("COVER race_fill_behind_writeback reads sent while the write awaited B %0d",
+               ref_model.cov.race_hits[RACE_FILL_BEHIND_WRITE] - earlier);
+      require(ref_model.cov.race_hits[RACE_FILL_BEHIND_WRITE] >= earlier + 8,
+              "read sent while the line's write to memory awaits its response");
+    endtask
+
+    // requests of different cores on sets S and S+DIR_SETS of one slice, which share a directory row
+    task test_race_directory_row_back_to_back();
+      line_t pool[2][$];
+      line_t l;
+      int unsigned sets[2];
+      int unsigned next[2];
+      int unsigned slice;
+      int unsigned core;
+      int unsigned pick;
+      int unsigned earlier;
+      int unsigned alloc_earlier;
+      slice = 4;
+      sets[0] = 5;
+      sets[1] = 5 + DIR_SETS;
+      next[0] = 0;
+      next[1] = 0;
+      quiet_settings();
+      earlier = ref_model.cov.race_hits[RACE_DIR_ROW];
+      alloc_earlier = ref_model.cov.dir_row_alloc_pairs;
+      for (int unsigned burst = 0; burst < 48; burst++) begin
+        // two fresh lines per set and burst mix misses with hits on lines already in the LLC
+        for (int unsigned side = 0; side < 2; side++) begin
+          for (int unsigned n = 0; n < 2; n++) begin
+            pool[side].push_back(make_line(slice, sets[side], next[side], 24));
+            next[side]++;
+          end
+          while (pool[side].size() > 12) void'(pool[side].pop_front());
+        end
+
+        // four pairs of cores, one core of each pair on each set, all commands queued in one cycle
+        for (int unsigned pair = 0; pair < 4; pair++) begin
+          for (int unsigned side = 0; side < 2; side++) begin
+            core = (burst * 3 + pair * 2 + side) % NUM_CORES;
+            for (int unsigned n = 0; n < 3; n++) begin
+              l = pool[side][$urandom_range(pool[side].size() - 1)];
+              pick = $urandom_range(9);
+              if (pick < 5) core_ctl[core].push(CMD_LOAD, l);
+              else if (pick < 8) core_ctl[core].push(CMD_STORE, l);
+              else core_ctl[core].push(CMD_EVICT, l);
+            end
+          end
+        end
+        wait_idle();
+        if (burst % 12 == 11) quiesce_check($sformatf("directory row bursts, burst %0d", burst), 1'b1);
+      end
+      $display("COVER race_directory_row_back_to_back pairs %0d, both allocating %0d",
+               ref_model.cov.race_hits[RACE_DIR_ROW] - earlier, ref_model.cov.dir_row_alloc_pairs - alloc_earlier);
+      require(ref_model.cov.race_hits[RACE_DIR_ROW] > earlier,
+              "requests on sets that share a directory row, one cycle apart or less");
+      require(ref_model.cov.dir_row_alloc_pairs > alloc_earlier,
+              "two such requests that both need a new directory entry");
+      flush_all();
+      quiesce_check("directory row bursts, flushed", 1'b1);
+    endtask
+
     // unloaded read hit: first beat within 16 cycles of acceptance
     task test_hit_latency();
       line_t l;
@@ -1437,6 +1607,9 @@ package sol_tests_pkg;
         "r2_victim_race": test_r2_victim_race();
         "pipe_cancel_forward": test_pipe_cancel_forward();
         "s2_victim_reread": test_s2_victim_reread();
+        "race_writeback_second_snoop": test_race_writeback_second_snoop();
+        "race_fill_behind_writeback": test_race_fill_behind_writeback();
+        "race_directory_row_back_to_back": test_race_directory_row_back_to_back();
         "hit_latency": test_hit_latency();
         "r8_hit_rate": test_r8_hit_rate();
         "r9_hit_rate_stall": test_r9_hit_rate_stall();
