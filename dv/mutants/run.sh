@@ -1,51 +1,56 @@
 #!/usr/bin/env bash
-# Apply each mutant of the table to a copy of the tree and run its test there.
-# usage: run.sh TEST...   (only the rows whose test is named; a row is killed when its test fails)
+# Apply a mutant of the table to a copy of the tree and run its test there (a row is killed when its test fails).
+# usage: run.sh one ID      build and run one row, write its result line
+#        run.sh summary ID...   list the results of those rows and fail unless each is killed or waived
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-out=$root/build/mutants
-parallel=${MUTANT_JOBS:-3}
+build=${BUILD:-build}
+[[ "$build" == /* ]] || build=$root/$build
+out=$build/mutants
 mkdir -p "$out"
 
 one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 status=$7 text=$8
+  local id=$1 file line class old new test status text
+  IFS=$'\t' read -r _ file line class old new test status text < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table") || true
+  [ -n "$file" ] || { echo "mutant $id: not in the table"; exit 1; }
   local dir=$out/$id
   rm -rf "$dir" && mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/syn" "$root/Makefile" "$dir/"
-  local at
-  if ! at=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new" "$text")
-  then
-    echo -e "$id\tGONE\t$file no longer holds: $text"
-    return
-  fi
-  if ! make -C "$dir" --no-print-directory BUILD=build JOBS=2 "${test/unit-/unit-build-}" > "$dir/build.log" 2>&1; then
-    echo -e "$id\tNOBUILD\t$file:$at"
-    return
-  fi
-  if timeout 1800 make -C "$dir" --no-print-directory BUILD=build "${test/unit-/unit-run-}" > "$dir/run.log" 2>&1; then
-    echo -e "$id\tSURVIVED\t$file:$at $old -> $new ($test)$([[ "$status" == waived* ]] && echo ' waived')"
+  local at result
+  if ! at=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new" "$text"); then
+    result="$id\tGONE\t$file no longer holds: $text"
+  elif ! make -C "$dir" --no-print-directory BUILD=build "${test/unit-/unit-build-}" > "$dir/build.log" 2>&1; then
+    result="$id\tNOBUILD\t$file:$at"
+  elif timeout 1800 make -C "$dir" --no-print-directory --no-keep-going BUILD=build "${test/unit-/unit-run-}" > "$dir/run.log" 2>&1; then
+    result="$id\tSURVIVED\t$file:$at $old -> $new ($test)$([[ "$status" == waived* ]] && echo ' waived')"
   elif [ $? -eq 124 ]; then
-    echo -e "$id\tTIMEOUT\t$file:$at $old -> $new ($test)"
+    result="$id\tTIMEOUT\t$file:$at $old -> $new ($test)"
   else
-    echo -e "$id\tKILLED\t$file:$at ($test)"
+    result="$id\tKILLED\t$file:$at ($test)"
     rm -rf "$dir"
   fi
+  echo -e "$result" | tee "$out/$id.result"
 }
-export -f one
-export root out
 
-tests=" $* "
-awk -F'\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id file line class old new test status text; do
-  [[ "$tests" == *" $test "* ]] || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$status" "$text"
-done | xargs -0 -n 8 -P "$parallel" bash -c 'one "$@"' _ | sort -n | tee "$out/results.txt"
+summary() {
+  local id
+  for id in "$@"; do
+    cat "$out/$id.result" 2>/dev/null || echo -e "$id\tMISSING"
+  done | sort -n > "$out/results.txt"
+  local killed survived timeouts total waived
+  killed=$(grep -c $'\tKILLED' "$out/results.txt" || true)
+  survived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -vc ' waived$' || true)
+  timeouts=$(grep -c $'\tTIMEOUT' "$out/results.txt" || true)
+  total=$(grep -c . "$out/results.txt" || true)
+  echo "mutants: $total run, $killed killed, $survived survived, $timeouts timed out"
+  # a waived survivor is the only row that may pass without a kill
+  waived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -c ' waived$' || true)
+  [ "$total" -gt 0 ] && [ $(( killed + waived )) -eq "$total" ]
+}
 
-killed=$(grep -c $'\tKILLED' "$out/results.txt" || true)
-survived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -vc ' waived$' || true)
-timeouts=$(grep -c $'\tTIMEOUT' "$out/results.txt" || true)
-total=$(grep -c . "$out/results.txt" || true)
-echo "mutants: $total run, $killed killed, $survived survived, $timeouts timed out"
-# a waived survivor is the only row that may pass without a kill
-waived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -c ' waived$' || true)
-[ "$total" -gt 0 ] && [ $(( killed + waived )) -eq "$total" ]
+case ${1:-} in
+  one) one "$2" ;;
+  summary) shift; summary "$@" ;;
+  *) echo "usage: run.sh one ID | run.sh summary ID..."; exit 2 ;;
+esac

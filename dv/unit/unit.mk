@@ -14,26 +14,39 @@ UNIT_FILE_data    = dv/unit/mem/tb_data.f
 UNIT_TOP_data     = tb_sol_data
 UNIT_SEEDS_data   = 1 6
 UNIT_EXTRA_csr    = -CFLAGS -I$(CURDIR)/sw/include
-UNIT_VFLAGS       = --binary --timing --assert -Wall -j $(JOBS) $(VLT) \
-                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-UNIT_EXTRA_data   = dv/unit/mem/tb_data.vlt -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+UNIT_EXTRA_data   = dv/unit/mem/tb_data.vlt
+# the runs of most units take seconds, so their C++ is compiled without optimisation
+UNIT_OPT          = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+UNIT_OPT_slice    = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+UNIT_OPT_tagpipe  = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Verilator only writes the C++. The compile runs in the job slots of make -j when given, else in JOBS.
+# One file per object (no output groups) keeps ccache hits for the files a mutant leaves alone.
+UNIT_VFLAGS = --cc --exe --main --timing --assert -Wall --verilate-jobs 1 --output-groups 0 $(VLT)
 
 .PHONY: unit
 unit: $(addprefix unit-,$(UNITS))
 
 unit-build-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(UNIT_VFLAGS) $(UNIT_EXTRA_$*) --top-module $(or $(UNIT_TOP_$*),tb_$*) \
+	@$(VERILATOR) $(UNIT_VFLAGS) $(UNIT_EXTRA_$*) --top-module $(or $(UNIT_TOP_$*),tb_$*) --prefix Vtb_$* \
 	  -f $(or $(UNIT_FILE_$*),dv/unit/$*/tb_$*.f) --Mdir $(BUILD)/unit/$* -o Vtb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(BUILD)/unit/$* -f Vtb_$*.mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS)) $(or $(UNIT_OPT_$*),$(UNIT_OPT)) >> $(BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@echo "unit $*: built"
 
-unit-run-%:
-	@for seed in $(or $(UNIT_SEEDS_$*),1); do \
-	  log=$(BUILD)/unit/$*/run_$$seed.log; \
-	  $(BUILD)/unit/$*/Vtb_$* +seed=$$seed > $$log 2>&1 || { tail -20 $$log; echo "unit $* seed $$seed: FAILED"; exit 1; }; \
-	  grep -Eq '^[0-9]+ passed, 0 failed' $$log || { tail -20 $$log; echo "unit $* seed $$seed: no passing summary"; exit 1; }; \
-	  echo "unit $* seed $$seed: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -1)"; \
-	done
+# every seed is its own target, so the seeds of one build run side by side
+define unit_seed_rules
+.PHONY: unit-run-$(1)
+unit-run-$(1): $(foreach seed,$(or $(UNIT_SEEDS_$(1)),1),unit-run-$(1)-$(seed))
+unit-run-$(1)-%:
+	@log=$(BUILD)/unit/$(1)/run_$$*.log; \
+	$(BUILD)/unit/$(1)/Vtb_$(1) +seed=$$* > $$$$log 2>&1 || { tail -20 $$$$log; echo "unit $(1) seed $$*: FAILED"; exit 1; }; \
+	grep -Eq '^[0-9]+ passed, 0 failed' $$$$log || { tail -20 $$$$log; echo "unit $(1) seed $$*: no passing summary"; exit 1; }; \
+	echo "unit $(1) seed $$*: $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$$$log | tail -1)"
+endef
+$(foreach name,$(UNITS),$(eval $(call unit_seed_rules,$(name))))
 
 unit-%: unit-build-%
-	@$(MAKE) --no-print-directory unit-run-$*
+	+@$(MAKE) --no-print-directory unit-run-$*
