@@ -11,6 +11,9 @@ SOL_LLC_SET_BITS ?= 12
 SOL_FILE_LIST := $(shell cd $(SOL_SRC) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' rtl/sol_llc.f | grep -v '^+')
 
 export VERILOG_FILES        = $(addprefix $(SOL_SRC)/,$(SOL_FILE_LIST))
+ifeq ($(DESIGN_NAME),sol_pnr_slice)
+  VERILOG_FILES += $(SOL_SYN_DIR)/sol_pnr_slice.sv
+endif
 export VERILOG_INCLUDE_DIRS = $(SOL_SRC)/rtl
 export VERILOG_DEFINES      = -DSOL_LLC_SET_BITS=$(SOL_LLC_SET_BITS)
 export SDC_FILE             = $(SOL_SYN_DIR)/constraint.sdc
@@ -43,3 +46,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
+
+# layout
+export CORE_UTILIZATION = 40
+
+# Timing repair works on the worst 5% of failing endpoints and skips the last gasp,
+# because a full pass over a slice takes hours on a shared machine.
+export TNS_END_PERCENT = 5
+export SKIP_LAST_GASP  = 1

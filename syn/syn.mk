@@ -10,10 +10,12 @@ STA         ?= sta
 SYN_WATCH   ?= *u_tagpipe?dec_q* *u_tagpipe?chk_q*
 
 # the flow gets a clean make environment and the shared machine a low priority
-SYN_FLOW = cd $(FLOW_HOME) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
+FLOW_WORK = $(SYN_DIR)
+FLOW_SRC  = $(SYN_SRC)
+SYN_FLOW  = cd $(FLOW_HOME) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
 	nice -n 10 make --no-print-directory -f Makefile \
-	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)) \
-	SOL_SRC=$(abspath $(SYN_SRC)) NUM_CORES=$(SYN_THREADS)
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(FLOW_WORK)) \
+	SOL_SRC=$(abspath $(FLOW_SRC)) NUM_CORES=$(SYN_THREADS)
 
 syn_netlist = $(abspath $(SYN_DIR))/results/asap7/$(1)/base/1_2_yosys.v
 
@@ -26,11 +28,11 @@ define syn_sta
 	-exit syn/sta.tcl > $(SYN_DIR)/$(1)/sta.log
 endef
 
-.PHONY: synth synth-slice
+.PHONY: synth synth-slice pnr
 
 # Every distinct unit is synthesized once at full size, and the full design is then
 # timed from the units and the synthesized top. Slice 0 stands for all eight, because
-# SLICE_ID reaches nothing but assertions and eight slice netlists would not fit in
+# the slice index reaches only the snoop tags and eight slice netlists would not fit in
 # memory, so the other seven are left as black boxes. The top is mapped flat, because
 # the hierarchy pass wants a size for every black box, and its parameter overrides are
 # stripped, since the STA netlist reader does not take them.
@@ -49,3 +51,37 @@ synth-slice: synth-unit-sol_slice
 synth-unit-%:
 	$(SYN_FLOW) DESIGN_NAME=$* synth
 	$(call syn_sta,$*,$(call syn_netlist,$*))
+
+# Layout takes slice 0 at 128 sets, its ingress and the registers through the flow, on
+# a copy of rtl/ taken when the run starts.
+PNR_DIR      := $(BUILD)/pnr
+PNR_SET_BITS ?= 7
+
+PNR_FLOW     = $(SYN_FLOW) DESIGN_NAME=sol_pnr_slice SOL_LLC_SET_BITS=$(PNR_SET_BITS)
+
+pnr: FLOW_WORK = $(PNR_DIR)
+pnr: FLOW_SRC = $(PNR_DIR)/src
+pnr:
+	rm -rf $(PNR_DIR)/src
+	mkdir -p $(PNR_DIR)/src
+	cp -r rtl $(PNR_DIR)/src
+	date -u +%FT%TZ > $(PNR_DIR)/src/snapshot_time.txt
+	$(PNR_FLOW) finish || { $(PNR_FLOW) elapsed; exit 1; }
+
+# The layout netlist, started from X in Icarus with the library's cell models, must leave
+# reset with every output known. Three specify paths of the flop models are not supported
+# by Icarus and are reported as such, which does not change the logic.
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST := $(PNR_DIR)/results/asap7/sol_pnr_slice/base/1_2_yosys.v
+GATE_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: gate-reset
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make pnr first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	iverilog -g2012 -DSOL_LLC_SET_BITS=$(PNR_SET_BITS) -s sol_gate_reset_tb -o $(GATE_DIR)/reset.vvp \
+	  $(PNR_DIR)/src/rtl/sol_pkg.sv dv/gate/sol_gate_reset_tb.sv dv/gate/sol_gate_macros.sv \
+	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v > $(GATE_DIR)/build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+	vvp -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; rc=$$?; \
+	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(GATE_DIR)/reset.log; exit $$rc
