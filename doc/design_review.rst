@@ -24,7 +24,7 @@ Findings
      - (a) A directory victim is taken from a line whose fill is still in flight, so a core ends up exclusive without an entry. (b) An older miss relocates a line whose Evict is allocated but not yet looked up, and the moved line becomes unreachable.
      - serious
      - Location locks cover directory entries as well as LLC ways. The lines of the chosen victims are compared with every tracker's line in the cycle after the decision, and a match cancels the operation before its rows are written.
-     - top-level test ``r2_victim_race`` (fails today, see the known issues); tag pipeline unit test (line compare and cancels)
+     - top-level test ``r2_victim_race`` (seeds 1 and 2); tag pipeline unit test (line compare and cancels)
    * - R3
      - One line is chosen both as relocation victim and as directory victim, so it is moved with no entry pointing to it.
      - serious
@@ -54,12 +54,12 @@ Findings
      - One request queue per port blocks at its head and caps the request crossbar near 0.79 requests per cycle per slice, below the 0.9 that 0.45 hit lines per cycle need.
      - serious
      - Each port keeps a two-entry queue per slice, and each slice arbitrates over the 16 queue heads.
-     - top-level test ``r8_hit_rate`` (fails today, see the known issues); ingress unit test (request throughput)
+     - top-level test ``r8_hit_rate`` (0.489 lines per cycle per slice); ingress unit test (request throughput)
    * - R9
      - A slice that loses one core's round-robin holds its beat and sends nothing that cycle, capping the return crossbar near 0.395 lines per cycle.
      - serious
      - Slices offer every core they have work for, and a request-grant-accept match pairs slices and cores every cycle.
-     - top-level test ``r9_hit_rate_stall`` (fails today, see the known issues); ingress unit test (one core stalled)
+     - top-level test ``r9_hit_rate_stall`` (0.486 lines per cycle per slice); ingress unit test (one core stalled)
    * - R10
      - Writeback entries held until the write response cap dirty streaming near 0.17 lines per cycle.
      - serious
@@ -114,7 +114,7 @@ Findings
      - Miss A issues at cycle 4 and picks victim Y at 8. B, a hit on another line of the same set, issues at 6 and compares against A's forwarded row. At 9 the line compare cancels A, but B writes back the whole row with A's tag in Y's way, so Y is lost. Sets that share a directory row have the same exposure.
      - serious
      - Operations that share a tag row or a directory row issue at least three cycles apart, so a row is forwarded only after its operation has passed its line compare, and a cancelled operation forwards nothing.
-     - top-level test ``pipe_cancel_forward`` (fails today, see the known issues); tag pipeline unit test (forwarded-row assertion), and the pipeline model
+     - top-level test ``pipe_cancel_forward`` (seeds 1 and 2); tag pipeline unit test (forwarded-row assertion), and the pipeline model
    * - S2
      - A dirty victim waits for AW while its line is in neither a tracker nor the write table, so a read of it misses and returns old memory data.
      - serious

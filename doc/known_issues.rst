@@ -23,8 +23,8 @@ Features not built
      - A quarantined tag entry can only be cleared by reset, because invalidation by set and way does not exist. Marked directory sets are also cleared only by reset.
    * - marked directory sets
      - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3).
-   * - coverage, formal and layout
-     - ``make coverage``, ``make formal`` and ``make pnr`` do not exist yet. They join once relocation and maintenance run at the top level.
+   * - coverage and formal
+     - ``make coverage`` and ``make formal`` do not exist yet. They join once relocation and maintenance run at the top level.
 
 Targets
 -------
@@ -35,13 +35,13 @@ Targets
    * - target
      - status
    * - read hit first beat within 16 cycles
-     - 13 cycles, met (``make test``, test ``hit_latency``)
+     - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 13 cycles, met (``make test``, test ``hit_latency``)RATE
+     - 0.458, and 0.452 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``)
    * - 0.4 streaming miss lines per cycle per slice
-     - 0.359 with clean victims and 0.215 with dirty victims, missed (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``)
+     - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; this release measures 0.346 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and queueing at the tag pipeline, whose read operations issue at most every other cycle, adds to the 86 memory cycles. Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
    * - 575 MHz on ASAP7
-     - not measured yet (``make synth``); the decision stage (design-review finding R11) is not yet timed
+     - not met. ``make synth`` on the previous RTL gave -11,105 ps worst setup slack on the data array request nets (fanout 9,216 macro pins, unbuffered), and -570 ps on the worst logic path (tag pipeline result into the tracker arbiters, 39 levels). The RTL of this release adds a registered distribution stage per macro group in the data array, registers the slice messages at the ingress, and shortens the tracker and tag pipeline paths. The netlist of ``make synth-unit-sol_tagpipe`` on it gives +33 ps on the decision stage (design-review finding R11), which was -199 ps, and -5 ps at the grant output. These figures come from a shorter timing script, because the timing script of ``syn/`` stops with a segmentation fault in OpenSTA on this netlist, which is itself an open fault of the flow. The tracker unit alone (``make synth-unit-sol_tracker``, on the RTL before its last change to the hit offer) still shows -836 ps in the line compare and -804 to -898 ps in the entries, with every input arriving at 30% of the period; its path list is missing for the same fault. A full ``make synth`` of this release has not been run.
 
 Failing tests
 -------------
@@ -54,31 +54,24 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - test and seed
      - first failure
      - status
-   * - ``random.1``, ``random.3``, ``reset_traffic.1``, ``r2_victim_race.1``, ``pipe_cancel_forward.1``
-     - a SnpInvalidate reaches a core that neither holds the line nor has an eviction of it in flight (``random.1``: cycle 1444, core 6, line 0x00700000029; ``r2_victim_race.1``: cycle 464, core 4, line 0x000110005d5)
-     - design fault, cause not found yet; the slice testbench does not show it, so a path across the ingress and the slice is suspected
-   * - ``random.2``, ``reset_traffic.2``, ``r2_victim_race.2``, ``pipe_cancel_forward.2``
-     - at cycle 1 the testbench sees APB, core-port or AXI outputs that are not quiet while reset is asserted
-     - in simulation a flop with an asynchronous reset takes its reset only at an edge, so with random power-up values the outputs are unknown until the first clock edge; the check or the reset sequence of the testbench needs to allow for that, not yet confirmed
-   * - ``race_evict.1``, ``race_writeback.1``, ``stale_writeback.1``
-     - a directed Evict or WriteBack is issued for a line that the core no longer holds
-     - the test assumes a minimum snoop latency that the specification does not give; a snoop can invalidate the line before the directed notice is sent, so the sweep must skip it
-   * - ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r10_dirty_stream``, ``r12_stream``
+   * - ``r10_dirty_stream.1``, ``r12_stream.1``
      - measured throughput below the target (see the targets above)
-     - not analysed yet
-
-The tag pipeline unit testbench stops with "granted -1" when run with random power-up values (``+verilator+rand+reset+2``). ``make test`` runs it without them, so this is not yet known to be a design fault.
+     - missed target
 
 Checks
 ------
 
-* The CI run is far beyond its ten-minute aim. On this machine under load from other builds, ``make lint`` took about 8 minutes, the top-level testbench build about 15, ``make elab`` about 9, and each mutant needs a rebuild of its unit testbench.
-* ``make synth`` is set up (``syn/``) but has produced no timing figure yet.
+* The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. On a two-core machine it is estimated at about 40 minutes, of which the top-level testbench build takes about a quarter, ``make elab`` about eight minutes and the mutants about a third.
+* ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
+* ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
+* Verilator line and branch coverage of the RTL has not been collected.
 
 Weaknesses
 ----------
 
 * Eight of the 2,556 double-bit error patterns of a data word decode as the poison mark, so such a word is returned poisoned but no uncorrectable error is logged. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as corrected and loses its poison. The tag and directory codes have the same property for their quarantine mark (25 of 1,596 and 12 of 2,850 double-bit patterns).
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
-* Mutant 13 (the per-slice request arbiter's pointer never advancing) survives the ingress test, which checks throughput and order but not fairness between cores. It is waived in the mutant table until the test bounds each core's wait.
 * A tracker returns an Evict or WriteBack acknowledgement through the same delivery path as data, so a core that holds rsp ready low keeps the line locked longer. This costs throughput only.
+* A tracker frees itself and returns its credit in the cycle of its delivery report, so a combinational path runs from the ingress's delivery registers through the slice to the ingress credit counter.
+* An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
+* ``sol_data`` and ``sol_mem`` still take the data array's write ready and the AR ready from signals that arrive late in the cycle.

@@ -42,12 +42,12 @@ Not built yet: the relocating and non-inclusive policies, maintenance operations
 
 | target | requirement | measured | make target (test) |
 |---|---|---|---|
-| read hit, acceptance to first beat | at most 16 cycles | 13 cycles | `make test` (`hit_latency`) |
-| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.441, missed | `make test` (`r8_hit_rate`, known issue) |
-| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.426, missed | `make test` (`r9_hit_rate_stall`, known issue) |
-| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.359, missed | `make test` (`r12_stream`, known issue) |
-| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.215, missed | `make test` (`r10_dirty_stream`, known issue) |
-| 575 MHz on ASAP7 | no negative slack | not measured yet | `make synth` |
+| read hit, acceptance to first beat | at most 16 cycles | 15 cycles | `make test` (`hit_latency`) |
+| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.458 | `make test` (`r8_hit_rate`) |
+| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.452 | `make test` (`r9_hit_rate_stall`) |
+| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.346, missed | `make test` (`r12_stream`, known issue) |
+| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.216, missed | `make test` (`r10_dirty_stream`, known issue) |
+| 575 MHz on ASAP7 | no negative slack | not met; decision stage +33 ps, tracker unit alone -898 ps (see the known issues) | `make synth-unit-sol_tagpipe`, `make synth-unit-sol_tracker` |
 
 The throughput figures are from the reduced build (16 LLC sets per slice).
 
@@ -81,9 +81,10 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make elab` | Yosys reads the full design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table's rows for units whose tests pass, each against its test |
 | `make model` | the two rumur models (not part of CI) |
-| `make synth` | ASAP7 synthesis and timing (not part of CI) |
+| `make synth` | ASAP7 synthesis and timing of every unit at full size (not part of CI) |
+| `make pnr` | layout of slice 0 at 128 sets with its ingress and registers (not part of CI; has not completed, see the known issues) |
 
-CI runs `bash .ci/run`, which runs `make lint test elab mutants`.
+CI runs `bash .ci/run`, which runs `make lint test elab mutants` in one make with a job per core.
 
 ## Known issues
 
