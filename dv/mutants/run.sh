@@ -23,7 +23,8 @@ one() {
   elif ! make -C "$dir" --no-print-directory BUILD=build "${test/unit-/unit-build-}" > "$dir/build.log" 2>&1; then
     result="$id\tNOBUILD\t$file:$at"
   elif timeout 1800 make -C "$dir" --no-print-directory --no-keep-going BUILD=build "${test/unit-/unit-run-}" > "$dir/run.log" 2>&1; then
-    result="$id\tSURVIVED\t$file:$at $old -> $new ($test)$([[ "$status" == waived* ]] && echo ' waived')"
+    result="$id\tSURVIVED\t$file:$at $old -> $new ($test)"
+    [[ "$status" != waived* ]] || result+=" waived"
   elif [ $? -eq 124 ]; then
     result="$id\tTIMEOUT\t$file:$at $old -> $new ($test)"
   else
