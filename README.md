@@ -29,7 +29,7 @@ Solsona-LLC is a shared, inclusive last-level cache for 16 cores with MESI priva
 
 What is built and tested today:
 
-- 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice with per-slice credits, the one-uncredited-WriteBack rule, and a request-grant-accept return matcher that runs every cycle.
+- 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice for reads and one eviction queue per core, per-slice credits with four reserved for evictions, the one-uncredited-WriteBack rule, and a request-grant-accept return matcher that runs every cycle.
 - Per slice: 48 trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
 - The classic back-invalidating inclusion policy.
 - SECDED on tag and directory entries with correction and quarantine of uncorrectable entries.
