@@ -72,9 +72,7 @@ package sol_pkg;
   typedef logic [BEAT_W-1:0] beat_data_t;
   typedef logic [WORDS-1:0] poison_t;
 
-  // ---------------------------------------------------------------------------
   // core port
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [2:0] {
     REQ_READ_SHARED = 3'd0,
@@ -151,9 +149,7 @@ package sol_pkg;
     logic       dirty;
   } core_snprsp_t;
 
-  // ---------------------------------------------------------------------------
   // ingress to slice
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     core_id_t core;
@@ -193,9 +189,7 @@ package sol_pkg;
     core_id_t core;
   } slc_grant_t;
 
-  // ---------------------------------------------------------------------------
   // configuration
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
     POLICY_RELOCATING    = 2'd0,
@@ -227,9 +221,7 @@ package sol_pkg;
     logic [SNOOP_TIMEOUT_W-1:0]         snoop_timeout;
   } cfg_t;
 
-  // ---------------------------------------------------------------------------
   // events and errors
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic hit;
@@ -274,9 +266,7 @@ package sol_pkg;
 
   localparam int unsigned ERR_SOURCES = 4;
 
-  // ---------------------------------------------------------------------------
   // stored entries
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic                 valid;
@@ -313,9 +303,7 @@ package sol_pkg;
   localparam int unsigned DIR_CODE_W = DIR_ENTRY_W + DIR_ECC_W;
   localparam int unsigned DIR_ROW_W = DIR_WAYS * DIR_CODE_W + DIR_REPL_W;
 
-  // ---------------------------------------------------------------------------
   // tracker and tag pipeline
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [2:0] {
     TP_READ        = 3'd0,
@@ -381,9 +369,7 @@ package sol_pkg;
     dir_way_t dir_way;
   } loc_rec_t;
 
-  // ---------------------------------------------------------------------------
   // data array
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
     DEST_TRACKER = 2'd0,
@@ -414,9 +400,7 @@ package sol_pkg;
     poison_t    poison;
   } data_wr_t;
 
-  // ---------------------------------------------------------------------------
   // memory interface
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     trk_id_t tracker;
@@ -455,9 +439,7 @@ package sol_pkg;
 
   localparam int unsigned MEM_LINES = WB_ENTRIES + WRITE_TABLE;
 
-  // ---------------------------------------------------------------------------
-  // AXI4
-  // ---------------------------------------------------------------------------
+  // axi4
 
   localparam int unsigned AXI_ID_W = 6;
   localparam int unsigned AXI_ADDR_W = PA_W;
@@ -504,16 +486,12 @@ package sol_pkg;
     logic [AXI_USER_W-1:0] user;
   } axi_r_t;
 
-  // ---------------------------------------------------------------------------
-  // APB4 and registers
-  // ---------------------------------------------------------------------------
+  // apb4 and registers
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
-  // ---------------------------------------------------------------------------
   // helpers
-  // ---------------------------------------------------------------------------
 
   function automatic slice_id_t slice_hash(line_t line, slice_count_e count);
     slice_id_t hash;
