@@ -26,6 +26,8 @@ define syn_sta
 	SYN_TOP=$(1) SYN_LIBS="$$libs" SYN_NETLISTS="$(2)" SYN_OUT=$(SYN_DIR)/$(1) SYN_WATCH="$(SYN_WATCH)" \
 	SYN_SDC=syn/constraint.sdc nice -n 10 $(STA) -no_init -no_splash -threads $(SYN_THREADS) \
 	-exit syn/sta.tcl > $(SYN_DIR)/$(1)/sta.log
+	@tail -1 $(SYN_DIR)/$(1)/summary.txt | grep -qx end || { echo "$(1): timing summary incomplete"; exit 1; }
+	@test -s $(SYN_DIR)/$(1)/setup_paths.rpt || { echo "$(1): no setup path report"; exit 1; }
 endef
 
 .PHONY: synth synth-slice pnr
