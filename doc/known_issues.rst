@@ -75,4 +75,3 @@ Weaknesses
 * A tracker frees itself and returns its credit in the cycle of its delivery report, so a combinational path runs from the ingress's delivery registers through the slice to the ingress credit counter.
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * ``sol_data`` and ``sol_mem`` still take the data array's write ready and the AR ready from signals that arrive late in the cycle.
-* Mutant 10 (the directory entry written as all ones instead of cleared when a stale WriteBack removes the last listed core) survives the tag pipeline test, because its random traffic never sends a stale WriteBack from the only core still listed. It is waived in the mutant table until a directed case reaches it.

@@ -42,11 +42,13 @@ summary() {
   local killed survived timeouts total waived
   killed=$(grep -c $'\tKILLED' "$out/results.txt" || true)
   survived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -vc ' waived$' || true)
+  waived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -c ' waived$' || true)
   timeouts=$(grep -c $'\tTIMEOUT' "$out/results.txt" || true)
   total=$(grep -c . "$out/results.txt" || true)
-  echo "mutants: $total run, $killed killed, $survived survived, $timeouts timed out"
+  echo "mutants: $total run, $killed killed, $survived survived, $waived survived and waived, $timeouts timed out"
+  grep $'\tSURVIVED' "$out/results.txt" | grep ' waived$' | sed 's/^/waived survivor: /' || true
+
   # a waived survivor is the only row that may pass without a kill
-  waived=$(grep $'\tSURVIVED' "$out/results.txt" | grep -c ' waived$' || true)
   [ "$total" -gt 0 ] && [ $(( killed + waived )) -eq "$total" ]
 }
 

@@ -462,6 +462,7 @@ module tb_tagpipe;
   int unsigned count_cancel;
   int unsigned count_poison;
   int unsigned count_stale;
+  int unsigned count_stale_last;
   int unsigned count_undo;
   int unsigned count_lost;
   int unsigned count_err;
@@ -796,6 +797,7 @@ module tb_tagpipe;
             if (dir[dset][de].sharers == '0) begin
               dir[dset][de] = '{default: '0};
               if (hw >= 0) llc[set][hw].priv = 0;
+              count_stale_last++;
             end
           end
         end
@@ -1365,6 +1367,74 @@ module tb_tagpipe;
     end
   endtask
 
+  task automatic wait_tracker(int t);
+    int guard = 0;
+    while (trk[t].state != T_FREE && guard < 5000) begin
+      wait_cycles(1);
+      guard++;
+    end
+    check(trk[t].state == T_FREE, $sformatf("tracker %0d does not finish", t));
+  endtask
+
+  task automatic wait_notices();
+    int guard = 0;
+    while (guard < 5000) begin
+      bit busy = 1'b0;
+      foreach (notices[i]) busy |= notices[i].ready <= int'(cycle);
+      for (int t = 0; t < TRACKERS; t++) busy |= trk[t].state != T_FREE;
+      if (!busy) break;
+      wait_cycles(1);
+      guard++;
+    end
+  endtask
+
+  // stale writeback from the only listed core
+  task automatic stale_writeback_last_sharer(int rounds);
+    int unsigned count_at_start = count_stale_last;
+    for (int i = 0; i < rounds; i++) begin
+      int    owner = rand_range(0, NUM_CORES - 1);
+      int    reader = (owner + rand_range(1, NUM_CORES - 1)) % NUM_CORES;
+      line_t line = line_t'({5000 + i, 4'(ACTIVE[i % ACTIVE_SETS])});
+      int    t;
+      int    entry;
+
+      // the owner takes the line, an undone fill is retried
+      for (int tries = 0; tries < 8 && state_of(owner, line) == C_I; tries++) begin
+        t = free_tracker();
+        start_request(t, owner, line, REQ_READ_UNIQUE, '0, 0);
+        wait_tracker(t);
+      end
+      check(state_of(owner, line) inside {C_E, C_M}, "owner did not get the line");
+
+      // Its WriteBack is held back while a reader's snoop takes the data and the reader
+      // evicts, so only the owner is still listed when the WriteBack is looked up.
+      send_notice(owner, line, N_WRITEBACK, '0);
+      notices[notices.size()-1].ready = int'(cycle) + 100000;
+      t = free_tracker();
+      start_request(t, reader, line, REQ_READ_SHARED, '0, 0);
+      wait_tracker(t);
+      check(state_of(reader, line) == C_S, "reader not granted S");
+      send_notice(reader, line, N_EVICT, '0);
+      notices[notices.size()-1].ready = int'(cycle);
+      wait_notices();
+      entry = find_entry(line);
+      check(entry >= 0 && dir[dset_of(line)][entry].sharers == core_vec_t'(1) << owner &&
+                !dir[dset_of(line)][entry].excl, "entry does not list the owner alone as sharer");
+      foreach (notices[k]) begin
+        if (notices[k].core == owner && notices[k].line == line) notices[k].ready = int'(cycle);
+      end
+      drain();
+      check(find_entry(line) < 0, "entry left after the stale writeback");
+    end
+    wait_cycles(10);
+    check_arrays();
+    check(count_stale_last - count_at_start == rounds, $sformatf(
+          "%0d of %0d stale writebacks removed the last sharer",
+          count_stale_last - count_at_start,
+          rounds
+          ));
+  endtask
+
   // row access through the wrapper backdoor
   function automatic logic [TAG_ROW_W-1:0] tag_row_read(set_t set);
     int unsigned row = int'(set) >> BANK_W;
@@ -1643,6 +1713,8 @@ module tb_tagpipe;
     run_traffic(10000, 1);
     spurious_percent = 3;
     notice_delay_max = 40;
+    drain();
+    stale_writeback_last_sharer(12);
 
     // one way per partition, so misses find every candidate locked and replay
     quiesce_and(0, 0);
@@ -1705,8 +1777,9 @@ module tb_tagpipe;
     foreach (pool[i]) check_line(pool[i]);
     $display("ops %0d hits %0d misses %0d inclusion victims %0d directory victims %0d", ops_done,
              count_hit, count_miss, count_incl, count_dvic);
-    $display("replays %0d cancels %0d stale %0d undo %0d poisoned %0d lost entries %0d",
-             count_replay, count_cancel, count_stale, count_undo, count_poison, count_lost);
+    $display("replays %0d cancels %0d stale %0d (last sharer %0d) undo %0d poisoned %0d",
+             count_replay, count_cancel, count_stale, count_stale_last, count_undo, count_poison);
+    $display("lost entries %0d", count_lost);
     $display("forwarded rows %0d errors reported %0d", count_forward, count_err);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
