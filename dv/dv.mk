@@ -6,7 +6,7 @@ DV_JOBS  ?= 4
 DV_SRCS  := dv/tb/sol_tb_pkg.sv dv/tb/sol_ref_model.sv dv/tb/sol_checker.sv dv/tb/sol_tb_if.sv \
             dv/tb/sol_apb_bfm.sv dv/tb/sol_core_model.sv dv/tb/sol_axi_mem.sv dv/tests/sol_tests.sv dv/tb/tb_top.sv
 DV_DEPS  := $(DV_SRCS) dv/tb/sol_tb_dpi.cpp \
-            $(SMALL_F) $(wildcard rtl/*.sv rtl/*.f rtl/sim/*.sv)
+            $(SMALL_F) $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/sim/*.sv)
 
 # test.seed that must pass
 DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1 upgrade_lost.1 \
