@@ -218,4 +218,131 @@ module sol_llc
       .irq_o            (irq_o)
   );
 
+  // core port handshakes
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core_checks
+    `SOL_ASSERT_KNOWN(req_handshake_known, {core_req_valid_i[c], core_req_ready_o[c]}, clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(req_payload_known, core_req_valid_i[c] ? core_req_i[c] : '0, clk_i, rst_n)
+    `SOL_ASSERT(req_valid_held, core_req_valid_i[c] && !core_req_ready_o[c] |=> core_req_valid_i[c],
+                clk_i, rst_n)
+    `SOL_ASSERT(req_payload_held,
+                core_req_valid_i[c] && !core_req_ready_o[c] |=> $stable(core_req_i[c]), clk_i,
+                rst_n)
+
+    `SOL_ASSERT_KNOWN(wdata_handshake_known, {core_wdata_valid_i[c], core_wdata_ready_o[c]}, clk_i,
+                      rst_n)
+    `SOL_ASSERT_KNOWN(wdata_payload_known, core_wdata_valid_i[c] ? core_wdata_i[c] : '0, clk_i,
+                      rst_n)
+    `SOL_ASSERT(wdata_valid_held,
+                core_wdata_valid_i[c] && !core_wdata_ready_o[c] |=> core_wdata_valid_i[c], clk_i,
+                rst_n)
+    `SOL_ASSERT(wdata_payload_held,
+                core_wdata_valid_i[c] && !core_wdata_ready_o[c] |=> $stable(core_wdata_i[c]), clk_i,
+                rst_n)
+
+    `SOL_ASSERT_KNOWN(snprsp_handshake_known, {core_snprsp_valid_i[c], core_snprsp_ready_o[c]},
+                      clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(snprsp_payload_known, core_snprsp_valid_i[c] ? core_snprsp_i[c] : '0, clk_i,
+                      rst_n)
+    `SOL_ASSERT(snprsp_valid_held,
+                core_snprsp_valid_i[c] && !core_snprsp_ready_o[c] |=> core_snprsp_valid_i[c], clk_i,
+                rst_n)
+    `SOL_ASSERT(snprsp_payload_held,
+                core_snprsp_valid_i[c] && !core_snprsp_ready_o[c] |=> $stable(core_snprsp_i[c]),
+                clk_i, rst_n)
+
+    `SOL_ASSERT_KNOWN(rsp_handshake_known, {core_rsp_valid_o[c], core_rsp_ready_i[c]}, clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(rsp_payload_known, core_rsp_valid_o[c] ? core_rsp_o[c] : '0, clk_i, rst_n)
+    `SOL_ASSERT(rsp_valid_held, core_rsp_valid_o[c] && !core_rsp_ready_i[c] |=> core_rsp_valid_o[c],
+                clk_i, rst_n)
+    `SOL_ASSERT(rsp_payload_held,
+                core_rsp_valid_o[c] && !core_rsp_ready_i[c] |=> $stable(core_rsp_o[c]), clk_i,
+                rst_n)
+
+    `SOL_ASSERT_KNOWN(rdata_handshake_known, {core_rdata_valid_o[c], core_rdata_ready_i[c]}, clk_i,
+                      rst_n)
+    `SOL_ASSERT_KNOWN(rdata_payload_known, core_rdata_valid_o[c] ? core_rdata_o[c] : '0, clk_i,
+                      rst_n)
+    `SOL_ASSERT(rdata_valid_held,
+                core_rdata_valid_o[c] && !core_rdata_ready_i[c] |=> core_rdata_valid_o[c], clk_i,
+                rst_n)
+    `SOL_ASSERT(rdata_payload_held,
+                core_rdata_valid_o[c] && !core_rdata_ready_i[c] |=> $stable(core_rdata_o[c]), clk_i,
+                rst_n)
+
+    `SOL_ASSERT_KNOWN(snp_handshake_known, {core_snp_valid_o[c], core_snp_ready_i[c]}, clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(snp_payload_known, core_snp_valid_o[c] ? core_snp_o[c] : '0, clk_i, rst_n)
+    `SOL_ASSERT(snp_valid_held, core_snp_valid_o[c] && !core_snp_ready_i[c] |=> core_snp_valid_o[c],
+                clk_i, rst_n)
+    `SOL_ASSERT(snp_payload_held,
+                core_snp_valid_o[c] && !core_snp_ready_i[c] |=> $stable(core_snp_o[c]), clk_i,
+                rst_n)
+  end
+
+  // axi handshakes
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_axi_checks
+    `SOL_ASSERT_KNOWN(aw_handshake_known, {m_axi_awvalid_o[s], m_axi_awready_i[s]}, clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(aw_payload_known, m_axi_awvalid_o[s] ? m_axi_aw_o[s] : '0, clk_i, rst_n)
+    `SOL_ASSERT(aw_valid_held, m_axi_awvalid_o[s] && !m_axi_awready_i[s] |=> m_axi_awvalid_o[s],
+                clk_i, rst_n)
+    `SOL_ASSERT(aw_payload_held,
+                m_axi_awvalid_o[s] && !m_axi_awready_i[s] |=> $stable(m_axi_aw_o[s]), clk_i, rst_n)
+
+    `SOL_ASSERT_KNOWN(w_handshake_known, {m_axi_wvalid_o[s], m_axi_wready_i[s]}, clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(w_payload_known, m_axi_wvalid_o[s] ? m_axi_w_o[s] : '0, clk_i, rst_n)
+    `SOL_ASSERT(w_valid_held, m_axi_wvalid_o[s] && !m_axi_wready_i[s] |=> m_axi_wvalid_o[s], clk_i,
+                rst_n)
+    `SOL_ASSERT(w_payload_held, m_axi_wvalid_o[s] && !m_axi_wready_i[s] |=> $stable(m_axi_w_o[s]),
+                clk_i, rst_n)
+
+    `SOL_ASSERT_KNOWN(ar_handshake_known, {m_axi_arvalid_o[s], m_axi_arready_i[s]}, clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(ar_payload_known, m_axi_arvalid_o[s] ? m_axi_ar_o[s] : '0, clk_i, rst_n)
+    `SOL_ASSERT(ar_valid_held, m_axi_arvalid_o[s] && !m_axi_arready_i[s] |=> m_axi_arvalid_o[s],
+                clk_i, rst_n)
+    `SOL_ASSERT(ar_payload_held,
+                m_axi_arvalid_o[s] && !m_axi_arready_i[s] |=> $stable(m_axi_ar_o[s]), clk_i, rst_n)
+
+    `SOL_ASSERT_KNOWN(b_handshake_known, {m_axi_bvalid_i[s], m_axi_bready_o[s]}, clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(b_payload_known, m_axi_bvalid_i[s] ? m_axi_b_i[s] : '0, clk_i, rst_n)
+    `SOL_ASSERT(b_valid_held, m_axi_bvalid_i[s] && !m_axi_bready_o[s] |=> m_axi_bvalid_i[s], clk_i,
+                rst_n)
+    `SOL_ASSERT(b_payload_held, m_axi_bvalid_i[s] && !m_axi_bready_o[s] |=> $stable(m_axi_b_i[s]),
+                clk_i, rst_n)
+
+    `SOL_ASSERT_KNOWN(r_handshake_known, {m_axi_rvalid_i[s], m_axi_rready_o[s]}, clk_i, rst_n)
+    `SOL_ASSERT_KNOWN(r_payload_known, m_axi_rvalid_i[s] ? m_axi_r_i[s] : '0, clk_i, rst_n)
+    `SOL_ASSERT(r_valid_held, m_axi_rvalid_i[s] && !m_axi_rready_o[s] |=> m_axi_rvalid_i[s], clk_i,
+                rst_n)
+    `SOL_ASSERT(r_payload_held, m_axi_rvalid_i[s] && !m_axi_rready_o[s] |=> $stable(m_axi_r_i[s]),
+                clk_i, rst_n)
+  end
+
+  // apb handshake
+  `SOL_ASSERT_KNOWN(apb_select_known, {apb_psel_i, apb_penable_i}, clk_i, rst_n)
+  `SOL_ASSERT_KNOWN(apb_request_known,
+                    apb_psel_i ? {apb_pwrite_i, apb_paddr_i, apb_pstrb_i, apb_pprot_i} : '0, clk_i,
+                    rst_n)
+  `SOL_ASSERT_KNOWN(apb_ready_known, apb_pready_o, clk_i, rst_n)
+  `SOL_ASSERT_KNOWN(apb_response_known, apb_pready_o ? {apb_prdata_o, apb_pslverr_o} : '0, clk_i,
+                    rst_n)
+  `SOL_ASSERT(apb_select_held, apb_psel_i && !apb_pready_o |=> apb_psel_i, clk_i, rst_n)
+  `SOL_ASSERT(apb_request_held, apb_psel_i && !(apb_penable_i && apb_pready_o) |=> $stable
+                                ({apb_pwrite_i, apb_paddr_i,
+                                  apb_pwdata_i & {APB_DATA_W{apb_pwrite_i}}, apb_pstrb_i,
+                                  apb_pprot_i}), clk_i, rst_n)
+
+  // Quiet ports in reset and initialization. These watch the reset itself, so the assertion
+  // reset is tied off.
+  `SOL_ASSERT(
+      core_ready_low_before_init,
+      !rst_n || !init_done |-> {core_req_ready_o, core_wdata_ready_o, core_snprsp_ready_o} == '0,
+      clk_i, 1'b1)
+  `SOL_ASSERT(
+      core_valid_low_before_init,
+      !rst_n || !init_done |-> {core_rsp_valid_o, core_rdata_valid_o, core_snp_valid_o} == '0,
+      clk_i, 1'b1)
+  `SOL_ASSERT(axi_quiet_before_init,
+              !rst_n || !init_done |-> {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o} == '0,
+              clk_i, 1'b1)
+  `SOL_ASSERT(apb_quiet_in_reset, !rst_n |-> !apb_pready_o && !apb_pslverr_o, clk_i, 1'b1)
+
 endmodule
