@@ -305,26 +305,45 @@ package sol_pkg;
 
   // tracker and tag pipeline
 
-  typedef enum logic [2:0] {
-    TP_READ        = 3'd0,
-    TP_EVICT       = 3'd1,
-    TP_WRITEBACK   = 3'd2,
-    TP_DIR_RELEASE = 3'd3,
-    TP_UNDO        = 3'd4
+  typedef enum logic [3:0] {
+    TP_READ         = 4'd0,
+    TP_EVICT        = 4'd1,
+    TP_WRITEBACK    = 4'd2,
+    TP_DIR_RELEASE  = 4'd3,
+    TP_UNDO         = 4'd4,
+    TP_MOVE_PLACE   = 4'd5,
+    TP_MOVE_POINTER = 4'd6,
+    TP_MOVE_TAKE    = 4'd7
   } tp_op_e;
 
+  // operations come from trackers or relocation slots, results go back by source and index
+  typedef enum logic {
+    SRC_TRACKER = 1'b0,
+    SRC_SLOT    = 1'b1
+  } tp_src_e;
+
+  typedef enum logic [1:0] {
+    PLACE_MASK = 2'd0,
+    PLACE_ANY  = 2'd1,
+    PLACE_HOME = 2'd2
+  } place_mode_e;
+
+  // set is the row of TP_MOVE_PLACE and TP_MOVE_TAKE and the pointer set of TP_MOVE_POINTER
   typedef struct packed {
-    tp_op_e   op;
-    req_op_e  req;
-    line_t    line;
-    core_id_t core;
-    part_t    part;
-    trk_id_t  tracker;
-    logic     dirty;
-    way_t     way;
-    dir_way_t dir_way;
-    logic     way_valid;
-    logic     dir_created;
+    tp_op_e      op;
+    tp_src_e     src;
+    req_op_e     req;
+    line_t       line;
+    core_id_t    core;
+    part_t       part;
+    trk_id_t     tracker;
+    logic        dirty;
+    set_t        set;
+    way_t        way;
+    dir_way_t    dir_way;
+    logic        way_valid;
+    logic        dir_created;
+    place_mode_e place;
   } tp_op_t;
 
   typedef enum logic [1:0] {
@@ -334,9 +353,11 @@ package sol_pkg;
   } tp_status_e;
 
   typedef struct packed {
+    tp_src_e    src;
     trk_id_t    tracker;
     tp_status_e status;
     logic       llc_hit;
+    set_t       data_set;
     way_t       way;
     logic       way_valid;
     dir_way_t   dir_way;
@@ -358,6 +379,9 @@ package sol_pkg;
     line_t      dvic_line;
     dir_way_t   dvic_way;
     core_vec_t  dvic_targets;
+    logic       rel_valid;
+    logic       ret_valid;
+    logic       ret_dirty;
   } tp_res_t;
 
   typedef struct packed {
@@ -368,6 +392,28 @@ package sol_pkg;
     dir_set_t dir_set;
     dir_way_t dir_way;
   } loc_rec_t;
+
+  // relocation
+
+  localparam int unsigned RELOC_SLOTS = 2;
+  localparam int unsigned SLOT_W = $clog2(RELOC_SLOTS);
+  localparam int unsigned RELOC_GROUP_SETS = 64;
+
+  typedef logic [SLOT_W-1:0] slot_id_t;
+
+  typedef enum logic {
+    MOVE_RELOCATE = 1'b0,
+    MOVE_RETURN   = 1'b1
+  } move_kind_e;
+
+  typedef struct packed {
+    slot_id_t   slot;
+    move_kind_e kind;
+    line_t      line;
+    part_t      part;
+    logic       dirty;
+    dir_way_t   dir_way;
+  } reloc_take_t;
 
   // data array
 
