@@ -443,6 +443,9 @@ module sol_data
   `SOL_ASSERT(read_dest_fits,
               rd_valid_i && rd_i.dest == DEST_WB |-> 32'(rd_i.dest_id) < WB_ENTRIES, clk_i, rst_ni)
   `SOL_ASSERT(read_dest_legal, rd_valid_i |-> rd_i.dest != 2'd3, clk_i, rst_ni)
+  `SOL_ASSERT(read_slot_fits,
+              rd_valid_i && rd_i.dest == DEST_RELOC |-> 32'(rd_i.dest_id) < RELOC_SLOTS, clk_i,
+              rst_ni)
   `SOL_ASSERT(write_held, wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(wr_i), clk_i, rst_ni)
 
   `SOL_ASSERT(write_not_on_read_slot, (read_next & (write_to | scrub_to)) == '0, clk_i, rst_ni)

@@ -98,6 +98,39 @@ module sol_slice
   mem_wb_release_t                 wb_release;
   mem_line_t       [MEM_LINES-1:0] mem_lines;
 
+  // relocation
+  logic            [RELOC_SLOTS-1:0] move_valid;
+  tp_op_t          [RELOC_SLOTS-1:0] move;
+  logic            [RELOC_SLOTS-1:0] move_grant;
+  loc_rec_t        [RELOC_SLOTS-1:0] slot_loc;
+  logic            [RELOC_SLOTS-1:0] slot_free;
+  logic            [RELOC_SLOTS-1:0] slot_free_q;
+  logic            [RELOC_SLOTS-1:0][1:0] slot_rec_q;
+  logic                              slot_kick;
+  mem_line_t       [RELOC_SLOTS-1:0] slot_lines;
+  logic                              take_valid;
+  reloc_take_t                       take;
+  logic                              bit_valid;
+  set_t                              bit_set;
+  logic                              bit_value;
+  logic                              reloc_idle;
+  logic                              slot_wr_valid;
+  logic                              slot_wr_ready;
+  data_wr_t                          slot_wr;
+  logic                              slot_wbdata_valid;
+  mem_wbdata_t                       slot_wbdata;
+  logic                              slot_release_valid;
+  mem_wb_release_t                   slot_release;
+
+  // tracker sides of the shared data and memory ports
+  logic                            trk_wr_valid;
+  data_wr_t                        trk_wr;
+  logic                            trk_wr_ready;
+  logic                            trk_wbdata_valid;
+  mem_wbdata_t                     trk_wbdata;
+  logic                            trk_release_valid;
+  mem_wb_release_t                 trk_release;
+
   // snoops
   logic                            snp_req_valid;
   logic                            snp_req_ready;
@@ -143,19 +176,21 @@ module sol_slice
       .cam_hit_o         (cam_hit),
       .data_rsp_valid_i  (data_rsp_valid),
       .data_rsp_i        (data_rsp),
-      .data_wr_valid_o   (data_wr_valid),
-      .data_wr_o         (data_wr),
-      .data_wr_ready_i   (data_wr_ready),
+      .data_wr_valid_o   (trk_wr_valid),
+      .data_wr_o         (trk_wr),
+      .data_wr_ready_i   (trk_wr_ready),
       .ar_valid_o        (ar_valid),
       .ar_o              (ar),
       .ar_ready_i        (ar_ready),
       .fill_valid_i      (fill_valid),
       .fill_i            (fill),
-      .wbdata_valid_o    (wbdata_valid),
-      .wbdata_o          (wbdata),
-      .wb_release_valid_o(wb_release_valid),
-      .wb_release_o      (wb_release),
+      .wbdata_valid_o    (trk_wbdata_valid),
+      .wbdata_o          (trk_wbdata),
+      .wb_release_valid_o(trk_release_valid),
+      .wb_release_o      (trk_release),
       .mem_lines_i       (mem_lines),
+      .slot_lines_i      (slot_lines),
+      .slot_kick_i       (slot_kick),
       .snp_req_valid_o   (snp_req_valid),
       .snp_req_ready_i   (snp_req_ready),
       .snp_req_op_o      (snp_req_op),
@@ -181,6 +216,16 @@ module sol_slice
       .loc_i           (loc),
       .res_valid_o     (res_valid),
       .res_o           (res),
+      .move_valid_i    (move_valid),
+      .move_i          (move),
+      .move_grant_o    (move_grant),
+      .slot_loc_i      (slot_loc),
+      .slot_free_i     (slot_free),
+      .take_valid_o    (take_valid),
+      .take_o          (take),
+      .bit_valid_o     (bit_valid),
+      .bit_set_o       (bit_set),
+      .bit_value_o     (bit_value),
       .cam_valid_o     (cam_valid),
       .cam_line_o      (cam_line),
       .cam_line_valid_o(cam_line_valid),
@@ -195,6 +240,144 @@ module sol_slice
       .event_o         (event_o),
       .err_o           (err_o[ERR_SRC_TAGPIPE])
   );
+
+  sol_reloc u_reloc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .bit_valid_i       (bit_valid),
+      .bit_set_i         (bit_set),
+      .bit_value_i       (bit_value),
+      .slot_free_o       (slot_free),
+      .take_valid_i      (take_valid),
+      .take_i            (take),
+      .op_valid_o        (move_valid),
+      .op_o              (move),
+      .op_grant_i        (move_grant),
+      .res_valid_i       (res_valid),
+      .res_i             (res),
+      .data_rsp_valid_i  (data_rsp_valid),
+      .data_rsp_i        (data_rsp),
+      .wr_valid_o        (slot_wr_valid),
+      .wr_o              (slot_wr),
+      .wr_ready_i        (slot_wr_ready),
+      .wbdata_valid_o    (slot_wbdata_valid),
+      .wbdata_o          (slot_wbdata),
+      .wb_release_valid_o(slot_release_valid),
+      .wb_release_o      (slot_release),
+      .loc_o             (slot_loc),
+      .lines_o           (slot_lines),
+      .idle_o            (reloc_idle)
+  );
+
+  // a slot that frees or drops a location lets replayed operations try again
+  always_comb begin
+    slot_kick = 1'b0;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      slot_kick |= slot_free[s] && !slot_free_q[s];
+      slot_kick |= slot_rec_q[s][0] && !slot_loc[s].llc_valid;
+      slot_kick |= slot_rec_q[s][1] && !slot_loc[s].dir_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= '1;
+      slot_rec_q  <= '0;
+    end else begin
+      slot_free_q <= slot_free;
+      for (int s = 0; s < RELOC_SLOTS; s++) begin
+        slot_rec_q[s] <= {slot_loc[s].dir_valid, slot_loc[s].llc_valid};
+      end
+    end
+  end
+
+  // Array writes of the slots and the trackers take turns. A refused write keeps its turn,
+  // because the data array needs it held until accepted.
+  logic slot_wins;
+  logic wr_hold_q;
+  logic wr_hold_slot_q;
+  logic wr_last_slot_q;
+
+  always_comb begin
+    if (wr_hold_q) begin
+      slot_wins = wr_hold_slot_q;
+    end else if (slot_wr_valid && trk_wr_valid) begin
+      slot_wins = !wr_last_slot_q;
+    end else begin
+      slot_wins = slot_wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_hold_q      <= 1'b0;
+      wr_hold_slot_q <= 1'b0;
+      wr_last_slot_q <= 1'b0;
+    end else begin
+      wr_hold_q      <= data_wr_valid && !data_wr_ready;
+      wr_hold_slot_q <= slot_wins;
+      if (data_wr_valid && data_wr_ready) begin
+        wr_last_slot_q <= slot_wins;
+      end
+    end
+  end
+
+  assign data_wr_valid = slot_wr_valid || trk_wr_valid;
+  assign data_wr       = slot_wins ? slot_wr : trk_wr;
+  assign slot_wr_ready = data_wr_ready && slot_wins;
+  assign trk_wr_ready  = data_wr_ready && !slot_wins;
+
+  // Writeback beats and releases have no ready, so a slot's beat or release that meets one
+  // of the trackers waits in a small queue. The memory unit writes an entry out only once
+  // both beats and the release are in, so the order between them does not matter.
+  localparam int unsigned SLOT_QUEUE = 4;
+
+  logic                            slot_beat_ready;
+  logic                            slot_beat_out;
+  mem_wbdata_t                     slot_beat_head;
+  logic                            slot_rel_ready;
+  logic [$clog2(SLOT_QUEUE+1)-1:0] slot_beat_count;
+  logic [$clog2(SLOT_QUEUE+1)-1:0] slot_rel_count;
+  logic                            slot_rel_out;
+  mem_wb_release_t                 slot_rel_head;
+
+  sol_fifo #(
+      .T    (mem_wbdata_t),
+      .DEPTH(SLOT_QUEUE),
+      .FALL_THROUGH(1'b1)
+  ) u_slot_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (slot_wbdata_valid),
+      .in_ready_o (slot_beat_ready),
+      .in_data_i  (slot_wbdata),
+      .out_valid_o(slot_beat_out),
+      .out_ready_i(!trk_wbdata_valid),
+      .out_data_o (slot_beat_head),
+      .count_o    (slot_beat_count)
+  );
+
+  sol_fifo #(
+      .T    (mem_wb_release_t),
+      .DEPTH(SLOT_QUEUE),
+      .FALL_THROUGH(1'b1)
+  ) u_slot_releases (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (slot_release_valid),
+      .in_ready_o (slot_rel_ready),
+      .in_data_i  (slot_release),
+      .out_valid_o(slot_rel_out),
+      .out_ready_i(!trk_release_valid),
+      .out_data_o (slot_rel_head),
+      .count_o    (slot_rel_count)
+  );
+
+  assign wbdata_valid     = trk_wbdata_valid || slot_beat_out;
+  assign wbdata           = trk_wbdata_valid ? trk_wbdata : slot_beat_head;
+  assign wb_release_valid = trk_release_valid || slot_rel_out;
+  assign wb_release       = trk_release_valid ? trk_release : slot_rel_head;
 
   sol_data u_data (
       .clk_i      (clk_i),
@@ -272,5 +455,12 @@ module sol_slice
       .snp_o         (snp_o),
       .err_o         (err_o[ERR_SRC_SNOOP])
   );
+
+  logic unused_reloc;
+
+  assign unused_reloc = ^{reloc_idle, slot_beat_count, slot_rel_count};
+
+  `SOL_ASSERT(slot_beat_queued, slot_wbdata_valid |-> slot_beat_ready, clk_i, rst_ni)
+  `SOL_ASSERT(slot_release_queued, slot_release_valid |-> slot_rel_ready, clk_i, rst_ni)
 
 endmodule

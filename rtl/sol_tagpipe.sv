@@ -21,6 +21,18 @@ module sol_tagpipe
     output logic                    res_valid_o,
     output tp_res_t                 res_o,
 
+    // relocation slots
+    input  logic        [RELOC_SLOTS-1:0] move_valid_i,
+    input  tp_op_t      [RELOC_SLOTS-1:0] move_i,
+    output logic        [RELOC_SLOTS-1:0] move_grant_o,
+    input  loc_rec_t    [RELOC_SLOTS-1:0] slot_loc_i,
+    input  logic        [RELOC_SLOTS-1:0] slot_free_i,
+    output logic                          take_valid_o,
+    output reloc_take_t                   take_o,
+    output logic                          bit_valid_o,
+    output set_t                          bit_set_o,
+    output logic                          bit_value_o,
+
     // victim line compare
     output logic        cam_valid_o,
     output line_t [1:0] cam_line_o,
@@ -79,6 +91,9 @@ module sol_tagpipe
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (init_done_o && !quiesce_i),
+      .move_valid_i  (move_valid_i),
+      .move_i        (move_i),
+      .move_grant_o  (move_grant_o),
       .op_valid_i    (op_valid_i),
       .op_i          (op_i),
       .data_wr_wait_i(data_wr_wait_i),
@@ -126,18 +141,28 @@ module sol_tagpipe
   set_t     cmp_set;
   dir_set_t cmp_dir_set;
 
-  assign read_set    = line_set(read_op_q.line);
-  assign cmp_set     = line_set(cmp_op_q.line);
-  assign cmp_dir_set = line_dir_set(cmp_op_q.line);
+  assign read_set    = line_set(row_line(read_op_q));
+  assign cmp_set     = line_set(row_line(cmp_op_q));
+  assign cmp_dir_set = line_dir_set(row_line(cmp_op_q));
 
-  // locked ways, built from the records over the read and output cycles
+  // Locked ways, built from the records over the read and output cycles. A slot loads its
+  // record a cycle after the result that hands it a line or a way, so the result itself
+  // stands in as a record for that cycle.
+  localparam int unsigned RECORDS = TRACKERS + RELOC_SLOTS + 1;
+
   way_vec_t     record_llc_lock;
   dir_way_vec_t record_dir_lock;
+  loc_rec_t     result_loc;
+  loc_rec_t [RECORDS-1:0] records;
 
-  sol_tagpipe_lock u_lock (
+  assign records = {result_loc, slot_loc_i, loc_i};
+
+  sol_tagpipe_lock #(
+      .RECORDS(RECORDS)
+  ) u_lock (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .loc_i     (loc_i),
+      .loc_i     (records),
       .set_i     (read_set),
       .llc_lock_o(record_llc_lock),
       .dir_lock_o(record_dir_lock)
@@ -210,13 +235,13 @@ module sol_tagpipe
       fwd_dir_wr_q   <= 1'b0;
       fwd_dir_hist_q <= 1'b0;
     end else begin
-      fwd_wr_q <= line_set(chk_q.op.line) == line_set(out_op_q.line);
-      fwd_hist_q <= wr_q.valid && wr_q.set == line_set(out_op_q.line);
-      fwd_dir_wr_q <= line_dir_set(chk_q.op.line) == line_dir_set(out_op_q.line);
+      fwd_wr_q <= line_set(row_line(chk_q.op)) == line_set(row_line(out_op_q));
+      fwd_hist_q <= wr_q.valid && wr_q.set == line_set(row_line(out_op_q));
+      fwd_dir_wr_q <= line_dir_set(row_line(chk_q.op)) == line_dir_set(row_line(out_op_q));
       fwd_dir_hist_q <= wr_q.valid && line_dir_set(
           line_t'(wr_q.set)
       ) == line_dir_set(
-          out_op_q.line
+          row_line(out_op_q)
       );
     end
   end
@@ -256,18 +281,36 @@ module sol_tagpipe
     if (hist_q.dir_valid && fwd_dir_hist_q) begin
       claim_dir_lock[hist_q.dir_way] = 1'b1;
     end
+    if (wr_q.valid && wr_q.hold_dir_valid && fwd_dir_wr_q) begin
+      claim_dir_lock[wr_q.hold_dir_way] = 1'b1;
+    end
+    if (hist_q.hold_dir_valid && fwd_dir_hist_q) begin
+      claim_dir_lock[hist_q.hold_dir_way] = 1'b1;
+    end
   end
 
-  assign alloc_mask = cfg_i.part_mask[cmp_op_q.part] & ~cfg_i.retired;
+  // a placement past its search limit may take any way of the set
+  always_comb begin
+    if (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place == PLACE_ANY) begin
+      alloc_mask = ~cfg_i.retired;
+    end else begin
+      alloc_mask = cfg_i.part_mask[cmp_op_q.part] & ~cfg_i.retired;
+    end
+  end
 
   sol_tagpipe_lookup u_lookup (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (cmp_valid_q),
       .row_i       (look_row),
-      .line_i      (cmp_op_q.line),
+      .line_i      (row_line(cmp_op_q)),
       .lock_i      (record_llc_lock | claim_llc_lock),
       .alloc_mask_i(alloc_mask),
+      .nonheld_first_i(cmp_op_q.op == TP_READ && cfg_i.incl == POLICY_RELOCATING),
+      .nonheld_only_i(cmp_op_q.op == TP_MOVE_PLACE),
+      .guard_i     (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place inside {PLACE_MASK, PLACE_ANY}),
+      .part_mask_i (cfg_i.part_mask),
+      .retired_i   (cfg_i.retired),
       .repl_i      (cfg_i.repl),
       .look_o      (tag_look)
   );
@@ -281,14 +324,14 @@ module sol_tagpipe
       .init_valid_i      (init_busy_q && 32'(init_row_q) < DIR_ROWS),
       .init_row_i        (dir_row_addr_t'(init_row_q)),
       .read_valid_i      (read_valid_q),
-      .read_dir_set_i    (line_dir_set(read_op_q.line)),
-      .next_line_i       (out_op_q.line),
+      .read_dir_set_i    (line_dir_set(row_line(read_op_q))),
+      .next_line_i       (row_line(out_op_q)),
       .look_valid_i      (cmp_valid_q),
-      .look_line_i       (cmp_op_q.line),
+      .look_line_i       (row_line(cmp_op_q)),
       .lock_i            (record_dir_lock | claim_dir_lock),
       .look_o            (dir_look),
       .write_valid_i     (commit),
-      .write_dir_set_i   (line_dir_set(chk_q.op.line)),
+      .write_dir_set_i   (line_dir_set(row_line(chk_q.op))),
       .write_entries_i   (chk_q.decision.dir_entries),
       .write_quarantine_i(chk_q.decision.dir_quarantine),
       .write_plru_i      (chk_q.decision.plru),
@@ -301,6 +344,14 @@ module sol_tagpipe
     dec_q.dir <= dir_look;
   end
 
+  // Relocation slots as the decision sees them. A slot handed a line is claimed from the
+  // decision until its own free bit falls, two cycles later, and a cancel gives it back.
+  logic [RELOC_SLOTS-1:0] slot_claim_chk_q;
+  logic [RELOC_SLOTS-1:0] slot_claim_res_q;
+  logic [RELOC_SLOTS-1:0] slot_view;
+
+  assign slot_view = slot_free_i & ~slot_claim_chk_q & ~slot_claim_res_q;
+
   // decision
   decision_t decision;
 
@@ -312,6 +363,8 @@ module sol_tagpipe
       .tag_i     (dec_q.tag),
       .dir_i     (dec_q.dir),
       .repl_i    (cfg_i.repl),
+      .incl_i    (cfg_i.incl),
+      .slot_free_i(slot_view),
       .decision_o(decision)
   );
 
@@ -330,18 +383,48 @@ module sol_tagpipe
   assign cam_line_valid_o[0] = chk_q.decision.cam_llc;
   assign cam_line_valid_o[1] = chk_q.decision.cam_dir;
 
-  assign cancel = cam_valid_o && cam_hit_i;
+  // a hit through a pointer also gives way to a write waiting on the pointer's sub-bank
+  logic write_first;
+
+  assign write_first = chk_q.decision.ptr_read &&
+                       data_wr_wait_i[chk_q.decision.res.data_set[BANK_W-1:0]];
+  assign cancel = (cam_valid_o && cam_hit_i) || (chk_valid_q && write_first);
   assign commit = chk_valid_q && !cancel;
   assign victim_read = chk_q.decision.victim_read;
 
-  // data read and writeback entry
-  assign data_rd_valid_o = commit && (chk_q.decision.res.data_read || victim_read);
-  assign data_rd_o.set = line_set(chk_q.op.line);
-  assign data_rd_o.way = chk_q.decision.res.way;
-  assign data_rd_o.dest = victim_read ? DEST_WB : DEST_TRACKER;
-  assign data_rd_o.dest_id = victim_read ? trk_id_t'(wb_alloc_id_i) : chk_q.op.tracker;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_claim_chk_q <= '0;
+      slot_claim_res_q <= '0;
+    end else begin
+      slot_claim_chk_q <= '0;
+      if (dec_valid_q && decision.take_valid) begin
+        slot_claim_chk_q[decision.take.slot] <= 1'b1;
+      end
+      slot_claim_res_q <= commit ? slot_claim_chk_q : '0;
+    end
+  end
 
-  assign wb_alloc_valid_o = commit && victim_read;
+  // Data read and writeback entry. A victim read into an entry comes from the row's own set,
+  // a hit or a take from the set in the result, which differs for a relocated line.
+  assign data_rd_valid_o = commit && (chk_q.decision.res.data_read || victim_read ||
+                                      chk_q.decision.reloc_read);
+  assign data_rd_o.set = victim_read ? line_set(row_line(chk_q.op)) : chk_q.decision.res.data_set;
+  assign data_rd_o.way = chk_q.decision.res.way;
+  always_comb begin
+    if (victim_read) begin
+      data_rd_o.dest    = DEST_WB;
+      data_rd_o.dest_id = trk_id_t'(wb_alloc_id_i);
+    end else if (chk_q.decision.reloc_read) begin
+      data_rd_o.dest    = DEST_RELOC;
+      data_rd_o.dest_id = trk_id_t'(chk_q.decision.take.slot);
+    end else begin
+      data_rd_o.dest    = DEST_TRACKER;
+      data_rd_o.dest_id = chk_q.op.tracker;
+    end
+  end
+
+  assign wb_alloc_valid_o = commit && (victim_read || chk_q.decision.wb_only);
   assign wb_alloc_o.line = chk_q.decision.victim_line;
   assign wb_alloc_o.auto_release = chk_q.decision.victim_release;
 
@@ -350,11 +433,12 @@ module sol_tagpipe
 
   always_comb begin
     res_d = chk_q.decision.res;
-    if (chk_q.decision.res.vic_valid) begin
+    if (chk_q.decision.res.vic_valid || chk_q.decision.wb_only) begin
       res_d.vic_wb = wb_alloc_id_i;
     end
     if (cancel) begin
       res_d         = '0;
+      res_d.src     = chk_q.op.src;
       res_d.tracker = chk_q.op.tracker;
       res_d.status  = RES_REPLAY;
     end
@@ -374,9 +458,51 @@ module sol_tagpipe
     end
   end
 
-  // Row write. Rows change only here, so this is where the relocation bitmap will take
-  // the set's bit from write_row.
+  // hand-over to a slot, in the result cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_valid_o <= 1'b0;
+      take_o       <= '0;
+    end else begin
+      take_valid_o <= commit && chk_q.decision.take_valid;
+      take_o       <= chk_q.decision.take;
+    end
+  end
+
+  always_comb begin
+    result_loc           = '0;
+    result_loc.llc_valid = res_valid_o && res_o.src == SRC_SLOT && res_o.way_valid;
+    result_loc.set       = res_o.data_set;
+    result_loc.way       = res_o.way;
+    result_loc.dir_valid = take_valid_o && take_o.kind == MOVE_RELOCATE;
+    result_loc.dir_set   = line_dir_set(take_o.line);
+    result_loc.dir_way   = take_o.dir_way;
+  end
+
+  // row write, and the set's relocation bit from the same row
   tag_row_t write_row;
+  way_vec_t target_ways;
+
+  always_comb begin
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      target_ways[w] = !cfg_i.retired[w] && !chk_q.decision.tag_quarantine[w] &&
+                       (!chk_q.decision.tag_entries[w].valid ||
+                        (!chk_q.decision.tag_entries[w].priv &&
+                         !chk_q.decision.tag_entries[w].relocated));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bit_valid_o <= 1'b0;
+      bit_set_o   <= '0;
+      bit_value_o <= 1'b0;
+    end else begin
+      bit_valid_o <= commit;
+      bit_set_o   <= line_set(row_line(chk_q.op));
+      bit_value_o <= |target_ways;
+    end
+  end
 
   for (genvar w = 0; w < LLC_WAYS; w++) begin : gen_encode
     sol_tag_ecc_enc u_enc (
@@ -394,11 +520,14 @@ module sol_tagpipe
       hist_q <= '0;
     end else begin
       wr_q.valid     <= commit;
-      wr_q.set       <= line_set(chk_q.op.line);
-      wr_q.llc_valid <= chk_q.decision.res.way_valid;
+      wr_q.set       <= line_set(row_line(chk_q.op));
+      wr_q.llc_valid <= chk_q.decision.res.way_valid &&
+                        chk_q.decision.res.data_set == line_set(row_line(chk_q.op));
       wr_q.way       <= chk_q.decision.res.way;
       wr_q.dir_valid <= chk_q.decision.res.dir_valid;
       wr_q.dir_way   <= chk_q.decision.res.dir_way;
+      wr_q.hold_dir_valid <= chk_q.decision.hold_dir_valid;
+      wr_q.hold_dir_way   <= chk_q.decision.hold_dir_way;
       hist_q         <= wr_q;
     end
   end
@@ -418,7 +547,7 @@ module sol_tagpipe
     end else begin
       event_o.hit         <= commit && chk_q.decision.count_hit;
       event_o.miss        <= commit && chk_q.decision.count_miss;
-      event_o.relocation  <= 1'b0;
+      event_o.relocation  <= commit && chk_q.decision.count_relocation;
       event_o.incl_victim <= commit && chk_q.decision.count_incl_victim;
       event_o.dir_victim  <= commit && chk_q.decision.count_dir_victim;
       err_o               <= commit ? chk_q.decision.err : '0;
@@ -435,7 +564,11 @@ module sol_tagpipe
   assign unused_cfg = ^{cfg_i.slices, cfg_i.reloc_limit, cfg_i.snoop_timeout};
 
   // checks
-  `SOL_ASSERT(classic_policy_only, init_done_o |-> cfg_i.incl == POLICY_CLASSIC, clk_i, rst_ni)
+  `SOL_ASSERT(policy_built,
+              init_done_o |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC}, clk_i, rst_ni)
+  `SOL_ASSERT(take_into_free_slot, take_valid_o |-> slot_free_i[take_o.slot], clk_i, rst_ni)
+  `SOL_ASSERT(one_claim_per_slot, $onehot0(slot_claim_chk_q) && (slot_claim_chk_q & slot_claim_res_q) == '0,
+              clk_i, rst_ni)
   `SOL_ASSERT(init_done_stays, init_done_o |=> init_done_o, clk_i, rst_ni)
   `SOL_ASSERT(no_issue_during_init, !init_done_o |-> !grant_valid, clk_i, rst_ni)
   `SOL_ASSERT(forward_sources_exclusive,

@@ -12,6 +12,8 @@ module sol_tagpipe_decide
     input  tag_look_t    tag_i,
     input  dir_look_t    dir_i,
     input  repl_policy_e repl_i,
+    input  incl_policy_e incl_i,
+    input  logic [RELOC_SLOTS-1:0] slot_free_i,
     output decision_t    decision_o
 );
 
@@ -33,9 +35,19 @@ module sol_tagpipe_decide
   line_t                        victim_line;
   dir_way_vec_t                 victim_dir_hit;
   dir_way_t                     victim_dir_way;
+  logic                         ptr_hit;
+  logic                         found;
+  logic                         found_dirty;
+  way_t                         found_way;
+  set_t                         found_set;
+  logic                         slot_any;
+  slot_id_t                     slot_pick;
+  logic                         reloc_slot_any;
+  slot_id_t                     reloc_slot_pick;
+  logic                         slot_needed;
 
-  assign set          = line_set(op_i.line);
-  assign dir_set      = line_dir_set(op_i.line);
+  assign set          = line_set(row_line(op_i));
+  assign dir_set      = line_dir_set(row_line(op_i));
   assign requester    = core_vec_t'(1) << op_i.core;
   assign hit_entry    = tag_i.entries[tag_i.hit_way];
   assign dir_entry    = dir_i.entries[dir_i.hit_way];
@@ -52,6 +64,33 @@ module sol_tagpipe_decide
   assign victim_priv  = tag_i.entries[tag_i.victim_way].priv;
   assign victim_dirty = tag_i.entries[tag_i.victim_way].dirty;
   assign victim_line  = {victim_tag, set};
+
+  // A relocated line is found through its entry's pointer and served like a hit there. Move
+  // operations that name their row by set do not look at the directory.
+  assign ptr_hit      = !row_from_set(op_i) && dir_i.hit && dir_entry.ptr_valid;
+  assign found        = tag_i.hit || ptr_hit;
+  assign found_dirty  = tag_i.hit ? hit_entry.dirty : dir_entry.reloc_dirty;
+  assign found_way    = tag_i.hit ? tag_i.hit_way : dir_entry.ptr_way;
+  assign found_set    = tag_i.hit ? set : dir_entry.ptr_set;
+
+  // Free relocation slot, the lowest first. The last slot is kept for returns, which always
+  // finish, so a tracker waiting for a return never waits on a relocation.
+  always_comb begin
+    slot_any        = |slot_free_i;
+    slot_pick       = '0;
+    reloc_slot_any  = |slot_free_i[RELOC_SLOTS-2:0];
+    reloc_slot_pick = '0;
+    for (int k = RELOC_SLOTS - 1; k >= 0; k--) begin
+      if (slot_free_i[k]) begin
+        slot_pick = slot_id_t'(k);
+      end
+    end
+    for (int k = RELOC_SLOTS - 2; k >= 0; k--) begin
+      if (slot_free_i[k]) begin
+        reloc_slot_pick = slot_id_t'(k);
+      end
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < DIR_WAYS; e++) begin
@@ -75,7 +114,9 @@ module sol_tagpipe_decide
     logic       llc_dirty;
 
     d                = '0;
+    d.res.src        = op_i.src;
     d.res.tracker    = op_i.tracker;
+    d.res.data_set   = set;
     d.res.status     = RES_DONE;
     d.res.snp_op     = SNP_INVALIDATE;
     d.res.grant      = GRANT_E;
@@ -93,6 +134,7 @@ module sol_tagpipe_decide
     entry_way        = '0;
     entry_needed     = 1'b0;
     entry_placed     = 1'b0;
+    slot_needed      = 1'b0;
     from_victim      = 1'b0;
     llc_dirty        = 1'b0;
 
@@ -100,14 +142,15 @@ module sol_tagpipe_decide
 
       // read hit
       TP_READ: begin
-        if (tag_i.hit) begin
-          way             = tag_i.hit_way;
+        if (found) begin
+          way             = found_way;
           tag_new         = hit_entry;
           dir_new.valid   = 1'b1;
           dir_new.tag     = line_dir_tag(op_i.line);
           dir_new.state   = DIR_EXCLUSIVE;
           dir_new.sharers = requester;
-          llc_dirty       = hit_entry.dirty;
+          llc_dirty       = found_dirty;
+          d.res.data_set  = found_set;
 
           if (op_i.req == REQ_READ_SHARED && !lost) begin
             if (others == '0) begin
@@ -127,7 +170,7 @@ module sol_tagpipe_decide
           end else begin
             d.res.snp_targets = others;
             d.res.dataless = op_i.req == REQ_UPGRADE && dir_i.hit && dir_entry.sharers[op_i.core];
-            llc_dirty = hit_entry.dirty || owned;
+            llc_dirty = found_dirty || owned;
           end
 
           if (dir_i.hit) begin
@@ -163,7 +206,28 @@ module sol_tagpipe_decide
           if (from_victim) begin
             d.cam_llc     = 1'b1;
             d.victim_line = victim_line;
-            if (victim_priv) begin
+            if (victim_priv && incl_i == POLICY_RELOCATING) begin
+              // Held victim handed to a slot with its beats, its entry stays and is claimed.
+              // One without an entry lost it to a quarantine, so it is not taken at all.
+              if (|victim_dir_hit) begin
+                d.take_valid     = 1'b1;
+                d.take.slot      = reloc_slot_pick;
+                d.take.kind      = MOVE_RELOCATE;
+                d.take.line      = victim_line;
+                d.take.part      = tag_i.entries[tag_i.victim_way].part;
+                d.take.dirty     = victim_dirty;
+                d.take.dir_way   = victim_dir_way;
+                d.reloc_read     = 1'b1;
+                d.res.rel_valid  = 1'b1;
+                d.res.vic_line   = victim_line;
+                d.hold_dir_valid = 1'b1;
+                d.hold_dir_way   = victim_dir_way;
+                entry_needed     = 1'b1;
+                slot_needed      = !reloc_slot_any;
+              end else begin
+                d.res.status = RES_REPLAY;
+              end
+            end else if (victim_priv) begin
               // inclusion victim, its entry passes to the new line
               d.res.vic_valid     = 1'b1;
               d.res.vic_line      = victim_line;
@@ -211,13 +275,19 @@ module sol_tagpipe_decide
           end
         end
 
+        // a directory victim goes first, the missing slot only makes a complete miss replay
+        if (d.res.status == RES_DONE && slot_needed) begin
+          d.res.status = RES_REPLAY;
+        end
+
         // rows and result of a read that completes
         if (d.res.status == RES_DONE && entry_placed) begin
-          if (tag_i.hit) begin
+          if (found) begin
             tag_new.priv    = 1'b1;
             tag_new.dirty   = llc_dirty;
             d.res.llc_hit   = 1'b1;
             d.res.data_read = !d.res.dataless;
+            d.ptr_read      = ptr_hit && !d.res.dataless;
             d.count_hit     = 1'b1;
           end else begin
             d.res.fill          = 1'b1;
@@ -225,7 +295,12 @@ module sol_tagpipe_decide
             d.count_miss        = 1'b1;
             d.count_incl_victim = d.res.vic_valid;
           end
-          d.tag_entries[way]       = tag_new;
+          // a pointer hit keeps the dirty bit in the entry and leaves the home tag row alone
+          if (ptr_hit) begin
+            dir_new.reloc_dirty = llc_dirty;
+          end else begin
+            d.tag_entries[way] = tag_new;
+          end
           d.dir_entries[entry_way] = dir_new;
           d.res.way                = way;
           d.res.way_valid          = 1'b1;
@@ -233,7 +308,9 @@ module sol_tagpipe_decide
           d.res.dir_valid          = 1'b1;
 
           // replacement state
-          if (repl_i == REPL_SRRIP) begin
+          if (ptr_hit) begin
+            d.repl = tag_i.repl;
+          end else if (repl_i == REPL_SRRIP) begin
             d.repl = rrpv_set(from_victim ? tag_i.aged : tag_i.repl, way,
                               tag_i.hit ? RRPV_HIT : RRPV_INSERT);
           end else begin
@@ -254,6 +331,13 @@ module sol_tagpipe_decide
           d.res.grant         = GRANT_E;
           d.res.snp_op        = SNP_INVALIDATE;
           d.res.dir_created   = 1'b0;
+          d.res.rel_valid     = 1'b0;
+          d.res.data_set      = set;
+          d.take_valid        = 1'b0;
+          d.take              = '0;
+          d.reloc_read        = 1'b0;
+          d.hold_dir_valid    = 1'b0;
+          d.hold_dir_way      = '0;
           d.count_dir_victim  = d.res.status == RES_DIR_VICTIM;
         end
       end
@@ -267,6 +351,10 @@ module sol_tagpipe_decide
             dir_new = '0;
             if (tag_i.hit) begin
               d.tag_entries[tag_i.hit_way].priv = 1'b0;
+            end
+            if (ptr_hit) begin
+              d.res.ret_valid = 1'b1;
+              d.res.ret_dirty = dir_entry.reloc_dirty;
             end
           end
           d.dir_entries[dir_i.hit_way] = dir_new;
@@ -282,7 +370,10 @@ module sol_tagpipe_decide
           if (dir_i.hit) begin
             d.dir_entries[dir_i.hit_way] = '0;
           end
-          if (tag_i.hit) begin
+          if (ptr_hit) begin
+            d.res.ret_valid = 1'b1;
+            d.res.ret_dirty = 1'b1;
+          end else if (tag_i.hit) begin
             d.tag_entries[tag_i.hit_way].dirty = 1'b1;
             d.tag_entries[tag_i.hit_way].priv  = 1'b0;
             d.res.way                          = tag_i.hit_way;
@@ -304,6 +395,10 @@ module sol_tagpipe_decide
               if (tag_i.hit) begin
                 d.tag_entries[tag_i.hit_way].priv = 1'b0;
               end
+              if (ptr_hit) begin
+                d.res.ret_valid = 1'b1;
+                d.res.ret_dirty = dir_entry.reloc_dirty;
+              end
             end
             d.dir_entries[dir_i.hit_way] = dir_new;
           end
@@ -315,7 +410,10 @@ module sol_tagpipe_decide
         if (dir_i.hit) begin
           d.dir_entries[dir_i.hit_way] = '0;
         end
-        if (tag_i.hit) begin
+        if (ptr_hit) begin
+          d.res.ret_valid = 1'b1;
+          d.res.ret_dirty = dir_entry.reloc_dirty || op_i.dirty;
+        end else if (tag_i.hit) begin
           d.tag_entries[tag_i.hit_way].priv  = 1'b0;
           d.tag_entries[tag_i.hit_way].dirty = hit_entry.dirty || op_i.dirty;
           d.res.way                          = tag_i.hit_way;
@@ -338,10 +436,101 @@ module sol_tagpipe_decide
         end
       end
 
+      // placement of a slot's line into the set the slot found, or back into its home set
+      TP_MOVE_PLACE: begin
+        if (tag_i.invalid_valid || tag_i.victim_valid) begin
+          way           = tag_i.invalid_valid ? tag_i.invalid_way : tag_i.victim_way;
+          from_victim   = !tag_i.invalid_valid;
+          tag_new.valid = 1'b1;
+          tag_new.part  = op_i.part;
+          tag_new.tag   = line_llc_tag(op_i.line);
+          tag_new.home  = line_set(op_i.line);
+          if (op_i.place == PLACE_HOME) begin
+            tag_new.dirty = op_i.dirty;
+          end else begin
+            tag_new.relocated = 1'b1;
+            tag_new.priv      = 1'b1;
+          end
+          if (from_victim) begin
+            d.cam_llc        = 1'b1;
+            d.victim_line    = victim_line;
+            d.victim_read    = victim_dirty;
+            d.victim_release = victim_dirty;
+          end
+          d.tag_entries[way] = tag_new;
+          d.res.way          = way;
+          d.res.way_valid    = 1'b1;
+          if (repl_i == REPL_SRRIP) begin
+            d.repl = rrpv_set(from_victim ? tag_i.aged : tag_i.repl, way, RRPV_INSERT);
+          end else begin
+            d.repl[PLRU_W-1:0] = plru_touch(tag_i.repl[PLRU_W-1:0], way);
+          end
+
+          // no room at home, a dirty line goes to memory through an entry the slot fills
+        end else if (op_i.place == PLACE_HOME) begin
+          d.wb_only     = op_i.dirty;
+          d.victim_line = op_i.line;
+        end else begin
+          d.res.status = RES_REPLAY;
+        end
+
+        // a drop placement never touches the row
+        if (op_i.place == PLACE_DROP) begin
+          d.tag_entries    = tag_i.entries;
+          d.repl           = tag_i.repl;
+          d.res.status     = RES_DONE;
+          d.res.way        = '0;
+          d.res.way_valid  = 1'b0;
+          d.cam_llc        = 1'b0;
+          d.victim_read    = 1'b0;
+          d.victim_release = 1'b0;
+          d.wb_only        = op_i.dirty;
+          d.victim_line    = op_i.line;
+        end
+      end
+
+      // pointer of a finished relocation into the line's entry
+      TP_MOVE_POINTER: begin
+        dir_new                      = dir_i.entries[op_i.dir_way];
+        dir_new.ptr_valid            = 1'b1;
+        dir_new.ptr_set              = op_i.set;
+        dir_new.ptr_way              = op_i.way;
+        dir_new.reloc_dirty          = op_i.dirty;
+        d.dir_entries[op_i.dir_way]  = dir_new;
+        d.count_relocation           = 1'b1;
+      end
+
+      // a relocated line whose last holder left is taken out of its way into a slot
+      TP_MOVE_TAKE: begin
+        if (slot_any) begin
+          d.tag_entries[op_i.way] = '0;
+          d.take_valid            = 1'b1;
+          d.take.slot             = slot_pick;
+          d.take.kind             = MOVE_RETURN;
+          d.take.line             = op_i.line;
+          d.take.part             = tag_i.quarantine[op_i.way] ? op_i.part :
+                                    tag_i.entries[op_i.way].part;
+          d.take.dirty            = op_i.dirty;
+          d.reloc_read            = 1'b1;
+          d.res.way               = op_i.way;
+          d.res.rel_valid         = 1'b1;
+          d.res.vic_line          = op_i.line;
+        end else begin
+          d.res.status = RES_REPLAY;
+        end
+      end
+
       default: begin
         d.res.status = RES_REPLAY;
       end
     endcase
+
+    // the location of a line that leaves its entry, for the data write and the take
+    if (d.res.ret_valid) begin
+      d.res.way       = dir_entry.ptr_way;
+      d.res.way_valid = 1'b1;
+      d.res.data_set  = dir_entry.ptr_set;
+    end
 
     // one error reported per pass
     d.err.set  = set;
@@ -378,7 +567,7 @@ module sol_tagpipe_decide
 
   `SOL_ASSERT(
       victim_way_unlocked,
-      valid_i && decision_o.res.status == RES_DONE && op_i.op == TP_READ && !tag_i.hit && decision_o.res.way_valid |-> !tag_i.lock[decision_o.res.way],
+      valid_i && decision_o.res.status == RES_DONE && op_i.op inside {TP_READ, TP_MOVE_PLACE} && !found && decision_o.res.way_valid |-> !tag_i.lock[decision_o.res.way],
       clk_i, rst_ni)
   `SOL_ASSERT(
       victim_way_usable,
@@ -396,12 +585,28 @@ module sol_tagpipe_decide
               valid_i && op_i.op == TP_DIR_RELEASE && dir_i.hit |-> dir_i.hit_way == op_i.dir_way,
               clk_i, rst_ni)
   `SOL_ASSERT(miss_has_no_entry,
-              valid_i && op_i.op == TP_READ && !tag_i.hit && !tag_i.quarantine_any |-> !dir_i.hit,
+              valid_i && op_i.op == TP_READ && !found && !tag_i.quarantine_any |-> !dir_i.hit,
               clk_i, rst_ni)
-  `SOL_ASSERT(no_relocated_victim,
-              valid_i && op_i.op == TP_READ && !tag_i.hit |-> !tag_i.relocated_only, clk_i, rst_ni)
+  `SOL_ASSERT(home_or_pointer, valid_i && !row_from_set(op_i) |-> !(tag_i.hit && ptr_hit), clk_i,
+              rst_ni)
+  `SOL_ASSERT(
+      held_victim_only_when_no_other,
+      valid_i && op_i.op == TP_READ && incl_i == POLICY_RELOCATING && decision_o.res.status == RES_DONE && decision_o.res.fill && tag_i.entries[decision_o.res.way].valid && tag_i.entries[decision_o.res.way].priv |-> !tag_i.invalid_valid && !tag_i.nonheld_valid,
+      clk_i, rst_ni)
+  `SOL_ASSERT(placement_takes_no_held_way,
+              valid_i && op_i.op == TP_MOVE_PLACE && decision_o.res.way_valid |->
+                  !(tag_i.entries[decision_o.res.way].valid && tag_i.entries[decision_o.res.way].priv),
+              clk_i, rst_ni)
+  `SOL_ASSERT(
+      pointer_into_own_entry,
+      valid_i && op_i.op == TP_MOVE_POINTER && !dir_i.quarantine[op_i.dir_way] |-> dir_i.entries[op_i.dir_way].valid && dir_i.entries[op_i.dir_way].tag == line_dir_tag(op_i.line) && !dir_i.entries[op_i.dir_way].ptr_valid,
+      clk_i, rst_ni)
+  `SOL_ASSERT(
+      take_finds_line,
+      valid_i && op_i.op == TP_MOVE_TAKE && !tag_i.quarantine[op_i.way] |-> tag_i.entries[op_i.way].valid && tag_i.entries[op_i.way].relocated && tag_i.entries[op_i.way].tag == line_llc_tag(op_i.line) && tag_i.entries[op_i.way].home == line_set(op_i.line),
+      clk_i, rst_ni)
   `SOL_ASSERT(op_known,
-              valid_i |-> op_i.op inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_DIR_RELEASE, TP_UNDO},
-              clk_i, rst_ni)
+              valid_i |-> op_i.op inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_DIR_RELEASE, TP_UNDO,
+              TP_MOVE_PLACE, TP_MOVE_POINTER, TP_MOVE_TAKE}, clk_i, rst_ni)
 
 endmodule

@@ -7,12 +7,15 @@ module sol_tagpipe_issue
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  enable_i,
-    input logic   [TRACKERS-1:0] op_valid_i,
-    input tp_op_t [TRACKERS-1:0] op_i,
+    input logic                     enable_i,
+    input logic   [RELOC_SLOTS-1:0] move_valid_i,
+    input tp_op_t [RELOC_SLOTS-1:0] move_i,
+    input logic   [   TRACKERS-1:0] op_valid_i,
+    input tp_op_t [   TRACKERS-1:0] op_i,
     input logic   [   BANKS-1:0] data_wr_wait_i,
     input logic   [      WB_W:0] wb_free_i,
 
+    output logic   [RELOC_SLOTS-1:0] move_grant_o,
     output logic   [TRACKERS-1:0] grant_o,
     output logic                  grant_valid_o,
     output tp_op_t                grant_op_o
@@ -25,6 +28,7 @@ module sol_tagpipe_issue
     logic     valid;
     dir_set_t dir_set;
     logic     read;
+    logic     reserve;
   } issued_t;
 
   issued_t [HISTORY:1] issued_q;
@@ -33,6 +37,8 @@ module sol_tagpipe_issue
   logic [TRACKERS-1:0][TRACKERS-1:0] elders;
   logic [TRACKERS-1:0] eligible;
   logic [TRACKERS-1:0] grant;
+  logic [RELOC_SLOTS-1:0] move_eligible;
+  logic [RELOC_SLOTS-1:0] move_grant;
   logic [RESERVE_W-1:0] reserved;
   logic wb_room;
 
@@ -96,43 +102,62 @@ module sol_tagpipe_issue
   always_comb begin
     reserved = '0;
     for (int k = 1; k <= HISTORY; k++) begin
-      reserved += RESERVE_W'(issued_q[k].valid && issued_q[k].read);
+      reserved += RESERVE_W'(issued_q[k].valid && issued_q[k].reserve);
     end
   end
 
   assign wb_room = wb_free_i > (WB_W + 1)'(reserved);
 
-  // eligibility
+  // eligibility, the same rules for tracker and move operations
+  function automatic logic may_issue(tp_op_t op, issued_t [HISTORY:1] issued,
+                                     logic [BANKS-1:0] wr_wait, logic room);
+    dir_set_t dir_set;
+    bank_t    bank;
+    logic     row_free;
+    logic     bank_free;
+    logic     data_free;
+    dir_set = line_dir_set(row_line(op));
+    bank = dir_set[BANK_W-1:0];
+    row_free = !(issued[1].valid && issued[1].dir_set == dir_set) &&
+               !(issued[2].valid && issued[2].dir_set == dir_set);
+    bank_free = !(issued[HISTORY].valid && issued[HISTORY].dir_set[BANK_W-1:0] == bank);
+    data_free = !(issued[1].valid && issued[1].read) && !wr_wait[bank] &&
+                (!reserves(op) || room);
+    return row_free && bank_free && (!reads_data(op) || data_free);
+  endfunction
+
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      dir_set_t dir_set;
-      bank_t    bank;
-      logic     read;
-      logic     row_free;
-      logic     bank_free;
-      logic     data_free;
-      dir_set = line_dir_set(op_i[t].line);
-      bank = dir_set[BANK_W-1:0];
-      read = op_i[t].op == TP_READ;
-      row_free  = !(issued_q[1].valid && issued_q[1].dir_set == dir_set) &&
-                  !(issued_q[2].valid && issued_q[2].dir_set == dir_set);
-      bank_free = !(issued_q[HISTORY].valid && issued_q[HISTORY].dir_set[BANK_W-1:0] == bank);
-      data_free = !(issued_q[1].valid && issued_q[1].read) &&
-                  !data_wr_wait_i[bank] && wb_room;
-      eligible[t] = enable_i && op_valid_i[t] && row_free && bank_free && (!read || data_free);
+      eligible[t] = enable_i && op_valid_i[t] && may_issue(op_i[t], issued_q, data_wr_wait_i, wb_room);
+    end
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      move_eligible[s] = enable_i && move_valid_i[s] &&
+                         may_issue(move_i[s], issued_q, data_wr_wait_i, wb_room);
     end
   end
 
-  // Trackers are the only source today. Relocation slots will be granted ahead of them
-  // and the maintenance walker after them, both by masking this vector.
+  // Move operations go ahead of every tracker, the lowest slot first. The maintenance
+  // walker will be granted after the trackers by masking their vector.
   always_comb begin
+    move_grant = '0;
+    for (int s = RELOC_SLOTS - 1; s >= 0; s--) begin
+      if (move_eligible[s]) begin
+        move_grant = '0;
+        move_grant[s] = 1'b1;
+      end
+    end
     for (int t = 0; t < TRACKERS; t++) begin
-      grant[t] = eligible[t] && !(|(eligible & elders[t]));
+      grant[t] = eligible[t] && !(|(eligible & elders[t])) && !(|move_eligible);
     end
   end
 
   always_comb begin
     grant_op_o = '0;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      if (move_grant[s]) begin
+        grant_op_o |= move_i[s];
+      end
+    end
     for (int t = 0; t < TRACKERS; t++) begin
       if (grant_o[t]) begin
         grant_op_o |= op_i[t];
@@ -140,49 +165,63 @@ module sol_tagpipe_issue
     end
   end
 
+  assign move_grant_o  = move_grant;
   assign grant_o       = grant;
-  assign grant_valid_o = |grant;
+  assign grant_valid_o = |grant || |move_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q <= '0;
     end else begin
       issued_q[1].valid   <= grant_valid_o;
-      issued_q[1].dir_set <= line_dir_set(grant_op_o.line);
-      issued_q[1].read    <= grant_op_o.op == TP_READ;
+      issued_q[1].dir_set <= line_dir_set(row_line(grant_op_o));
+      issued_q[1].read    <= reads_data(grant_op_o);
+      issued_q[1].reserve <= reserves(grant_op_o);
       for (int k = 2; k <= HISTORY; k++) begin
         issued_q[k] <= issued_q[k-1];
       end
     end
   end
 
-  `SOL_ASSERT(grant_onehot, $onehot0(grant_o), clk_i, rst_ni)
-  `SOL_ASSERT(grant_only_eligible, (grant_o & ~eligible) == '0, clk_i, rst_ni)
-  `SOL_ASSERT(grant_when_any_eligible, (|eligible) == grant_valid_o, clk_i, rst_ni)
+  `SOL_ASSERT(grant_onehot, $onehot0({move_grant_o, grant_o}), clk_i, rst_ni)
+  `SOL_ASSERT(grant_only_eligible, (grant_o & ~eligible) == '0 && (move_grant_o & ~move_eligible) == '0,
+              clk_i, rst_ni)
+  `SOL_ASSERT(grant_when_any_eligible, (|eligible || |move_eligible) == grant_valid_o, clk_i,
+              rst_ni)
+  `SOL_ASSERT(moves_first, |move_eligible |-> grant_o == '0, clk_i, rst_ni)
   `SOL_ASSERT(row_spacing,
               grant_valid_o |-> !(issued_q[1].valid && issued_q[1].dir_set == line_dir_set(
-              grant_op_o.line)) && !(issued_q[2].valid && issued_q[2].dir_set == line_dir_set(
-              grant_op_o.line)), clk_i, rst_ni)
+              row_line(grant_op_o))) && !(issued_q[2].valid && issued_q[2].dir_set == line_dir_set(
+              row_line(grant_op_o))), clk_i, rst_ni)
   `SOL_ASSERT(
       no_read_on_written_bank,
-      grant_valid_o && issued_q[HISTORY].valid |-> issued_q[HISTORY].dir_set[BANK_W-1:0] != grant_op_o.line[BANK_W-1:0],
+      grant_valid_o && issued_q[HISTORY].valid |-> issued_q[HISTORY].dir_set[BANK_W-1:0] != row_line(grant_op_o) [BANK_W-1:0],
       clk_i, rst_ni)
-  `SOL_ASSERT(
-      data_read_spacing,
-      grant_valid_o && grant_op_o.op == TP_READ && issued_q[1].valid && issued_q[1].read |-> issued_q[1].dir_set[BANK_W-1:0] != grant_op_o.line[BANK_W-1:0],
-      clk_i, rst_ni)
+  `SOL_ASSERT(data_read_spacing,
+              grant_valid_o && reads_data(grant_op_o) |-> !(issued_q[1].valid && issued_q[1].read),
+              clk_i, rst_ni)
   `SOL_ASSERT(writeback_reserved,
-              grant_valid_o && grant_op_o.op == TP_READ |-> wb_free_i > (WB_W + 1)'(reserved),
+              grant_valid_o && reserves(grant_op_o) |-> wb_free_i > (WB_W + 1)'(reserved),
               clk_i, rst_ni)
   `SOL_ASSERT(
       no_read_to_waiting_bank,
-      grant_valid_o && grant_op_o.op == TP_READ |-> !data_wr_wait_i[grant_op_o.line[BANK_W-1:0]],
+      grant_valid_o && reads_data(grant_op_o) |-> !data_wr_wait_i[row_line(grant_op_o) [BANK_W-1:0]],
       clk_i, rst_ni)
-  `SOL_ASSERT(no_grant_when_disabled, !enable_i |-> grant_o == '0, clk_i, rst_ni)
+  `SOL_ASSERT(no_grant_when_disabled, !enable_i |-> grant_o == '0 && move_grant_o == '0, clk_i,
+              rst_ni)
+
+  for (genvar s = 0; s < RELOC_SLOTS; s++) begin : gen_move_handshake
+    `SOL_ASSERT(move_dropped_after_grant, move_grant_o[s] |=> !move_valid_i[s], clk_i, rst_ni)
+    `SOL_ASSERT(move_names_slot,
+                move_valid_i[s] |-> move_i[s].src == SRC_SLOT && move_i[s].tracker == trk_id_t'(s) &&
+                move_i[s].op inside {TP_MOVE_PLACE, TP_MOVE_POINTER}, clk_i, rst_ni)
+  end
 
   for (genvar t = 0; t < TRACKERS; t++) begin : gen_handshake
     `SOL_ASSERT(op_dropped_after_grant, grant_o[t] |=> !op_valid_i[t], clk_i, rst_ni)
-    `SOL_ASSERT(op_names_tracker, op_valid_i[t] |-> op_i[t].tracker == trk_id_t'(t), clk_i, rst_ni)
+    `SOL_ASSERT(op_names_tracker,
+                op_valid_i[t] |-> op_i[t].tracker == trk_id_t'(t) && op_i[t].src == SRC_TRACKER,
+                clk_i, rst_ni)
   end
 
 endmodule

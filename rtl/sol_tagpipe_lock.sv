@@ -2,18 +2,20 @@
 
 module sol_tagpipe_lock
   import sol_pkg::*;
-(
+#(
+    parameter int unsigned RECORDS = TRACKERS
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  loc_rec_t     [TRACKERS-1:0] loc_i,
+    input  loc_rec_t     [ RECORDS-1:0] loc_i,
     input  set_t                        set_i,
     output way_vec_t                    llc_lock_o,
     output dir_way_vec_t                dir_lock_o
 );
 
   localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = (TRACKERS + GROUP - 1) / GROUP;
+  localparam int unsigned GROUPS = (RECORDS + GROUP - 1) / GROUP;
 
   dir_set_t                  dir_set;
   way_vec_t     [GROUPS-1:0] llc_part_d;
@@ -29,7 +31,7 @@ module sol_tagpipe_lock
   always_comb begin
     llc_part_d = '0;
     dir_part_d = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < RECORDS; t++) begin
       if (loc_i[t].llc_valid && loc_i[t].set == set_i) begin
         llc_part_d[t/GROUP][loc_i[t].way] = 1'b1;
       end
@@ -63,7 +65,7 @@ module sol_tagpipe_lock
     end
   end
 
-  for (genvar t = 0; t < TRACKERS; t++) begin : gen_record
+  for (genvar t = 0; t < RECORDS; t++) begin : gen_record
     `SOL_ASSERT_KNOWN(record_valid_known, {loc_i[t].llc_valid, loc_i[t].dir_valid}, clk_i, rst_ni)
     `SOL_ASSERT_KNOWN(record_llc_known, loc_i[t].llc_valid ? {loc_i[t].set, loc_i[t].way} : '0,
                       clk_i, rst_ni)

@@ -12,6 +12,11 @@ module sol_tagpipe_lookup
     input  line_t        line_i,
     input  way_vec_t     lock_i,
     input  way_vec_t     alloc_mask_i,
+    input  logic         nonheld_first_i,
+    input  logic         nonheld_only_i,
+    input  logic         guard_i,
+    input  logic [NUM_PARTS-1:0][LLC_WAYS-1:0] part_mask_i,
+    input  way_vec_t     retired_i,
     input  repl_policy_e repl_i,
     output tag_look_t    look_o
 );
@@ -25,7 +30,10 @@ module sol_tagpipe_lookup
   way_vec_t                                   allowed;
   way_vec_t                                   invalid_candidates;
   way_vec_t                                   victim_candidates;
-  way_vec_t                                   relocated_candidates;
+  way_vec_t                                   valid_candidates;
+  way_vec_t                                   nonheld_candidates;
+  way_vec_t                                   relocated;
+  way_vec_t                                   guarded;
   way_vec_t                                   at_max;
   logic         [LLC_WAYS-1:0][TAG_ECC_W-1:0] syndrome;
   repl_state_t                                repl;
@@ -59,12 +67,37 @@ module sol_tagpipe_lookup
     end
   end
 
-  assign allowed = alloc_mask_i & ~lock_i & ~quarantine;
+  // A relocation never takes the last way of a partition's mask that is neither relocated nor
+  // retired, so every partition keeps a victim in every set.
+  always_comb begin
+    way_vec_t usable;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      relocated[w] = !quarantine[w] && entries[w].valid && entries[w].relocated;
+    end
+    guarded = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      usable = part_mask_i[p] & ~retired_i & ~relocated;
+      if ($onehot(usable)) begin
+        guarded |= usable;
+      end
+    end
+  end
+
+  assign allowed = alloc_mask_i & ~lock_i & ~quarantine & ~(guard_i ? guarded : '0);
   always_comb begin
     for (int w = 0; w < LLC_WAYS; w++) begin
       invalid_candidates[w]   = allowed[w] && !entries[w].valid;
-      victim_candidates[w]    = allowed[w] && entries[w].valid && !entries[w].relocated;
-      relocated_candidates[w] = allowed[w] && entries[w].valid && entries[w].relocated;
+      valid_candidates[w]     = allowed[w] && entries[w].valid && !entries[w].relocated;
+      nonheld_candidates[w]   = valid_candidates[w] && !entries[w].priv;
+    end
+  end
+
+  // held ways compete only when no other way is left, and never for a placement
+  always_comb begin
+    if (nonheld_only_i || (nonheld_first_i && |nonheld_candidates)) begin
+      victim_candidates = nonheld_candidates;
+    end else begin
+      victim_candidates = valid_candidates;
     end
   end
 
@@ -108,8 +141,7 @@ module sol_tagpipe_lookup
   assign look_o.invalid_way = first_way(invalid_candidates);
   assign look_o.victim_valid = |victim_candidates;
   assign look_o.victim_way = repl_i == REPL_SRRIP ? srrip_way : plru_way;
-  assign look_o.relocated_only = !(|invalid_candidates) && !(|victim_candidates) &&
-                                 |relocated_candidates;
+  assign look_o.nonheld_valid = |nonheld_candidates;
   assign look_o.quarantine_any = |quarantine;
   assign look_o.lock = lock_i;
   assign look_o.err.valid = |double || |single;
@@ -121,6 +153,10 @@ module sol_tagpipe_lookup
   `SOL_ASSERT(victim_is_candidate,
               valid_i && look_o.victim_valid |-> victim_candidates[look_o.victim_way], clk_i,
               rst_ni)
+  `SOL_ASSERT(held_victim_last,
+              valid_i && look_o.victim_valid && (nonheld_first_i || nonheld_only_i) &&
+              entries[look_o.victim_way].priv |-> !(|nonheld_candidates) && !nonheld_only_i,
+              clk_i, rst_ni)
   `SOL_ASSERT(srrip_victim_at_max,
               valid_i && look_o.victim_valid && repl_i == REPL_SRRIP |-> rrpv_of(
               look_o.aged, look_o.victim_way) == '1, clk_i, rst_ni)

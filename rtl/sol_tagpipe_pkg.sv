@@ -40,7 +40,7 @@ package sol_tagpipe_pkg;
     way_t         invalid_way;
     logic         victim_valid;
     way_t         victim_way;
-    logic         relocated_only;
+    logic         nonheld_valid;
     logic         quarantine_any;
     way_vec_t     lock;
     row_err_t     err;
@@ -76,6 +76,14 @@ package sol_tagpipe_pkg;
     line_t        victim_line;
     logic         victim_read;
     logic         victim_release;
+    logic         wb_only;
+    logic         reloc_read;
+    logic         ptr_read;
+    logic         take_valid;
+    reloc_take_t  take;
+    logic         hold_dir_valid;
+    dir_way_t     hold_dir_way;
+    logic         count_relocation;
     logic         count_hit;
     logic         count_miss;
     logic         count_incl_victim;
@@ -92,7 +100,33 @@ package sol_tagpipe_pkg;
     way_t     way;
     logic     dir_valid;
     dir_way_t dir_way;
+    logic     hold_dir_valid;
+    dir_way_t hold_dir_way;
   } claim_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Move operations name their tag row in op.set, every other operation works on its line's
+  // set. The row line keeps the tag and carries the row's set, so the set and directory set
+  // of every stage come from it.
+  function automatic logic row_from_set(tp_op_t op);
+    return op.op inside {TP_MOVE_PLACE, TP_MOVE_TAKE};
+  endfunction
+
+  function automatic line_t row_line(tp_op_t op);
+    return row_from_set(op) ? {line_llc_tag(op.line), op.set} : op.line;
+  endfunction
+
+  // operations that may read the data array, and those that may need a writeback entry
+  function automatic logic reads_data(tp_op_t op);
+    return op.op inside {TP_READ, TP_MOVE_PLACE, TP_MOVE_TAKE};
+  endfunction
+
+  function automatic logic reserves(tp_op_t op);
+    return op.op inside {TP_READ, TP_MOVE_PLACE};
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lowest set bit of a 16-bit vector. The priority is built from a prefix OR and an encoder
   // rather than a chain of compares, because it sits on the lookup and decision paths.

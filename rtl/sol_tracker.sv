@@ -61,6 +61,10 @@ module sol_tracker
     output mem_wb_release_t                 wb_release_o,
     input  mem_line_t       [MEM_LINES-1:0] mem_lines_i,
 
+    // relocation slots
+    input mem_line_t [RELOC_SLOTS-1:0] slot_lines_i,
+    input logic                        slot_kick_i,
+
     // snoops
     output logic      snp_req_valid_o,
     input  logic      snp_req_ready_i,
@@ -116,6 +120,11 @@ module sol_tracker
   trk_vec_t                                    snp_grant;
   trk_rsp_t        [  TRACKERS-1:0]            trk_rsp;
   trk_vec_t                                    sent;
+
+  // results of tracker operations, and a line handed to a slot by one of them
+  logic                                        res_valid;
+  logic                                        hand_valid;
+  mem_line_t       [HELD_LINES-1:0]            held_lines;
 
   // write data routing
   logic                                        wdata_wb;
@@ -230,8 +239,12 @@ module sol_tracker
     end
   end
 
+  assign res_valid  = res_valid_i && res_i.src == SRC_TRACKER;
+  assign hand_valid = res_valid && res_i.status == RES_DONE && res_i.rel_valid;
+  assign held_lines = {slot_lines_i, mem_lines_i};
+
   // decoded from the result itself, so that the victim check does not wait for the trackers
-  assign sec_bypass.valid = res_valid_i && (res_i.status == RES_DIR_VICTIM ||
+  assign sec_bypass.valid = res_valid && (res_i.status == RES_DIR_VICTIM ||
       (res_i.status == RES_DONE && res_i.vic_valid));
   assign sec_bypass.tracker = res_i.tracker;
   assign sec_bypass.line = res_i.status == RES_DIR_VICTIM ? res_i.dvic_line : res_i.vic_line;
@@ -258,7 +271,10 @@ module sol_tracker
       .alloc_wb_i      (alloc_req_q.op == REQ_WRITEBACK),
       .alloc_core_i    (alloc_req_q.core),
       .start_o         (start),
-      .mem_lines_i     (mem_lines_i),
+      .mem_lines_i     (held_lines),
+      .slot_lines_i    (slot_lines_i),
+      .hand_valid_i    (hand_valid),
+      .hand_line_i     (res_i.vic_line),
       .cam_valid_i     (cam_valid_i),
       .cam_line_i      (cam_line_i),
       .cam_line_valid_i(cam_line_valid_i),
@@ -276,7 +292,7 @@ module sol_tracker
     if (!rst_ni) begin
       kick_q <= 1'b0;
     end else begin
-      kick_q <= |free || |sec_drop || |loc_drop;
+      kick_q <= |free || |sec_drop || |loc_drop || slot_kick_i;
     end
   end
 
@@ -304,7 +320,7 @@ module sol_tracker
         .op_o(op_o[t]),
         .op_grant_i(op_grant_i[t]),
         .kick_i(kick_q),
-        .res_valid_i(res_valid_i && res_i.tracker == trk_id_t'(t)),
+        .res_valid_i(res_valid && res_i.tracker == trk_id_t'(t)),
         .res_i(res_i),
         .loc_o(loc_o[t]),
         .lbuf_clear_o(lbuf_clear[t]),
@@ -417,7 +433,7 @@ module sol_tracker
   // fill requests
   // A miss result goes straight into the queue when there is room, one cycle ahead of the
   // arbiter. The queue takes ar_ready_i off the arbiter.
-  assign ar_bypass = res_valid_i && res_i.status == RES_DONE && res_i.fill && ar_room;
+  assign ar_bypass = res_valid && res_i.status == RES_DONE && res_i.fill && ar_room;
   assign ar_load   = ar_room && !ar_bypass;
 
   sol_rr_arb #(
@@ -602,7 +618,8 @@ module sol_tracker
 
   `SOL_ASSERT_INIT(early_offer_after_result, DATA_READ_CYCLES >= 3)
 
-  `SOL_ASSERT(classic_policy_only, init_done_i |-> cfg_i.incl == POLICY_CLASSIC, clk_i, rst_ni)
+  `SOL_ASSERT(policy_built,
+              init_done_i |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC}, clk_i, rst_ni)
   `SOL_ASSERT(no_credit_before_init, !init_seen_q |-> !credit_o, clk_i, rst_ni)
   `SOL_ASSERT(alloc_finds_tracker, alloc_valid_q |-> !busy[alloc_index], clk_i, rst_ni)
   `SOL_ASSERT(deliver_to_busy, (deliver_i & ~busy) == '0, clk_i, rst_ni)
@@ -610,7 +627,7 @@ module sol_tracker
   `SOL_ASSERT(op_grant_to_valid, (op_grant_i & ~op_valid_o) == '0, clk_i, rst_ni)
   `SOL_ASSERT(op_valid_drops_after_grant, |op_grant_i |=> (op_valid_o & $past(op_grant_i)) == '0,
               clk_i, rst_ni)
-  `SOL_ASSERT(result_to_busy, res_valid_i |-> busy[res_i.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(result_to_busy, res_valid |-> busy[res_i.tracker], clk_i, rst_ni)
   `SOL_ASSERT(fill_to_busy, fill_valid_i |-> busy[fill_i.tracker], clk_i, rst_ni)
   `SOL_ASSERT(snoop_done_to_busy, snp_done_valid_i |-> busy[snp_done_tracker_i], clk_i, rst_ni)
   `SOL_ASSERT(snoop_data_to_busy, wdata_snoop |-> busy[wdata_i.tracker], clk_i, rst_ni)

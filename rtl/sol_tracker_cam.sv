@@ -27,8 +27,11 @@ module sol_tracker_cam
     input  core_id_t alloc_core_i,
     output trk_vec_t start_o,
 
-    // lines on their way to memory
-    input mem_line_t [MEM_LINES-1:0] mem_lines_i,
+    // lines on their way to memory or held by relocation slots
+    input mem_line_t [HELD_LINES-1:0] mem_lines_i,
+    input mem_line_t [RELOC_SLOTS-1:0] slot_lines_i,
+    input logic                        hand_valid_i,
+    input line_t                       hand_line_i,
 
     // victim check of the tag pipeline
     input  logic        cam_valid_i,
@@ -80,10 +83,10 @@ module sol_tracker_cam
   trk_vec_t                wb_oldest;
   logic                    wb_alloc_cand;
 
-  function automatic logic mem_hit(mem_line_t [MEM_LINES-1:0] lines, line_t line);
+  function automatic logic mem_hit(mem_line_t [HELD_LINES-1:0] lines, line_t line);
     logic hit;
     hit = 1'b0;
-    for (int k = 0; k < MEM_LINES; k++) begin
+    for (int k = 0; k < HELD_LINES; k++) begin
       hit |= lines[k].valid && lines[k].line == line;
     end
     return hit;
@@ -121,7 +124,9 @@ module sol_tracker_cam
     end
   end
 
-  assign alloc_mem_match = mem_hit(mem_lines_i, alloc_line_i);
+  // a line handed to a slot in this cycle shows in the slot's line from the next
+  assign alloc_mem_match = mem_hit(mem_lines_i, alloc_line_i) ||
+      (hand_valid_i && hand_line_i == alloc_line_i);
 
   // a waiter leaves its chain when the line it waits for is given up
   always_comb begin
@@ -145,7 +150,8 @@ module sol_tracker_cam
       .gnt_valid_o(recheck_valid)
   );
 
-  assign recheck_mem_match = mem_hit(mem_lines_i, line_i[recheck_index]);
+  assign recheck_mem_match = mem_hit(mem_lines_i, line_i[recheck_index]) ||
+      (hand_valid_i && hand_line_i == line_i[recheck_index]);
 
   always_comb begin
     wait_line_d = wait_line_q & ~released;
@@ -227,6 +233,10 @@ module sol_tracker_cam
         cam_hit_o |= sec_set_i.valid && sec_set_i.line == cam_line_i[i];
         cam_hit_o |= alloc_valid_i && alloc_line_i == cam_line_i[i];
         cam_hit_o |= arrive_valid_i && arrive_line_i == cam_line_i[i];
+        cam_hit_o |= hand_valid_i && hand_line_i == cam_line_i[i];
+        for (int k = 0; k < RELOC_SLOTS; k++) begin
+          cam_hit_o |= slot_lines_i[k].valid && slot_lines_i[k].line == cam_line_i[i];
+        end
       end
     end
   end

@@ -95,6 +95,8 @@ module sol_tracker_entry
   logic                  fill_offer;
   logic                  free;
   logic                  dvic_finish;
+  logic                  take_open;
+  logic                  take_ready;
   snp_job_e              next_job;
   logic      [BEATS-1:0] fill_beats_next;
 
@@ -128,13 +130,20 @@ module sol_tracker_entry
     endcase
   end
 
-  assign dvic_finish = entry_q.state == ENTRY_DIR_VICTIM && entry_q.wr_sec && entry_q.wr_pend == '0;
+  // a take goes out once the line's data is in its relocated way
+  assign take_open = entry_q.op_kind == TP_MOVE_TAKE &&
+      (entry_q.op_req || entry_q.op_busy || entry_q.replay_wait);
+  assign take_ready = entry_q.ret_pend && !entry_q.wr_need && entry_q.wr_pend == '0 &&
+      !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait;
+
+  assign dvic_finish = entry_q.state == ENTRY_DIR_VICTIM && entry_q.wr_sec && entry_q.wr_pend == '0 &&
+      !entry_q.ret_pend && !take_open;
 
   // nothing the tracker started is still outstanding
   assign work_done = !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait &&
       !entry_q.snp_busy && !snp_pend && !entry_q.ar_req && !entry_q.fill_wait &&
       !entry_q.array_wait && !entry_q.wr_need && entry_q.wr_pend == '0 && !entry_q.rel_req &&
-      !wb_lacking;
+      !entry_q.ret_pend && !wb_lacking;
 
   // a tracker frees in the cycle of its delivery report
   assign free = entry_q.state == ENTRY_SERVE &&
@@ -216,8 +225,9 @@ module sol_tracker_entry
     if (lookup_done) begin
       entry_d.state         = ENTRY_SERVE;
       entry_d.loc.llc_valid = res_i.way_valid;
-      entry_d.loc.set       = line_set(entry_q.req.line);
+      entry_d.loc.set       = res_i.data_set;
       entry_d.loc.way       = res_i.way;
+      entry_d.data_set      = res_i.data_set;
       entry_d.loc.dir_valid = res_i.dir_valid;
       entry_d.loc.dir_set   = line_dir_set(entry_q.req.line);
       entry_d.loc.dir_way   = res_i.dir_way;
@@ -226,6 +236,12 @@ module sol_tracker_entry
       entry_d.dir_way       = res_i.dir_way;
       entry_d.dir_created   = res_i.dir_created;
       entry_d.out           = OUT_WAIT;
+      if (res_i.ret_valid) begin
+        entry_d.ret_pend  = 1'b1;
+        entry_d.ret_dirty = res_i.ret_dirty;
+        entry_d.ret_set   = res_i.data_set;
+        entry_d.ret_way   = res_i.way;
+      end
       entry_d.grant         = res_i.grant;
       unique case (entry_q.op_kind)
         TP_EVICT: begin
@@ -280,19 +296,41 @@ module sol_tracker_entry
     end
 
     // directory victim released, its dirty data goes to the way returned
+    // and a relocated one is taken out of its way after that
     if (result && res_i.status == RES_DONE && entry_q.op_kind == TP_DIR_RELEASE) begin
       entry_d.loc.dir_valid = 1'b0;
       loc_drop_o            = 1'b1;
+      if (res_i.ret_valid) begin
+        entry_d.loc.llc_valid = 1'b1;
+        entry_d.loc.set       = res_i.data_set;
+        entry_d.loc.way       = res_i.way;
+        entry_d.ret_pend      = 1'b1;
+        entry_d.ret_dirty     = res_i.ret_dirty;
+        entry_d.ret_set       = res_i.data_set;
+        entry_d.ret_way       = res_i.way;
+      end
       if (entry_q.dvic_dirty && res_i.way_valid) begin
         entry_d.loc.llc_valid = 1'b1;
-        entry_d.loc.set       = line_set(entry_q.sec_line);
+        entry_d.loc.set       = res_i.data_set;
         entry_d.loc.way       = res_i.way;
         entry_d.wr_pend       = '1;
         entry_d.wr_sec        = 1'b1;
+        entry_d.wr_set        = res_i.data_set;
         entry_d.wr_way        = res_i.way;
       end else begin
         entry_d.wr_sec = 1'b1;
       end
+    end
+
+    // return of a relocated line, the line passes to a slot with the result
+    if (take_ready) begin
+      entry_d.ret_pend = 1'b0;
+      entry_d.op_req   = 1'b1;
+      entry_d.op_kind  = TP_MOVE_TAKE;
+    end
+    if (result && res_i.status == RES_DONE && entry_q.op_kind == TP_MOVE_TAKE) begin
+      entry_d.loc.llc_valid = 1'b0;
+      loc_drop_o            = 1'b1;
     end
 
     // back to the lookup once the directory victim is gone
@@ -372,6 +410,7 @@ module sol_tracker_entry
       entry_d.wr_need = 1'b0;
       entry_d.wr_pend = '1;
       entry_d.wr_sec  = 1'b0;
+      entry_d.wr_set  = entry_q.data_set;
       entry_d.wr_way  = entry_q.way;
     end
     if (wr_grant_i) begin
@@ -446,12 +485,16 @@ module sol_tracker_entry
     op_o             = '0;
     op_o.op          = entry_q.op_kind;
     op_o.req         = entry_q.req.op;
-    op_o.line        = entry_q.op_kind == TP_DIR_RELEASE ? entry_q.sec_line : entry_q.req.line;
+    op_o.src         = SRC_TRACKER;
+    op_o.line        = entry_q.op_kind == TP_DIR_RELEASE ||
+                       (entry_q.op_kind == TP_MOVE_TAKE && entry_q.state == ENTRY_DIR_VICTIM) ?
+                       entry_q.sec_line : entry_q.req.line;
     op_o.core        = entry_q.req.core;
     op_o.part        = entry_q.req.part;
     op_o.tracker     = trk_id_t'(INDEX);
-    op_o.dirty       = entry_q.dvic_dirty;
-    op_o.way         = entry_q.way;
+    op_o.dirty       = entry_q.op_kind == TP_MOVE_TAKE ? entry_q.ret_dirty : entry_q.dvic_dirty;
+    op_o.set         = entry_q.ret_set;
+    op_o.way         = entry_q.op_kind == TP_MOVE_TAKE ? entry_q.ret_way : entry_q.way;
     op_o.dir_way     = entry_q.op_kind == TP_DIR_RELEASE ? entry_q.dvic_way : entry_q.dir_way;
     op_o.way_valid   = entry_q.way_valid;
     op_o.dir_created = entry_q.dir_created;
@@ -466,7 +509,7 @@ module sol_tracker_entry
   assign vic_wb_o = entry_q.vic_wb;
 
   assign wr_req_o = entry_q.wr_pend & ~entry_q.wr_queued;
-  assign wr_o.set = entry_q.wr_sec ? line_set(entry_q.sec_line) : line_set(entry_q.req.line);
+  assign wr_o.set = entry_q.wr_set;
   assign wr_o.way = entry_q.wr_way;
 
   // snoop request
@@ -501,8 +544,17 @@ module sol_tracker_entry
   `SOL_ASSERT(alloc_when_free, alloc_i |-> !busy, clk_i, rst_ni)
   `SOL_ASSERT(start_when_waiting, start_i |-> alloc_i || entry_q.state == ENTRY_WAIT, clk_i, rst_ni)
   `SOL_ASSERT(grant_when_valid, op_grant_i |-> entry_q.op_req, clk_i, rst_ni)
-  `SOL_ASSERT(result_for_this, res_valid_i |-> res_i.tracker == trk_id_t'(INDEX), clk_i, rst_ni)
+  `SOL_ASSERT(result_for_this,
+              res_valid_i |-> res_i.tracker == trk_id_t'(INDEX) && res_i.src == SRC_TRACKER, clk_i,
+              rst_ni)
+  `SOL_ASSERT(hand_over_from_read_or_take,
+              result && res_i.rel_valid |-> entry_q.op_kind inside {TP_READ, TP_MOVE_TAKE}, clk_i,
+              rst_ni)
   `SOL_ASSERT(result_when_busy, res_valid_i |-> entry_q.op_busy, clk_i, rst_ni)
+  `SOL_ASSERT(take_after_entry_freed, take_ready |-> entry_q.state inside {ENTRY_SERVE, ENTRY_DIR_VICTIM},
+              clk_i, rst_ni)
+  `SOL_ASSERT(return_only_once, result && res_i.ret_valid |-> !entry_q.ret_pend && !take_open,
+              clk_i, rst_ni)
   `SOL_ASSERT(dir_victim_only_for_read,
               result && entry_q.op_kind != TP_READ |-> res_i.status != RES_DIR_VICTIM, clk_i,
               rst_ni)

@@ -9,6 +9,9 @@ package sol_tracker_pkg;
 
   localparam int unsigned CREDIT_W = $clog2(TRACKERS + 1);
 
+  // lines that new requests wait for, those of the memory unit and of the relocation slots
+  localparam int unsigned HELD_LINES = MEM_LINES + RELOC_SLOTS;
+
   // cycles from an array read request to its beat 0 on the data response
   localparam int unsigned DATA_READ_CYCLES = 4;
   localparam int unsigned EARLY_WAIT = DATA_READ_CYCLES - 3;
@@ -58,6 +61,7 @@ package sol_tracker_pkg;
     logic sec_valid;
     line_t sec_line;
     loc_rec_t loc;
+    set_t data_set;
     way_t way;
     logic way_valid;
     dir_way_t dir_way;
@@ -93,7 +97,14 @@ package sol_tracker_pkg;
     logic [BEATS-1:0] wr_pend;
     logic [BEATS-1:0] wr_queued;
     logic             wr_sec;
+    set_t             wr_set;
     way_t             wr_way;
+
+    // relocated line to take out of its way once the entry is gone
+    logic ret_pend;
+    logic ret_dirty;
+    set_t ret_set;
+    way_t ret_way;
 
     // response
     out_state_e out;

@@ -47,6 +47,12 @@ module tb_tagpipe;
   mem_wb_alloc_t                wb_alloc;
   wb_id_t                       wb_alloc_id;
   slc_event_t                   event_out;
+  logic          [RELOC_SLOTS-1:0] move_grant;
+  logic                         take_valid;
+  reloc_take_t                  take;
+  logic                         bit_valid;
+  set_t                         bit_set;
+  logic                         bit_value;
   err_rec_t                     err;
 
   sol_tagpipe dut (
@@ -62,6 +68,16 @@ module tb_tagpipe;
       .loc_i           (loc),
       .res_valid_o     (res_valid),
       .res_o           (res),
+      .move_valid_i    ('0),
+      .move_i          ('0),
+      .move_grant_o    (move_grant),
+      .slot_loc_i      ('0),
+      .slot_free_i     ('0),
+      .take_valid_o    (take_valid),
+      .take_o          (take),
+      .bit_valid_o     (bit_valid),
+      .bit_set_o       (bit_set),
+      .bit_value_o     (bit_value),
       .cam_valid_o     (cam_valid),
       .cam_line_o      (cam_line),
       .cam_line_valid_o(cam_line_valid),
