@@ -39,7 +39,7 @@ Units
      - 1
      - APB4 registers, shadow and active configuration, error log, interrupt, counters
 
-``sol_slice`` instantiates the units of one slice and ``sol_llc`` instantiates the ingress, the register block and eight slices. The relocation unit (``sol_reloc``) and the maintenance unit (``sol_maint``) are not built yet. The chapter on known issues lists what this means for the policies and for reconfiguration.
+``sol_slice`` instantiates the units of one slice and ``sol_llc`` instantiates the ingress, the register block and eight slices. The relocation unit (``sol_reloc``) is instantiated in ``sol_slice``, and the maintenance unit (``sol_maint``) is not built yet. The chapter on known issues lists what this means for the policies and for reconfiguration.
 
 Common parts are the RAM wrappers (``sol_ram_1p``, ``sol_ram_1r1w``), the reset synchronizer (``sol_rst_sync``), a FIFO (``sol_fifo``), a round-robin arbiter (``sol_rr_arb``), the SECDED encoders and decoders, and the assertion macros of ``sol_assert.svh``.
 
@@ -246,7 +246,7 @@ Inclusion policies
    * - non-inclusive
      - chosen by the replacement policy, evicted, and its directory entry kept with LLC-absent set
 
-Only the classic policy is built. The register block refuses a commit of the other two. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target, and the retirement commit must check this once relocation exists.
+The relocating and classic policies are built, and classic is the reset policy. The register block refuses a commit of the non-inclusive policy. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target. The retirement commit does not check this yet.
 
 Errors
 ------
@@ -258,7 +258,6 @@ Rules for parts not built yet
 
 These rules are fixed now so that the relocation and maintenance units are built to them.
 
-* In relocating mode, when the search for a target within the victim's partition mask fails, it continues with any way of the slice that no agent holds, that is not retired and that is invalid or has no holders. When every such way is held, the move is retried. Relocating mode never back-invalidates.
 * A WriteBack in a directory set marked after an uncorrectable error also snoops its sender and keeps the data when the sender answers dirty. Before misses are served in such a set, the tags are walked for relocated lines of the set and their pointers are restored as dirty.
 * Whole-cache clean and invalidate run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does.
 * A dirty victim's line takes part in the line compare from the moment its data leaves the LLC until the memory write is acknowledged (built: the writeback buffer's lines are compared from allocation).

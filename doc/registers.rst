@@ -230,7 +230,7 @@ Register fields
    * - RELOC_LIMIT
      - 3:0
      - SETS
-     - target sets tried for one relocation before the victim is back-invalidated
+     - failed placements of one relocation within the victim's partition mask before any way of a target set is accepted, 0 counts as 1
    * - SNOOP_TIMEOUT
      - 23:0
      - CYCLES
@@ -337,7 +337,7 @@ A commit runs as follows.
 
 With idle slices the quiesce request therefore lasts exactly two cycles. A load takes the shadow values present in the load cycle, so a shadow write that completes before it is included. Software should wait until COMMIT_BUSY is clear before it writes the shadows for the next commit. A write to COMMIT while COMMIT_BUSY is set has no effect and completes without error.
 
-In this release a commit is refused when the shadow CFG.INCL is not classic or the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES. This includes the reserved encodings 3 of both fields. The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
+In this release a commit is refused when the shadow CFG.INCL is non-inclusive or the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES. This includes the reserved encodings 3 of both fields. The reset policy stays classic, so the relocating policy takes effect only after software commits it. The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
 
 Error log
 ~~~~~~~~~
@@ -453,4 +453,4 @@ CORRECTED can grow by more than one in a cycle when several units of the slice r
 Functions built later
 ~~~~~~~~~~~~~~~~~~~~~
 
-The maintenance command registers (offsets 0x200 to 0x21C) are reserved, and every access to them completes with PSLVERR. IRQ_STATUS.MAINT_DONE is never set. Commits that change the inclusion policy away from classic or change the active slice count are refused as described above.
+The maintenance command registers (offsets 0x200 to 0x21C) are reserved, and every access to them completes with PSLVERR. IRQ_STATUS.MAINT_DONE is never set. Commits of the non-inclusive policy and commits that change the active slice count are refused as described above.

@@ -159,6 +159,21 @@ Slots and configuration
 
 A commit does not wait for the slots. Each placement uses the configuration that is active when it issues, so a move that spans a commit follows the new masks from its next placement on. The slot writes and the tracker writes share the data array's write port through a round-robin choice in the slice, and the same holds for the writeback beats and releases into ``sol_mem``.
 
+Pipeline and tracker rules
+--------------------------
+
+The tag pipeline and the tracker unit implement the chapter with these rules.
+
+* A relocating miss whose held victim has no valid directory entry, which happens only in a set marked after an uncorrectable directory error, returns ``RES_REPLAY``. Such a victim is never handed to a slot.
+* The partition rule of a placement refuses a way only when it is the last way of some partition's mask in the row that is neither relocated nor retired. A partition that already has no such way refuses nothing, and quarantined ways count as usable for the rule. Home and drop placements are not subject to it.
+* A slot loads its location record one cycle after the result that gives it the entry or the way. For that cycle the registered result stands in as a record, and a relocating miss also claims its victim's entry in the write register, so the entry and the placed way are locked without a gap.
+* A pointer hit changes the replacement state of neither its home row nor the row of the relocated way.
+* A take returns ``RES_DONE`` with ``way_valid`` clear, ``rel_valid`` set and the line in ``vic_line``. The tracker clears its way from its location record at that result. It issues the take only once every array write it started has been accepted.
+* A result whose way lies in another set than its row (a pointer hit or a return) claims no way of its row in the write register. The tracker's record locks the way from the result cycle on, and a relocated way is never a victim or target in the meantime.
+* Replayed tracker operations also try again when a slot's free bit rises or a slot clears either half of its location record.
+* The array write port is shared by round robin between the slots and the tracker unit, and a write that the data array refuses keeps its turn until accepted. Writeback beats and releases into ``sol_mem`` have no ready on either side, so those of the trackers pass at once and those of the slots wait in a queue of four beats and one of four releases. ``sol_mem`` writes an entry out only once both beats and the release are in, so this order is safe.
+* The slice's ``idle_o`` does not include the slots, because a commit does not wait for them.
+
 Errors during a move
 --------------------
 

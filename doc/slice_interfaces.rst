@@ -49,14 +49,14 @@ Each tracker that has an operation ready drives ``op_valid_o[t]`` and ``op_o[t]`
 Stages
 ~~~~~~
 
-An operation granted in cycle u reads its tag row and directory row at the clock edge that ends cycle u+1. Compare and ECC run in u+3 and the decision in u+4. In u+5 the lines of the chosen LLC victim and directory victim are compared with every tracker's line and secondary line (``cam_*``), and on a match the operation is cancelled. Otherwise its rows are written at the edge that ends u+6. The result (``res_valid_o``, ``tp_res_t``) is registered at the end of u+5 and seen by the tracker in u+6.
+Results carry their source (``src``) and index, and the tracker unit takes only those with ``SRC_TRACKER``. An operation granted in cycle u reads its tag row and directory row at the clock edge that ends cycle u+1. Compare and ECC run in u+3 and the decision in u+4. In u+5 the lines of the chosen LLC victim and directory victim are compared with every tracker's line and secondary line (``cam_*``), and on a match the operation is cancelled. Otherwise its rows are written at the edge that ends u+6. The result (``res_valid_o``, ``tp_res_t``) is registered at the end of u+5 and seen by the tracker in u+6.
 
 An operation that reaches u+5 on the same row as an older one compares against that older one's final row. Rows are forwarded from the write register (older operation granted in u-3) and from a one-cycle-old copy of it (granted in u-4). A cancelled operation forwards nothing.
 
 Location records
 ~~~~~~~~~~~~~~~~
 
-``loc_o[t]`` names the LLC way and the directory entry that tracker t holds. A tracker loads its record from the result (``way``/``way_valid``, ``dir_way``/``dir_valid``) in the cycle it sees the result and clears it when it frees. A directory victim's entry is held through ``dir_way`` until its release operation completes. The tag pipeline never chooses a held way or entry as a victim. Because a record becomes visible only in u+6, the decision of a later operation on the same row also excludes the ways and entries claimed by older operations still in the pipeline.
+``loc_o[t]`` names the LLC way and the directory entry that tracker t holds. A tracker loads its record from the result (``data_set``, ``way``/``way_valid``, ``dir_way``/``dir_valid``) in the cycle it sees the result and clears it when it frees. ``data_set`` is the set of the way, which differs from the line's set for a relocated line. A directory victim's entry is held through ``dir_way`` until its release operation completes. The tag pipeline never chooses a held way or entry as a victim. Because a record becomes visible only in u+6, the decision of a later operation on the same row also excludes the ways and entries claimed by older operations still in the pipeline.
 
 Line compare
 ~~~~~~~~~~~~
@@ -128,7 +128,7 @@ Every operation reads the LLC row of its line's set and the directory row of tha
      - the way it allocated invalidated, the requester removed and the entry freed if the miss created it
      - done
 
-Victims of a miss (classic policy). The way is chosen among ways that are not held, not retired, not quarantined and in the requester's partition mask: an invalid way first, otherwise the replacement policy's choice, preferring ways that are not relocated.
+Victims of a miss (classic policy). The way is chosen among ways that are not held, not retired, not quarantined, not relocated and in the requester's partition mask: an invalid way first, otherwise the replacement policy's choice. A relocated way is never chosen. The relocating policy and its hand-over of a held victim to a slot are described in the relocation chapter.
 
 * A clean way without holders is dropped.
 * A dirty way without holders is read into a writeback entry that the pipeline allocates (``wb_alloc_o.auto_release`` set), and ``sol_mem`` writes it out once both beats are in.

@@ -1,7 +1,7 @@
 Tag pipeline and directory
 ==========================
 
-``sol_tagpipe`` looks up the LLC tags and the directory of one slice for the operations of its trackers, one operation per cycle. Each operation reads the tag row of its line's set and the directory row of that set, decides hits, grants, snoops and victims, and writes both rows back whole. ``sol_dir`` is instantiated inside it as ``u_dir`` and holds the directory RAM, the directory side of the lookup, the directory replacement and the record of marked sets. The interface to the tracker, the data array and the writeback buffer is specified in the chapter on slice interfaces. This chapter describes how the unit implements it and fixes the points that chapter leaves open.
+``sol_tagpipe`` looks up the LLC tags and the directory of one slice for the operations of its trackers and relocation slots, one operation per cycle. Each operation reads the tag row of its line's set and the directory row of that set, decides hits, grants, snoops and victims, and writes both rows back whole. ``sol_dir`` is instantiated inside it as ``u_dir`` and holds the directory RAM, the directory side of the lookup, the directory replacement and the record of marked sets. The interface to the tracker, the data array and the writeback buffer is specified in the chapter on slice interfaces. This chapter describes how the unit implements it and fixes the points that chapter leaves open.
 
 Files
 -----
@@ -55,6 +55,21 @@ The ports of ``sol_tagpipe`` are those of its instance in ``sol_slice``.
    * - ``loc_i``
      - in
      - location records of the trackers
+   * - ``move_valid_i``, ``move_i``, ``move_grant_o``
+     - in, in, out
+     - move operations of the relocation slots, one per slot, and their grant
+   * - ``slot_loc_i``
+     - in
+     - location records of the slots
+   * - ``slot_free_i``
+     - in
+     - free slots as ``sol_reloc`` reports them (``slot_free_o``)
+   * - ``take_valid_o``, ``take_o``
+     - out
+     - line handed to a slot, in the result cycle
+   * - ``bit_valid_o``, ``bit_set_o``, ``bit_value_o``
+     - out
+     - relocation bit of each written tag row, registered with the result
    * - ``res_valid_o``, ``res_o``
      - out
      - result, one per granted operation, six cycles after the grant
@@ -115,18 +130,19 @@ The operation table of the slice interfaces chapter defines what each operation 
 Issue
 ~~~~~
 
-The arbiter grants at most one tracker per cycle, the oldest eligible one. Age is the order in which ``op_valid_i`` rose, and trackers whose valid rises in the same cycle are ordered by index. A tracker whose valid rises competes as the youngest in that same cycle. The order is kept as the upper triangle of a 48 by 48 matrix (1,128 bits).
+The arbiter grants at most one operation per cycle. An eligible move operation of a slot goes first, the lowest slot first, and otherwise the oldest eligible tracker. Age is the order in which ``op_valid_i`` rose, and trackers whose valid rises in the same cycle are ordered by index. A tracker whose valid rises competes as the youngest in that same cycle. The order is kept as the upper triangle of a 48 by 48 matrix (1,128 bits).
 
-A tracker is eligible when all of these hold:
+Every operation works on the row of its line's set, except ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which work on the row of ``op.set``. The same rules apply to the operations of trackers and slots. An operation is eligible when all of these hold:
 
 * initialization is done and ``quiesce_i`` is low,
 * no operation on the same directory row was granted one or two cycles before, which also covers the same tag row because two sets that share a tag row share the directory row,
 * no operation to the same bank was granted five cycles before, because that operation's write lands on the edge of this read,
-* for ``TP_READ`` only, no ``TP_READ`` was granted one cycle before (the data response carries one beat per cycle), ``data_wr_wait_i`` of the bank is low, and ``wb_free_i`` is larger than the number of ``TP_READ`` operations granted in the five cycles before.
+* for ``TP_READ``, ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which may read data, no such operation was granted one cycle before (the data response carries one beat per cycle) and ``data_wr_wait_i`` of the bank is low,
+* for ``TP_READ`` and ``TP_MOVE_PLACE``, ``wb_free_i`` is larger than the number of these operations granted in the five cycles before.
 
-A ``TP_READ`` reserves a writeback entry at issue, because a miss may need one for its victim. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
+A ``TP_READ`` or ``TP_MOVE_PLACE`` reserves a writeback entry at issue, because it may need one for its victim. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
 
-Relocation slots will be granted ahead of the trackers and the maintenance walker after them. Both will mask the tracker grant in ``sol_tagpipe_issue``.
+The maintenance walker will be granted after the trackers, by masking the tracker grant in ``sol_tagpipe_issue``.
 
 Forwarding
 ~~~~~~~~~~
@@ -136,7 +152,7 @@ An operation reads the RAM at the edge ending u+1. Operations on the same row gr
 Locks
 ~~~~~
 
-The tracker records (``loc_i``) are sampled in the read stage. Records on the operation's set (LLC) or directory set (directory) are decoded to way masks in groups of eight trackers in the read stage and merged in the output stage. A tracker loads its record at the edge ending the cycle in which it sees its result, so the record of an operation granted at u-6 or earlier is in the sample. The ways and entries claimed by the operations granted at u-3 and u-4 are taken from the write register and its copy in the lookup stage. These claims are final at that point, because those operations have passed their line compare. The lock masks are therefore complete before the candidate classes are formed, and the decision only chooses among classes.
+The tracker and slot records (``loc_i``, ``slot_loc_i``) are sampled in the read stage, together with one record built from the registered result: the way of a slot's placement, and the entry of a relocation victim handed to a slot. It covers the cycle before the slot's own record shows. Records on the operation's set (LLC) or directory set (directory) are decoded to way masks in groups of eight trackers in the read stage and merged in the output stage. A tracker loads its record at the edge ending the cycle in which it sees its result, so the record of an operation granted at u-6 or earlier is in the sample. The ways and entries claimed by the operations granted at u-3 and u-4 are taken from the write register and its copy in the lookup stage. A relocating miss also claims the entry its victim keeps. A result whose way lies in another set (a pointer hit or a return) claims no way of its own row, and the tracker's record locks the way from the result on. These claims are final at that point, because those operations have passed their line compare. The lock masks are therefore complete before the candidate classes are formed, and the decision only chooses among classes.
 
 Classes and decision
 ~~~~~~~~~~~~~~~~~~~~
@@ -156,8 +172,11 @@ The lookup stage forms these classes.
      - allowed and invalid, lowest way first
      - miss, first choice
    * - replaceable way
-     - allowed, valid and not relocated, one way chosen by the replacement policy
+     - allowed, valid and not relocated, one way chosen by the replacement policy among those without holders when the relocating policy has any, else among all
      - miss, second choice
+   * - placement way
+     - allowed, invalid first, else valid without holders and not relocated by the replacement policy
+     - ``TP_MOVE_PLACE``
    * - relocated way
      - allowed, valid and relocated
      - never chosen, the operation replays
@@ -168,9 +187,11 @@ The lookup stage forms these classes.
      - valid, not quarantined, not locked, chosen by the directory tree-PLRU
      - directory victim
 
-A way is allowed when it is in ``cfg_i.part_mask[op.part]``, not in ``cfg_i.retired``, not locked and not quarantined. The masks apply to allocation only, and lookups match all ways.
+A way is allowed when it is in ``cfg_i.part_mask[op.part]``, not in ``cfg_i.retired``, not locked and not quarantined. A placement past its search limit (``PLACE_ANY``) ignores the partition mask. A relocating placement (``PLACE_MASK``, ``PLACE_ANY``) also refuses a way that is the only one of some partition's mask in the row that is neither relocated nor retired. The masks apply to allocation only, and lookups match all ways.
 
-A read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss with no allowed way returns ``RES_REPLAY``. Because a victim with private copies brings its entry along, the LLC victim and the directory victim of one operation cannot be the same line.
+In the classic policy a read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. In the relocating policy such a victim keeps its entry and goes to a slot, and the miss needs an entry of its own. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss with no allowed way returns ``RES_REPLAY``. In the classic policy a victim with private copies brings its entry along, so the LLC victim and the directory victim of one operation cannot be the same line.
+
+The relocation chapter describes the move operations, pointer hits and returns. A relocating miss whose held victim has no entry in a marked set, which happens only after an uncorrectable directory error, returns ``RES_REPLAY``, because the victim's holders are unknown.
 
 Line compare
 ~~~~~~~~~~~~
@@ -201,7 +222,7 @@ Data reads and writeback allocations leave the check stage in u+5, after the lin
      - none
      - none
 
-Only ``TP_READ`` reads data, and the data response carries one beat per cycle, so the issue rule keeps any two ``TP_READ`` operations at least two cycles apart.
+A relocating miss reads its held victim for the slot (``DEST_RELOC``, slot index), and a take reads the relocated way the same way. A placement reads a dirty occupant into an entry with ``auto_release`` set. A home or drop placement of a dirty line that finds no way allocates an entry without a read, with ``auto_release`` clear and its index in ``vic_wb``. The data response carries one beat per cycle, so the issue rule keeps any two operations that may read at least two cycles apart.
 
 Replacement
 -----------
@@ -305,15 +326,13 @@ Events
    * - ``dir_victim``
      - ``RES_DIR_VICTIM``
    * - ``relocation``
-     - never
+     - ``TP_MOVE_POINTER``
 
 Not built
 ---------
 
-* Only the classic policy is built. An assertion requires ``cfg_i.incl`` to be ``POLICY_CLASSIC`` after initialization.
-* Relocated victims. A set whose only allowed ways hold relocated lines makes the operation replay. This is the point in ``sol_tagpipe_decide`` where a relocated victim would become the tracker's secondary line and be handled by one more operation on its home directory set. No relocated line exists while only the classic policy runs, and an assertion checks that the case does not occur.
-* Relocation bitmap. The set's bit is to be computed from the tag row that the write stage writes, which is the only place where a row changes.
-* Pointer and LLC-absent fields of directory entries are carried through but never set, and a lost directory entry's pointer cannot be recovered.
+* The non-inclusive policy. An assertion requires ``cfg_i.incl`` to be relocating or classic after initialization.
+* LLC-absent fields of directory entries are carried through but never set, and a lost directory entry's pointer cannot be recovered.
 * Marked sets are cleared only by reset, since whole-cache maintenance does not exist yet.
 * The marked-set rebuild uses invalidation rather than SnpDowngrade answers, as described above.
 

@@ -73,18 +73,18 @@ A request on ``req_i`` is registered and allocated in the next cycle to the lowe
 Line compare and wait chains
 ----------------------------
 
-In its allocation cycle a request is compared with the line and the secondary line of every busy tracker, with the secondary line that a tracker takes from the result of that cycle, and with the 64 entries of ``mem_lines_i``.
+In its allocation cycle a request is compared with the line and the secondary line of every busy tracker, with the secondary line that a tracker takes from the result of that cycle, and with the held lines: the 64 entries of ``mem_lines_i`` and the lines of the relocation slots (``slot_lines_i``), which the unit joins into one list. A line handed to a slot by the result of that cycle (``rel_valid``, ``vic_line``) counts as a held line too, because the slot shows it only from the next cycle.
 
 * A tracker on the line makes the new tracker wait. Every line has at most one tail, the tracker that was last allocated to it or last took it as secondary line. The new tracker records the tail as its predecessor and becomes the tail itself.
 * A match in ``mem_lines_i`` alone makes the new tracker wait for the memory lines.
 * Otherwise the tracker starts its lookup, and its operation is valid in the next cycle.
 
-A waiter is released when its predecessor frees or, if it waits for the predecessor's secondary line, when the predecessor gives that line up. Since every waiter waits for the tracker allocated just before it on its line, waiters on one line are released oldest first. A released waiter and a waiter for memory lines compare their line with ``mem_lines_i`` again, one tracker per cycle in round-robin order, and start when no entry matches. The released waiter is checked as well because the line it waited for can have gone to the writeback buffer as a dirty inclusion victim.
+A waiter is released when its predecessor frees or, if it waits for the predecessor's secondary line, when the predecessor gives that line up. Since every waiter waits for the tracker allocated just before it on its line, waiters on one line are released oldest first. A released waiter and a waiter for memory lines compare their line with the held lines again, one tracker per cycle in round-robin order, and start when no entry matches. The released waiter is checked as well because the line it waited for can have gone to the writeback buffer as a dirty inclusion victim.
 
 Victim check
 ------------
 
-``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters, with the request in the allocation stage, with the request arriving on ``req_i`` and with the secondary line taken from the result of the current cycle. That secondary line is decoded from ``res_i`` directly (a directory victim, or a done result with ``vic_valid``) rather than gathered from the trackers, which keeps the result off the path to ``cam_hit_o``. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
+``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters, with the request in the allocation stage, with the request arriving on ``req_i``, with the lines of the relocation slots, with a line handed to a slot in the current cycle and with the secondary line taken from the result of the current cycle. That secondary line is decoded from ``res_i`` directly (a directory victim, or a done result with ``vic_valid``) rather than gathered from the trackers, which keeps the result off the path to ``cam_hit_o``. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
 
 Line buffers
 ------------
@@ -142,16 +142,22 @@ Directory victim
    1. ``TP_READ`` returns ``RES_DIR_VICTIM``. The location record takes the entry (``dvic_way`` in the requester's directory set), and ``dvic_line`` becomes the secondary line.
    2. SnpInvalidate goes to ``dvic_targets``. Dirty beats land in the line buffer.
    3. ``TP_DIR_RELEASE`` is issued with the victim line, ``dir_way`` set to ``dvic_way`` and ``dirty`` set when an answer was dirty.
-   4. Its result clears the directory record. With ``way_valid`` the record names the victim's way, and both beats are written there.
-   5. The record and the secondary line are dropped and ``TP_READ`` is issued again.
+   4. Its result clears the directory record. With ``way_valid`` the record names the victim's way (at ``data_set``), and both beats are written there when the answer was dirty.
+   5. With ``ret_valid`` the victim was relocated, and its return follows the writes (see below).
+   6. The record and the secondary line are dropped and ``TP_READ`` is issued again.
 
 Evict
    1. ``TP_EVICT`` returns ``RES_DONE``, stale or not.
-   2. ``RSP_EVICT_ACK`` is offered at once.
+   2. ``RSP_EVICT_ACK`` is offered at once. With ``ret_valid`` the return follows.
+
+Return of a relocated line
+   1. A ``TP_EVICT``, ``TP_WRITEBACK`` or ``TP_DIR_RELEASE`` result with ``ret_valid`` gives the line's way in ``data_set`` and ``way``. The location record takes that way, and the dirty bit (``ret_dirty``) is kept.
+   2. Once every array write of the tracker is accepted, ``TP_MOVE_TAKE`` is issued with the line, ``op.set`` = ``data_set``, ``op.way`` and the dirty bit.
+   3. Its ``RES_DONE`` clears the way from the record, which counts as a release. ``RES_REPLAY`` (no free slot) is replayed like any operation. The tracker keeps its line until it frees, so a later request for the line waits for the tracker first and then for the slot.
 
 WriteBack
    1. ``TP_WRITEBACK`` is issued without waiting for the data. The beats are collected whenever they come.
-   2. When the requester was the owner (not ``stale``, ``way_valid``), both beats are written at the way once present. A stale WriteBack's beats are dropped.
+   2. When the requester was the owner (not ``stale``, ``way_valid``), both beats are written at (``data_set``, ``way``) once present. A stale WriteBack's beats are dropped.
    3. ``RSP_WB_ACK`` is offered after the result. The tracker keeps the line until both beats have arrived and, for the owner, are written.
 
 AXI read error
@@ -164,7 +170,7 @@ Poisoned miss
    2. The response is offered at once with ``err`` set and every word poisoned.
 
 Replay
-   1. ``RES_REPLAY`` leaves the tracker waiting for a release: a tracker frees, gives up a secondary line or clears a location record.
+   1. ``RES_REPLAY`` leaves the tracker waiting for a release: a tracker frees, gives up a secondary line or clears a location record, or a relocation slot frees or clears its location record (``slot_kick_i``).
    2. The operation is issued again after the next release, or at once when a release happened while the operation was in the pipeline. Releases reach the trackers through a register, one cycle after they happen, which can delay a replay by one cycle but never loses a release.
 
 A tracker has at most one snoop in flight. A directory victim's snoop goes first, then the primary snoop of the result, then the inclusion victim's snoop.
@@ -301,5 +307,5 @@ Not built
 ---------
 
 * Internal requests. No maintenance request can take a tracker yet.
-* Relocating and non-inclusive policies. The tracker has no sequence for a relocated victim (one more operation on its home directory set), for passing a line to a relocation slot, for LLC-absent reads and WriteBacks, or for a directory victim without an LLC copy. An assertion requires the classic policy.
-* Locks of relocation slots and the maintenance walker. Only tracker releases trigger a replay.
+* The non-inclusive policy. The tracker has no sequence for LLC-absent reads and WriteBacks, or for a directory victim without an LLC copy. An assertion requires the relocating or the classic policy.
+* Locks of the maintenance walker.

@@ -411,7 +411,8 @@ module sol_csr
   // cycle in which quiesce rises.
   assign commit_start = write_commit && apb_pwdata_i[COMMIT_START] && !commit_busy_q;
   assign commit_load = commit_armed_q && (&slice_idle_i);
-  assign commit_allowed = shadow_incl_q == POLICY_CLASSIC && shadow_slices_q == active_slices_q;
+  assign commit_allowed = shadow_incl_q inside {POLICY_RELOCATING, POLICY_CLASSIC} &&
+      shadow_slices_q == active_slices_q;
 
   always_comb begin
     commit_busy_d = commit_busy_q;
@@ -719,8 +720,9 @@ module sol_csr
                                         (quiesce_o && (&slice_idle_i)), clk_i, rst_ni)
   `SOL_ASSERT(quiesce_ends_at_load, $fell(quiesce_o) |-> $past(commit_load), clk_i, rst_ni)
   `SOL_ASSERT(armed_only_when_busy, commit_armed_q |-> commit_busy_q, clk_i, rst_ni)
-  `SOL_ASSERT(active_policy_built, cfg_o.incl == POLICY_CLASSIC && cfg_o.slices == SLICES_8, clk_i,
-              rst_ni)
+  `SOL_ASSERT(active_policy_built,
+              cfg_o.incl inside {POLICY_RELOCATING, POLICY_CLASSIC} && cfg_o.slices == SLICES_8,
+              clk_i, rst_ni)
 
   // error log and interrupt
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice_check

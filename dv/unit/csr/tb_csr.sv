@@ -712,12 +712,11 @@ module tb_csr;
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
 
     // refused commits
-    for (int refusal = 0; refusal < 6; refusal++) begin
+    for (int refusal = 1; refusal < 6; refusal++) begin
       data_t bad;
       data_t active_before;
       cfg_t  cfg_before;
       unique case (refusal)
-        0: bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING"));
         1: bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_NON_INCLUSIVE"));
         2: bad = field("SOL_LLC_CFG_INCL", 3);
         3:
@@ -749,7 +748,19 @@ module tb_csr;
       reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
     end
 
-    // an accepted commit clears the refusal and restores the defaults
+    // the relocating policy is accepted and clears the refusal
+    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
+    reg_write(a_retire, 32'h0000_8000, "RETIRE");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    @(negedge clk);
+    wait_commit_end(cycles);
+    check(cfg.incl == POLICY_RELOCATING, "cfg_o carries the relocating policy");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS after the relocating commit");
+    expect_read(a_active_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")),
+                "ACTIVE_CFG relocating");
+    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+
+    // an accepted commit restores the defaults
     reg_write(a_cfg, hdr("SOL_LLC_CFG_RESET"), "CFG");
     reg_write(a_retire, '0, "RETIRE");
     for (int p = 0; p < NUM_PARTS; p++)

@@ -184,6 +184,7 @@ module tb_slice;
   int unsigned misses;
   int unsigned incl_victims;
   int unsigned dir_victims;
+  int unsigned relocations;
   int unsigned axi_reads;
   int unsigned axi_writes;
 
@@ -599,7 +600,10 @@ module tb_slice;
     if (event_out.miss) misses++;
     if (event_out.incl_victim) incl_victims++;
     if (event_out.dir_victim) dir_victims++;
-    if (event_out.relocation) check(1'b0, "relocation event in the classic policy");
+    if (event_out.relocation) begin
+      relocations++;
+      check(cfg.incl == POLICY_RELOCATING, "relocation event in the classic policy");
+    end
     for (int k = 0; k < ERR_SOURCES; k++) begin
       if (err[k].valid) begin
         if (k == int'(ERR_SRC_SNOOP) && err[k].kind == ERR_SNOOP_TIMEOUT) begin
@@ -856,7 +860,8 @@ module tb_slice;
     end
 
     cfg               = '0;
-    cfg.incl          = POLICY_CLASSIC;
+    // seeds 5 to 8 repeat seeds 1 to 4 in the relocating policy
+    cfg.incl          = (seed - 1) / 4 % 2 == 1 ? POLICY_RELOCATING : POLICY_CLASSIC;
     cfg.repl          = seed % 2 == 0 ? REPL_SRRIP : REPL_PLRU;
     cfg.slices        = SLICES_8;
     cfg.reloc_limit   = 4'd4;
@@ -945,13 +950,18 @@ module tb_slice;
 
     check(read_error_percent == 0 || err_responses > 0, "no error response seen");
     check(snoop_timeout == 0 || timeouts > 0, "no snoop timeout seen");
+    if (cfg.incl == POLICY_RELOCATING) begin
+      check(incl_victims == 0, "inclusion victims in the relocating policy");
+      check(line_count <= 3 * LLC_WAYS || relocations > 0,
+            "no relocation in the relocating policy");
+    end
 
     $display("lines %0d: %0d data responses (%0d with err), %0d dataless grants, %0d acks",
              line_count, data_responses, err_responses, dataless_grants, acks);
     $display("%0d snoops (%0d dirty, %0d timeouts), %0d hits, %0d misses, %0d inclusion victims",
              snoops, dirty_answers, timeouts, hits, misses, incl_victims);
-    $display("%0d directory victims, %0d AXI reads, %0d AXI writes", dir_victims, axi_reads,
-             axi_writes);
+    $display("%0d directory victims, %0d relocations, %0d AXI reads, %0d AXI writes", dir_victims,
+             relocations, axi_reads, axi_writes);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "slice test failed");
     $finish;
