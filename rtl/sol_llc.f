@@ -20,6 +20,9 @@ rtl/sol_tagpipe_lookup.sv
 rtl/sol_tagpipe_decide.sv
 rtl/sol_dir.sv
 rtl/sol_tagpipe.sv
+rtl/sol_reloc_bitmap.sv
+rtl/sol_reloc_slot.sv
+rtl/sol_reloc.sv
 rtl/sol_data.sv
 rtl/sol_mem_write.sv
 rtl/sol_mem.sv

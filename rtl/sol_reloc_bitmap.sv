@@ -1,0 +1,233 @@
+`include "sol_assert.svh"
+
+module sol_reloc_bitmap
+  import sol_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // update from the tag row write
+    input logic bit_valid_i,
+    input set_t bit_set_i,
+    input logic bit_value_i,
+
+    // search request
+    input logic     search_valid_i,
+    input slot_id_t search_slot_i,
+    input set_t     search_home_i,
+
+    // search result
+    output logic     result_valid_o,
+    output slot_id_t result_slot_o,
+    output logic     result_found_o,
+    output set_t     result_set_o
+);
+
+  localparam int unsigned GROUP_SETS = LLC_SETS < RELOC_GROUP_SETS ? LLC_SETS : RELOC_GROUP_SETS;
+  localparam int unsigned GROUPS = LLC_SETS / GROUP_SETS;
+  localparam int unsigned OFFSET_W = $clog2(GROUP_SETS);
+  localparam int unsigned GROUP_W = GROUPS > 1 ? $clog2(GROUPS) : 1;
+
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [GROUP_SETS-1:0] row_t;
+  typedef logic [GROUPS-1:0] group_vec_t;
+
+  function automatic group_t set_group(set_t set);
+    return group_t'(set >> OFFSET_W);
+  endfunction
+
+  function automatic set_t group_set(group_t group, offset_t offset);
+    return set_t'({group, offset});
+  endfunction
+
+  // bits at or above index
+  function automatic row_t row_from(offset_t index);
+    return '1 << index;
+  endfunction
+
+  function automatic group_vec_t groups_from(group_t index);
+    return '1 << index;
+  endfunction
+
+  function automatic offset_t row_first(row_t row);
+    offset_t first;
+    first = '0;
+    for (int index = GROUP_SETS - 1; index >= 0; index--) begin
+      if (row[index]) begin
+        first = offset_t'(index);
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic group_t group_first(group_vec_t groups);
+    group_t first;
+    first = '0;
+    for (int index = GROUPS - 1; index >= 0; index--) begin
+      if (groups[index]) begin
+        first = group_t'(index);
+      end
+    end
+    return first;
+  endfunction
+
+  // first set group at or after start, wrapping around
+  function automatic group_t group_pick(group_vec_t groups, group_t start);
+    group_vec_t upper;
+    upper = groups & groups_from(start);
+    return group_first(|upper ? upper : groups);
+  endfunction
+
+  row_t       [GROUPS-1:0] bits_q;
+  row_t       [GROUPS-1:0] bits_d;
+  group_vec_t              groups_q;
+  group_vec_t              groups_d;
+  set_t                    pointer_q;
+
+  group_t                  pointer_group;
+  offset_t                 pointer_offset;
+  group_t                  pick_pointer;
+  group_t                  pick_same;
+  group_t                  pick_next;
+  group_t                  pick;
+
+  logic                    stage_valid_q;
+  slot_id_t                stage_slot_q;
+  set_t                    stage_home_q;
+  logic                    stage_hit_q;
+  group_t                  stage_group_q;
+
+  row_t                    row;
+  row_t                    row_start;
+  row_t                    row_home;
+  row_t                    row_avail;
+  row_t                    row_upper;
+  offset_t                 row_pick;
+  logic                    found;
+  logic                    found_last;
+  set_t                    found_set;
+  group_t                  next_group;
+
+  logic                    result_valid_q;
+  slot_id_t                result_slot_q;
+  logic                    result_found_q;
+  set_t                    result_set_q;
+
+  // bitmap and group level
+  always_comb begin
+    bits_d = bits_q;
+    if (bit_valid_i) begin
+      bits_d[set_group(bit_set_i)][bit_set_i[OFFSET_W-1:0]] = bit_value_i;
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      groups_d[group] = |bits_d[group];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bits_q   <= '1;
+      groups_q <= '1;
+    end else begin
+      bits_q   <= bits_d;
+      groups_q <= groups_d;
+    end
+  end
+
+  // second stage, set of the chosen group at or after the pointer, home set excluded
+  assign pointer_group = set_group(pointer_q);
+  assign pointer_offset = pointer_q[OFFSET_W-1:0];
+  assign row = bits_q[stage_group_q];
+  assign row_start = stage_group_q == pointer_group ? row_from(pointer_offset) : '1;
+  assign row_home = set_group(
+      stage_home_q
+  ) == stage_group_q ? row_t'(1) << stage_home_q[OFFSET_W-1:0] : '0;
+  assign row_avail = row & ~row_home;
+  assign row_upper = row_avail & row_start;
+  assign row_pick = row_first(|row_upper ? row_upper : row_avail);
+  assign found = stage_hit_q && |row_avail;
+  assign found_last = row_pick == offset_t'(GROUP_SETS - 1);
+  assign found_set = group_set(stage_group_q, row_pick);
+  assign next_group = GROUPS > 1 ? stage_group_q + 1'b1 : '0;
+
+  // First stage, group at or after the pointer. A search in its second stage moves the
+  // pointer at the end of this cycle, so the group is picked from each place the pointer
+  // can move to and chosen late, which lets a search start in every cycle.
+  assign pick_pointer = group_pick(groups_q, pointer_group);
+  assign pick_same = group_pick(groups_q, stage_group_q);
+  assign pick_next = group_pick(groups_q, next_group);
+
+  always_comb begin
+    pick = pick_pointer;
+    if (stage_valid_q && stage_hit_q) begin
+      pick = found && !found_last ? pick_same : pick_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_slot_q  <= '0;
+      stage_home_q  <= '0;
+      stage_hit_q   <= 1'b0;
+      stage_group_q <= '0;
+    end else begin
+      stage_valid_q <= search_valid_i;
+      if (search_valid_i) begin
+        stage_slot_q  <= search_slot_i;
+        stage_home_q  <= search_home_i;
+        stage_hit_q   <= |groups_q;
+        stage_group_q <= pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q      <= '0;
+      result_valid_q <= 1'b0;
+      result_slot_q  <= '0;
+      result_found_q <= 1'b0;
+      result_set_q   <= '0;
+    end else begin
+      result_valid_q <= stage_valid_q;
+      if (stage_valid_q) begin
+        result_slot_q  <= stage_slot_q;
+        result_found_q <= found;
+        result_set_q   <= found ? found_set : '0;
+        if (found) begin
+          pointer_q <= found_set + 1'b1;
+        end else if (stage_hit_q) begin
+          pointer_q <= group_set(next_group, '0);
+        end
+      end
+    end
+  end
+
+  assign result_valid_o = result_valid_q;
+  assign result_slot_o  = result_slot_q;
+  assign result_found_o = result_found_q;
+  assign result_set_o   = result_set_q;
+
+  `SOL_ASSERT_INIT(groups_whole, GROUPS * GROUP_SETS == LLC_SETS)
+
+  `SOL_ASSERT_KNOWN(bit_valid_known, bit_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(bit_set_known, bit_valid_i ? bit_set_i : '0, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(search_valid_known, search_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT(found_not_home, stage_valid_q && found |-> found_set != stage_home_q, clk_i, rst_ni)
+  `SOL_ASSERT(found_bit_set, stage_valid_q && found |-> bits_q[stage_group_q][row_pick], clk_i,
+              rst_ni)
+  `SOL_ASSERT(pointer_past_choice,
+              result_valid_q && result_found_q |-> pointer_q == result_set_q + 1'b1, clk_i, rst_ni)
+  `SOL_ASSERT(pointer_kept_when_empty, stage_valid_q && !stage_hit_q |=> $stable(pointer_q), clk_i,
+              rst_ni)
+  `SOL_ASSERT(pointer_after_group,
+              stage_valid_q && stage_hit_q && !found |=> pointer_q[OFFSET_W-1:0] == '0, clk_i,
+              rst_ni)
+
+  for (genvar group = 0; group < GROUPS; group++) begin : gen_group_check
+    `SOL_ASSERT(group_level_exact, groups_q[group] == |bits_q[group], clk_i, rst_ni)
+  end
+
+endmodule
