@@ -81,6 +81,7 @@ module sol_reloc_slot
   set_t                            target_set_q;
   way_t                            target_way_q;
   wb_id_t                          wb_entry_q;
+  logic        [RELOC_LIMIT_W-1:0] limit_q;
   logic        [RELOC_LIMIT_W-1:0] failures_q;
   logic                            beat_q;
   logic        [        BEATS-1:0] have_q;
@@ -88,7 +89,6 @@ module sol_reloc_slot
   poison_t     [        BEATS-1:0] poison_q;
 
   logic        [        BEATS-1:0] have_now;
-  logic        [RELOC_LIMIT_W-1:0] limit_q;
   logic                            place_failed;
   logic                            place_done;
 
@@ -275,13 +275,10 @@ module sol_reloc_slot
     if (state_q == SLOT_POINTER) begin
       op_o.way       = target_way_q;
       op_o.way_valid = 1'b1;
-    end
-    if (kind_q == MOVE_RETURN) begin
+    end else if (kind_q == MOVE_RETURN) begin
       op_o.place = drop_q ? PLACE_DROP : PLACE_HOME;
     end else if (failures_q >= limit_q) begin
       op_o.place = PLACE_ANY;
-    end else begin
-      op_o.place = PLACE_MASK;
     end
   end
 
