@@ -72,7 +72,7 @@ module sol_reloc_bitmap
     return first;
   endfunction
 
-  // first set group at or after start, wrapping around
+  // first group with its bit set at or after start, wrapping around
   function automatic group_t group_pick(group_vec_t groups, group_t start);
     group_vec_t upper;
     upper = groups & groups_from(start);
@@ -100,6 +100,7 @@ module sol_reloc_bitmap
 
   row_t                    row;
   row_t                    row_start;
+  logic                    home_in_group;
   row_t                    row_home;
   row_t                    row_avail;
   row_t                    row_upper;
@@ -135,25 +136,11 @@ module sol_reloc_bitmap
     end
   end
 
-  // second stage, set of the chosen group at or after the pointer, home set excluded
-  assign pointer_group = set_group(pointer_q);
-  assign pointer_offset = pointer_q[OFFSET_W-1:0];
-  assign row = bits_q[stage_group_q];
-  assign row_start = stage_group_q == pointer_group ? row_from(pointer_offset) : '1;
-  assign row_home = set_group(
-      stage_home_q
-  ) == stage_group_q ? row_t'(1) << stage_home_q[OFFSET_W-1:0] : '0;
-  assign row_avail = row & ~row_home;
-  assign row_upper = row_avail & row_start;
-  assign row_pick = row_first(|row_upper ? row_upper : row_avail);
-  assign found = stage_hit_q && |row_avail;
-  assign found_last = row_pick == offset_t'(GROUP_SETS - 1);
-  assign found_set = group_set(stage_group_q, row_pick);
-  assign next_group = GROUPS > 1 ? stage_group_q + 1'b1 : '0;
-
   // First stage, group at or after the pointer. A search in its second stage moves the
   // pointer at the end of this cycle, so the group is picked from each place the pointer
   // can move to and chosen late, which lets a search start in every cycle.
+  assign pointer_group = set_group(pointer_q);
+  assign pointer_offset = pointer_q[OFFSET_W-1:0];
   assign pick_pointer = group_pick(groups_q, pointer_group);
   assign pick_same = group_pick(groups_q, stage_group_q);
   assign pick_next = group_pick(groups_q, next_group);
@@ -182,6 +169,19 @@ module sol_reloc_bitmap
       end
     end
   end
+
+  // second stage, set of the chosen group at or after the pointer, home set excluded
+  assign row = bits_q[stage_group_q];
+  assign row_start = stage_group_q == pointer_group ? row_from(pointer_offset) : '1;
+  assign home_in_group = set_group(stage_home_q) == stage_group_q;
+  assign row_home = home_in_group ? row_t'(1) << stage_home_q[OFFSET_W-1:0] : '0;
+  assign row_avail = row & ~row_home;
+  assign row_upper = row_avail & row_start;
+  assign row_pick = row_first(|row_upper ? row_upper : row_avail);
+  assign found = stage_hit_q && |row_avail;
+  assign found_last = row_pick == offset_t'(GROUP_SETS - 1);
+  assign found_set = group_set(stage_group_q, row_pick);
+  assign next_group = GROUPS > 1 ? stage_group_q + 1'b1 : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
