@@ -11,8 +11,10 @@ Features not built
 
    * - item
      - consequence
-   * - relocation unit (``sol_reloc``)
-     - The relocating policy does not exist, so a victim that cores hold is back-invalidated. The register block refuses a commit of that policy, and the reset policy is classic. The requirement that replacement never invalidates a held line is not met yet.
+   * - relocating policy at reset
+     - The reset policy stays classic, so software must commit the relocating policy before replacement stops back-invalidating held lines.
+   * - retirement limit
+     - A commit that retires more than seven ways in the relocating policy is not refused, although a move may then find no target and wait.
    * - non-inclusive policy
      - Refused at commit. LLC-absent entries are never created.
    * - maintenance unit (``sol_maint``)
@@ -75,4 +77,9 @@ Weaknesses
 * A tracker frees itself and returns its credit in the cycle of its delivery report, so a combinational path runs from the ingress's delivery registers through the slice to the ingress credit counter.
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * ``sol_data`` and ``sol_mem`` still take the data array's write ready and the AR ready from signals that arrive late in the cycle.
+* A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees.
+* An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
+* The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
+* The partition rule of a placement (one way of every partition's mask kept free of relocated lines) sits in the lookup stage, and the lookup and decision stages with the move operations added have not been synthesized and timed.
+* Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.
 * Mutant 10 (the directory entry written as all ones instead of cleared when a stale WriteBack removes the last listed core) survives the tag pipeline test, because its random traffic never sends a stale WriteBack from the only core still listed. It is waived in the mutant table until a directed case reaches it.

@@ -508,9 +508,9 @@ module sol_tagpipe_decide
           d.take.slot             = slot_pick;
           d.take.kind             = MOVE_RETURN;
           d.take.line             = op_i.line;
-          d.take.part             = tag_i.quarantine[op_i.way] ? op_i.part :
-                                    tag_i.entries[op_i.way].part;
+          d.take.part             = tag_i.entries[op_i.way].part;
           d.take.dirty            = op_i.dirty;
+          d.take.drop             = tag_i.quarantine[op_i.way];
           d.reloc_read            = 1'b1;
           d.res.way               = op_i.way;
           d.res.rel_valid         = 1'b1;

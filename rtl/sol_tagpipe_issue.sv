@@ -109,21 +109,21 @@ module sol_tagpipe_issue
   assign wb_room = wb_free_i > (WB_W + 1)'(reserved);
 
   // eligibility, the same rules for tracker and move operations
-  function automatic logic may_issue(tp_op_t op, issued_t [HISTORY:1] issued,
+  function automatic logic may_issue(tp_op_t candidate, issued_t [HISTORY:1] issued,
                                      logic [BANKS-1:0] wr_wait, logic room);
     dir_set_t dir_set;
     bank_t    bank;
     logic     row_free;
     logic     bank_free;
     logic     data_free;
-    dir_set = line_dir_set(row_line(op));
+    dir_set = line_dir_set(row_line(candidate));
     bank = dir_set[BANK_W-1:0];
     row_free = !(issued[1].valid && issued[1].dir_set == dir_set) &&
                !(issued[2].valid && issued[2].dir_set == dir_set);
     bank_free = !(issued[HISTORY].valid && issued[HISTORY].dir_set[BANK_W-1:0] == bank);
     data_free = !(issued[1].valid && issued[1].read) && !wr_wait[bank] &&
-                (!reserves(op) || room);
-    return row_free && bank_free && (!reads_data(op) || data_free);
+                (!reserves(candidate) || room);
+    return row_free && bank_free && (!reads_data(candidate) || data_free);
   endfunction
 
   always_comb begin

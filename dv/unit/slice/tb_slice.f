@@ -18,5 +18,8 @@ rtl/sol_tagpipe.sv
 rtl/sol_data.sv
 rtl/sol_mem_write.sv
 rtl/sol_mem.sv
+rtl/sol_reloc_bitmap.sv
+rtl/sol_reloc_slot.sv
+rtl/sol_reloc.sv
 rtl/sol_slice.sv
 dv/unit/slice/tb_slice.sv
