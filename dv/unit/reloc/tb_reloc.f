@@ -1,0 +1,4 @@
++define+SOL_LLC_SET_BITS=8
+-f rtl/sol_common.f
+rtl/sol_reloc.sv
+dv/unit/reloc/tb_reloc.sv

@@ -1,0 +1,1262 @@
+// The models index with int and hand whole records to helpers that read a few fields of them.
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_reloc;
+
+  import sol_pkg::*;
+
+  localparam int unsigned GROUPS = (LLC_SETS + RELOC_GROUP_SETS - 1) / RELOC_GROUP_SETS;
+  localparam int unsigned CALENDAR = 64;
+  localparam int unsigned STALL_LIMIT = 48;
+  localparam int unsigned CYCLE_LIMIT = 600000;
+  localparam int unsigned PRINT_LIMIT = 60;
+  localparam int unsigned RESULT_LATENCY = 6;
+
+  typedef enum int {
+    PH_FREE,
+    PH_SEARCH,
+    PH_HOME,
+    PH_WRITE,
+    PH_POINTER,
+    PH_WB
+  } phase_e;
+
+  typedef struct {
+    move_kind_e kind;
+    logic       dirty;
+    int         slot;
+    int         home;
+  } take_req_t;
+
+  // clock and dut
+
+  logic clk;
+  logic rst_n;
+
+  // the clock starts high, so the checker's first falling edge comes after reset is applied
+  initial clk = 1'b1;
+  always #5 clk = !clk;
+
+  cfg_t                              cfg;
+  logic                              bit_valid;
+  set_t                              bit_set;
+  logic                              bit_value;
+  logic            [RELOC_SLOTS-1:0] slot_free;
+  logic                              take_valid;
+  reloc_take_t                       take;
+  logic            [RELOC_SLOTS-1:0] op_valid;
+  tp_op_t          [RELOC_SLOTS-1:0] op;
+  logic            [RELOC_SLOTS-1:0] op_grant;
+  logic                              res_valid;
+  tp_res_t                           res;
+  logic                              data_rsp_valid;
+  data_rd_rsp_t                      data_rsp;
+  logic                              wr_valid;
+  data_wr_t                          wr;
+  logic                              wr_ready;
+  logic                              wbdata_valid;
+  mem_wbdata_t                       wbdata;
+  logic                              wb_release_valid;
+  mem_wb_release_t                   wb_release;
+  loc_rec_t        [RELOC_SLOTS-1:0] loc;
+  mem_line_t       [RELOC_SLOTS-1:0] lines;
+  logic                              idle;
+
+  sol_reloc dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .bit_valid_i       (bit_valid),
+      .bit_set_i         (bit_set),
+      .bit_value_i       (bit_value),
+      .slot_free_o       (slot_free),
+      .take_valid_i      (take_valid),
+      .take_i            (take),
+      .op_valid_o        (op_valid),
+      .op_o              (op),
+      .op_grant_i        (op_grant),
+      .res_valid_i       (res_valid),
+      .res_i             (res),
+      .data_rsp_valid_i  (data_rsp_valid),
+      .data_rsp_i        (data_rsp),
+      .wr_valid_o        (wr_valid),
+      .wr_o              (wr),
+      .wr_ready_i        (wr_ready),
+      .wbdata_valid_o    (wbdata_valid),
+      .wbdata_o          (wbdata),
+      .wb_release_valid_o(wb_release_valid),
+      .wb_release_o      (wb_release),
+      .loc_o             (loc),
+      .lines_o           (lines),
+      .idle_o            (idle)
+  );
+
+  // bookkeeping
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned seed;
+  int          cycle;
+  bit          trace;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= PRINT_LIMIT) $display("seed %0d cycle %0d: FAIL %s", seed, cycle, what);
+    end
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  function automatic logic [1023:0] rand_wide();
+    logic [1023:0] value;
+    for (int word = 0; word < 32; word++) value[word*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic int set_group(int set);
+    return set / RELOC_GROUP_SETS;
+  endfunction
+
+  // stimulus knobs
+
+  int p_bit = 20;
+  int p_bit_one = 60;
+  int p_grant = 50;
+  int p_ready = 70;
+  int p_replay = 30;
+  int p_home_noway = 25;
+  int p_home_replay = 10;
+  int p_noise_res = 40;
+  int p_noise_rsp = 30;
+  int p_dirty = 50;
+  int p_poison = 10;
+  int result_jitter = 3;
+  int force_fails = 0;
+  bit force_home_noway = 1'b0;
+  bit grants_on = 1'b1;
+
+  // reference bitmap
+
+  bit ref_bit[LLC_SETS];
+  int ref_rise[LLC_SETS];
+  int ref_fall[LLC_SETS];
+  int ref_ones;
+  int ptr_ref;
+
+  function automatic bit ever_set(int set, int from);
+    return ref_bit[set] || ref_fall[set] > from;
+  endfunction
+
+  function automatic bit always_set(int set, int from);
+    return ref_bit[set] && ref_rise[set] <= from;
+  endfunction
+
+  function automatic bit bitmap_has_other(int home);
+    return ref_ones > 1 || (ref_ones == 1 && !ref_bit[home]);
+  endfunction
+
+  // slot model
+
+  phase_e       ph            [RELOC_SLOTS];
+  move_kind_e   kind          [RELOC_SLOTS];
+  line_t        mline         [RELOC_SLOTS];
+  part_t        mpart         [RELOC_SLOTS];
+  logic         mdirty        [RELOC_SLOTS];
+  dir_way_t     mdir          [RELOC_SLOTS];
+  set_t         mhome         [RELOC_SLOTS];
+  beat_data_t   bdata         [RELOC_SLOTS] [BEATS];
+  poison_t      bpoison       [RELOC_SLOTS] [BEATS];
+  bit           bseen         [RELOC_SLOTS] [BEATS];
+  bit           written       [RELOC_SLOTS] [BEATS];
+  bit           wbseen        [RELOC_SLOTS] [BEATS];
+  int           take_cycle    [RELOC_SLOTS];
+  int           done_cycle    [RELOC_SLOTS];
+  move_kind_e   done_kind     [RELOC_SLOTS];
+  int           window        [RELOC_SLOTS];
+  int           fails         [RELOC_SLOTS];
+  int           stall         [RELOC_SLOTS];
+  set_t         pset          [RELOC_SLOTS];
+  way_t         pway          [RELOC_SLOTS];
+  wb_id_t       wbentry       [RELOC_SLOTS];
+  bit           op_pend       [RELOC_SLOTS];
+  bit           op_out        [RELOC_SLOTS];
+  tp_op_t       op_hold       [RELOC_SLOTS];
+  int           grant_cycle   [RELOC_SLOTS];
+  int           last_place    [RELOC_SLOTS];
+  bit           wr_waiting;
+  data_wr_t     wr_prev;
+
+  // coverage of the sequences
+  int           n_relocations;
+  int           n_return_way;
+  int           n_return_drop;
+  int           n_return_wb;
+  int           n_place_any;
+  int           n_home_replay;
+  int           n_search_wrap;
+  int           n_group_cross;
+  int           n_both_busy;
+  int           n_place_ops;
+  int           n_resets;
+
+  // driver state
+
+  tp_res_t      cal_res       [   CALENDAR];
+  bit           cal_res_v     [   CALENDAR];
+  reloc_take_t  cal_take      [   CALENDAR];
+  bit           cal_take_v    [   CALENDAR];
+  data_rd_rsp_t cal_rsp       [   CALENDAR];
+  bit           cal_rsp_v     [   CALENDAR];
+  bit           claimed       [RELOC_SLOTS];
+  bit           drv_out       [RELOC_SLOTS];
+  bit           drv_lock      [RELOC_SLOTS];
+  set_t         drv_lock_set  [RELOC_SLOTS];
+  way_t         drv_lock_way  [RELOC_SLOTS];
+  take_req_t    take_q        [          $];
+  set_t         bit_q_set     [          $];
+  bit           bit_q_value   [          $];
+
+  function automatic void model_reset();
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      ph[s] = PH_FREE;
+      op_pend[s] = 1'b0;
+      op_out[s] = 1'b0;
+      done_cycle[s] = cycle;
+      done_kind[s] = MOVE_RETURN;
+      stall[s] = 0;
+      drv_lock[s] = 1'b0;
+    end
+    for (int set = 0; set < LLC_SETS; set++) begin
+      ref_bit[set]  = 1'b1;
+      ref_rise[set] = cycle;
+      ref_fall[set] = -100;
+    end
+    ref_ones = LLC_SETS;
+    ptr_ref = -1;
+    wr_waiting = 1'b0;
+  endfunction
+
+  // driver, inputs of a cycle are applied just after its rising edge
+
+  function automatic beat_data_t rand_beat();
+    logic [1023:0] wide;
+    wide = rand_wide();
+    return wide[BEAT_W-1:0];
+  endfunction
+
+  function automatic way_t free_way(int slot, set_t set);
+    way_t way;
+    do begin
+      way = way_t'($urandom);
+    end while (drv_lock[1-slot] && drv_lock_set[1-slot] == set && drv_lock_way[1-slot] == way);
+    return way;
+  endfunction
+
+  function automatic tp_res_t slot_result(int slot, tp_op_t granted);
+    tp_res_t          result;
+    logic    [1023:0] wide;
+    bit               replay;
+    wide = rand_wide();
+    result = wide[$bits(tp_res_t)-1:0];
+    result.status = RES_DONE;
+    result.way_valid = 1'b0;
+    result.dir_valid = 1'b0;
+    result.data_read = 1'b0;
+    result.vic_valid = 1'b0;
+    result.rel_valid = 1'b0;
+    result.ret_valid = 1'b0;
+    result.poison_err = 1'b0;
+    result.data_set = granted.set;
+    if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_HOME) begin
+      if (!force_home_noway && chance(p_home_replay)) begin
+        replay = 1'b1;
+      end else begin
+        replay = 1'b0;
+        if (force_home_noway || chance(p_home_noway)) begin
+          result.vic_valid = granted.dirty;
+        end else begin
+          result.way_valid = 1'b1;
+          result.way = free_way(slot, granted.set);
+        end
+      end
+    end else if (granted.op == TP_MOVE_PLACE) begin
+      replay = fails[slot] < force_fails || chance(p_replay);
+      if (!replay) begin
+        result.way_valid = 1'b1;
+        result.way = free_way(slot, granted.set);
+      end
+    end else begin
+      replay = 1'b0;
+    end
+
+    // a replay changes nothing and carries no other field
+    if (replay) result = '0;
+    result.status = replay ? RES_REPLAY : RES_DONE;
+    result.src = SRC_SLOT;
+    result.tracker = trk_id_t'(slot);
+    if (result.way_valid) begin
+      drv_lock[slot] = 1'b1;
+      drv_lock_set[slot] = granted.set;
+      drv_lock_way[slot] = result.way;
+    end
+    return result;
+  endfunction
+
+  function automatic tp_res_t tracker_result();
+    tp_res_t          result;
+    logic    [1023:0] wide;
+    wide = rand_wide();
+    result = wide[$bits(tp_res_t)-1:0];
+    result.src = SRC_TRACKER;
+    if (chance(50)) result.tracker = trk_id_t'($urandom % RELOC_SLOTS);
+    return result;
+  endfunction
+
+  function automatic data_rd_rsp_t other_beat();
+    data_rd_rsp_t beat;
+    beat.dest = chance(50) ? DEST_TRACKER : DEST_WB;
+    beat.dest_id = chance(50) ? trk_id_t'($urandom % RELOC_SLOTS) : trk_id_t'($urandom);
+    beat.beat = 1'($urandom);
+    beat.data = rand_beat();
+    beat.poison = poison_t'($urandom);
+    return beat;
+  endfunction
+
+  function automatic void schedule_result(int slot, tp_op_t granted);
+    int at;
+    at = cycle + RESULT_LATENCY + rand_range(0, result_jitter);
+    while (cal_res_v[at%CALENDAR]) at++;
+    cal_res_v[at%CALENDAR] = 1'b1;
+    cal_res[at%CALENDAR]   = slot_result(slot, granted);
+  endfunction
+
+  function automatic line_t new_line(int home, int slot);
+    logic  [1023:0] wide;
+    line_t          line;
+    bit             clash;
+    do begin
+      wide = rand_wide();
+      line = wide[LINE_W-1:0];
+      if (home >= 0) line[LLC_SET_BITS-1:0] = set_t'(home);
+      clash = 1'b0;
+      for (int other = 0; other < RELOC_SLOTS; other++) begin
+        if (other != slot && ph[other] != PH_FREE && mline[other] == line) clash = 1'b1;
+      end
+    end while (clash);
+    return line;
+  endfunction
+
+  // A take is claimed two cycles ahead, as the pipeline claims a slot at the decision of the
+  // operation that hands it over. Takes stay two cycles apart because both read the array.
+  function automatic void try_claim();
+    int          at;
+    int          slot;
+    int          count;
+    reloc_take_t handed;
+    tp_res_t     carrier;
+    at = cycle + 2;
+    if (cal_take_v[(at-1)%CALENDAR] || cal_take_v[at%CALENDAR] || cal_res_v[at%CALENDAR]) return;
+    if (cal_rsp_v[(at+3)%CALENDAR] || cal_rsp_v[(at+4)%CALENDAR]) return;
+    slot  = -1;
+    count = 0;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      if (slot_free[s] && !claimed[s] && ph[s] == PH_FREE &&
+          (take_q[0].slot < 0 || take_q[0].slot == s)) begin
+        count++;
+        if (slot < 0 || chance(50)) slot = s;
+      end
+    end
+    if (slot < 0) return;
+    handed.slot = slot_id_t'(slot);
+    handed.kind = take_q[0].kind;
+    handed.line = new_line(take_q[0].home, slot);
+    handed.part = part_t'($urandom);
+    handed.dirty = take_q[0].dirty;
+    handed.dir_way = dir_way_t'($urandom);
+    void'(take_q.pop_front());
+    claimed[slot] = 1'b1;
+    cal_take_v[at%CALENDAR] = 1'b1;
+    cal_take[at%CALENDAR] = handed;
+    carrier = tracker_result();
+    carrier.rel_valid = handed.kind == MOVE_RELOCATE;
+    carrier.vic_line = handed.line;
+    cal_res_v[at%CALENDAR] = 1'b1;
+    cal_res[at%CALENDAR] = carrier;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      cal_rsp_v[(at+3+beat)%CALENDAR] = 1'b1;
+      cal_rsp[(at+3+beat)%CALENDAR].dest = DEST_RELOC;
+      cal_rsp[(at+3+beat)%CALENDAR].dest_id = trk_id_t'(slot);
+      cal_rsp[(at+3+beat)%CALENDAR].beat = 1'(beat);
+      cal_rsp[(at+3+beat)%CALENDAR].data = rand_beat();
+      cal_rsp[(at+3+beat)%CALENDAR].poison = chance(p_poison) ? poison_t'($urandom) : '0;
+    end
+  endfunction
+
+  function automatic void drive_idle();
+    op_grant = '0;
+    res_valid = 1'b0;
+    res = '0;
+    take_valid = 1'b0;
+    take = '0;
+    data_rsp_valid = 1'b0;
+    data_rsp = '0;
+    bit_valid = 1'b0;
+    bit_set = '0;
+    bit_value = 1'b0;
+    wr_ready = 1'b0;
+  endfunction
+
+  function automatic void drive();
+    int at;
+    int slot;
+    drive_idle();
+    if (!rst_n) begin
+      for (int entry = 0; entry < CALENDAR; entry++) begin
+        cal_res_v[entry]  = 1'b0;
+        cal_take_v[entry] = 1'b0;
+        cal_rsp_v[entry]  = 1'b0;
+      end
+      for (int s = 0; s < RELOC_SLOTS; s++) begin
+        claimed[s]  = 1'b0;
+        drv_out[s]  = 1'b0;
+        drv_lock[s] = 1'b0;
+      end
+      return;
+    end
+
+    // grant
+    slot = -1;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      if (op_valid[s] && !drv_out[s] && (slot < 0 || chance(50))) slot = s;
+    end
+    if (grants_on && slot >= 0 && chance(p_grant)) begin
+      op_grant[slot] = 1'b1;
+      drv_out[slot]  = 1'b1;
+      schedule_result(slot, op[slot]);
+    end
+
+    // hand-over
+    if (take_q.size() > 0) try_claim();
+
+    // results, takes and beats due now
+    at = cycle % CALENDAR;
+    if (cal_res_v[at]) begin
+      res_valid = 1'b1;
+      res = cal_res[at];
+      if (res.src == SRC_SLOT) drv_out[res.tracker[SLOT_W-1:0]] = 1'b0;
+      cal_res_v[at] = 1'b0;
+    end else if (chance(p_noise_res)) begin
+      res_valid = 1'b1;
+      res = tracker_result();
+    end
+    if (cal_take_v[at]) begin
+      take_valid = 1'b1;
+      take = cal_take[at];
+      claimed[take.slot] = 1'b0;
+      cal_take_v[at] = 1'b0;
+    end
+    if (cal_rsp_v[at]) begin
+      data_rsp_valid = 1'b1;
+      data_rsp = cal_rsp[at];
+      cal_rsp_v[at] = 1'b0;
+    end else if (chance(p_noise_rsp)) begin
+      data_rsp_valid = 1'b1;
+      data_rsp = other_beat();
+    end
+
+    // bitmap
+    if (bit_q_set.size() > 0) begin
+      bit_valid = 1'b1;
+      bit_set   = bit_q_set.pop_front();
+      bit_value = bit_q_value.pop_front();
+    end else if (chance(p_bit)) begin
+      bit_valid = 1'b1;
+      bit_set   = set_t'($urandom);
+      bit_value = chance(p_bit_one);
+    end
+
+    wr_ready = chance(p_ready);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    #1;
+    drive();
+  end
+
+  // checker, runs on the falling edge with the inputs and outputs of the cycle
+
+  function automatic string phase_name(phase_e phase);
+    return phase.name();
+  endfunction
+
+  function automatic void complete(int slot);
+    ph[slot] = PH_FREE;
+    done_cycle[slot] = cycle;
+    done_kind[slot] = kind[slot];
+    drv_lock[slot] = 1'b0;
+    stall[slot] = 0;
+  endfunction
+
+  function automatic void check_search(int slot, tp_op_t issued);
+    int from;
+    int target;
+    int skipped;
+    string what;
+    from = window[slot] - 2;
+    target = int'(issued.set);
+    what = $sformatf(
+        "slot %0d placement %0d of line %h (home %0d)",
+        slot,
+        fails[slot] + 1,
+        mline[slot],
+        mhome[slot]
+    );
+    check(issued.set != mhome[slot], $sformatf("%s targets its own home set", what));
+    check(ever_set(target, from), $sformatf(
+          "%s targets set %0d whose bit was clear since cycle %0d", what, target, from));
+    if (ptr_ref >= 0) begin
+      skipped = -1;
+      for (int step = 0; step < LLC_SETS; step++) begin
+        int set;
+        set = (ptr_ref + step) % LLC_SETS;
+        if (set == target) break;
+        if (set != int'(mhome[slot]) && always_set(set, from) && skipped < 0) skipped = set;
+      end
+      check(skipped < 0, $sformatf(
+            "%s targets set %0d, but set %0d after the pointer %0d was set throughout",
+            what,
+            target,
+            skipped,
+            ptr_ref
+            ));
+      if (target < ptr_ref) n_search_wrap++;
+      if (set_group(target) != set_group(ptr_ref % LLC_SETS)) n_group_cross++;
+    end
+    ptr_ref = (target + 1) % LLC_SETS;
+  endfunction
+
+  function automatic void check_new_op(int slot, tp_op_t issued);
+    place_mode_e mode;
+    string       what;
+    what = $sformatf("slot %0d %s", slot, issued.op.name());
+    check(ph[slot] != PH_FREE, $sformatf("%s from a free slot", what));
+    check(!op_out[slot], $sformatf("%s while an operation is outstanding", what));
+    check(issued.src == SRC_SLOT && issued.tracker == trk_id_t'(slot), $sformatf(
+          "%s source %0d index %0d", what, issued.src, issued.tracker));
+    if (ph[slot] == PH_FREE) return;
+    check(issued.line == mline[slot], $sformatf(
+          "%s line %h, expected %h", what, issued.line, mline[slot]));
+    unique case (ph[slot])
+      PH_SEARCH: begin
+        mode = fails[slot] < ((cfg.reloc_limit == 0) ? 1 : int'(cfg.reloc_limit)) ?
+            PLACE_MASK : PLACE_ANY;
+        check(issued.op == TP_MOVE_PLACE && issued.place == mode, $sformatf(
+              "%s mode %s after %0d failures with limit %0d, expected %s",
+              what,
+              issued.place.name(),
+              fails[slot],
+              cfg.reloc_limit,
+              mode.name()
+              ));
+        check(issued.part == mpart[slot], $sformatf(
+              "%s partition %0d, expected %0d", what, issued.part, mpart[slot]));
+        if (issued.op == TP_MOVE_PLACE) check_search(slot, issued);
+        if (issued.place == PLACE_ANY) n_place_any++;
+        last_place[slot] = int'(issued.set);
+        n_place_ops++;
+      end
+      PH_HOME: begin
+        check(
+            issued.op == TP_MOVE_PLACE && issued.place == PLACE_HOME &&
+              issued.set == mhome[slot] && issued.part == mpart[slot] &&
+              issued.dirty == mdirty[slot],
+            $sformatf(
+            "%s mode %s set %0d part %0d dirty %0d, expected home %0d part %0d dirty %0d",
+            what,
+            issued.place.name(),
+            issued.set,
+            issued.part,
+            issued.dirty,
+            mhome[slot],
+            mpart[slot],
+            mdirty[slot]
+            ));
+      end
+      PH_POINTER: begin
+        check(
+            issued.op == TP_MOVE_POINTER && issued.set == pset[slot] &&
+              issued.way == pway[slot] && issued.dir_way == mdir[slot] &&
+              issued.dirty == mdirty[slot],
+            $sformatf(
+            "%s set %0d way %0d entry %0d dirty %0d, expected %0d %0d %0d %0d",
+            what,
+            issued.set,
+            issued.way,
+            issued.dir_way,
+            issued.dirty,
+            pset[slot],
+            pway[slot],
+            mdir[slot],
+            mdirty[slot]
+            ));
+      end
+      default: begin
+        check(1'b0, $sformatf("%s issued in phase %s", what, phase_name(ph[slot])));
+      end
+    endcase
+  endfunction
+
+  function automatic void check_ops();
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      if (op_valid[s] && grant_cycle[s] == cycle - 1) begin
+        check(1'b0, $sformatf("slot %0d keeps op_valid in the cycle after its grant", s));
+      end else if (op_valid[s] && !op_pend[s]) begin
+        check_new_op(s, op[s]);
+        op_pend[s] = 1'b1;
+        op_hold[s] = op[s];
+        stall[s]   = 0;
+      end else if (op_valid[s]) begin
+        check(op[s] == op_hold[s], $sformatf("slot %0d changes its operation before the grant", s));
+      end else if (op_pend[s]) begin
+        check(1'b0, $sformatf("slot %0d withdraws its operation before the grant", s));
+        op_pend[s] = 1'b0;
+      end
+      if (op_grant[s] && op_pend[s]) begin
+        op_pend[s] = 1'b0;
+        op_out[s] = 1'b1;
+        grant_cycle[s] = cycle;
+      end
+    end
+  endfunction
+
+  function automatic void apply_result();
+    int     slot;
+    tp_op_t granted;
+    if (!res_valid || res.src != SRC_SLOT) return;
+    slot = int'(res.tracker);
+    if (slot >= RELOC_SLOTS || !op_out[slot]) return;
+    op_out[slot] = 1'b0;
+    granted = op_hold[slot];
+    stall[slot] = 0;
+    if (granted.op == TP_MOVE_PLACE && ph[slot] == PH_SEARCH) begin
+      if (res.status == RES_REPLAY) begin
+        fails[slot]++;
+        window[slot] = cycle;
+      end else begin
+        pset[slot] = granted.set;
+        pway[slot] = res.way;
+        ph[slot]   = PH_WRITE;
+      end
+    end else if (granted.op == TP_MOVE_PLACE && ph[slot] == PH_HOME) begin
+      if (res.status == RES_REPLAY) begin
+        n_home_replay++;
+      end else if (res.way_valid) begin
+        pset[slot] = mhome[slot];
+        pway[slot] = res.way;
+        ph[slot]   = PH_WRITE;
+      end else if (mdirty[slot]) begin
+        wbentry[slot] = res.vic_wb;
+        ph[slot] = PH_WB;
+      end else begin
+        n_return_drop++;
+        complete(slot);
+      end
+    end else if (granted.op == TP_MOVE_POINTER && ph[slot] == PH_POINTER) begin
+      n_relocations++;
+      complete(slot);
+    end
+  endfunction
+
+  function automatic void check_writes();
+    int slot;
+    if (wr_valid && wr_waiting) begin
+      check(wr == wr_prev, "write changes while it waits for wr_ready");
+    end
+    wr_waiting = wr_valid && !wr_ready;
+    wr_prev = wr;
+    if (!(wr_valid && wr_ready)) return;
+    slot = -1;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      if (ph[s] == PH_WRITE && pset[s] == wr.set && pway[s] == wr.way) slot = s;
+    end
+    check(slot >= 0, $sformatf(
+          "write of set %0d way %0d beat %0d that no slot has placed", wr.set, wr.way, wr.beat));
+    if (slot < 0) return;
+    check(!written[slot][wr.beat], $sformatf("slot %0d writes beat %0d twice", slot, wr.beat));
+    check(
+        bseen[slot][wr.beat] && wr.data == bdata[slot][wr.beat] &&
+          wr.poison == bpoison[slot][wr.beat],
+        $sformatf(
+        "slot %0d write of beat %0d carries data %s poison %h, expected %h",
+        slot,
+        wr.beat,
+        (wr.data == bdata[slot][wr.beat]) ? "equal" : "different",
+        wr.poison,
+        bpoison[slot][wr.beat]
+        ));
+    written[slot][wr.beat] = 1'b1;
+    stall[slot] = 0;
+    if (written[slot][0] && written[slot][1]) begin
+      if (kind[slot] == MOVE_RELOCATE) begin
+        ph[slot] = PH_POINTER;
+      end else begin
+        n_return_way++;
+        complete(slot);
+      end
+    end
+  endfunction
+
+  function automatic void check_writeback();
+    int slot;
+    if (wbdata_valid) begin
+      slot = -1;
+      for (int s = 0; s < RELOC_SLOTS; s++) begin
+        if (ph[s] == PH_WB && wbentry[s] == wbdata.entry) slot = s;
+      end
+      check(slot >= 0, $sformatf("writeback beat for entry %0d that no slot owns", wbdata.entry));
+      if (slot >= 0) begin
+        check(
+            !wbseen[slot][wbdata.beat] && wbdata.data == bdata[slot][wbdata.beat] &&
+              wbdata.poison == bpoison[slot][wbdata.beat],
+            $sformatf(
+            "slot %0d writeback beat %0d repeated or with wrong data or poison", slot, wbdata.beat
+            ));
+        wbseen[slot][wbdata.beat] = 1'b1;
+        stall[slot] = 0;
+      end
+    end
+    if (wb_release_valid) begin
+      slot = -1;
+      for (int s = 0; s < RELOC_SLOTS; s++) begin
+        if (ph[s] == PH_WB && wbentry[s] == wb_release.entry) slot = s;
+      end
+      check(slot >= 0, $sformatf("release of entry %0d that no slot owns", wb_release.entry));
+      if (slot >= 0) begin
+        check(wbseen[slot][0] && wbseen[slot][1] && !wb_release.drop, $sformatf(
+              "slot %0d releases entry %0d with beats %b%b and drop %0d",
+              slot,
+              wb_release.entry,
+              wbseen[slot][1],
+              wbseen[slot][0],
+              wb_release.drop
+              ));
+        n_return_wb++;
+        complete(slot);
+      end
+    end
+  endfunction
+
+  function automatic void apply_inputs();
+    int slot;
+    if (data_rsp_valid && data_rsp.dest == DEST_RELOC) begin
+      slot = int'(data_rsp.dest_id);
+      if (slot < RELOC_SLOTS) begin
+        bdata[slot][data_rsp.beat]   = data_rsp.data;
+        bpoison[slot][data_rsp.beat] = data_rsp.poison;
+        bseen[slot][data_rsp.beat]   = 1'b1;
+      end
+    end
+    if (take_valid) begin
+      slot = int'(take.slot);
+      check(ph[slot] == PH_FREE && slot_free[slot], $sformatf(
+            "bench hands a line to busy slot %0d", slot));
+      ph[slot] = (take.kind == MOVE_RELOCATE) ? PH_SEARCH : PH_HOME;
+      kind[slot] = take.kind;
+      mline[slot] = take.line;
+      mpart[slot] = take.part;
+      mdirty[slot] = take.dirty;
+      mdir[slot] = take.dir_way;
+      mhome[slot] = line_set(take.line);
+      take_cycle[slot] = cycle;
+      window[slot] = cycle;
+      fails[slot] = 0;
+      stall[slot] = 0;
+      for (int beat = 0; beat < BEATS; beat++) begin
+        bseen[slot][beat]   = 1'b0;
+        written[slot][beat] = 1'b0;
+        wbseen[slot][beat]  = 1'b0;
+      end
+    end
+    if (bit_valid && ref_bit[bit_set] != bit_value) begin
+      ref_bit[bit_set] = bit_value;
+      if (bit_value) begin
+        ref_rise[bit_set] = cycle + 1;
+        ref_ones++;
+      end else begin
+        ref_fall[bit_set] = cycle + 1;
+        ref_ones--;
+      end
+    end
+  endfunction
+
+  // lines, location records, free slots and idle, with one cycle of grace after a slot frees
+  function automatic void check_state();
+    bit any_busy;
+    bit all_settled;
+    any_busy = 1'b0;
+    all_settled = 1'b1;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      bit busy;
+      bit grace;
+      busy  = ph[s] != PH_FREE;
+      grace = !busy && done_cycle[s] == cycle - 1;
+      if (busy) any_busy = 1'b1;
+      if (busy || grace) all_settled = 1'b0;
+      if (busy) begin
+        check(!slot_free[s] && lines[s].valid && lines[s].line == mline[s], $sformatf(
+              "busy slot %0d shows free %0d line valid %0d line %h, expected %h",
+              s,
+              slot_free[s],
+              lines[s].valid,
+              lines[s].line,
+              mline[s]
+              ));
+      end else if (!grace) begin
+        check(slot_free[s] && !lines[s].valid && !loc[s].llc_valid && !loc[s].dir_valid, $sformatf(
+              "free slot %0d shows free %0d line valid %0d records %0d %0d",
+              s,
+              slot_free[s],
+              lines[s].valid,
+              loc[s].llc_valid,
+              loc[s].dir_valid
+              ));
+      end
+
+      // directory entry of a relocation, from the hand-over to the pointer result
+      if (busy && kind[s] == MOVE_RELOCATE) begin
+        check(loc[s].dir_valid && loc[s].dir_set == line_dir_set(mline[s]
+              ) && loc[s].dir_way == mdir[s], $sformatf(
+              "slot %0d entry record %0d set %0d entry %0d, expected set %0d entry %0d",
+              s,
+              loc[s].dir_valid,
+              loc[s].dir_set,
+              loc[s].dir_way,
+              line_dir_set(
+                  mline[s]
+              ),
+              mdir[s]
+              ));
+      end else if (busy) begin
+        check(!loc[s].dir_valid, $sformatf("returning slot %0d records a directory entry", s));
+      end
+
+      // placed way, from the placement result until the beats are accepted
+      if (ph[s] == PH_WRITE) begin
+        check(loc[s].llc_valid && loc[s].set == pset[s] && loc[s].way == pway[s], $sformatf(
+              "slot %0d way record %0d set %0d way %0d, expected set %0d way %0d",
+              s,
+              loc[s].llc_valid,
+              loc[s].set,
+              loc[s].way,
+              pset[s],
+              pway[s]
+              ));
+      end else if (ph[s] == PH_POINTER) begin
+        check(!loc[s].llc_valid || (loc[s].set == pset[s] && loc[s].way == pway[s]), $sformatf(
+              "slot %0d way record names set %0d way %0d, placed at %0d %0d",
+              s,
+              loc[s].set,
+              loc[s].way,
+              pset[s],
+              pway[s]
+              ));
+      end else if (busy) begin
+        check(!loc[s].llc_valid, $sformatf(
+              "slot %0d records a way in phase %s", s, phase_name(ph[s])));
+      end
+    end
+    if (any_busy) begin
+      check(!idle, "idle_o is set while a slot is busy");
+    end else if (all_settled && !take_valid) begin
+      check(idle, "idle_o is clear while every slot is free");
+    end
+    if (ph[0] != PH_FREE && ph[1] != PH_FREE) n_both_busy++;
+  endfunction
+
+  function automatic void count_stalls();
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      bit owed;
+      if (ph[s] == PH_FREE || op_pend[s] || op_out[s]) continue;
+      unique case (ph[s])
+        PH_SEARCH: owed = bitmap_has_other(int'(mhome[s]));
+        PH_WRITE:  owed = !(wr_valid && !wr_ready) && bseen[s][0] && bseen[s][1];
+        default:   owed = 1'b1;
+      endcase
+      if (owed) stall[s]++;
+      if (stall[s] == STALL_LIMIT) begin
+        check(1'b0, $sformatf(
+              "slot %0d makes no progress for %0d cycles in phase %s (line %h)",
+              s,
+              STALL_LIMIT,
+              phase_name(
+                  ph[s]
+              ),
+              mline[s]
+              ));
+      end
+    end
+  endfunction
+
+  function automatic void check_reset();
+    check(slot_free == '1 && op_valid == '0 && !wr_valid && !wbdata_valid && !wb_release_valid,
+          "outputs active during reset");
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      check(!lines[s].valid && !loc[s].llc_valid && !loc[s].dir_valid, $sformatf(
+            "slot %0d shows a line or record during reset", s));
+    end
+  endfunction
+
+  // +trace prints what the unit does on its ports
+  function automatic void trace_cycle();
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      if (op_valid[s] && !op_pend[s]) begin
+        $display("%0d: slot %0d issues %s place %s set %0d way %0d entry %0d dirty %0d line %h",
+                 cycle, s, op[s].op.name(), op[s].place.name(), op[s].set, op[s].way,
+                 op[s].dir_way, op[s].dirty, op[s].line);
+      end
+      if (op_grant[s]) $display("%0d: slot %0d granted", cycle, s);
+    end
+    if (res_valid && res.src == SRC_SLOT) begin
+      $display("%0d: result for slot %0d %s way %0d valid %0d vic %0d entry %0d", cycle,
+               res.tracker, res.status.name(), res.way, res.way_valid, res.vic_valid, res.vic_wb);
+    end
+    if (take_valid) begin
+      $display("%0d: take into slot %0d %s line %h part %0d dirty %0d entry %0d", cycle, take.slot,
+               take.kind.name(), take.line, take.part, take.dirty, take.dir_way);
+    end
+    if (data_rsp_valid && data_rsp.dest == DEST_RELOC) begin
+      $display("%0d: beat %0d for slot %0d", cycle, data_rsp.beat, data_rsp.dest_id);
+    end
+    if (wr_valid) begin
+      $display("%0d: write set %0d way %0d beat %0d ready %0d", cycle, wr.set, wr.way, wr.beat,
+               wr_ready);
+    end
+    if (wbdata_valid)
+      $display("%0d: writeback entry %0d beat %0d", cycle, wbdata.entry, wbdata.beat);
+    if (wb_release_valid) $display("%0d: release entry %0d", cycle, wb_release.entry);
+    $display("%0d: free %b idle %0d lines %0d%0d", cycle, slot_free, idle, lines[1].valid,
+             lines[0].valid);
+  endfunction
+
+  always @(negedge clk) begin
+    if (trace && rst_n) trace_cycle();
+    if (!rst_n) begin
+      check_reset();
+      model_reset();
+    end else begin
+      check_state();
+      check_ops();
+      apply_result();
+      check_writes();
+      check_writeback();
+      apply_inputs();
+      count_stalls();
+    end
+  end
+
+  // sequencer
+
+  task automatic cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(int length);
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    take_q.delete();
+    bit_q_set.delete();
+    bit_q_value.delete();
+    cycles(length);
+    #2;
+    rst_n = 1'b1;
+    n_resets++;
+  endtask
+
+  function automatic bit all_free();
+    if (take_q.size() > 0) return 1'b0;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      if (ph[s] != PH_FREE || claimed[s]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_idle(int limit, string phase);
+    int waited;
+    waited = 0;
+    while (!all_free() && waited < limit) begin
+      cycles(1);
+      waited++;
+    end
+    check(all_free(), $sformatf("%s: moves still open after %0d cycles, resetting", phase, limit));
+    if (!all_free()) apply_reset(3);
+    cycles(3);
+  endtask
+
+  function automatic void queue_take(move_kind_e move, logic dirty, int slot, int home);
+    take_req_t request;
+    request.kind  = move;
+    request.dirty = dirty;
+    request.slot  = slot;
+    request.home  = home;
+    take_q.push_back(request);
+  endfunction
+
+  function automatic void queue_bit(int set, bit value);
+    bit_q_set.push_back(set_t'(set));
+    bit_q_value.push_back(value);
+  endfunction
+
+  task automatic set_limit(int limit);
+    wait_idle(2000, "limit change");
+    @(posedge clk);
+    #2;
+    cfg.reloc_limit = RELOC_LIMIT_W'(limit);
+  endtask
+
+  task automatic random_moves(int count, int percent_reloc, string phase);
+    for (int move = 0; move < count; move++) begin
+      while (take_q.size() > 1) cycles(1);
+      queue_take(chance(percent_reloc) ? MOVE_RELOCATE : MOVE_RETURN, chance(p_dirty), -1, -1);
+      cycles(rand_range(0, 6));
+    end
+    wait_idle(20000, phase);
+  endtask
+
+  task automatic clear_bitmap();
+    for (int set = 0; set < LLC_SETS; set++) begin
+      if (ref_bit[set]) queue_bit(set, 1'b0);
+    end
+    while (bit_q_set.size() > 0) cycles(1);
+    cycles(2);
+  endtask
+
+  // one bit set, the line's home elsewhere, the slot must find exactly that set
+  task automatic single_bit(int target, int home);
+    int placed_before;
+    clear_bitmap();
+    queue_bit(target, 1'b1);
+    cycles(3);
+    placed_before = n_place_ops;
+    queue_take(MOVE_RELOCATE, chance(50), 0, home);
+    wait_idle(3000, "single bit");
+    check(n_place_ops > placed_before && last_place[0] == target, $sformatf(
+          "single bit %0d home %0d: placement at %0d", target, home, last_place[0]));
+  endtask
+
+  task automatic phase_empty_bitmap();
+    int placed_before;
+    int home;
+    int target;
+    p_bit = 0;
+    force_fails = 0;
+    p_replay = 0;
+    clear_bitmap();
+    home = rand_range(0, LLC_SETS - 1);
+    placed_before = n_place_ops;
+    queue_take(MOVE_RELOCATE, 1'b1, -1, home);
+    cycles(80);
+    check(n_place_ops == placed_before && !all_free(),
+          "empty bitmap: the slot placed or freed its line");
+
+    // only its own home set
+    queue_bit(home, 1'b1);
+    cycles(80);
+    check(n_place_ops == placed_before, "home bit only: the slot placed its line");
+
+    // then one other set, below the pointer in its group when possible
+    target = (home + LLC_SETS / 2 + 1) % LLC_SETS;
+    if (ptr_ref > 0 && ptr_ref % RELOC_GROUP_SETS != 0 && ptr_ref - 1 != home) target = ptr_ref - 1;
+    queue_bit(target, 1'b1);
+    wait_idle(3000, "empty bitmap");
+    check(n_place_ops == placed_before + 1,
+          "empty bitmap: expected one placement once a bit was set");
+
+    // single bits around the pointer, in its group, in other groups and next to the home set
+    for (int round = 0; round < 12; round++) begin
+      int pointer;
+      pointer = (ptr_ref < 0) ? 0 : ptr_ref;
+      unique case (round % 4)
+        0: target = (pointer > 0) ? pointer - 1 : LLC_SETS - 1;
+        1: target = (pointer / RELOC_GROUP_SETS) * RELOC_GROUP_SETS;
+        2: target = rand_range(0, LLC_SETS - 1);
+        default: target = pointer;
+      endcase
+      home = (round % 3 == 0) ? pointer : rand_range(0, LLC_SETS - 1);
+      if (home == target) home = (target + 1) % LLC_SETS;
+      single_bit(target, home);
+    end
+
+    // the home set holds the only bit at the pointer, another set lies further on
+    for (int round = 0; round < 4; round++) begin
+      int pointer;
+      pointer = (ptr_ref < 0) ? 0 : ptr_ref;
+      clear_bitmap();
+      home   = pointer;
+      target = (pointer + rand_range(1, LLC_SETS - 1)) % LLC_SETS;
+      queue_bit(home, 1'b1);
+      queue_bit(target, 1'b1);
+      cycles(3);
+      placed_before = n_place_ops;
+      queue_take(MOVE_RELOCATE, 1'b0, 0, home);
+      wait_idle(3000, "home at pointer");
+      check(last_place[0] == target, $sformatf(
+            "home %0d at the pointer, bit %0d: placement at %0d", home, target, last_place[0]));
+    end
+    p_bit = 20;
+    p_replay = 30;
+  endtask
+
+  task automatic phase_limit();
+    int any_before;
+    for (int round = 0; round < 5; round++) begin
+      int limit;
+      limit = (round == 0) ? 0 : (round == 1) ? 1 : (round == 2) ? 3 :
+          (round == 3) ? 15 : rand_range(2, 8);
+      set_limit(limit);
+      force_fails = ((limit == 0) ? 1 : limit) + rand_range(1, 4);
+      any_before  = n_place_any;
+      for (int move = 0; move < 3; move++) queue_take(MOVE_RELOCATE, chance(50), -1, -1);
+      wait_idle(20000, $sformatf("limit %0d", limit));
+      check(n_place_any > any_before, $sformatf("limit %0d: no placement in PLACE_ANY", limit));
+    end
+    force_fails = 0;
+  endtask
+
+  task automatic phase_replays();
+    force_fails = 60;
+    p_ready = 40;
+    queue_take(MOVE_RELOCATE, 1'b1, 0, -1);
+    queue_take(MOVE_RELOCATE, 1'b0, 1, -1);
+    queue_take(MOVE_RELOCATE, 1'b1, -1, -1);
+    queue_take(MOVE_RELOCATE, 1'b0, -1, -1);
+    wait_idle(40000, "long replay");
+    force_fails = 0;
+    p_ready = 70;
+  endtask
+
+  task automatic phase_full_home();
+    int drop_before;
+    int wb_before;
+    drop_before = n_return_drop;
+    wb_before = n_return_wb;
+    force_home_noway = 1'b1;
+    queue_take(MOVE_RETURN, 1'b0, -1, -1);
+    wait_idle(2000, "full home, clean");
+    queue_take(MOVE_RETURN, 1'b1, -1, -1);
+    wait_idle(2000, "full home, dirty");
+    for (int move = 0; move < 6; move++) queue_take(MOVE_RETURN, chance(50), -1, -1);
+    wait_idle(4000, "full home, both slots");
+    force_home_noway = 1'b0;
+    check(n_return_drop > drop_before && n_return_wb > wb_before,
+          "full home: expected a dropped clean line and a written back dirty line");
+  endtask
+
+  task automatic phase_both_busy();
+    int busy_before;
+    busy_before = n_both_busy;
+    grants_on   = 1'b0;
+    queue_take(MOVE_RELOCATE, 1'b1, 0, -1);
+    queue_take(MOVE_RETURN, 1'b1, 1, -1);
+    queue_take(MOVE_RELOCATE, 1'b0, -1, -1);
+    cycles(60);
+    check(slot_free == '0 && take_q.size() == 1,
+          "both busy: both slots should be taken and the third line should wait");
+    grants_on = 1'b1;
+    wait_idle(4000, "both busy");
+    check(n_both_busy > busy_before + 50, "both busy: slots were not busy together");
+  endtask
+
+  task automatic phase_reset();
+    for (int round = 0; round < 6; round++) begin
+      int waited;
+      p_ready = (round % 2 == 0) ? 0 : 70;
+      queue_take(MOVE_RELOCATE, 1'b1, 0, -1);
+      queue_take((round % 3 == 0) ? MOVE_RETURN : MOVE_RELOCATE, 1'b1, 1, -1);
+      waited = 0;
+      while (waited < 400 && !((ph[0] == PH_WRITE || ph[1] == PH_WRITE || op_out[0] || op_out[1]) &&
+                               take_q.size() == 0 && !claimed[0] && !claimed[1])) begin
+        cycles(1);
+        waited++;
+      end
+      cycles(rand_range(0, 4));
+      apply_reset(rand_range(1, 4));
+      p_ready = 70;
+      cycles(5);
+      random_moves(12, 60, "after reset");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    $display("seed %0d, %0d sets in %0d groups", seed, LLC_SETS, GROUPS);
+    void'($urandom(seed));
+    cycle = 0;
+    cfg = '0;
+    cfg.incl = POLICY_RELOCATING;
+    cfg.reloc_limit = 4'd3;
+    rst_n = 1'b0;
+    drive_idle();
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      grant_cycle[s] = -10;
+      last_place[s]  = -1;
+    end
+    cycles(4);
+    #2;
+    rst_n = 1'b1;
+
+    random_moves(150, 60, "random");
+    phase_empty_bitmap();
+    phase_limit();
+    phase_replays();
+    phase_full_home();
+    phase_both_busy();
+    phase_reset();
+
+    // sparse bitmap, the search crosses groups
+    set_limit(rand_range(1, 6));
+    p_bit_one = 4;
+    p_bit = 60;
+    cycles(600);
+    p_bit = 15;
+    random_moves(120, 70, "sparse bitmap");
+    p_bit_one = 60;
+    p_bit = 20;
+    p_grant = 90;
+    p_ready = 95;
+    result_jitter = 0;
+    random_moves(150, 50, "fast");
+
+    check(
+        n_relocations > 100 && n_return_way > 20 && n_return_drop > 2 && n_return_wb > 2 &&
+          n_home_replay > 2 && n_search_wrap > 5 && n_group_cross > 5,
+        "coverage of the sequences");
+    $display("relocations %0d, returns placed %0d dropped %0d written back %0d", n_relocations,
+             n_return_way, n_return_drop, n_return_wb);
+    $display("PLACE_ANY %0d, home replays %0d, wraps %0d, group crossings %0d, resets %0d",
+             n_place_any, n_home_replay, n_search_wrap, n_group_cross, n_resets);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > CYCLE_LIMIT) begin
+      $display("seed %0d cycle %0d: FAIL watchdog", seed, cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1);
+    end
+  end
+
+endmodule
