@@ -325,7 +325,8 @@ package sol_pkg;
   typedef enum logic [1:0] {
     PLACE_MASK = 2'd0,
     PLACE_ANY  = 2'd1,
-    PLACE_HOME = 2'd2
+    PLACE_HOME = 2'd2,
+    PLACE_DROP = 2'd3
   } place_mode_e;
 
   // set is the row of TP_MOVE_PLACE and TP_MOVE_TAKE and the pointer set of TP_MOVE_POINTER
