@@ -4,7 +4,10 @@ module tb_reloc;
 
   import sol_pkg::*;
 
-  localparam int unsigned GROUPS = (LLC_SETS + RELOC_GROUP_SETS - 1) / RELOC_GROUP_SETS;
+  localparam int unsigned GROUP_SETS = (LLC_SETS < RELOC_GROUP_SETS) ? LLC_SETS : RELOC_GROUP_SETS;
+  localparam int unsigned GROUPS = LLC_SETS / GROUP_SETS;
+  localparam int unsigned MOVE_SLACK = 16;
+  localparam int unsigned ATTEMPT_SLACK = 8;
   localparam int unsigned CALENDAR = 64;
   localparam int unsigned STALL_LIMIT = 48;
   localparam int unsigned CYCLE_LIMIT = 600000;
@@ -15,6 +18,7 @@ module tb_reloc;
     PH_FREE,
     PH_SEARCH,
     PH_HOME,
+    PH_DROP,
     PH_WRITE,
     PH_POINTER,
     PH_WB
@@ -107,6 +111,10 @@ module tb_reloc;
     end
   endfunction
 
+  function automatic void covered(string what, int count, int least);
+    check(count >= least, $sformatf("coverage: %0d %s, at least %0d expected", count, what, least));
+  endfunction
+
   function automatic int rand_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
   endfunction
@@ -191,6 +199,9 @@ module tb_reloc;
   tp_op_t       op_hold       [RELOC_SLOTS];
   int           grant_cycle   [RELOC_SLOTS];
   int           last_place    [RELOC_SLOTS];
+  int           mlimit        [RELOC_SLOTS];
+  int           attempts      [RELOC_SLOTS];
+  int           own           [RELOC_SLOTS];
   bit           wr_waiting;
   data_wr_t     wr_prev;
 
@@ -201,6 +212,8 @@ module tb_reloc;
   int           n_return_wb;
   int           n_place_any;
   int           n_home_replay;
+  int           n_drop;
+  int           longest_own;
   int           n_search_wrap;
   int           n_group_cross;
   int           n_both_busy;
@@ -220,6 +233,8 @@ module tb_reloc;
   bit           drv_lock      [RELOC_SLOTS];
   set_t         drv_lock_set  [RELOC_SLOTS];
   way_t         drv_lock_way  [RELOC_SLOTS];
+  bit           drv_wb        [RELOC_SLOTS];
+  wb_id_t       drv_wb_entry  [RELOC_SLOTS];
   take_req_t    take_q        [          $];
   set_t         bit_q_set     [          $];
   bit           bit_q_value   [          $];
@@ -233,6 +248,7 @@ module tb_reloc;
       done_kind[s] = MOVE_RETURN;
       stall[s] = 0;
       drv_lock[s] = 1'b0;
+      drv_wb[s] = 1'b0;
     end
     for (int set = 0; set < LLC_SETS; set++) begin
       ref_bit[set]  = 1'b1;
@@ -275,7 +291,10 @@ module tb_reloc;
     result.ret_valid = 1'b0;
     result.poison_err = 1'b0;
     result.data_set = granted.set;
-    if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_HOME) begin
+    if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_DROP) begin
+      replay = 1'b0;
+      result.vic_valid = granted.dirty;
+    end else if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_HOME) begin
       if (!force_home_noway && chance(p_home_replay)) begin
         replay = 1'b1;
       end else begin
@@ -302,6 +321,13 @@ module tb_reloc;
     result.status = replay ? RES_REPLAY : RES_DONE;
     result.src = SRC_SLOT;
     result.tracker = trk_id_t'(slot);
+    if (result.vic_valid) begin
+      do begin
+        result.vic_wb = wb_id_t'($urandom);
+      end while (drv_wb[1-slot] && drv_wb_entry[1-slot] == result.vic_wb);
+      drv_wb[slot] = 1'b1;
+      drv_wb_entry[slot] = result.vic_wb;
+    end
     if (result.way_valid) begin
       drv_lock[slot] = 1'b1;
       drv_lock_set[slot] = granted.set;
@@ -369,7 +395,8 @@ module tb_reloc;
     count = 0;
     for (int s = 0; s < RELOC_SLOTS; s++) begin
       if (slot_free[s] && !claimed[s] && ph[s] == PH_FREE &&
-          (take_q[0].slot < 0 || take_q[0].slot == s)) begin
+          (take_q[0].slot < 0 || take_q[0].slot == s) &&
+          !(take_q[0].kind == MOVE_RELOCATE && s == RELOC_SLOTS - 1)) begin
         count++;
         if (slot < 0 || chance(50)) slot = s;
       end
@@ -428,6 +455,7 @@ module tb_reloc;
         claimed[s]  = 1'b0;
         drv_out[s]  = 1'b0;
         drv_lock[s] = 1'b0;
+        drv_wb[s]   = 1'b0;
       end
       return;
     end
@@ -499,11 +527,31 @@ module tb_reloc;
   endfunction
 
   function automatic void complete(int slot);
+    check(own[slot] <= MOVE_SLACK + ATTEMPT_SLACK * attempts[slot], $sformatf(
+          "slot %0d spent %0d cycles of its own on a move of %0d operations (line %h)",
+          slot,
+          own[slot],
+          attempts[slot],
+          mline[slot]
+          ));
+    if (own[slot] > longest_own) longest_own = own[slot];
     ph[slot] = PH_FREE;
     done_cycle[slot] = cycle;
     done_kind[slot] = kind[slot];
     drv_lock[slot] = 1'b0;
+    drv_wb[slot] = 1'b0;
     stall[slot] = 0;
+  endfunction
+
+  // Search order from the pointer: the rest of its group, the start of its group, then the
+  // following groups whole. Failed searches move the pointer unseen, but only along this order.
+  function automatic int search_order(int pointer, int step);
+    int first;
+    int offset;
+    first  = (pointer / GROUP_SETS) * GROUP_SETS;
+    offset = pointer % GROUP_SETS;
+    if (step < GROUP_SETS) return first + (offset + step) % GROUP_SETS;
+    return (first + step) % LLC_SETS;
   endfunction
 
   function automatic void check_search(int slot, tp_op_t issued);
@@ -527,7 +575,7 @@ module tb_reloc;
       skipped = -1;
       for (int step = 0; step < LLC_SETS; step++) begin
         int set;
-        set = (ptr_ref + step) % LLC_SETS;
+        set = search_order(ptr_ref, step);
         if (set == target) break;
         if (set != int'(mhome[slot]) && always_set(set, from) && skipped < 0) skipped = set;
       end
@@ -538,81 +586,75 @@ module tb_reloc;
             skipped,
             ptr_ref
             ));
-      if (target < ptr_ref) n_search_wrap++;
-      if (set_group(target) != set_group(ptr_ref % LLC_SETS)) n_group_cross++;
+      if (set_group(target) == set_group(ptr_ref) && target < ptr_ref) n_search_wrap++;
+      if (set_group(target) != set_group(ptr_ref)) n_group_cross++;
     end
     ptr_ref = (target + 1) % LLC_SETS;
   endfunction
 
+  function automatic string op_text(tp_op_t shown);
+    return $sformatf(
+        "%s place %s src %0d index %0d line %h part %0d dirty %0d set %0d way %0d/%0d entry %0d rest %h",
+        shown.op.name(),
+        shown.place.name(),
+        shown.src,
+        shown.tracker,
+        shown.line,
+        shown.part,
+        shown.dirty,
+        shown.set,
+        shown.way,
+        shown.way_valid,
+        shown.dir_way,
+        {
+          shown.req, shown.core, shown.dir_created
+        }
+    );
+  endfunction
+
+  // the operation a slot must issue in its phase, the target set of a search excepted
   function automatic void check_new_op(int slot, tp_op_t issued);
-    place_mode_e mode;
-    string       what;
-    what = $sformatf("slot %0d %s", slot, issued.op.name());
-    check(ph[slot] != PH_FREE, $sformatf("%s from a free slot", what));
-    check(!op_out[slot], $sformatf("%s while an operation is outstanding", what));
-    check(issued.src == SRC_SLOT && issued.tracker == trk_id_t'(slot), $sformatf(
-          "%s source %0d index %0d", what, issued.src, issued.tracker));
+    tp_op_t expected;
+    string  what;
+    what = $sformatf("slot %0d phase %s", slot, phase_name(ph[slot]));
+    check(ph[slot] != PH_FREE, $sformatf("%s issues %s", what, op_text(issued)));
+    check(!op_out[slot], $sformatf("%s issues while an operation is outstanding", what));
     if (ph[slot] == PH_FREE) return;
-    check(issued.line == mline[slot], $sformatf(
-          "%s line %h, expected %h", what, issued.line, mline[slot]));
+    expected = '0;
+    expected.op = TP_MOVE_PLACE;
+    expected.src = SRC_SLOT;
+    expected.tracker = trk_id_t'(slot);
+    expected.line = mline[slot];
+    expected.part = mpart[slot];
+    expected.dirty = mdirty[slot];
+    expected.dir_way = mdir[slot];
+    expected.set = mhome[slot];
     unique case (ph[slot])
       PH_SEARCH: begin
-        mode = fails[slot] < ((cfg.reloc_limit == 0) ? 1 : int'(cfg.reloc_limit)) ?
-            PLACE_MASK : PLACE_ANY;
-        check(issued.op == TP_MOVE_PLACE && issued.place == mode, $sformatf(
-              "%s mode %s after %0d failures with limit %0d, expected %s",
-              what,
-              issued.place.name(),
-              fails[slot],
-              cfg.reloc_limit,
-              mode.name()
-              ));
-        check(issued.part == mpart[slot], $sformatf(
-              "%s partition %0d, expected %0d", what, issued.part, mpart[slot]));
+        expected.set = issued.set;
+        expected.place = fails[slot] < ((mlimit[slot] == 0) ? 1 : mlimit[slot]) ? PLACE_MASK :
+            PLACE_ANY;
+        what = $sformatf("%s after %0d failures with limit %0d", what, fails[slot], mlimit[slot]);
         if (issued.op == TP_MOVE_PLACE) check_search(slot, issued);
         if (issued.place == PLACE_ANY) n_place_any++;
         last_place[slot] = int'(issued.set);
         n_place_ops++;
       end
-      PH_HOME: begin
-        check(
-            issued.op == TP_MOVE_PLACE && issued.place == PLACE_HOME &&
-              issued.set == mhome[slot] && issued.part == mpart[slot] &&
-              issued.dirty == mdirty[slot],
-            $sformatf(
-            "%s mode %s set %0d part %0d dirty %0d, expected home %0d part %0d dirty %0d",
-            what,
-            issued.place.name(),
-            issued.set,
-            issued.part,
-            issued.dirty,
-            mhome[slot],
-            mpart[slot],
-            mdirty[slot]
-            ));
-      end
+      PH_HOME: expected.place = PLACE_HOME;
+      PH_DROP: expected.place = PLACE_DROP;
       PH_POINTER: begin
-        check(
-            issued.op == TP_MOVE_POINTER && issued.set == pset[slot] &&
-              issued.way == pway[slot] && issued.dir_way == mdir[slot] &&
-              issued.dirty == mdirty[slot],
-            $sformatf(
-            "%s set %0d way %0d entry %0d dirty %0d, expected %0d %0d %0d %0d",
-            what,
-            issued.set,
-            issued.way,
-            issued.dir_way,
-            issued.dirty,
-            pset[slot],
-            pway[slot],
-            mdir[slot],
-            mdirty[slot]
-            ));
+        expected.op = TP_MOVE_POINTER;
+        expected.set = pset[slot];
+        expected.way = pway[slot];
+        expected.way_valid = 1'b1;
       end
       default: begin
-        check(1'b0, $sformatf("%s issued in phase %s", what, phase_name(ph[slot])));
+        check(1'b0, $sformatf("%s issues %s", what, op_text(issued)));
+        return;
       end
     endcase
+    check(issued == expected, $sformatf(
+          "%s issues %s, expected %s", what, op_text(issued), op_text(expected)));
   endfunction
 
   function automatic void check_ops();
@@ -647,6 +689,7 @@ module tb_reloc;
     op_out[slot] = 1'b0;
     granted = op_hold[slot];
     stall[slot] = 0;
+    attempts[slot]++;
     if (granted.op == TP_MOVE_PLACE && ph[slot] == PH_SEARCH) begin
       if (res.status == RES_REPLAY) begin
         fails[slot]++;
@@ -656,10 +699,12 @@ module tb_reloc;
         pway[slot] = res.way;
         ph[slot]   = PH_WRITE;
       end
-    end else if (granted.op == TP_MOVE_PLACE && ph[slot] == PH_HOME) begin
-      if (res.status == RES_REPLAY) begin
+    end else if (granted.op == TP_MOVE_PLACE && (ph[slot] == PH_HOME || ph[slot] == PH_DROP)) begin
+      if (ph[slot] == PH_DROP) n_drop++;
+      if (res.status == RES_REPLAY && ph[slot] == PH_HOME) begin
         n_home_replay++;
-      end else if (res.way_valid) begin
+        ph[slot] = PH_DROP;
+      end else if (res.way_valid && ph[slot] == PH_HOME) begin
         pset[slot] = mhome[slot];
         pway[slot] = res.way;
         ph[slot]   = PH_WRITE;
@@ -691,7 +736,8 @@ module tb_reloc;
     check(slot >= 0, $sformatf(
           "write of set %0d way %0d beat %0d that no slot has placed", wr.set, wr.way, wr.beat));
     if (slot < 0) return;
-    check(!written[slot][wr.beat], $sformatf("slot %0d writes beat %0d twice", slot, wr.beat));
+    check(!written[slot][wr.beat] && (wr.beat == 0 || written[slot][0]), $sformatf(
+          "slot %0d writes beat %0d twice or before beat 0", slot, wr.beat));
     check(
         bseen[slot][wr.beat] && wr.data == bdata[slot][wr.beat] &&
           wr.poison == bpoison[slot][wr.beat],
@@ -715,25 +761,9 @@ module tb_reloc;
     end
   endfunction
 
+  // a release must follow both beats in a later cycle
   function automatic void check_writeback();
     int slot;
-    if (wbdata_valid) begin
-      slot = -1;
-      for (int s = 0; s < RELOC_SLOTS; s++) begin
-        if (ph[s] == PH_WB && wbentry[s] == wbdata.entry) slot = s;
-      end
-      check(slot >= 0, $sformatf("writeback beat for entry %0d that no slot owns", wbdata.entry));
-      if (slot >= 0) begin
-        check(
-            !wbseen[slot][wbdata.beat] && wbdata.data == bdata[slot][wbdata.beat] &&
-              wbdata.poison == bpoison[slot][wbdata.beat],
-            $sformatf(
-            "slot %0d writeback beat %0d repeated or with wrong data or poison", slot, wbdata.beat
-            ));
-        wbseen[slot][wbdata.beat] = 1'b1;
-        stall[slot] = 0;
-      end
-    end
     if (wb_release_valid) begin
       slot = -1;
       for (int s = 0; s < RELOC_SLOTS; s++) begin
@@ -751,6 +781,26 @@ module tb_reloc;
               ));
         n_return_wb++;
         complete(slot);
+      end
+    end
+    if (wbdata_valid) begin
+      slot = -1;
+      for (int s = 0; s < RELOC_SLOTS; s++) begin
+        if (ph[s] == PH_WB && wbentry[s] == wbdata.entry) slot = s;
+      end
+      check(slot >= 0, $sformatf("writeback beat for entry %0d that no slot owns", wbdata.entry));
+      if (slot >= 0) begin
+        check(
+            !wbseen[slot][wbdata.beat] && (wbdata.beat == 0 || wbseen[slot][0]) &&
+              wbdata.data == bdata[slot][wbdata.beat] &&
+              wbdata.poison == bpoison[slot][wbdata.beat],
+            $sformatf(
+            "slot %0d writeback beat %0d repeated, out of order or with wrong data or poison",
+            slot,
+            wbdata.beat
+            ));
+        wbseen[slot][wbdata.beat] = 1'b1;
+        stall[slot] = 0;
       end
     end
   endfunction
@@ -780,6 +830,9 @@ module tb_reloc;
       window[slot] = cycle;
       fails[slot] = 0;
       stall[slot] = 0;
+      own[slot] = 0;
+      attempts[slot] = 0;
+      mlimit[slot] = int'(cfg.reloc_limit);
       for (int beat = 0; beat < BEATS; beat++) begin
         bseen[slot][beat]   = 1'b0;
         written[slot][beat] = 1'b0;
@@ -831,6 +884,13 @@ module tb_reloc;
               ));
       end
 
+      // halves that are not valid read as zero
+      check(
+          (lines[s].valid || lines[s].line == '0) &&
+            (loc[s].llc_valid || (loc[s].set == '0 && loc[s].way == '0)) &&
+            (loc[s].dir_valid || (loc[s].dir_set == '0 && loc[s].dir_way == '0)),
+          $sformatf("slot %0d shows a line or record field that is not valid but not zero", s));
+
       // directory entry of a relocation, from the hand-over to the pointer result
       if (busy && kind[s] == MOVE_RELOCATE) begin
         check(loc[s].dir_valid && loc[s].dir_set == line_dir_set(mline[s]
@@ -860,15 +920,6 @@ module tb_reloc;
               pset[s],
               pway[s]
               ));
-      end else if (ph[s] == PH_POINTER) begin
-        check(!loc[s].llc_valid || (loc[s].set == pset[s] && loc[s].way == pway[s]), $sformatf(
-              "slot %0d way record names set %0d way %0d, placed at %0d %0d",
-              s,
-              loc[s].set,
-              loc[s].way,
-              pset[s],
-              pway[s]
-              ));
       end else if (busy) begin
         check(!loc[s].llc_valid, $sformatf(
               "slot %0d records a way in phase %s", s, phase_name(ph[s])));
@@ -891,7 +942,10 @@ module tb_reloc;
         PH_WRITE:  owed = !(wr_valid && !wr_ready) && bseen[s][0] && bseen[s][1];
         default:   owed = 1'b1;
       endcase
-      if (owed) stall[s]++;
+      if (owed) begin
+        stall[s]++;
+        own[s]++;
+      end
       if (stall[s] == STALL_LIMIT) begin
         check(1'b0, $sformatf(
               "slot %0d makes no progress for %0d cycles in phase %s (line %h)",
@@ -1024,10 +1078,22 @@ module tb_reloc;
   endtask
 
   task automatic random_moves(int count, int percent_reloc, string phase);
+    int waited;
     for (int move = 0; move < count; move++) begin
-      while (take_q.size() > 1) cycles(1);
+      waited = 0;
+      while (take_q.size() > 1 && waited < 5000) begin
+        cycles(1);
+        waited++;
+      end
+      if (waited == 5000) wait_idle(0, phase);
       queue_take(chance(percent_reloc) ? MOVE_RELOCATE : MOVE_RETURN, chance(p_dirty), -1, -1);
       cycles(rand_range(0, 6));
+
+      // the limit register acts at once, a slot keeps the value it sampled at the hand-over
+      if (chance(10)) begin
+        #2;
+        cfg.reloc_limit = RELOC_LIMIT_W'($urandom);
+      end
     end
     wait_idle(20000, phase);
   endtask
@@ -1126,7 +1192,11 @@ module tb_reloc;
       force_fails = ((limit == 0) ? 1 : limit) + rand_range(1, 4);
       any_before  = n_place_any;
       for (int move = 0; move < 3; move++) queue_take(MOVE_RELOCATE, chance(50), -1, -1);
+      for (int waited = 0; waited < 100 && ph[0] == PH_FREE; waited++) cycles(1);
+      #2;
+      cfg.reloc_limit = RELOC_LIMIT_W'(limit + 7);
       wait_idle(20000, $sformatf("limit %0d", limit));
+      cfg.reloc_limit = RELOC_LIMIT_W'(limit);
       check(n_place_any > any_before, $sformatf("limit %0d: no placement in PLACE_ANY", limit));
     end
     force_fails = 0;
@@ -1135,11 +1205,13 @@ module tb_reloc;
   task automatic phase_replays();
     force_fails = 60;
     p_ready = 40;
+    p_home_replay = 50;
     queue_take(MOVE_RELOCATE, 1'b1, 0, -1);
-    queue_take(MOVE_RELOCATE, 1'b0, 1, -1);
-    queue_take(MOVE_RELOCATE, 1'b1, -1, -1);
-    queue_take(MOVE_RELOCATE, 1'b0, -1, -1);
+    for (int move = 0; move < 4; move++) queue_take(MOVE_RETURN, chance(50), 1, -1);
+    queue_take(MOVE_RELOCATE, 1'b0, 0, -1);
+    for (int move = 0; move < 4; move++) queue_take(MOVE_RETURN, chance(50), 1, -1);
     wait_idle(40000, "long replay");
+    p_home_replay = 10;
     force_fails = 0;
     p_ready = 70;
   endtask
@@ -1181,7 +1253,7 @@ module tb_reloc;
       int waited;
       p_ready = (round % 2 == 0) ? 0 : 70;
       queue_take(MOVE_RELOCATE, 1'b1, 0, -1);
-      queue_take((round % 3 == 0) ? MOVE_RETURN : MOVE_RELOCATE, 1'b1, 1, -1);
+      queue_take(MOVE_RETURN, round % 3 == 0, 1, -1);
       waited = 0;
       while (waited < 400 && !((ph[0] == PH_WRITE || ph[1] == PH_WRITE || op_out[0] || op_out[1]) &&
                                take_q.size() == 0 && !claimed[0] && !claimed[1])) begin
@@ -1225,11 +1297,12 @@ module tb_reloc;
 
     // sparse bitmap, the search crosses groups
     set_limit(rand_range(1, 6));
-    p_bit_one = 4;
-    p_bit = 60;
-    cycles(600);
-    p_bit = 15;
-    random_moves(120, 70, "sparse bitmap");
+    p_bit = 0;
+    clear_bitmap();
+    for (int count = 0; count < 6; count++) queue_bit(rand_range(0, LLC_SETS - 1), 1'b1);
+    p_bit_one = 2;
+    p_bit = 10;
+    random_moves(150, 70, "sparse bitmap");
     p_bit_one = 60;
     p_bit = 20;
     p_grant = 90;
@@ -1237,14 +1310,22 @@ module tb_reloc;
     result_jitter = 0;
     random_moves(150, 50, "fast");
 
-    check(
-        n_relocations > 100 && n_return_way > 20 && n_return_drop > 2 && n_return_wb > 2 &&
-          n_home_replay > 2 && n_search_wrap > 5 && n_group_cross > 5,
-        "coverage of the sequences");
+    covered("relocations", n_relocations, 100);
+    covered("returns placed home", n_return_way, 20);
+    covered("clean returns dropped", n_return_drop, 2);
+    covered("dirty returns written back", n_return_wb, 2);
+    covered("cancelled home placements", n_home_replay, 2);
+    covered("drop placements", n_drop, 2);
+    covered("PLACE_ANY placements", n_place_any, 20);
+    covered("searches wrapping in the pointer's group", n_search_wrap, 5);
+    covered("searches leaving the pointer's group", n_group_cross, 5);
+    covered("resets", n_resets, 6);
     $display("relocations %0d, returns placed %0d dropped %0d written back %0d", n_relocations,
              n_return_way, n_return_drop, n_return_wb);
-    $display("PLACE_ANY %0d, home replays %0d, wraps %0d, group crossings %0d, resets %0d",
-             n_place_any, n_home_replay, n_search_wrap, n_group_cross, n_resets);
+    $display("PLACE_ANY %0d, home replays %0d, drops %0d, wraps %0d, group crossings %0d",
+             n_place_any, n_home_replay, n_drop, n_search_wrap, n_group_cross);
+    $display("resets %0d, longest own time of a move %0d cycles, %0d cycles in all", n_resets,
+             longest_own, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
