@@ -146,6 +146,7 @@ module tb_reloc;
   int p_noise_rsp = 30;
   int p_dirty = 50;
   int p_poison = 10;
+  int p_pointer_replay = 3;
   int result_jitter = 3;
   int force_fails = 0;
   bit force_home_noway = 1'b0;
@@ -173,35 +174,35 @@ module tb_reloc;
 
   // slot model
 
-  phase_e       ph            [RELOC_SLOTS];
-  move_kind_e   kind          [RELOC_SLOTS];
-  line_t        mline         [RELOC_SLOTS];
-  part_t        mpart         [RELOC_SLOTS];
-  logic         mdirty        [RELOC_SLOTS];
-  dir_way_t     mdir          [RELOC_SLOTS];
-  set_t         mhome         [RELOC_SLOTS];
-  beat_data_t   bdata         [RELOC_SLOTS] [BEATS];
-  poison_t      bpoison       [RELOC_SLOTS] [BEATS];
-  bit           bseen         [RELOC_SLOTS] [BEATS];
-  bit           written       [RELOC_SLOTS] [BEATS];
-  bit           wbseen        [RELOC_SLOTS] [BEATS];
-  int           take_cycle    [RELOC_SLOTS];
-  int           done_cycle    [RELOC_SLOTS];
-  move_kind_e   done_kind     [RELOC_SLOTS];
-  int           window        [RELOC_SLOTS];
-  int           fails         [RELOC_SLOTS];
-  int           stall         [RELOC_SLOTS];
-  set_t         pset          [RELOC_SLOTS];
-  way_t         pway          [RELOC_SLOTS];
-  wb_id_t       wbentry       [RELOC_SLOTS];
-  bit           op_pend       [RELOC_SLOTS];
-  bit           op_out        [RELOC_SLOTS];
-  tp_op_t       op_hold       [RELOC_SLOTS];
-  int           grant_cycle   [RELOC_SLOTS];
-  int           last_place    [RELOC_SLOTS];
-  int           mlimit        [RELOC_SLOTS];
-  int           attempts      [RELOC_SLOTS];
-  int           own           [RELOC_SLOTS];
+  phase_e       ph               [RELOC_SLOTS];
+  move_kind_e   kind             [RELOC_SLOTS];
+  line_t        mline            [RELOC_SLOTS];
+  part_t        mpart            [RELOC_SLOTS];
+  logic         mdirty           [RELOC_SLOTS];
+  dir_way_t     mdir             [RELOC_SLOTS];
+  set_t         mhome            [RELOC_SLOTS];
+  beat_data_t   bdata            [RELOC_SLOTS] [BEATS];
+  poison_t      bpoison          [RELOC_SLOTS] [BEATS];
+  bit           bseen            [RELOC_SLOTS] [BEATS];
+  bit           written          [RELOC_SLOTS] [BEATS];
+  bit           wbseen           [RELOC_SLOTS] [BEATS];
+  int           take_cycle       [RELOC_SLOTS];
+  int           done_cycle       [RELOC_SLOTS];
+  move_kind_e   done_kind        [RELOC_SLOTS];
+  int           window           [RELOC_SLOTS];
+  int           fails            [RELOC_SLOTS];
+  int           stall            [RELOC_SLOTS];
+  set_t         pset             [RELOC_SLOTS];
+  way_t         pway             [RELOC_SLOTS];
+  wb_id_t       wbentry          [RELOC_SLOTS];
+  bit           op_pend          [RELOC_SLOTS];
+  bit           op_out           [RELOC_SLOTS];
+  tp_op_t       op_hold          [RELOC_SLOTS];
+  int           grant_cycle      [RELOC_SLOTS];
+  int           last_place       [RELOC_SLOTS];
+  int           mlimit           [RELOC_SLOTS];
+  int           attempts         [RELOC_SLOTS];
+  int           own              [RELOC_SLOTS];
   bit           wr_waiting;
   data_wr_t     wr_prev;
 
@@ -213,6 +214,7 @@ module tb_reloc;
   int           n_place_any;
   int           n_home_replay;
   int           n_drop;
+  int           n_pointer_replay;
   int           longest_own;
   int           n_search_wrap;
   int           n_group_cross;
@@ -222,22 +224,22 @@ module tb_reloc;
 
   // driver state
 
-  tp_res_t      cal_res       [   CALENDAR];
-  bit           cal_res_v     [   CALENDAR];
-  reloc_take_t  cal_take      [   CALENDAR];
-  bit           cal_take_v    [   CALENDAR];
-  data_rd_rsp_t cal_rsp       [   CALENDAR];
-  bit           cal_rsp_v     [   CALENDAR];
-  bit           claimed       [RELOC_SLOTS];
-  bit           drv_out       [RELOC_SLOTS];
-  bit           drv_lock      [RELOC_SLOTS];
-  set_t         drv_lock_set  [RELOC_SLOTS];
-  way_t         drv_lock_way  [RELOC_SLOTS];
-  bit           drv_wb        [RELOC_SLOTS];
-  wb_id_t       drv_wb_entry  [RELOC_SLOTS];
-  take_req_t    take_q        [          $];
-  set_t         bit_q_set     [          $];
-  bit           bit_q_value   [          $];
+  tp_res_t      cal_res          [   CALENDAR];
+  bit           cal_res_v        [   CALENDAR];
+  reloc_take_t  cal_take         [   CALENDAR];
+  bit           cal_take_v       [   CALENDAR];
+  data_rd_rsp_t cal_rsp          [   CALENDAR];
+  bit           cal_rsp_v        [   CALENDAR];
+  bit           claimed          [RELOC_SLOTS];
+  bit           drv_out          [RELOC_SLOTS];
+  bit           drv_lock         [RELOC_SLOTS];
+  set_t         drv_lock_set     [RELOC_SLOTS];
+  way_t         drv_lock_way     [RELOC_SLOTS];
+  bit           drv_wb           [RELOC_SLOTS];
+  wb_id_t       drv_wb_entry     [RELOC_SLOTS];
+  take_req_t    take_q           [          $];
+  set_t         bit_q_set        [          $];
+  bit           bit_q_value      [          $];
 
   function automatic void model_reset();
     for (int s = 0; s < RELOC_SLOTS; s++) begin
@@ -313,7 +315,7 @@ module tb_reloc;
         result.way = free_way(slot, granted.set);
       end
     end else begin
-      replay = 1'b0;
+      replay = granted.op == TP_MOVE_POINTER && chance(p_pointer_replay);
     end
 
     // a replay changes nothing and carries no other field
@@ -716,8 +718,12 @@ module tb_reloc;
         complete(slot);
       end
     end else if (granted.op == TP_MOVE_POINTER && ph[slot] == PH_POINTER) begin
-      n_relocations++;
-      complete(slot);
+      if (res.status == RES_REPLAY) begin
+        n_pointer_replay++;
+      end else begin
+        n_relocations++;
+        complete(slot);
+      end
     end
   endfunction
 
@@ -1264,6 +1270,21 @@ module tb_reloc;
       apply_reset(rand_range(1, 4));
       p_ready = 70;
       cycles(5);
+
+      // a bit left alone since the reset must read as set
+      if (round % 3 == 0) begin
+        int kept;
+        kept  = rand_range(0, LLC_SETS - 1);
+        p_bit = 0;
+        for (int set = 0; set < LLC_SETS; set++) if (set != kept) queue_bit(set, 1'b0);
+        while (bit_q_set.size() > 0) cycles(1);
+        cycles(2);
+        queue_take(MOVE_RELOCATE, 1'b0, 0, (kept + 1) % LLC_SETS);
+        wait_idle(3000, "reset value of the bitmap");
+        check(last_place[0] == kept, $sformatf(
+              "set %0d untouched since reset, the placement went to %0d", kept, last_place[0]));
+        p_bit = 20;
+      end
       random_moves(12, 60, "after reset");
     end
   endtask
@@ -1320,6 +1341,7 @@ module tb_reloc;
     covered("searches wrapping in the pointer's group", n_search_wrap, 5);
     covered("searches leaving the pointer's group", n_group_cross, 5);
     covered("resets", n_resets, 6);
+    covered("pointer operations replayed", n_pointer_replay, 2);
     $display("relocations %0d, returns placed %0d dropped %0d written back %0d", n_relocations,
              n_return_way, n_return_drop, n_return_wb);
     $display("PLACE_ANY %0d, home replays %0d, drops %0d, wraps %0d, group crossings %0d",
