@@ -41,6 +41,8 @@ The tag pipeline recomputes the bit of a set from the row it writes, in the cycl
 
 A search takes two cycles. The first finds the first group at or after a rotating pointer whose bit is set, wrapping around, and the second finds the first set of that group at or after the pointer whose bit is set, wrapping within the group, the victim's home set excluded. The pointer then moves to the set after the one found, or after the searched group when nothing was found, so a failed search never repeats itself. One search starts per cycle in the slice, and the slots take turns.
 
+The first stage reads the group bits and the second stage the set bits, each as left by the updates of the cycles before it, so an update in the cycle of a stage is not seen by that stage. The pointer that a search starts from is the one left by the search before it, also when the two run back to back. When no group bit is set, the search fails and the pointer stays. A slot whose search fails searches again. A failed search is not a failed placement and does not count towards ``reloc_limit``.
+
 Slots
 -----
 
@@ -163,6 +165,39 @@ Errors during a move
 --------------------
 
 A beat with an uncorrectable data error is read into the slot poisoned and logged by the data array, and written to the target with its poison, so the error is never returned silently and nothing else is lost. A single-bit error is corrected on the read. An uncorrectable tag at the target of a placement quarantines that way, which is then no candidate. A take that finds (R, t) quarantined moves the line as step 3 of the return describes. The quarantined way stays until invalidated by set and way.
+
+Slot timing at the ports
+------------------------
+
+A slot starts its search (relocation) or its placement (return) once both beats of its line have arrived. ``slot_free_o``, ``loc_o`` and ``lines_o`` come from registers. They change in the cycle after the hand-over, the result or the accepted write that changes them, and ``idle_o`` is the AND of ``slot_free_o``. A half of a location record or line that is not valid reads as zero.
+
+A slot raises ``op_valid_o`` and keeps the operation stable until ``op_grant_i``, and drops it in the next cycle. It takes a result when ``res_i.src`` is ``SRC_SLOT`` and ``res_i.tracker`` is its index, and a beat when ``data_rsp_i.dest`` is ``DEST_RELOC`` and ``dest_id`` is its index. The slot's operations carry these fields, and every other field is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - ``TP_MOVE_PLACE``
+     - ``TP_MOVE_POINTER``
+   * - ``src``, ``tracker``
+     - ``SRC_SLOT``, slot index
+     - ``SRC_SLOT``, slot index
+   * - ``line``, ``part``, ``dirty``, ``dir_way``
+     - as handed over
+     - as handed over
+   * - ``set``
+     - R from the search, or H
+     - R
+   * - ``way``, ``way_valid``
+     - zero
+     - t, one
+   * - ``place``
+     - ``PLACE_MASK``, ``PLACE_ANY``, ``PLACE_HOME`` or ``PLACE_DROP``
+     - zero
+
+A take that finds (R, t) quarantined sets ``reloc_take_t.drop``, and the slot's first placement is then ``PLACE_DROP``. A pointer operation that returns ``RES_REPLAY`` is issued again.
+
+The data writes go out as beat 0 and then beat 1, each held with its payload until ``wr_ready_i``. The writeback beats of a return to memory are pulses on ``wbdata_valid_o`` (beat 0, then beat 1), and the release with ``drop`` clear follows in a later cycle. When both slots want the write port, or both want to send a writeback beat or release, they take turns.
 
 Ports
 -----

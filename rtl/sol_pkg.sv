@@ -414,6 +414,7 @@ package sol_pkg;
     part_t      part;
     logic       dirty;
     dir_way_t   dir_way;
+    logic       drop;
   } reloc_take_t;
 
   // data array
