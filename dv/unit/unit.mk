@@ -1,10 +1,13 @@
 # unit testbenches: dv/unit/NAME/tb_NAME.f with top module tb_NAME, unless UNIT_FILE_NAME and UNIT_TOP_NAME say otherwise
 
-UNITS            ?= common csr ingress tagpipe slice mem data reloc
+UNITS            ?= common csr ingress tagpipe slice mem data reloc reloc_full
 UNIT_SEEDS_common = 1 7
 UNIT_SEEDS_csr    = 1 9
 UNIT_SEEDS_tagpipe = 1 2
 UNIT_SEEDS_reloc  = 1 2
+UNIT_FILE_reloc_full = dv/unit/reloc/tb_reloc_full.f
+UNIT_TOP_reloc_full = tb_reloc
+UNIT_SEEDS_reloc_full = 3
 UNIT_SEEDS_slice  = 1 2 3 4
 UNIT_SEEDS_ingress = 1 2
 UNIT_EXTRA_ingress = --output-split-cfuncs 3000 dv/unit/ingress/tb_ingress.vlt

@@ -216,6 +216,7 @@ module tb_reloc;
   int           n_home_replay;
   int           n_drop;
   int           n_pointer_replay;
+  int           n_take_drop;
   int           longest_own;
   int           n_search_wrap;
   int           n_group_cross;
@@ -623,6 +624,8 @@ module tb_reloc;
     what = $sformatf("slot %0d phase %s", slot, phase_name(ph[slot]));
     check(ph[slot] != PH_FREE, $sformatf("%s issues %s", what, op_text(issued)));
     check(!op_out[slot], $sformatf("%s issues while an operation is outstanding", what));
+    check(ph[slot] == PH_FREE || (bseen[slot][0] && bseen[slot][1]), $sformatf(
+          "%s issues before both beats of its line have arrived", what));
     if (ph[slot] == PH_FREE) return;
     expected = '0;
     expected.op = TP_MOVE_PLACE;
@@ -828,6 +831,7 @@ module tb_reloc;
       check(ph[slot] == PH_FREE && slot_free[slot], $sformatf(
             "bench hands a line to busy slot %0d", slot));
       ph[slot] = (take.kind == MOVE_RELOCATE) ? PH_SEARCH : take.drop ? PH_DROP : PH_HOME;
+      if (take.drop) n_take_drop++;
       kind[slot] = take.kind;
       mline[slot] = take.line;
       mpart[slot] = take.part;
@@ -1341,7 +1345,8 @@ module tb_reloc;
     covered("drop placements", n_drop, 2);
     covered("PLACE_ANY placements", n_place_any, 20);
     covered("searches wrapping in the pointer's group", n_search_wrap, 5);
-    covered("searches leaving the pointer's group", n_group_cross, 5);
+    if (GROUPS > 1) covered("searches leaving the pointer's group", n_group_cross, 5);
+    covered("returns handed over for a drop", n_take_drop, 2);
     covered("resets", n_resets, 6);
     covered("pointer operations replayed", n_pointer_replay, 2);
     $display("relocations %0d, returns placed %0d dropped %0d written back %0d", n_relocations,
