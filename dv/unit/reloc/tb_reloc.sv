@@ -1131,6 +1131,34 @@ module tb_reloc;
           "single bit %0d home %0d: placement at %0d", target, home, last_place[0]));
   endtask
 
+  // a few bits anywhere, the placement must go to the first of them in search order
+  task automatic few_bits(int count);
+    int chosen[$];
+    int home;
+    int expected;
+    clear_bitmap();
+    while (chosen.size() < count) begin
+      int set;
+      set = rand_range(0, LLC_SETS - 1);
+      if (!(set inside {chosen})) chosen.push_back(set);
+    end
+    do home = rand_range(0, LLC_SETS - 1); while (home inside {chosen});
+    if (chance(30)) chosen.push_back(home);
+    foreach (chosen[index]) queue_bit(chosen[index], 1'b1);
+    cycles(count + 3);
+    expected = -1;
+    for (int step = 0; step < LLC_SETS && expected < 0 && ptr_ref >= 0; step++) begin
+      int set;
+      set = search_order(ptr_ref, step);
+      if (set != home && ref_bit[set]) expected = set;
+    end
+    queue_take(MOVE_RELOCATE, chance(50), 0, home);
+    wait_idle(3000, "few bits");
+    check(expected < 0 || last_place[0] == expected, $sformatf(
+          "%0d bits, home %0d: placement at %0d, expected %0d", count, home, last_place[0], expected
+          ));
+  endtask
+
   task automatic phase_empty_bitmap();
     int placed_before;
     int home;
@@ -1173,6 +1201,8 @@ module tb_reloc;
       if (home == target) home = (target + 1) % LLC_SETS;
       single_bit(target, home);
     end
+
+    for (int round = 0; round < 16; round++) few_bits(rand_range(2, 4));
 
     // the home set holds the only bit at the pointer, another set lies further on
     for (int round = 0; round < 4; round++) begin
@@ -1273,6 +1303,9 @@ module tb_reloc;
         waited++;
       end
       cycles(rand_range(0, 4));
+
+      // no bitmap update may touch the kept set between the reset and the check
+      if (round % 3 == 0) p_bit = 0;
       apply_reset(rand_range(1, 4));
       p_ready = 70;
       cycles(5);
@@ -1280,8 +1313,7 @@ module tb_reloc;
       // a bit left alone since the reset must read as set
       if (round % 3 == 0) begin
         int kept;
-        kept  = rand_range(0, LLC_SETS - 1);
-        p_bit = 0;
+        kept = rand_range(0, LLC_SETS - 1);
         for (int set = 0; set < LLC_SETS; set++) if (set != kept) queue_bit(set, 1'b0);
         while (bit_q_set.size() > 0) cycles(1);
         cycles(2);
@@ -1327,7 +1359,7 @@ module tb_reloc;
     p_bit = 0;
     clear_bitmap();
     for (int count = 0; count < 6; count++) queue_bit(rand_range(0, LLC_SETS - 1), 1'b1);
-    p_bit_one = 2;
+    p_bit_one = 1;
     p_bit = 10;
     random_moves(150, 70, "sparse bitmap");
     p_bit_one = 60;
