@@ -188,8 +188,6 @@ module tb_reloc;
   bit           written          [RELOC_SLOTS] [BEATS];
   bit           wbseen           [RELOC_SLOTS] [BEATS];
   int           take_cycle       [RELOC_SLOTS];
-  int           done_cycle       [RELOC_SLOTS];
-  move_kind_e   done_kind        [RELOC_SLOTS];
   int           window           [RELOC_SLOTS];
   int           fails            [RELOC_SLOTS];
   int           stall            [RELOC_SLOTS];
@@ -218,6 +216,7 @@ module tb_reloc;
   int           n_pointer_replay;
   int           n_take_drop;
   int           longest_own;
+  int           longest_move;
   int           n_search_wrap;
   int           n_group_cross;
   int           n_both_busy;
@@ -248,8 +247,6 @@ module tb_reloc;
       ph[s] = PH_FREE;
       op_pend[s] = 1'b0;
       op_out[s] = 1'b0;
-      done_cycle[s] = cycle;
-      done_kind[s] = MOVE_RETURN;
       stall[s] = 0;
       drv_lock[s] = 1'b0;
       drv_wb[s] = 1'b0;
@@ -541,8 +538,7 @@ module tb_reloc;
           ));
     if (own[slot] > longest_own) longest_own = own[slot];
     ph[slot] = PH_FREE;
-    done_cycle[slot] = cycle;
-    done_kind[slot] = kind[slot];
+    if (cycle - take_cycle[slot] > longest_move) longest_move = cycle - take_cycle[slot];
     drv_lock[slot] = 1'b0;
     drv_wb[slot] = 1'b0;
     stall[slot] = 0;
@@ -863,19 +859,14 @@ module tb_reloc;
     end
   endfunction
 
-  // lines, location records, free slots and idle, with one cycle of grace after a slot frees
+  // lines, location records, free slots and idle, all registered on the events of the cycle before
   function automatic void check_state();
     bit any_busy;
-    bit all_settled;
     any_busy = 1'b0;
-    all_settled = 1'b1;
     for (int s = 0; s < RELOC_SLOTS; s++) begin
       bit busy;
-      bit grace;
-      busy  = ph[s] != PH_FREE;
-      grace = !busy && done_cycle[s] == cycle - 1;
+      busy = ph[s] != PH_FREE;
       if (busy) any_busy = 1'b1;
-      if (busy || grace) all_settled = 1'b0;
       if (busy) begin
         check(!slot_free[s] && lines[s].valid && lines[s].line == mline[s], $sformatf(
               "busy slot %0d shows free %0d line valid %0d line %h, expected %h",
@@ -885,7 +876,7 @@ module tb_reloc;
               lines[s].line,
               mline[s]
               ));
-      end else if (!grace) begin
+      end else begin
         check(slot_free[s] && !lines[s].valid && !loc[s].llc_valid && !loc[s].dir_valid, $sformatf(
               "free slot %0d shows free %0d line valid %0d records %0d %0d",
               s,
@@ -937,11 +928,8 @@ module tb_reloc;
               "slot %0d records a way in phase %s", s, phase_name(ph[s])));
       end
     end
-    if (any_busy) begin
-      check(!idle, "idle_o is set while a slot is busy");
-    end else if (all_settled && !take_valid) begin
-      check(idle, "idle_o is clear while every slot is free");
-    end
+    check(idle == (!any_busy && slot_free == '1), $sformatf(
+          "idle_o is %0d with free slots %b", idle, slot_free));
     if (ph[0] != PH_FREE && ph[1] != PH_FREE) n_both_busy++;
   endfunction
 
@@ -1385,8 +1373,9 @@ module tb_reloc;
              n_return_way, n_return_drop, n_return_wb);
     $display("PLACE_ANY %0d, home replays %0d, drops %0d, wraps %0d, group crossings %0d",
              n_place_any, n_home_replay, n_drop, n_search_wrap, n_group_cross);
-    $display("resets %0d, longest own time of a move %0d cycles, %0d cycles in all", n_resets,
-             longest_own, cycle);
+    $display("resets %0d, longest move %0d cycles, longest time owed by the unit in a move %0d",
+             n_resets, longest_move, longest_own);
+    $display("%0d cycles in all", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
