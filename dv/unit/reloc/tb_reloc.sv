@@ -1084,6 +1084,9 @@ module tb_reloc;
       while (take_q.size() > 1 && waited < 5000) begin
         cycles(1);
         waited++;
+
+        // a relocation may wait on a sparse bitmap, so a set is freed now and then
+        if (waited % 500 == 0) queue_bit(rand_range(0, LLC_SETS - 1), 1'b1);
       end
       if (waited == 5000) wait_idle(0, phase);
       queue_take(chance(percent_reloc) ? MOVE_RELOCATE : MOVE_RETURN, chance(p_dirty), -1, -1);
