@@ -244,3 +244,12 @@ Ports
    * - ``idle_o``
      - out
      - no slot is busy
+
+Verification
+------------
+
+The unit testbench (``dv/unit/reloc``) runs ``sol_reloc`` with 256 sets in four groups on seeds 1 and 2 (``make unit-reloc``) and at full size on seed 3 (``make unit-reloc_full``). A model of the tag pipeline grants the move operations after a random delay and answers each with a result at least six cycles later. Placements replay at random or for a forced number of tries, home placements find no way or are cancelled, and pointer operations replay now and then. Hand-overs go only to free slots and relocations only to the first slot, each followed by its two data beats three and four cycles later, and some returns are handed over for a drop. Tracker results and data beats for other destinations are mixed in, the write port withholds its ready at random, and bitmap updates arrive at random.
+
+A reference model keeps the bitmap and the search pointer and checks each placement target against the search order (the rest of the pointer's group, the start of that group, then the following groups), allowing for bits that changed while the search ran. It follows each slot through its sequence and checks every operation field by field, the placement mode against ``reloc_limit`` as sampled at the hand-over, every write, writeback beat and release with its data and poison, and the location records, lines, free bits and ``idle_o`` in every cycle. It also checks the handshakes and bounds the cycles a slot spends of its own on each move.
+
+Directed phases cover an empty bitmap, a bitmap holding only the home set, single bits around the pointer, a few bits across groups, the search limit at 0, 1, 3 and 15 with a register change during a move, sixty replays in a row, returns to a full home set with clean and dirty lines, both slots busy while grants are withheld, and resets in the middle of moves followed by a check that an untouched bit reads as set. The testbench prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed and ``+trace`` prints every event at the ports. The three runs pass.
