@@ -166,6 +166,21 @@ Errors during a move
 
 A beat with an uncorrectable data error is read into the slot poisoned and logged by the data array, and written to the target with its poison, so the error is never returned silently and nothing else is lost. A single-bit error is corrected on the read. An uncorrectable tag at the target of a placement quarantines that way, which is then no candidate. A take that finds (R, t) quarantined moves the line as step 3 of the return describes. The quarantined way stays until invalidated by set and way.
 
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``sol_reloc.sv``
+     - slots, search turns, write port and writeback port sharing between the slots
+   * - ``sol_reloc_bitmap.sv``
+     - bitmap and group level in flops, the two search stages and the pointer
+   * - ``sol_reloc_slot.sv``
+     - one slot: its state, line, beats, operations, writes and location record
+
 Slot timing at the ports
 ------------------------
 
