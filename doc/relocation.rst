@@ -26,9 +26,9 @@ The inclusion policy is a field of the active configuration (``cfg_t.incl``). It
      - as classic
      - dropped from the LLC, written back when dirty, its directory entry kept with ``llc_absent`` set
 
-A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. A miss whose set has no allowed way replays. Placements keep at least one way of every partition's mask free of relocated lines in every set (see the relocation sequence), so such a replay lasts only while ways are locked.
+A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. A miss whose set has no allowed way replays.
 
-In the relocating policy a victim with holders is chosen only when every allowed way is held, so replacement never takes a held line while another way qualifies. A victim whose directory entry is quarantined is never chosen, because its holders are unknown. The tag pipeline checks this with a concurrent assertion. The new line needs a directory entry of its own, because the victim keeps its entry. It takes a free entry or, when the directory set is full, returns a directory victim as usual, and the miss replays after the directory victim has been released. When the directory set is full and no slot is free, the result is ``RES_DIR_VICTIM``. A directory victim whose line is the chosen LLC victim is therefore back-invalidated first, and the replayed miss then finds the line without holders (design-review finding R3).
+In the relocating policy a victim with holders is chosen only when every allowed way is held, so replacement never takes a held line while another way qualifies. The tag pipeline checks this with a concurrent assertion. The new line needs a directory entry of its own, because the victim keeps its entry. It takes a free entry or, when the directory set is full, returns a directory victim as usual, and the miss replays after the directory victim has been released. A directory victim whose line is the chosen LLC victim is therefore back-invalidated first, and the replayed miss then finds the line without holders (design-review finding R3).
 
 Relocating mode never back-invalidates a line because of LLC replacement, so the inclusion-victim counter stays at zero. Back-invalidations caused by directory replacement are directory victims and are counted as such.
 
@@ -39,16 +39,12 @@ Relocation bitmap
 
 The tag pipeline recomputes the bit of a set from the row it writes, in the cycle of every row write, and sends it to ``sol_reloc`` (``bit_valid``, ``bit_set``, ``bit_value``). Since every tag change passes through that write, the bitmap is exact for the active retired mask. After reset every bit is one, which matches the invalid rows written by initialization. A change of the retired mask at a commit can leave bits set that no longer hold. This is safe, because the bitmap is only a hint and the placement operation decides on the row itself.
 
-A search takes two cycles. The first finds the first group at or after a rotating pointer whose bit is set, wrapping around, and the second finds the first set of that group at or after the pointer whose bit is set, wrapping within the group, the victim's home set excluded. The pointer then moves to the set after the one found, or after the searched group when nothing was found, so a failed search never repeats itself. One search starts per cycle in the slice, and the slots take turns.
-
-The first stage reads the group bits and the second stage the set bits, each as left by the updates of the cycles before it, so an update in the cycle of a stage is not seen by that stage. The pointer that a search starts from is the one left by the search before it, also when the two run back to back. When no group bit is set, the search fails and the pointer stays. A slot whose search fails searches again. A failed search is not a failed placement and does not count towards ``reloc_limit``.
+A search takes two cycles. The first finds the first group at or after a rotating pointer whose bit is set, and the second finds the first set of that group at or after the pointer whose bit is set, the victim's home set excluded. The pointer then moves to the set after the one found. One search runs per cycle in the slice, and the slots take turns.
 
 Slots
 -----
 
-A slot holds one line on the move: the line, its home set, its partition, its dirty bit, its two data beats with their poison bits, and its progress. There are two slots per slice (``RELOC_SLOTS``). The last slot never takes a relocation. Returns always finish, so a tracker that waits for a slot to return a line always gets one, and slots and trackers cannot wait on each other in a cycle.
-
-A slot is claimed by the tag pipeline in the decision stage of the operation that hands it a line and is loaded in the cycle the result leaves the pipeline. The pipeline never hands a line to a slot that is free only in its own view, and a claim whose operation is cancelled on the line compare is dropped. An operation that needs a slot when none is free writes nothing and returns ``RES_REPLAY``. A slot that frees, or that drops its location record, counts as a release for trackers waiting to replay, as a freed tracker does.
+A slot holds one line on the move: the line, its home set, its partition, its dirty bit, its two data beats with their poison bits, and its progress. There are two slots per slice (``RELOC_SLOTS``). A slot is claimed by the tag pipeline in the decision stage of the operation that hands it a line and is loaded in the cycle the result leaves the pipeline. The pipeline never hands a line to a slot that is free only in its own view. An operation that needs a slot when none is free writes nothing and returns ``RES_REPLAY``.
 
 A slot takes a line in one of two ways.
 
@@ -72,10 +68,10 @@ Victim V lives in home set H, way v, and is held by cores. Its directory entry i
 
 1. The read miss writes its own tag into (H, v), reads V's beats into the slot and hands the slot V's line, H, V's partition, V's dirty bit from its tag, and e. The slot holds V's line and a lock on entry e from this cycle on.
 2. The slot searches the bitmap for a set R other than H and issues ``TP_MOVE_PLACE`` on R.
-3. The placement chooses way t of R: an invalid way first, else a valid way without holders by the replacement policy, among the ways of R that are not retired, not quarantined, not locked, not relocated, and in V's partition mask. A way is also refused when taking it would leave some partition with no way of its mask in R that is neither relocated nor retired (partitions whose mask is wholly retired excepted), so every partition keeps a victim in every set. If R has no candidate, the placement returns ``RES_REPLAY`` and the slot searches again. After ``reloc_limit`` failed placements within the mask (a value of zero counts as one), the placement accepts any way of R that meets every other condition (design-review case S4), and the slot keeps searching in this way until a placement succeeds. Every ``RES_REPLAY`` counts as a failure, whether for lack of a way, for locks or for a cancel. ``reloc_limit`` is sampled when the slot takes the line. A failed search, an empty bitmap or a set whose candidates are all locked only delays the move.
+3. The placement chooses way t of R: an invalid way first, else a valid way without holders by the replacement policy, among the ways of R that are not retired, not quarantined, not locked, not relocated, and in V's partition mask. If R has none, the slot searches again. After ``reloc_limit`` sets without success within the mask (at least one), the placement accepts any way of R that meets every other condition (design-review case S4), and the slot keeps searching in this way until a placement succeeds. A failed search, an empty bitmap or a set whose candidates are all locked only delays the move.
 4. The placement writes V's tag into (R, t) with ``relocated`` and ``priv`` set, ``dirty`` clear and ``home`` = H. The line that was in (R, t) leaves the LLC as an ordinary victim without holders: dropped when clean, read into a writeback entry when dirty, after the line compare. The slot holds a lock on (R, t) from this result on.
 5. The slot writes both beats into (R, t) and waits until the data array has accepted them.
-6. The slot issues ``TP_MOVE_POINTER`` on H, which sets ``ptr_valid``, ``ptr_set`` = R, ``ptr_way`` = t and ``reloc_dirty`` = V's dirty bit in entry e. The relocation counter counts at this result. Entry e is locked and V's line is held by the slot, so the pointer operation always finds e valid for V. An entry found quarantined at this point is a double fault that is logged and left as it is (see the known issues).
+6. The slot issues ``TP_MOVE_POINTER`` on H, which sets ``ptr_valid``, ``ptr_set`` = R, ``ptr_way`` = t and ``reloc_dirty`` = V's dirty bit in entry e. The relocation counter counts at this result.
 7. The slot releases its line and its locks in the cycle it sees that result and is free from the next cycle.
 
 Between steps 1 and 6 V can be reached neither from H nor through a pointer, but every request for V waits for the slot on the line compare, and entry e and way t are locked, so no request ever finds the line in two places or in none.
@@ -87,16 +83,16 @@ A relocated line V at (R, t) whose last holder leaves is returned by the tracker
 
 1. A ``TP_EVICT``, ``TP_WRITEBACK`` or ``TP_DIR_RELEASE`` that frees an entry with ``ptr_valid`` clears the entry and returns ``ret_valid`` with the location (R, t) in ``data_set`` and ``way`` and the final dirty bit (``reloc_dirty``, or set by a WriteBack or a dirty release).
 2. The tracker writes its dirty data, if it has any, into (R, t) and waits until the data array has accepted it. It keeps V as its line (or secondary line) throughout (design-review finding R4).
-3. The tracker issues ``TP_MOVE_TAKE`` on R with V's line, t and the dirty bit. The take invalidates (R, t), reads both beats into a slot and hands the slot V's line, home set, partition (from the tag) and dirty bit. Way t holding anything but V relocated is a design fault, and an assertion flags it. A take that finds (R, t) quarantined still moves the line, because the pointer is the authority for its location, but hands it over with ``PLACE_DROP`` so that the corrupt partition field is never used. The tracker gives up the line in the cycle of that result and the slot holds it from the same cycle. A take that finds no free slot replays.
-4. The slot issues ``TP_MOVE_PLACE`` on H in home mode (``PLACE_HOME``). It chooses a way by the rules of step 3 above within V's partition mask, never outside it, and writes V's tag there with ``relocated`` and ``priv`` clear and ``dirty`` as carried. The slot writes both beats into that way, holding a lock on it until the data array has accepted them, and frees.
-5. When H has no such way, the placement returns ``RES_DONE`` without a way and writes nothing to H, and when V is dirty it allocates a writeback entry (``vic_wb``). The slot writes both beats into the entry and releases it, and the line is then covered by the memory lines. A clean V is dropped. A home placement that returns ``RES_REPLAY`` (a cancel on the line compare) is issued again as ``PLACE_DROP``, which only allocates the writeback entry of a dirty line and never touches the row, so a return ends after at most two operations.
+3. The tracker issues ``TP_MOVE_TAKE`` on R with V's line, t and the dirty bit. The take checks that (R, t) holds V relocated, invalidates it, reads both beats into a slot and hands the slot V's line, home set, partition (from the tag) and dirty bit. The tracker gives up the line in the cycle of that result and the slot holds it from the same cycle. A take that finds no free slot replays.
+4. The slot issues ``TP_MOVE_PLACE`` on H in home mode. It chooses a way by the rules of step 3 above within V's partition mask, never outside it, and writes V's tag there with ``relocated`` and ``priv`` clear and ``dirty`` as carried. The slot writes both beats into that way, holding a lock on it until the data array has accepted them, and frees.
+5. When H has no such way, the placement writes nothing to H and, when V is dirty, allocates a writeback entry. The slot writes both beats into the entry and releases it, and the line is then covered by the memory lines. A clean V is dropped.
 
-A return is never counted as a relocation.
+A return places the line in exactly one try. It is never counted as a relocation.
 
 Tag pipeline operations
 -----------------------
 
-The three move operations are granted ahead of every tracker operation. They obey the same row and bank spacing rules as every operation. A placement and a take also obey the data-return spacing of ``TP_READ``, and a placement reserves a writeback entry at issue like a read. A pointer operation reads no data.
+The three move operations are granted ahead of every tracker operation. They obey the same row, bank and data-return spacing rules as ``TP_READ``, and a placement reserves a writeback entry at issue like a read.
 
 .. list-table::
    :header-rows: 1
@@ -108,7 +104,7 @@ The three move operations are granted ahead of every tracker operation. They obe
    * - ``TP_MOVE_PLACE``
      - target set (``op.set``)
      - tag row: V's tag into the chosen way, replacement state updated, the occupant evicted
-     - ``RES_DONE`` with the way (``way_valid``), ``RES_DONE`` without a way and with ``vic_wb`` for a home or drop placement of a dirty line, or ``RES_REPLAY`` when a relocation finds no way or the operation is cancelled
+     - ``RES_DONE`` with the way, or ``RES_REPLAY`` when no way qualifies (the slot then searches again)
    * - ``TP_MOVE_POINTER``
      - home set of the line
      - directory row: pointer and ``reloc_dirty`` of entry ``op.dir_way``
@@ -123,7 +119,7 @@ Results carry their source (a tracker or a slot) and its index, so the slots and
 Requests to relocated lines
 ---------------------------
 
-A lookup never matches a tag with ``relocated`` set. A request whose directory entry has ``ptr_valid`` is served as a hit at (``ptr_set``, ``ptr_way``): the data read goes there, and the result gives that location in ``data_set`` and ``way``. The check stage tests the write wait of the pointer's sub-bank (``data_wr_wait_i``), not the home bank's, and replays the operation while it is set, so hits through pointers cannot starve a write. Every grant, snoop and directory change is that of an ordinary hit. Dirty snoop data and WriteBack data are written at that location, and where an ordinary hit would set the LLC ``dirty`` bit the operation sets ``reloc_dirty`` instead, because the tag row of R is not part of the operation. A pointer hit takes the same pipeline as any hit, so its first data beat keeps the hit latency of the chapter on the interface.
+A lookup never matches a tag with ``relocated`` set. A request whose directory entry has ``ptr_valid`` is served as a hit at (``ptr_set``, ``ptr_way``): the data read goes there, and the result gives that location in ``data_set`` and ``way``. Every grant, snoop and directory change is that of an ordinary hit. Dirty snoop data and WriteBack data are written at that location, and where an ordinary hit would set the LLC ``dirty`` bit the operation sets ``reloc_dirty`` instead, because the tag row of R is not part of the operation. A pointer hit takes the same pipeline as any hit, so its first data beat keeps the hit latency of the chapter on the interface.
 
 Classic and non-inclusive policies after a switch can leave relocated lines in place. They stay reachable through their pointers and return home when their last holder leaves, in every policy.
 
@@ -135,11 +131,9 @@ A victim with holders is dropped from the LLC. When dirty it is read into a writ
 Locks and line compare
 ----------------------
 
-The tag pipeline merges the slot records (``loc_rec_t``) with the tracker records, so a locked entry or way is never a victim, a directory victim or a placement target.
+Each slot publishes one location record (``loc_rec_t``): entry e of H from the hand-over of a relocation to its pointer result, and the chosen way from a placement result until its beats are accepted. The tag pipeline merges them with the tracker records, so a locked entry or way is never a victim, a directory victim or a placement target.
 
-Each slot publishes one location record from the hand-over of a relocation until its pointer result, for entry e, and from a placement result until its beats are accepted, for the placed way. The lock on the placed way ends when the beats are accepted.
-
-Each busy slot publishes its line from the cycle of the hand-over. The slot lines join the memory lines of the tracker unit, so a new request, a released waiter's recheck and the victim compare all see them, and a request for such a line waits as it does for a line of the writeback buffer. A hand-over to a slot (step 1 of a relocation, step 3 of a return) happens in the cycle the result is seen, so the request allocated in that cycle compares with the result's ``vic_line``. A relocating miss returns ``rel_valid`` with ``vic_line`` = V and ``vic_valid`` clear, so no snoop and no inclusion-victim event follow, and that compare uses ``vic_valid`` or ``rel_valid``. A take returns its line in ``vic_line`` the same way.
+Each busy slot publishes its line. A new request for that line waits as it does for a line of the writeback buffer, and a victim or directory victim whose line is in a slot cancels its operation on the line compare. A hand-over to a slot, in step 1 of either sequence, happens in the cycle the result is seen, so the request allocated in that cycle compares with the result's ``vic_line`` as for an inclusion victim.
 
 Counters and events
 -------------------
@@ -156,63 +150,10 @@ Counters and events
    * - directory victims
      - every directory entry taken from holders to make room, in every policy
 
-Slots and configuration
------------------------
-
-A commit does not wait for the slots. Each placement uses the configuration that is active when it issues, so a move that spans a commit follows the new masks from its next placement on. The slot writes and the tracker writes share the data array's write port through a round-robin choice in the slice, and the same holds for the writeback beats and releases into ``sol_mem``.
-
 Errors during a move
 --------------------
 
-A beat with an uncorrectable data error is read into the slot poisoned and logged by the data array, and written to the target with its poison, so the error is never returned silently and nothing else is lost. A single-bit error is corrected on the read. An uncorrectable tag at the target of a placement quarantines that way, which is then no candidate. A take that finds (R, t) quarantined moves the line as step 3 of the return describes. The quarantined way stays until invalidated by set and way.
-
-Files
------
-
-.. list-table::
-   :header-rows: 1
-
-   * - file
-     - contents
-   * - ``sol_reloc.sv``
-     - slots, search turns, write port and writeback port sharing between the slots
-   * - ``sol_reloc_bitmap.sv``
-     - bitmap and group level in flops, the two search stages and the pointer
-   * - ``sol_reloc_slot.sv``
-     - one slot: its state, line, beats, operations, writes and location record
-
-Slot timing at the ports
-------------------------
-
-A slot starts its search (relocation) or its placement (return) once both beats of its line have arrived. ``slot_free_o``, ``loc_o`` and ``lines_o`` come from registers. They change in the cycle after the hand-over, the result or the accepted write that changes them, and ``idle_o`` is the AND of ``slot_free_o``. A half of a location record or line that is not valid reads as zero.
-
-A slot raises ``op_valid_o`` and keeps the operation stable until ``op_grant_i``, and drops it in the next cycle. It takes a result when ``res_i.src`` is ``SRC_SLOT`` and ``res_i.tracker`` is its index, and a beat when ``data_rsp_i.dest`` is ``DEST_RELOC`` and ``dest_id`` is its index. The slot's operations carry these fields, and every other field is zero.
-
-.. list-table::
-   :header-rows: 1
-
-   * - field
-     - ``TP_MOVE_PLACE``
-     - ``TP_MOVE_POINTER``
-   * - ``src``, ``tracker``
-     - ``SRC_SLOT``, slot index
-     - ``SRC_SLOT``, slot index
-   * - ``line``, ``part``, ``dirty``, ``dir_way``
-     - as handed over
-     - as handed over
-   * - ``set``
-     - R from the search, or H
-     - R
-   * - ``way``, ``way_valid``
-     - zero
-     - t, one
-   * - ``place``
-     - ``PLACE_MASK``, ``PLACE_ANY``, ``PLACE_HOME`` or ``PLACE_DROP``
-     - zero
-
-A take that finds (R, t) quarantined sets ``reloc_take_t.drop``, and the slot's first placement is then ``PLACE_DROP``. A pointer operation that returns ``RES_REPLAY`` is issued again.
-
-The data writes go out as beat 0 and then beat 1, each held with its payload until ``wr_ready_i``. The writeback beats of a return to memory are pulses on ``wbdata_valid_o`` (beat 0, then beat 1), and the release with ``drop`` clear follows in a later cycle. When both slots want the write port, or both want to send a writeback beat or release, they take turns.
+A beat with an uncorrectable data error is read into the slot poisoned and logged by the data array, and written to the target with its poison, so the error is never returned silently and nothing else is lost. A single-bit error is corrected on the read. An uncorrectable tag at the target of a placement quarantines that way, which is then no candidate. A take that finds (R, t) quarantined still moves the line, because the pointer is the authority for its location. The quarantined way stays until invalidated by set and way.
 
 Ports
 -----

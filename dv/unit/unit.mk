@@ -4,10 +4,6 @@ UNITS            ?= common csr ingress tagpipe slice mem data reloc reloc_full
 UNIT_SEEDS_common = 1 7
 UNIT_SEEDS_csr    = 1 9
 UNIT_SEEDS_tagpipe = 1 2
-UNIT_SEEDS_reloc  = 1 2
-UNIT_FILE_reloc_full = dv/unit/reloc/tb_reloc_full.f
-UNIT_TOP_reloc_full = tb_reloc
-UNIT_SEEDS_reloc_full = 3
 UNIT_SEEDS_slice  = 1 2 3 4
 UNIT_SEEDS_ingress = 1 2
 UNIT_EXTRA_ingress = --output-split-cfuncs 3000 dv/unit/ingress/tb_ingress.vlt
@@ -19,6 +15,10 @@ UNIT_TOP_data     = tb_sol_data
 UNIT_SEEDS_data   = 1 6
 UNIT_EXTRA_csr    = -CFLAGS -I$(CURDIR)/sw/include
 UNIT_EXTRA_data   = dv/unit/mem/tb_data.vlt
+UNIT_SEEDS_reloc  = 1 2
+UNIT_FILE_reloc_full = dv/unit/reloc/tb_reloc_full.f
+UNIT_TOP_reloc_full = tb_reloc
+UNIT_SEEDS_reloc_full = 3
 # the runs of most units take seconds, so their C++ is compiled without optimisation
 UNIT_OPT          = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 UNIT_OPT_slice    = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
