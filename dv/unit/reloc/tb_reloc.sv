@@ -1,4 +1,4 @@
-// The models index with int and hand whole records to helpers that read a few fields of them.
+// the models index with int and hand whole records to helpers that read a few fields of them
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_reloc;
 
@@ -381,8 +381,8 @@ module tb_reloc;
     return line;
   endfunction
 
-  // A take is claimed two cycles ahead, as the pipeline claims a slot at the decision of the
-  // operation that hands it over. Takes stay two cycles apart because both read the array.
+  // a take is claimed two cycles ahead, as the pipeline claims a slot at the decision of the
+  // operation that hands it over, and takes stay two cycles apart because both read the array
   function automatic void try_claim();
     int          at;
     int          slot;
@@ -544,8 +544,9 @@ module tb_reloc;
     stall[slot] = 0;
   endfunction
 
-  // Search order from the pointer: the rest of its group, the start of its group, then the
-  // following groups whole. Failed searches move the pointer unseen, but only along this order.
+  // the search order runs from the pointer to the end of its group, wraps to the start of that
+  // group and then takes the following groups whole, and failed searches move the pointer only
+  // along it
   function automatic int search_order(int pointer, int step);
     int first;
     int offset;
@@ -595,7 +596,7 @@ module tb_reloc;
 
   function automatic string op_text(tp_op_t shown);
     return $sformatf(
-        "%s place %s src %0d index %0d line %h part %0d dirty %0d set %0d way %0d/%0d entry %0d rest %h",
+        "%s %s src %0d index %0d line %h part %0d dirty %0d set %0d way %0d/%0d entry %0d rest %h",
         shown.op.name(),
         shown.place.name(),
         shown.src,
@@ -859,7 +860,7 @@ module tb_reloc;
     end
   endfunction
 
-  // lines, location records, free slots and idle, all registered on the events of the cycle before
+  // lines, records, free slots and idle, registered on the events of the cycle before
   function automatic void check_state();
     bit any_busy;
     any_busy = 1'b0;
