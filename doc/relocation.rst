@@ -208,4 +208,4 @@ The unit testbench (``dv/unit/reloc``) runs ``sol_reloc`` with 256 sets in four 
 
 A reference model keeps the bitmap and the search pointer and checks each placement target against the search order (the rest of the pointer's group, the start of that group, then the following groups), allowing for bits that changed while the search ran. It follows each slot through its sequence and checks every operation field by field, the placement mode against ``reloc_limit`` as sampled at the hand-over, every write, writeback beat and release with its data and poison, and the location records, lines, free bits and ``idle_o`` in every cycle. It also checks the handshakes and bounds the cycles a slot spends of its own on each move.
 
-Directed phases cover an empty bitmap, a bitmap holding only the home set, single bits around the pointer, a few bits across groups, the search limit at 0, 1, 3 and 15 with a register change during a move, sixty replays in a row, returns to a full home set with clean and dirty lines, both slots busy while grants are withheld, and resets in the middle of moves followed by a check that an untouched bit reads as set. The testbench prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed and ``+trace`` prints every event at the ports. The three runs pass.
+Directed phases cover an empty bitmap, a bitmap holding only the home set, single bits around the pointer, a few bits across groups, the search limit at 0, 1, 3 and 15 with a register change during a move, sixty replays in a row, returns to a full home set with clean and dirty lines, both slots busy while grants are withheld, and resets in the middle of moves followed by a check that an untouched bit reads as set. The testbench prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed, ``+trace`` prints every event at the ports, and ``+dump`` prints every valid output in each cycle, so that two runs can be compared line by line. The three runs pass.

@@ -101,6 +101,7 @@ module tb_reloc;
   int unsigned seed;
   int          cycle;
   bit          trace;
+  bit          dump;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -1002,7 +1003,14 @@ module tb_reloc;
              lines[0].valid);
   endfunction
 
+  // +dump prints every output whose valid is set, to compare two runs line by line
   always @(negedge clk) begin
+    if (dump) begin
+      $display("%0d: %b %b %h %h %b %h %b %h %b %h %h %h %b", cycle, slot_free, op_valid,
+               op_valid[1] ? op[1] : '0, op_valid[0] ? op[0] : '0, wr_valid, wr_valid ? wr : '0,
+               wbdata_valid, wbdata_valid ? wbdata : '0, wb_release_valid,
+               wb_release_valid ? wb_release : '0, loc, lines, idle);
+    end
     if (trace && rst_n) trace_cycle();
     if (!rst_n) begin
       check_reset();
@@ -1322,6 +1330,7 @@ module tb_reloc;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    dump  = $test$plusargs("dump");
     $display("seed %0d, %0d sets in %0d groups", seed, LLC_SETS, GROUPS);
     void'($urandom(seed));
     cycle = 0;
