@@ -50,24 +50,36 @@ module sol_reloc_bitmap
     return '1 << index;
   endfunction
 
+  // Lowest set bit, through a prefix OR and an OR tree per index bit, which keeps the
+  // 64-bit pick at six levels where a priority chain would take 64.
   function automatic offset_t row_first(row_t row);
+    row_t    below;
+    row_t    lowest;
     offset_t first;
-    first = '0;
-    for (int index = GROUP_SETS - 1; index >= 0; index--) begin
-      if (row[index]) begin
-        first = offset_t'(index);
-      end
+    below = row << 1;
+    for (int step = 1; step < GROUP_SETS; step *= 2) begin
+      below |= below << step;
+    end
+    lowest = row & ~below;
+    first  = '0;
+    for (int index = 0; index < GROUP_SETS; index++) begin
+      first |= lowest[index] ? offset_t'(index) : '0;
     end
     return first;
   endfunction
 
   function automatic group_t group_first(group_vec_t groups);
-    group_t first;
-    first = '0;
-    for (int index = GROUPS - 1; index >= 0; index--) begin
-      if (groups[index]) begin
-        first = group_t'(index);
-      end
+    group_vec_t below;
+    group_vec_t lowest;
+    group_t     first;
+    below = groups << 1;
+    for (int step = 1; step < GROUPS; step *= 2) begin
+      below |= below << step;
+    end
+    lowest = groups & ~below;
+    first  = '0;
+    for (int index = 0; index < GROUPS; index++) begin
+      first |= lowest[index] ? group_t'(index) : '0;
     end
     return first;
   endfunction
@@ -179,7 +191,11 @@ module sol_reloc_bitmap
   assign row_upper = row_avail & row_start;
   assign row_pick = row_first(|row_upper ? row_upper : row_avail);
   assign found = stage_hit_q && |row_avail;
-  assign found_last = row_pick == offset_t'(GROUP_SETS - 1);
+
+  // The late group choice of the next search needs only whether the pick is the group's last
+  // set, which is taken from the candidates directly instead of through the pick.
+  assign found_last = |row_upper ? row_upper == row_t'(1) << (GROUP_SETS - 1) :
+      row_avail == row_t'(1) << (GROUP_SETS - 1);
   assign found_set = group_set(stage_group_q, row_pick);
   assign next_group = GROUPS > 1 ? stage_group_q + 1'b1 : '0;
 
