@@ -184,7 +184,7 @@ Files
 Slot timing at the ports
 ------------------------
 
-A slot starts its search (relocation) or its placement (return) once both beats of its line have arrived. ``slot_free_o``, ``loc_o`` and ``lines_o`` come from registers. They change in the cycle after the hand-over, the result or the accepted write that changes them, and ``idle_o`` is the AND of ``slot_free_o``. A half of a location record or line that is not valid reads as zero.
+A slot starts its search (relocation) or its placement (return) once both beats of its line have arrived. ``slot_free_o``, ``loc_o`` and ``lines_o`` come from registers. They change in the cycle after the hand-over, the result or the accepted write that changes them, so the tag pipeline and the tracker unit cover the line and the locks in the cycle of a hand-over or a placement result from the result itself (``vic_line``, the take's entry, ``data_set`` and ``way``). ``idle_o`` is the AND of ``slot_free_o``. A half of a location record or line that is not valid reads as zero.
 
 A slot raises ``op_valid_o`` and keeps the operation stable until ``op_grant_i``, and drops it in the next cycle. It takes a result when ``res_i.src`` is ``SRC_SLOT`` and ``res_i.tracker`` is its index, and a beat when ``data_rsp_i.dest`` is ``DEST_RELOC`` and ``dest_id`` is its index. The slot's operations carry these fields, and every other field is zero.
 
