@@ -68,27 +68,29 @@ module sol_reloc_bitmap
     return first;
   endfunction
 
-  function automatic group_t group_first(group_vec_t groups);
+  function automatic group_vec_t group_lowest(group_vec_t groups);
     group_vec_t below;
-    group_vec_t lowest;
-    group_t     first;
     below = groups << 1;
     for (int step = 1; step < GROUPS; step *= 2) begin
       below |= below << step;
     end
-    lowest = groups & ~below;
-    first  = '0;
-    for (int index = 0; index < GROUPS; index++) begin
-      first |= lowest[index] ? group_t'(index) : '0;
-    end
-    return first;
+    return groups & ~below;
   endfunction
 
-  // first group with its bit set at or after start, wrapping around
-  function automatic group_t group_pick(group_vec_t groups, group_t start);
+  function automatic group_t group_index(group_vec_t select);
+    group_t index;
+    index = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      index |= select[group] ? group_t'(group) : '0;
+    end
+    return index;
+  endfunction
+
+  // first group with its bit set at or after start, wrapping around, one-hot
+  function automatic group_vec_t group_pick(group_vec_t groups, group_t start);
     group_vec_t upper;
     upper = groups & groups_from(start);
-    return group_first(|upper ? upper : groups);
+    return group_lowest(|upper ? upper : groups);
   endfunction
 
   row_t       [GROUPS-1:0] bits_q;
@@ -99,16 +101,22 @@ module sol_reloc_bitmap
 
   group_t                  pointer_group;
   offset_t                 pointer_offset;
-  group_t                  pick_pointer;
-  group_t                  pick_same;
-  group_t                  pick_next;
-  group_t                  pick;
+  group_vec_t              pick_pointer;
+  group_vec_t              pick_same;
+  group_vec_t              pick_next;
+  group_t                  index_pointer;
+  group_t                  index_same;
+  group_t                  index_next;
+  logic                    move_on;
+  group_vec_t              pick;
+  group_t                  pick_index;
 
   logic                    stage_valid_q;
   slot_id_t                stage_slot_q;
   set_t                    stage_home_q;
   logic                    stage_hit_q;
   group_t                  stage_group_q;
+  group_vec_t              stage_select_q;
 
   row_t                    row;
   row_t                    row_start;
@@ -156,34 +164,49 @@ module sol_reloc_bitmap
   assign pick_pointer = group_pick(groups_q, pointer_group);
   assign pick_same = group_pick(groups_q, stage_group_q);
   assign pick_next = group_pick(groups_q, next_group);
+  assign index_pointer = group_index(pick_pointer);
+  assign index_same = group_index(pick_same);
+  assign index_next = group_index(pick_next);
+  assign move_on = !found || found_last;
 
   always_comb begin
     pick = pick_pointer;
+    pick_index = index_pointer;
     if (stage_valid_q && stage_hit_q) begin
-      pick = found && !found_last ? pick_same : pick_next;
+      pick = move_on ? pick_next : pick_same;
+      pick_index = move_on ? index_next : index_same;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
-      stage_slot_q  <= '0;
-      stage_home_q  <= '0;
-      stage_hit_q   <= 1'b0;
+      stage_slot_q <= '0;
+      stage_home_q <= '0;
+      stage_hit_q <= 1'b0;
       stage_group_q <= '0;
+      stage_select_q <= '0;
     end else begin
       stage_valid_q <= search_valid_i;
       if (search_valid_i) begin
-        stage_slot_q  <= search_slot_i;
-        stage_home_q  <= search_home_i;
-        stage_hit_q   <= |groups_q;
-        stage_group_q <= pick;
+        stage_slot_q <= search_slot_i;
+        stage_home_q <= search_home_i;
+        stage_hit_q <= |groups_q;
+        stage_group_q <= pick_index;
+        stage_select_q <= pick;
       end
     end
   end
 
   // second stage, set of the chosen group at or after the pointer, home set excluded
-  assign row = bits_q[stage_group_q];
+  // the group's row through a one-hot select, which keeps the 4,096-bit mux shallow
+  always_comb begin
+    row = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      row |= stage_select_q[group] ? bits_q[group] : '0;
+    end
+  end
+
   assign row_start = stage_group_q == pointer_group ? row_from(pointer_offset) : '1;
   assign home_in_group = set_group(stage_home_q) == stage_group_q;
   assign row_home = home_in_group ? row_t'(1) << stage_home_q[OFFSET_W-1:0] : '0;
@@ -241,6 +264,10 @@ module sol_reloc_bitmap
   `SOL_ASSERT(pointer_after_group,
               stage_valid_q && stage_hit_q && !found |=> pointer_q[OFFSET_W-1:0] == '0, clk_i,
               rst_ni)
+
+  `SOL_ASSERT(select_matches_group,
+              stage_valid_q && stage_hit_q |-> stage_select_q == group_vec_t'(1) << stage_group_q,
+              clk_i, rst_ni)
 
   for (genvar group = 0; group < GROUPS; group++) begin : gen_group_check
     `SOL_ASSERT(group_level_exact, groups_q[group] == |bits_q[group], clk_i, rst_ni)
