@@ -126,7 +126,9 @@ module sol_reloc_bitmap
   row_t                    row_upper;
   offset_t                 row_pick;
   logic                    found;
-  logic                    found_last;
+  logic                    upper_any;
+  logic                    upper_below_last;
+  logic                    avail_below_last;
   set_t                    found_set;
   group_t                  next_group;
 
@@ -167,7 +169,7 @@ module sol_reloc_bitmap
   assign index_pointer = group_index(pick_pointer);
   assign index_same = group_index(pick_same);
   assign index_next = group_index(pick_next);
-  assign move_on = !found || found_last;
+  assign move_on = upper_any ? !upper_below_last : !avail_below_last;
 
   always_comb begin
     pick = pick_pointer;
@@ -198,8 +200,7 @@ module sol_reloc_bitmap
     end
   end
 
-  // second stage, set of the chosen group at or after the pointer, home set excluded
-  // the group's row through a one-hot select, which keeps the 4,096-bit mux shallow
+  // second stage, the group's row through a one-hot select to keep the wide mux shallow
   always_comb begin
     row = '0;
     for (int group = 0; group < GROUPS; group++) begin
@@ -207,6 +208,7 @@ module sol_reloc_bitmap
     end
   end
 
+  // set at or after the pointer, wrapping, home set excluded
   assign row_start = stage_group_q == pointer_group ? row_from(pointer_offset) : '1;
   assign home_in_group = set_group(stage_home_q) == stage_group_q;
   assign row_home = home_in_group ? row_t'(1) << stage_home_q[OFFSET_W-1:0] : '0;
@@ -215,10 +217,11 @@ module sol_reloc_bitmap
   assign row_pick = row_first(|row_upper ? row_upper : row_avail);
   assign found = stage_hit_q && |row_avail;
 
-  // The late group choice of the next search needs only whether the pick is the group's last
-  // set, which is taken from the candidates directly instead of through the pick.
-  assign found_last = |row_upper ? row_upper == row_t'(1) << (GROUP_SETS - 1) :
-      row_avail == row_t'(1) << (GROUP_SETS - 1);
+  // The pointer leaves the group when nothing below its last set is a candidate. The late
+  // group choice of the next search takes this from the candidates, not from the pick.
+  assign upper_any = |row_upper;
+  assign upper_below_last = |row_upper[GROUP_SETS-2:0];
+  assign avail_below_last = |row_avail[GROUP_SETS-2:0];
   assign found_set = group_set(stage_group_q, row_pick);
   assign next_group = GROUPS > 1 ? stage_group_q + 1'b1 : '0;
 
