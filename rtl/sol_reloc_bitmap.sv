@@ -68,15 +68,6 @@ module sol_reloc_bitmap
     return first;
   endfunction
 
-  function automatic group_vec_t group_lowest(group_vec_t groups);
-    group_vec_t below;
-    below = groups << 1;
-    for (int step = 1; step < GROUPS; step *= 2) begin
-      below |= below << step;
-    end
-    return groups & ~below;
-  endfunction
-
   function automatic group_t group_index(group_vec_t select);
     group_t index;
     index = '0;
@@ -86,11 +77,19 @@ module sol_reloc_bitmap
     return index;
   endfunction
 
-  // first group with its bit set at or after start, wrapping around, one-hot
-  function automatic group_vec_t group_pick(group_vec_t groups, group_t start);
-    group_vec_t upper;
-    upper = groups & groups_from(start);
-    return group_lowest(|upper ? upper : groups);
+  // Groups at or above the first group with its bit set within the mask, wrapping around.
+  // Its lowest bit marks the pick, and the whole mask is where the next search starts.
+  function automatic group_vec_t group_reach(group_vec_t groups, group_vec_t mask);
+    group_vec_t reach;
+    reach = |(groups & mask) ? groups & mask : groups;
+    for (int step = 1; step < GROUPS; step *= 2) begin
+      reach |= reach << step;
+    end
+    return reach;
+  endfunction
+
+  function automatic group_vec_t reach_pick(group_vec_t reach);
+    return reach & ~(reach << 1);
   endfunction
 
   row_t       [GROUPS-1:0] bits_q;
@@ -101,6 +100,9 @@ module sol_reloc_bitmap
 
   group_t                  pointer_group;
   offset_t                 pointer_offset;
+  group_vec_t              reach_pointer;
+  group_vec_t              reach_same;
+  group_vec_t              reach_next;
   group_vec_t              pick_pointer;
   group_vec_t              pick_same;
   group_vec_t              pick_next;
@@ -109,6 +111,7 @@ module sol_reloc_bitmap
   group_t                  index_next;
   logic                    move_on;
   group_vec_t              pick;
+  group_vec_t              reach;
   group_t                  pick_index;
 
   logic                    stage_valid_q;
@@ -117,6 +120,7 @@ module sol_reloc_bitmap
   logic                    stage_hit_q;
   group_t                  stage_group_q;
   group_vec_t              stage_select_q;
+  group_vec_t              stage_reach_q;
 
   row_t                    row;
   row_t                    row_start;
@@ -160,12 +164,16 @@ module sol_reloc_bitmap
 
   // First stage, group at or after the pointer. A search in its second stage moves the
   // pointer at the end of this cycle, so the group is picked from each place the pointer
-  // can move to and chosen late, which lets a search start in every cycle.
+  // can move to and chosen late, which lets a search start in every cycle. The places
+  // come from the registered reach of that search, to keep decoders off the late path.
   assign pointer_group = set_group(pointer_q);
   assign pointer_offset = pointer_q[OFFSET_W-1:0];
-  assign pick_pointer = group_pick(groups_q, pointer_group);
-  assign pick_same = group_pick(groups_q, stage_group_q);
-  assign pick_next = group_pick(groups_q, next_group);
+  assign reach_pointer = group_reach(groups_q, groups_from(pointer_group));
+  assign reach_same = group_reach(groups_q, stage_reach_q);
+  assign reach_next = group_reach(groups_q, stage_reach_q << 1);
+  assign pick_pointer = reach_pick(reach_pointer);
+  assign pick_same = reach_pick(reach_same);
+  assign pick_next = reach_pick(reach_next);
   assign index_pointer = group_index(pick_pointer);
   assign index_same = group_index(pick_same);
   assign index_next = group_index(pick_next);
@@ -173,9 +181,11 @@ module sol_reloc_bitmap
 
   always_comb begin
     pick = pick_pointer;
+    reach = reach_pointer;
     pick_index = index_pointer;
     if (stage_valid_q && stage_hit_q) begin
       pick = move_on ? pick_next : pick_same;
+      reach = move_on ? reach_next : reach_same;
       pick_index = move_on ? index_next : index_same;
     end
   end
@@ -188,6 +198,7 @@ module sol_reloc_bitmap
       stage_hit_q <= 1'b0;
       stage_group_q <= '0;
       stage_select_q <= '0;
+      stage_reach_q <= '0;
     end else begin
       stage_valid_q <= search_valid_i;
       if (search_valid_i) begin
@@ -196,6 +207,7 @@ module sol_reloc_bitmap
         stage_hit_q <= |groups_q;
         stage_group_q <= pick_index;
         stage_select_q <= pick;
+        stage_reach_q <= reach;
       end
     end
   end
@@ -268,6 +280,10 @@ module sol_reloc_bitmap
               stage_valid_q && stage_hit_q && !found |=> pointer_q[OFFSET_W-1:0] == '0, clk_i,
               rst_ni)
 
+  `SOL_ASSERT(
+      reach_from_select,
+      stage_valid_q && stage_hit_q |-> (stage_reach_q & stage_select_q) != '0 && (stage_reach_q & (stage_select_q - 1'b1)) == '0,
+      clk_i, rst_ni)
   `SOL_ASSERT(select_matches_group,
               stage_valid_q && stage_hit_q |-> stage_select_q == group_vec_t'(1) << stage_group_q,
               clk_i, rst_ni)
