@@ -114,17 +114,17 @@ Findings
      - Miss A issues at cycle 4 and picks victim Y at 8. B, a hit on another line of the same set, issues at 6 and compares against A's forwarded row. At 9 the line compare cancels A, but B writes back the whole row with A's tag in Y's way, so Y is lost. Sets that share a directory row have the same exposure.
      - serious
      - Operations that share a tag row or a directory row issue at least three cycles apart, so a row is forwarded only after its operation has passed its line compare, and a cancelled operation forwards nothing.
-     - top-level test ``pipe_cancel_forward`` (seeds 1 and 2); tag pipeline unit test (forwarded-row assertion), and the pipeline model
+     - top-level test ``pipe_cancel_forward`` (seeds 1 and 2), whose monitor requires cancels followed within three cycles on the same set and on the paired directory set and checks that the follower takes nothing from the cancelled operation; tag pipeline unit test (forwarded-row assertion), and the pipeline model
    * - S2
      - A dirty victim waits for AW while its line is in neither a tracker nor the write table, so a read of it misses and returns old memory data.
      - serious
      - The writeback buffer's lines take part in the line compare from allocation until the write table takes over.
-     - top-level test ``s2_victim_reread``
+     - top-level test ``s2_victim_reread``, which fills the write table so that dirty victims wait for AW while other cores read them
    * - S3
      - After an uncorrectable directory error, a WriteBack from the real owner is discarded as stale, and a relocated dirty line loses its pointer, so old memory data is returned without poison.
      - serious
      - In a marked set a WriteBack also snoops its sender and keeps the data when it answers dirty. Before misses are served there, the tags are walked for relocated lines of the set and their pointers restored as dirty.
-     - not built yet (marked-set rebuild); listed as a known issue
+     - top-level test ``err_dir_marked_writeback`` for the owner's WriteBack, which the design keeps without the snoop because the LLC copy is still marked private. The snoop of the sender and the rebuild of relocated pointers are not built yet and are listed as a known issue
    * - S4
      - With partition masks, relocating mode finds no non-private way in the victim's mask within the search limit and back-invalidates, although the directory bounds private lines to half the slice.
      - serious

@@ -22,7 +22,7 @@ Features not built
    * - quarantine release
      - A quarantined tag entry can only be cleared by reset, because invalidation by set and way does not exist. Marked directory sets are also cleared only by reset.
    * - marked directory sets
-     - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3).
+     - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3). It is kept only while the LLC copy is still marked private, which ``err_dir_marked_writeback`` covers.
    * - coverage and formal
      - ``make coverage`` and ``make formal`` do not exist yet. They join once relocation and maintenance run at the top level.
 

@@ -37,7 +37,7 @@ Testbench
      - read and write tasks returning PSLVERR
    * - tests
      - ``dv/tests/sol_tests.sv``
-     - helpers and every test
+     - helpers, every test, and the monitor of tag pipeline cancels that is bound into each slice
    * - top
      - ``dv/tb/tb_top.sv``
      - instances, clock and reset, backdoor access, port checks during reset, test selection and the final line
@@ -127,6 +127,8 @@ At a quiesce point (all core models idle, no AXI transaction outstanding for 64 
 * the private bit of every valid LLC line is set exactly when a core holds the line.
 
 When the data array is copied as well, every line that no core holds in M must equal its latest value in the LLC, and in memory when the LLC copy is clean or absent. This is the check that no write was lost.
+
+The top level carries concurrent assertions at every core, AXI and APB port. Valid must stay high and the payload stable until ready, valid, ready and a valid payload must never be unknown, and the ports must stay quiet in reset and initialization as below. A failing assertion counts as a failed check.
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 
@@ -229,10 +231,13 @@ Directed tests set the mix and the backpressure they need and check their outcom
      - review case R2: 16 cores on 48 lines of two LLC sets that share a directory set, with many evictions, so victims are chosen from lines that other requests are about to look up
    * - ``pipe_cancel_forward``
      - 1, 2
-     - pipeline counterexample: hits and misses in bursts of 24 cycles on sets 2 and 10 of slice 6
+     - pipeline counterexample and review case S1: hits and misses in bursts of 24 cycles on sets 2 and 10 of slice 6. A monitor bound into the tag pipeline counts cancelled operations followed within three cycles by an operation on the same set and by one on the paired directory set, and the test fails unless both occur. The monitor also checks that the follower's lookup takes no forwarded row and no claimed way from the cancelled operation
    * - ``s2_victim_reread``
      - 1
-     - review case S2: dirty victims read again while their write waits for AW
+     - review case S2: with writes answered after 3,000 cycles, 80 reads push 64 dirty lines without holders out of four sets of slice 7. The first 48 writes fill the write table, the later victims wait in the writeback buffer for AW, and the test fails unless the table is full and some victim waits. Two other cores then read every waiting victim, which must return its stored value (two rounds)
+   * - ``err_dir_marked_writeback``
+     - 1
+     - review case S3: core 3 holds a line in M, its directory entry takes a double-bit error through the backdoor, and core 3 writes the line back. The error must be logged, and a later ReadShared of another core must return the stored value or poison, never the old data unmarked (four lines)
    * - ``race_writeback_second_snoop``
      - 1
      - protocol-model counterexample: a core holds its WriteBack back at the request channel while another core's ReadShared snoops it and takes the data. An Upgrade or a third core's ReadUnique then snoops it again, and the WriteBack is let go 0 to 44 cycles later (in the last twelve cases already during the first snoop). The second snoop is answered not held, the owner ends in I, and a fresh reader gets the stored value
@@ -301,8 +306,8 @@ These cases belong to parts that are not built yet and have no test of their own
 
    * - case
      - planned test
-   * - a WriteBack from the real owner in a directory set marked after an uncorrectable error, and a relocated dirty line whose pointer was in the lost entry (design-review case S3)
-     - ``err_dir_marked_writeback``, ``err_dir_marked_relocated``
+   * - a relocated dirty line whose pointer was in a directory entry lost to an uncorrectable error (design-review case S3)
+     - ``err_dir_marked_relocated``
    * - relocating mode with eight cores sharing a two-way partition, where the search within the mask fails and must continue outside it (S4); the inclusion-victim counter must stay zero
      - ``reloc_partition_full``
    * - a whole-cache clean under traffic while relocations move dirty lines behind the walker, and in non-inclusive mode with a modified LLC-absent line (S5)
@@ -402,5 +407,5 @@ Not covered
 * Use case 2 (reconfiguration under traffic) and use case 4 (isolation of a partition) are not tested. Commits are tested only while the block is idle.
 * Partition ids other than 0 are not sent by the core models.
 * A double-bit error during relocation, a directory victim whose line is relocated and the other corner cases of relocation are not tested.
-* A directory set marked after an uncorrectable error is tested with one ReadShared only, and a WriteBack in such a set is not tested.
+* A directory set marked after an uncorrectable error is tested with one ReadShared and with a WriteBack of the owner only.
 * The cover groups are sampled and their bins printed per test. No merged coverage figure is produced, and line and branch coverage of the RTL is not measured.

@@ -43,6 +43,11 @@ package sol_tests_pkg;
   localparam int unsigned IRQ_SNOOP_TIMEOUT = 3;
   localparam int unsigned IRQ_COMMIT = 4;
 
+  // tag pipeline cancels seen by the monitor bound into every slice
+  int unsigned pipe_cancels;
+  int unsigned pipe_cancel_same_set;
+  int unsigned pipe_cancel_dir_pair;
+
 
   class sol_tests;
     virtual sol_tb_if vif;
@@ -1218,6 +1223,12 @@ package sol_tests_pkg;
 
     // hits and misses in tight bursts on sets that share a directory row
     task test_pipe_cancel_forward();
+      int unsigned cancels;
+      int unsigned same_set;
+      int unsigned dir_pair;
+      cancels = pipe_cancels;
+      same_set = pipe_cancel_same_set;
+      dir_pair = pipe_cancel_dir_pair;
       quiet_settings();
       hot_set(6, 2, 18, 18);
       set_mix(45, 30, 25, 100, 6);
@@ -1230,35 +1241,123 @@ package sol_tests_pkg;
       end
       flush_all();
       quiesce_check("pipeline bursts, flushed", 1'b1);
+      $display("COVER pipe_cancel_forward cancels %0d, next on the same set %0d, on the paired set %0d",
+               pipe_cancels - cancels, pipe_cancel_same_set - same_set, pipe_cancel_dir_pair - dir_pair);
+      require(pipe_cancel_same_set > same_set,
+              "cancelled operation followed within three cycles by one on the same set");
+      require(pipe_cancel_dir_pair > dir_pair,
+              "cancelled operation followed within three cycles by one on the paired directory set");
     endtask
 
-    // a dirty victim on its way to memory while other cores read it again
+    // Dirty victims read again while they wait for AW. Writes are answered after 3,000 cycles,
+    // so the first 48 fill the write table and the later victims stay in the writeback buffer.
     task test_s2_victim_reread();
       line_t parked[$];
-      line_t fresh;
-      int unsigned slice;
-      int unsigned set;
-      slice = 7;
-      set = 13;
+      line_t waiting[$];
+      int unsigned sets[4];
+      int unsigned pending;
+      int unsigned core;
+      int way;
+      int dir_way;
+      longint unsigned start;
+      sets = '{1, 5, 9, 13};
       quiet_settings();
-      for (int unsigned round = 0; round < 6; round++) begin
+      for (int unsigned round = 0; round < 2; round++) begin
+        // sixteen dirty lines without holders in each of four sets of slice 7
         parked.delete();
-        for (int unsigned i = 0; i < LLC_WAYS; i++) begin
-          parked.push_back(make_line(slice, set, round * 64 + i, 21));
-          park_line(parked[i], 1'b1, i % NUM_CORES);
-        end
-        mem_ctl.ready_pct = 10;
-        fresh = make_line(slice, set, round * 64 + 40, 21);
-        core_ctl[0].push(CMD_READ_SHARED, fresh);
-        foreach (parked[i]) begin
-          core_ctl[1 + i % 15].push_wait(int'(round + i % 4));
-          core_ctl[1 + i % 15].push(CMD_LOAD, parked[i]);
+        for (int unsigned s = 0; s < 4; s++) begin
+          for (int unsigned i = 0; i < LLC_WAYS; i++) begin
+            parked.push_back(make_line(7, sets[s], round * 64 + i, 21));
+            core = (s * LLC_WAYS + i) % NUM_CORES;
+            core_ctl[core].push(CMD_STORE, parked[$]);
+            core_ctl[core].push(CMD_EVICT, parked[$]);
+          end
         end
         wait_idle();
-        mem_ctl.ready_pct = 100;
+
+        // fresh reads push them out
+        mem_ctl.wr_lat_min = 3000;
+        mem_ctl.wr_lat_max = 3000;
+        for (int unsigned s = 0; s < 4; s++) begin
+          for (int unsigned i = 0; i < 20; i++) begin
+            core_ctl[(s * 4 + i % 4) % NUM_CORES].push(CMD_LOAD, make_line(7, sets[s], round * 64 + 32 + i, 21));
+          end
+        end
+        start = cycle;
+        do begin
+          wait_cycles(50);
+          pending = 0;
+          foreach (parked[i]) if (write_pending(parked[i])) pending++;
+        end while (pending < TRACKERS && cycle - start < 2000);
+        wait_cycles(100);
+
+        // victims that left the LLC but have no write at the memory
+        snapshot(1'b0);
+        waiting.delete();
+        pending = 0;
+        foreach (parked[i]) begin
+          if (write_pending(parked[i])) pending++;
+          else if (arrays.find_way(parked[i]) < 0) waiting.push_back(parked[i]);
+        end
+        $display("COVER s2_victim_reread round %0d writes awaiting B %0d, victims awaiting AW %0d", round, pending,
+                 waiting.size());
+        require(pending == TRACKERS, $sformatf("round %0d: write table full", round));
+        require(waiting.size() > 0, $sformatf("round %0d: dirty victim waiting for AW", round));
+
+        // read them while they wait, from cores that never held them
+        foreach (waiting[i]) begin
+          check(mem_image.read_data(waiting[i]) != ref_model.latest(waiting[i]),
+                $sformatf("%s already in memory before its write", hex_line(waiting[i])));
+          core_ctl[(i % 2) * 8 + 7].push(CMD_LOAD, waiting[i]);
+        end
+        mem_ctl.wr_lat_min = 20;
+        mem_ctl.wr_lat_max = 40;
+        wait_idle();
+        foreach (waiting[i]) begin
+          core = (i % 2) * 8 + 7;
+          check(ref_state(core, waiting[i]) != MESI_I, $sformatf("%s not read again", hex_line(waiting[i])));
+          check(ref_model.latest(waiting[i]) != init_line(waiting[i]),
+                $sformatf("%s lost its stored value", hex_line(waiting[i])));
+          locate(waiting[i], way, dir_way);
+          if (way >= 0)
+            arrays.compare_words($sformatf("victim read again, round %0d", round), waiting[i],
+                                 arrays.llc_data(home_slice(waiting[i]), int'(line_set(waiting[i])), way));
+        end
         flush_all();
       end
       quiesce_check("dirty victims read again", 1'b1);
+    endtask
+
+    // A core holds a line in M, the line's directory entry takes a double-bit error, and the
+    // core then writes the line back. The data must come back, or come back poisoned with a log entry.
+    task test_err_dir_marked_writeback();
+      line_t l;
+      int dir_way;
+      int unsigned reader;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      quiet_settings();
+      for (int unsigned round = 0; round < 4; round++) begin
+        l = case_line(25);
+        reader = 5 + round;
+        do_cmd(3, CMD_STORE, l);
+        expect_state(3, l, MESI_M, "store before the directory error");
+        clear_error_log();
+        flip_dir(l, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(home_slice(l), int'(line_dir_set(l)), dir_way)] = 1'b1;
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+        ref_model.mark_bad(l, '1, 1'b1);
+        do_cmd(3, CMD_EVICT, l);
+        log_expect(ERR_DIR_UE, home_slice(l), "directory double-bit error before the WriteBack", info, set,
+                   logged);
+
+        // the scoreboard takes the stored value or poison, never old data without poison
+        do_cmd(reader, CMD_READ_SHARED, l);
+        check(ref_state(reader, l) != MESI_I, $sformatf("round %0d: %s not read", round, hex_line(l)));
+        do_cmd(reader, CMD_EVICT, l);
+      end
+      quiesce_check("WriteBack in a marked directory set", 1'b1);
     endtask
 
     // protocol model counterexamples
@@ -1607,6 +1706,7 @@ package sol_tests_pkg;
         "r2_victim_race": test_r2_victim_race();
         "pipe_cancel_forward": test_pipe_cancel_forward();
         "s2_victim_reread": test_s2_victim_reread();
+        "err_dir_marked_writeback": test_err_dir_marked_writeback();
         "race_writeback_second_snoop": test_race_writeback_second_snoop();
         "race_fill_behind_writeback": test_race_fill_behind_writeback();
         "race_directory_row_back_to_back": test_race_directory_row_back_to_back();
@@ -1621,3 +1721,92 @@ package sol_tests_pkg;
   endclass
 
 endpackage
+
+// Counts tag pipeline cancels followed within three cycles by an operation on the same tag
+// row or directory row, and checks that such a follower sees nothing of the cancelled one.
+module sol_pipe_monitor
+  import sol_pkg::*;
+  import sol_tagpipe_pkg::*;
+  import sol_tb_pkg::*;
+(
+  input logic         clk_i,
+  input logic         rst_ni,
+  input logic         grant_valid_i,
+  input line_t        grant_line_i,
+  input logic         chk_valid_i,
+  input line_t        chk_line_i,
+  input logic         cancel_i,
+  input logic         cmp_valid_i,
+  input line_t        cmp_line_i,
+  input logic         wr_valid_i,
+  input logic         hist_valid_i,
+  input logic         fwd_wr_i,
+  input logic         fwd_hist_i,
+  input way_vec_t     claim_llc_lock_i,
+  input dir_way_vec_t claim_dir_lock_i
+);
+
+  // index k holds the grant or cancel of k + 1 cycles before the sampled one
+  logic  granted[4];
+  line_t granted_line[4];
+  logic  cancelled[2];
+  line_t cancelled_line[2];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (granted[k]) granted[k] = 1'b0;
+      foreach (cancelled[k]) cancelled[k] = 1'b0;
+    end else begin
+      // operations granted one to three cycles after the cancelled one
+      if (chk_valid_i && cancel_i) begin
+        sol_tests_pkg::pipe_cancels++;
+        for (int k = 0; k <= 2; k++) begin
+          if (granted[k] && line_set(granted_line[k]) == line_set(chk_line_i))
+            sol_tests_pkg::pipe_cancel_same_set++;
+          else if (granted[k] && line_dir_set(granted_line[k]) == line_dir_set(chk_line_i))
+            sol_tests_pkg::pipe_cancel_dir_pair++;
+        end
+      end
+
+      // the cancelled operation leaves the write register and its copy empty
+      if (cancelled[0]) check(!wr_valid_i, "cancelled operation in the tag write register");
+      if (cancelled[1]) check(!hist_valid_i, "cancelled operation in the copy of the tag write register");
+      for (int k = 0; k <= 1; k++) begin
+        if (cmp_valid_i && cancelled[k] && line_dir_set(cancelled_line[k]) == line_dir_set(cmp_line_i)) begin
+          check(!(wr_valid_i && fwd_wr_i) && !fwd_hist_i && claim_llc_lock_i == '0 && claim_dir_lock_i == '0,
+                $sformatf("lookup of line 0x%011h takes a row or a claim from a cancelled operation", cmp_line_i));
+        end
+      end
+
+      for (int k = 3; k >= 1; k--) begin
+        granted[k] = granted[k-1];
+        granted_line[k] = granted_line[k-1];
+      end
+      granted[0] = grant_valid_i;
+      granted_line[0] = grant_line_i;
+      cancelled[1] = cancelled[0];
+      cancelled_line[1] = cancelled_line[0];
+      cancelled[0] = chk_valid_i && cancel_i;
+      cancelled_line[0] = chk_line_i;
+    end
+  end
+
+endmodule
+
+bind sol_tagpipe sol_pipe_monitor u_pipe_monitor (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .grant_valid_i   (grant_valid),
+  .grant_line_i    (grant_op.line),
+  .chk_valid_i     (chk_valid_q),
+  .chk_line_i      (chk_q.op.line),
+  .cancel_i        (cancel),
+  .cmp_valid_i     (cmp_valid_q),
+  .cmp_line_i      (cmp_op_q.line),
+  .wr_valid_i      (wr_q.valid),
+  .hist_valid_i    (hist_q.valid),
+  .fwd_wr_i        (fwd_wr_q),
+  .fwd_hist_i      (fwd_hist_q),
+  .claim_llc_lock_i(claim_llc_lock),
+  .claim_dir_lock_i(claim_dir_lock)
+);
