@@ -67,24 +67,50 @@ $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(firstword $(subst :, ,$(row))): | $
 mutant-%:
 	+@BUILD=$(BUILD) dv/mutants/run.sh one $*
 
-# model: the rumur models, outside CI; each run is cut at five minutes.
-# sol_pipe_plan runs the plan's original issue rule and must find its counterexample.
-MODEL_RUNS := sol_msg sol_msg_three_lines sol_pipe sol_pipe_plan
+# model: the rumur models, outside CI, each on one thread and cut at five minutes of processor time.
+# A run with MODEL_EXPECT set must stop with that error.
+MODEL_RUNS := sol_msg sol_msg_three_lines sol_msg_three_lines_classic sol_msg_three_lines_noninclusive \
+              sol_msg_maintenance sol_msg_maintenance_classic sol_msg_maintenance_noninclusive \
+              sol_msg_two_ways sol_msg_two_ways_classic sol_msg_two_ways_noninclusive \
+              sol_msg_slices sol_msg_slices_noninclusive sol_msg_slices_early sol_pipe sol_pipe_plan
+MODEL_FIXED := SWITCHING:false
+MODEL_SET_sol_msg_three_lines              := THREE_LINES:true $(MODEL_FIXED)
+MODEL_SET_sol_msg_three_lines_classic      := THREE_LINES:true LATE_THIRD_LINE:true
+MODEL_SET_sol_msg_three_lines_noninclusive := THREE_LINES:true LATE_THIRD_LINE:true ONE_COMMIT_POLICY:NonInclusive
+MODEL_SET_sol_msg_maintenance              := MAINTENANCE:true $(MODEL_FIXED)
+MODEL_SET_sol_msg_maintenance_classic      := MAINTENANCE:true $(MODEL_FIXED) FIRST_POLICY:Classic
+MODEL_SET_sol_msg_maintenance_noninclusive := MAINTENANCE:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive
+MODEL_SET_sol_msg_two_ways                 := TWO_WAYS:true $(MODEL_FIXED)
+MODEL_SET_sol_msg_two_ways_classic         := TWO_WAYS:true $(MODEL_FIXED) FIRST_POLICY:Classic
+MODEL_SET_sol_msg_two_ways_noninclusive    := TWO_WAYS:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive
+MODEL_SET_sol_msg_slices                   := SLICE_CHANGE:true $(MODEL_FIXED)
+MODEL_SET_sol_msg_slices_noninclusive      := SLICE_CHANGE:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive
+MODEL_SET_sol_msg_slices_early             := SLICE_CHANGE:true $(MODEL_FIXED) QUIESCE_WAITS_WRITES:false
+MODEL_SET_sol_pipe_plan                    := PLAN_ISSUE_RULE:true
+MODEL_EXPECT_sol_msg_slices_early := error: read returned stale data
+MODEL_EXPECT_sol_pipe_plan        := invariant "directory matches holders" failed
 model: $(addprefix model-,$(MODEL_RUNS))
 
-$(BUILD)/model/sol_msg.m: model/sol_msg.m ; @mkdir -p $(@D) && cp $< $@
-$(BUILD)/model/sol_pipe.m: model/sol_pipe.m ; @mkdir -p $(@D) && cp $< $@
-$(BUILD)/model/sol_msg_three_lines.m: model/sol_msg.m
-	@mkdir -p $(@D) && sed 's/^  THREE_LINES: false;/  THREE_LINES: true;/' $< > $@
-$(BUILD)/model/sol_pipe_plan.m: model/sol_pipe.m
-	@mkdir -p $(@D) && sed 's/^  PLAN_ISSUE_RULE: false;/  PLAN_ISSUE_RULE: true;/' $< > $@
+# each NAME:value pair rewrites one constant line, and a pair that finds no such line is an error
+model_name  = $(word 1,$(subst :, ,$1))
+model_value = $(word 2,$(subst :, ,$1))
+model_set   = sed $(foreach pair,$1,-e 's/^  $(call model_name,$(pair)): [A-Za-z]*;/  $(call model_name,$(pair)): $(call model_value,$(pair));/') $2 > $3 \
+              $(foreach pair,$1,&& grep -q '^  $(call model_name,$(pair)): $(call model_value,$(pair));' $3)
+
+$(BUILD)/model/sol_msg_%.m: model/sol_msg.m
+	@mkdir -p $(@D) && $(call model_set,$(MODEL_SET_sol_msg_$*),$<,$@)
+$(BUILD)/model/sol_pipe_%.m: model/sol_pipe.m
+	@mkdir -p $(@D) && $(call model_set,$(MODEL_SET_sol_pipe_$*),$<,$@)
+$(BUILD)/model/%.m: model/%.m
+	@mkdir -p $(@D) && cp $< $@
 
 model-%: $(BUILD)/model/%.m
-	$(RUMUR) --output $(BUILD)/model/$*.c $<
+	$(RUMUR) --threads 1 --output $(BUILD)/model/$*.c $<
 	cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
-	@rc=0; timeout 300 $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || rc=$$?; tail -5 $(BUILD)/model/$*.log; \
-	if [ "$*" = sol_pipe_plan ]; then \
-	  test $$rc -eq 1 && grep -q 'invariant "directory matches holders" failed' $(BUILD)/model/$*.log; \
+	@rc=0; TIMEFORMAT='$* used %U s of processor time'; \
+	time (ulimit -t 300; $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1) || rc=$$?; tail -5 $(BUILD)/model/$*.log; \
+	if [ -n '$(MODEL_EXPECT_$*)' ]; then \
+	  test $$rc -eq 1 && grep -qF '$(MODEL_EXPECT_$*)' $(BUILD)/model/$*.log; \
 	else \
 	  test $$rc -eq 0 && grep -q 'No error found' $(BUILD)/model/$*.log; \
 	fi

@@ -1,19 +1,29 @@
 -- the first SET_ZERO_LINES lines live in set 0 and the others in set 1
 -- a set without home lines stands for the rest of the slice as relocation space
+-- with SLICE_CHANGE, set 2 is the home set of slice 1 and the second line lives there while two slices are active
 const
   THREE_LINES: false;
+  TWO_WAYS: false;
+  SLICE_CHANGE: false;
+  MAINTENANCE: false;
 
   CORE_COUNT: THREE_LINES ? 2 : 3;
   LINE_COUNT: THREE_LINES ? 3 : 2;
-  SET_ZERO_LINES: 2;
-  SET_COUNT: THREE_LINES ? 3 : 2;
-  WAY_COUNT: 1;
+  SET_ZERO_LINES: SLICE_CHANGE ? 1 : 2;
+  SET_COUNT: (THREE_LINES | SLICE_CHANGE) ? 3 : 2;
+  WAY_COUNT: TWO_WAYS ? 2 : 1;
   ENTRY_COUNT: 2;
   TRACKER_COUNT: 2;
   WRITE_COUNT: 1;
+  SLICE_ONE_SET: 2;
 
   SWITCHING: true;
+  RETIREMENT: TWO_WAYS;
+  MASK_WAYS: TWO_WAYS ? 1 : WAY_COUNT;
+  RETIRED_WAY: WAY_COUNT - 1;
+  QUIESCE_WAITS_WRITES: true;
   ONE_COMMIT: THREE_LINES;
+  LATE_THIRD_LINE: false;
   SURRENDER_ONCE: true;
   KEEP_ENTRY: true;
   COMPARE_WRITES: true;
@@ -24,18 +34,20 @@ type
 
 const
   FIRST_POLICY: Relocating;
+  ONE_COMMIT_POLICY: Classic;
 
 type
   CoreId: scalarset(CORE_COUNT);
   LineId: scalarset(LINE_COUNT);
-  WayId: scalarset(WAY_COUNT);
+  WayId: 0..WAY_COUNT-1;
   EntryId: scalarset(ENTRY_COUNT);
   TrackerId: scalarset(TRACKER_COUNT);
   SetId: 0..SET_COUNT-1;
   WriteId: 0..WRITE_COUNT-1;
 
   CoreState: enum { Invalid, Shared, Exclusive, Modified };
-  Request: enum { NoRequest, ReadShared, ReadUnique, Upgrade, Evict, WriteBack, Walk };
+  Request: enum { NoRequest, ReadShared, ReadUnique, Upgrade, Evict, WriteBack, Walk,
+                  Evacuate, Flush, CleanLine, InvalidateLine, CleanInvalidateLine };
   Grant: enum { NoGrant, GrantShared, GrantExclusive, GrantUpgrade };
   Snoop: enum { NoSnoop, SnpInvalidate, SnpDowngrade };
   Phase: enum { Idle, Waiting, Ready, Active };
@@ -43,6 +55,8 @@ type
   SecondKind: enum { NoSecond, DirectoryVictim, BackInvalidate, RelocatedVictim };
   SlotKind: enum { SlotIdle, Move, ReturnHome };
   WayClass: enum { Empty, Unheld, Held, Moved };
+  Quiesce: enum { Running, Draining, Flushing, Settling };
+  SliceId: 0..1;
 
   CoreLine: record
     state: CoreState;
@@ -96,6 +110,7 @@ type
     secondSnooped: array [CoreId] of boolean;
     secondData: boolean;
     secondDirty: boolean;
+    written: boolean;
   end;
 
   Slot: record
@@ -110,6 +125,7 @@ type
     valid: boolean;
     line: LineId;
     latest: boolean;
+    slice: SliceId;
   end;
 
 var
@@ -124,8 +140,32 @@ var
   tracker: array [TrackerId] of Tracker;
   slot: Slot;
   writes: array [WriteId] of WriteEntry;
+  retired: array [WayId] of boolean;
+  retiring: boolean;
+  quiesce: Quiesce;
+  slices: 1..2;
+  upper: array [LineId] of boolean;
 
 -- where a line is
+
+function SliceOf(s: SetId): SliceId;
+begin
+  if SLICE_CHANGE & s = SLICE_ONE_SET then
+    return 1;
+  endif;
+  return 0;
+end;
+
+function Retired(w: WayId): boolean;
+begin
+  return RETIREMENT & retired[w];
+end;
+
+-- every line belongs to the one partition, whose mask holds the first MASK_WAYS ways
+function InMask(w: WayId): boolean;
+begin
+  return w < MASK_WAYS;
+end;
 
 function HasEntry(l: LineId): boolean;
 begin
@@ -180,10 +220,14 @@ begin
          & (tracker[t].line = l | (tracker[t].second != NoSecond & tracker[t].secondLine = l));
 end;
 
+-- a slice compares with its own write table only, since another slice's writes use another AXI master
 function OthersOn(l: LineId): boolean;
 begin
   return (slot.kind != SlotIdle & slot.line = l)
-         | (COMPARE_WRITES & exists i: WriteId do writes[i].valid & writes[i].line = l endexists);
+         | (COMPARE_WRITES
+            & exists i: WriteId do
+                writes[i].valid & writes[i].line = l & writes[i].slice = SliceOf(home[l])
+              endexists);
 end;
 
 -- a line in flight anywhere, whatever the compare sees
@@ -284,7 +328,7 @@ end;
 
 function Candidate(s: SetId; w: WayId): boolean;
 begin
-  return !Locked(s, w) & (!llc[s][w].valid | !Busy(llc[s][w].line));
+  return !Locked(s, w) & !Retired(w) & InMask(w) & (!llc[s][w].valid | !Busy(llc[s][w].line));
 end;
 
 function VictimLegal(self: TrackerId; s: SetId; w: WayId): boolean;
@@ -305,14 +349,27 @@ end;
 
 function TargetLegal(s: SetId; w: WayId): boolean;
 begin
-  return !Locked(s, w)
+  return !Locked(s, w) & !Retired(w)
          & (!llc[s][w].valid
             | (!llc[s][w].private & !llc[s][w].relocated & !Busy(llc[s][w].line)));
 end;
 
+-- a move stays in its slice, and leaves the partition mask only when no target inside it is free
+function MoveTarget(s: SetId; w: WayId): boolean;
+begin
+  return s != slot.fromSet & SliceOf(s) = SliceOf(slot.fromSet) & TargetLegal(s, w)
+         & (InMask(w)
+            | !exists r: SetId do
+                 exists v: WayId do
+                   r != slot.fromSet & SliceOf(r) = SliceOf(slot.fromSet) & InMask(v)
+                   & TargetLegal(r, v)
+                 endexists
+               endexists);
+end;
+
 function HomeRoom(l: LineId; w: WayId): boolean;
 begin
-  return TargetLegal(home[l], w);
+  return TargetLegal(home[l], w) & InMask(w);
 end;
 
 function NoneSnooped(t: TrackerId): boolean;
@@ -383,6 +440,7 @@ begin
       writes[i].valid := true;
       writes[i].line := l;
       writes[i].latest := latest;
+      writes[i].slice := SliceOf(home[l]);
       done := true;
     endif;
   endfor;
@@ -598,6 +656,7 @@ begin
   e := EntryOf(tracker[t].line);
   Activate(t);
   tracker[t].dirty := false;
+  tracker[t].written := false;
   for o: CoreId do
     if directory[e].sharers[o] then
       SendSnoop(o, tracker[t].line, SnpInvalidate);
@@ -605,6 +664,206 @@ begin
     endif;
   endfor;
   FreeRow(e);
+end;
+
+-- takes the line out of the slice with its holders, its copy and its entry
+procedure TakeOut(t: TrackerId);
+var l: LineId; e: EntryId; s: SetId; w: WayId; copy: boolean;
+begin
+  l := tracker[t].line;
+  Activate(t);
+  tracker[t].dirty := false;
+  tracker[t].written := false;
+  copy := Pointed(l) | AtHome(l);
+  if copy then
+    if Pointed(l) then
+      e := EntryOf(l);
+      s := directory[e].pointerSet;
+      w := directory[e].pointerWay;
+      tracker[t].dirty := directory[e].relocatedDirty;
+    else
+      s := home[l];
+      w := HomeWay(l);
+      tracker[t].dirty := llc[s][w].dirty;
+    endif;
+    tracker[t].data := llc[s][w].latest;
+    Invalidate(s, w);
+  endif;
+
+  if HasEntry(l) then
+    e := EntryOf(l);
+    for o: CoreId do
+      if directory[e].sharers[o] then
+        SendSnoop(o, l, SnpInvalidate);
+        tracker[t].snooped[o] := true;
+      endif;
+    endfor;
+    if copy & directory[e].exclusive then
+      tracker[t].dirty := true;
+    endif;
+    FreeRow(e);
+  endif;
+end;
+
+-- clean downgrades an exclusive holder and keeps the line where it is
+procedure CleanLookup(t: TrackerId);
+var l: LineId; e: EntryId; s: SetId; w: WayId; copy: boolean;
+begin
+  l := tracker[t].line;
+  Activate(t);
+  tracker[t].dirty := false;
+  tracker[t].written := false;
+  copy := Pointed(l) | AtHome(l);
+  if Pointed(l) then
+    s := directory[EntryOf(l)].pointerSet;
+    w := directory[EntryOf(l)].pointerWay;
+  elsif copy then
+    s := home[l];
+    w := HomeWay(l);
+  endif;
+
+  if HasEntry(l) then
+    e := EntryOf(l);
+    if directory[e].exclusive then
+      for o: CoreId do
+        if directory[e].sharers[o] then
+          SendSnoop(o, l, SnpDowngrade);
+          tracker[t].snooped[o] := true;
+        endif;
+      endfor;
+      directory[e].exclusive := false;
+      if copy then
+        MarkDirty(e, s, w);
+      endif;
+    endif;
+  endif;
+  if copy then
+    Place(t, s, w);
+  endif;
+end;
+
+-- retirement walk, per policy
+procedure EvacuateLookup(t: TrackerId);
+var l: LineId; e: EntryId; s: SetId; w: WayId; dirty: boolean;
+begin
+  l := tracker[t].line;
+  s := tracker[t].placeSet;
+  w := tracker[t].placeWay;
+  assert Holds(s, w, l) "evacuated line left its way";
+  if !llc[s][w].private | policy = Classic then
+    TakeOut(t);
+    return;
+  endif;
+
+  e := EntryOf(l);
+  if policy = Relocating then
+    if slot.kind != SlotIdle then
+      return;
+    endif;
+    StartMove(l, s, w);
+    FreeTracker(t);
+    return;
+  endif;
+
+  if llc[s][w].relocated then
+    dirty := directory[e].relocatedDirty;
+  else
+    dirty := llc[s][w].dirty;
+  endif;
+  if dirty then
+    if !WriteFree() then
+      return;
+    endif;
+    Write(l, llc[s][w].latest);
+  endif;
+  directory[e].absent := true;
+  directory[e].pointer := false;
+  undefine directory[e].pointerSet;
+  undefine directory[e].pointerWay;
+  undefine directory[e].relocatedDirty;
+  Invalidate(s, w);
+  FreeTracker(t);
+end;
+
+function Internal(kind: Request): boolean;
+begin
+  return kind = Walk | kind = Evacuate | kind = Flush
+         | kind = CleanLine | kind = InvalidateLine | kind = CleanInvalidateLine;
+end;
+
+-- snoop data goes to the line buffer rather than to an llc way
+function Buffered(t: TrackerId): boolean;
+begin
+  return Internal(tracker[t].kind) & !(tracker[t].kind = CleanLine & tracker[t].placed);
+end;
+
+function CopyDirty(t: TrackerId): boolean;
+var s: SetId; w: WayId;
+begin
+  s := tracker[t].placeSet;
+  w := tracker[t].placeWay;
+  if llc[s][w].relocated then
+    return directory[EntryOf(tracker[t].line)].relocatedDirty;
+  endif;
+  return llc[s][w].dirty;
+end;
+
+function ConcludeReady(t: TrackerId): boolean;
+begin
+  switch tracker[t].kind
+  case InvalidateLine:
+    return true;
+  case CleanLine:
+    if tracker[t].placed then
+      return !CopyDirty(t) | WriteFree();
+    endif;
+    return !tracker[t].dirty | WriteFree();
+  else
+    return !tracker[t].dirty | WriteFree();
+  endswitch;
+end;
+
+-- invalidate discards dirty data, so memory then holds the line's value by definition
+procedure Conclude(t: TrackerId);
+var l: LineId; s: SetId; w: WayId;
+begin
+  l := tracker[t].line;
+  switch tracker[t].kind
+  case InvalidateLine:
+    memory[l] := true;
+    FreeTracker(t);
+  case CleanLine:
+    if tracker[t].placed & CopyDirty(t) then
+      s := tracker[t].placeSet;
+      w := tracker[t].placeWay;
+      Write(l, llc[s][w].latest);
+      if llc[s][w].relocated then
+        directory[EntryOf(l)].relocatedDirty := false;
+      else
+        llc[s][w].dirty := false;
+      endif;
+      tracker[t].written := true;
+    elsif !tracker[t].placed & tracker[t].dirty then
+      Write(l, tracker[t].data);
+      tracker[t].written := true;
+    else
+      assert memory[l] "clean left memory stale";
+      FreeTracker(t);
+    endif;
+  case CleanInvalidateLine:
+    if tracker[t].dirty then
+      Write(l, tracker[t].data);
+      tracker[t].written := true;
+    else
+      assert memory[l] "clean and invalidate left memory stale";
+      FreeTracker(t);
+    endif;
+  else
+    if tracker[t].dirty then
+      Write(l, tracker[t].data);
+    endif;
+    FreeTracker(t);
+  endswitch;
 end;
 
 -- a lookup that replays keeps the free entry it counted on, to avoid waiting for one while holding a way
@@ -637,10 +896,20 @@ begin
   line := tracker[t].line;
   set := home[line];
 
-  if kind = Walk then
+  switch kind
+  case Walk:
     WalkLookup(t);
     return;
-  endif;
+  case Evacuate:
+    EvacuateLookup(t);
+    return;
+  case Flush, InvalidateLine, CleanInvalidateLine:
+    TakeOut(t);
+    return;
+  case CleanLine:
+    CleanLookup(t);
+    return;
+  endswitch;
   if kind = Evict | kind = WriteBack then
     Release(t);
     return;
@@ -1003,12 +1272,9 @@ begin
     if !NoneSnooped(t) | k.second != NoSecond then
       return;
     endif;
-    if k.kind = Walk then
-      if !k.dirty then
-        FreeTracker(t);
-      elsif WriteFree() then
-        Write(k.line, k.data);
-        FreeTracker(t);
+    if Internal(k.kind) then
+      if !k.written & ConcludeReady(t) then
+        Conclude(t);
       endif;
     elsif k.replay then
       Rest(t);
@@ -1037,7 +1303,7 @@ begin
         k.snooped[c] := false;
         taken := true;
         if dirty then
-          if k.kind = Walk then
+          if Buffered(t) then
             k.data := latest;
             k.dirty := true;
           elsif !k.placed then
@@ -1081,6 +1347,27 @@ begin
   endfor;
 end;
 
+procedure StartInternal(l: LineId; kind: Request);
+var done: boolean;
+begin
+  done := false;
+  for t: TrackerId do
+    if !done & tracker[t].phase = Idle then
+      tracker[t].phase := Waiting;
+      tracker[t].kind := kind;
+      tracker[t].line := l;
+      tracker[t].placed := false;
+      tracker[t].reserving := false;
+      tracker[t].second := NoSecond;
+      if !HeldByOther(l, t) then
+        tracker[t].phase := Ready;
+      endif;
+      done := true;
+    endif;
+  endfor;
+  assert done "no free tracker";
+end;
+
 function TrackerFree(): boolean;
 begin
   return exists t: TrackerId do tracker[t].phase = Idle endexists;
@@ -1117,21 +1404,21 @@ end;
 ruleset c: CoreId; l: LineId do
 
   rule "core reads shared"
-    cache[c][l].state = Invalid & cache[c][l].pending = NoRequest & TrackerFree()
+    cache[c][l].state = Invalid & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
   ==>
   begin
     Issue(c, l, ReadShared);
   end;
 
   rule "core reads unique"
-    cache[c][l].state = Invalid & cache[c][l].pending = NoRequest & TrackerFree()
+    cache[c][l].state = Invalid & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
   ==>
   begin
     Issue(c, l, ReadUnique);
   end;
 
   rule "core upgrades"
-    cache[c][l].state = Shared & cache[c][l].pending = NoRequest & TrackerFree()
+    cache[c][l].state = Shared & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
   ==>
   begin
     Issue(c, l, Upgrade);
@@ -1139,7 +1426,7 @@ ruleset c: CoreId; l: LineId do
 
   rule "core evicts"
     (cache[c][l].state = Shared | cache[c][l].state = Exclusive)
-    & cache[c][l].pending = NoRequest & TrackerFree()
+    & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
   ==>
   begin
     cache[c][l].state := Invalid;
@@ -1148,7 +1435,7 @@ ruleset c: CoreId; l: LineId do
   end;
 
   rule "core writes back"
-    cache[c][l].state = Modified & cache[c][l].pending = NoRequest & TrackerFree()
+    cache[c][l].state = Modified & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
   ==>
   begin
     cache[c][l].writeback := cache[c][l].latest;
@@ -1225,12 +1512,20 @@ ruleset t: TrackerId do
     Advance(t);
   end;
 
-  rule "walk writes line"
-    tracker[t].phase = Active & tracker[t].kind = Walk & NoneSnooped(t)
-    & tracker[t].dirty & WriteFree()
+  rule "tracker concludes internal request"
+    tracker[t].phase = Active & Internal(tracker[t].kind) & NoneSnooped(t)
+    & tracker[t].second = NoSecond & !tracker[t].written & ConcludeReady(t)
   ==>
   begin
-    Write(tracker[t].line, tracker[t].data);
+    Conclude(t);
+  end;
+
+  rule "maintenance completes at the write response"
+    tracker[t].phase = Active & Internal(tracker[t].kind) & tracker[t].written
+    & !exists i: WriteId do writes[i].valid & writes[i].line = tracker[t].line endexists
+  ==>
+  begin
+    assert memory[tracker[t].line] "maintenance completed before memory was current";
     FreeTracker(t);
   end;
 
@@ -1250,7 +1545,7 @@ endruleset;
 
 ruleset s: SetId; w: WayId do
   rule "slot moves line"
-    slot.kind = Move & s != slot.fromSet & TargetLegal(s, w)
+    slot.kind = Move & MoveTarget(s, w)
     & (!llc[s][w].valid | !llc[s][w].dirty | WriteFree())
   ==>
   var moved: LineId; e: EntryId; dirty: boolean; latest: boolean;
@@ -1344,7 +1639,8 @@ endruleset;
 
 ruleset p: Policy do
   rule "policy commits"
-    SWITCHING & !walking & p != policy & (!ONE_COMMIT | policy = FIRST_POLICY)
+    SWITCHING & !walking & quiesce = Running & p != policy
+    & (!ONE_COMMIT | (policy = FIRST_POLICY & p = ONE_COMMIT_POLICY))
   ==>
   begin
     if policy = NonInclusive then
@@ -1378,13 +1674,154 @@ begin
   walking := false;
 end;
 
+-- maintenance by address, one command at a time
+
+function MaintenanceBusy(): boolean;
+begin
+  return exists t: TrackerId do
+           tracker[t].phase != Idle
+           & (tracker[t].kind = CleanLine | tracker[t].kind = InvalidateLine
+              | tracker[t].kind = CleanInvalidateLine)
+         endexists;
+end;
+
+ruleset l: LineId do
+  rule "software cleans line"
+    MAINTENANCE & !MaintenanceBusy() & TrackerFree() & quiesce = Running
+  ==>
+  begin
+    StartInternal(l, CleanLine);
+  end;
+
+  rule "software invalidates line"
+    MAINTENANCE & !MaintenanceBusy() & TrackerFree() & quiesce = Running
+  ==>
+  begin
+    StartInternal(l, InvalidateLine);
+  end;
+
+  rule "software cleans and invalidates line"
+    MAINTENANCE & !MaintenanceBusy() & TrackerFree() & quiesce = Running
+  ==>
+  begin
+    StartInternal(l, CleanInvalidateLine);
+  end;
+endruleset;
+
+-- way retirement
+
+rule "retirement commits"
+  RETIREMENT & !retired[RETIRED_WAY] & quiesce = Running
+==>
+begin
+  retired[RETIRED_WAY] := true;
+  retiring := true;
+end;
+
+ruleset s: SetId; w: WayId do
+  rule "walk takes retired way"
+    retiring & Retired(w) & llc[s][w].valid & !Locked(s, w) & !Busy(llc[s][w].line)
+    & TrackerFree()
+  ==>
+  var l: LineId;
+  begin
+    l := llc[s][w].line;
+    StartInternal(l, Evacuate);
+    for t: TrackerId do
+      if tracker[t].phase = Ready & tracker[t].kind = Evacuate & tracker[t].line = l then
+        Place(t, s, w);
+      endif;
+    endfor;
+  end;
+endruleset;
+
+-- a way locked when the walk passed is visited again, as a replay can still install into it
+function RetiredWayEmpty(s: SetId; w: WayId): boolean;
+begin
+  return !Retired(w) | (!llc[s][w].valid & !Locked(s, w));
+end;
+
+rule "retirement walk completes"
+  retiring
+  & forall s: SetId do forall w: WayId do RetiredWayEmpty(s, w) endforall endforall
+  & !exists t: TrackerId do tracker[t].phase != Idle & tracker[t].kind = Evacuate endexists
+==>
+begin
+  retiring := false;
+end;
+
+-- slice count change at the full quiesce point
+
+function Flushable(l: LineId): boolean;
+begin
+  return upper[l]
+         & (HasEntry(l)
+            | exists s: SetId do exists w: WayId do Holds(s, w, l) endexists endexists);
+end;
+
+function TrackersIdle(): boolean;
+begin
+  return forall t: TrackerId do tracker[t].phase = Idle endforall;
+end;
+
+rule "slice count commits"
+  SLICE_CHANGE & quiesce = Running & !walking
+==>
+begin
+  quiesce := Draining;
+end;
+
+rule "slices drained"
+  quiesce = Draining & slot.kind = SlotIdle & TrackersIdle()
+==>
+begin
+  quiesce := Flushing;
+end;
+
+ruleset l: LineId do
+  rule "flush takes line"
+    quiesce = Flushing & Flushable(l) & TrackerFree()
+    & !exists t: TrackerId do TrackerOn(t, l) endexists
+  ==>
+  begin
+    StartInternal(l, Flush);
+  end;
+endruleset;
+
+rule "flush completes"
+  quiesce = Flushing & TrackersIdle() & !exists l: LineId do Flushable(l) endexists
+==>
+begin
+  quiesce := Settling;
+end;
+
+rule "hash changes"
+  quiesce = Settling & (!QUIESCE_WAITS_WRITES | forall i: WriteId do !writes[i].valid endforall)
+==>
+begin
+  slices := 3 - slices;
+  for l: LineId do
+    if upper[l] then
+      if slices = 2 then
+        home[l] := SLICE_ONE_SET;
+      else
+        home[l] := 0;
+      endif;
+    endif;
+  endfor;
+  quiesce := Running;
+end;
+
 startstate
 var count: 0..LINE_COUNT;
 begin
   count := 0;
   for l: LineId do
+    upper[l] := SLICE_CHANGE & count >= SET_ZERO_LINES;
     if count < SET_ZERO_LINES then
       home[l] := 0;
+    elsif SLICE_CHANGE then
+      home[l] := SLICE_ONE_SET;
     else
       home[l] := 1;
     endif;
@@ -1392,6 +1829,12 @@ begin
   endfor;
   policy := FIRST_POLICY;
   walking := false;
+  for w: WayId do
+    retired[w] := false;
+  endfor;
+  retiring := false;
+  quiesce := Running;
+  slices := SLICE_CHANGE ? 2 : 1;
   for c: CoreId do
     for l: LineId do
       undefine cache[c][l];
@@ -1422,12 +1865,28 @@ begin
   endfor;
 end;
 
--- a run with one commit follows the new policy only while relocated lines are left
+-- a run with one commit follows the new policy only while relocated lines are left, or while a
+-- tracker that may have removed the last one is still at work
 assume "relocated lines after the commit"
   !ONE_COMMIT | policy = FIRST_POLICY | slot.kind != SlotIdle
   | exists s: SetId do
       exists w: WayId do llc[s][w].valid & llc[s][w].relocated endexists
-    endexists;
+    endexists
+  | (LATE_THIRD_LINE & exists t: TrackerId do tracker[t].phase != Idle & tracker[t].placed endexists);
+
+function Untouched(l: LineId): boolean;
+begin
+  return !HasEntry(l) & !Moving(l)
+         & forall c: CoreId do
+             cache[c][l].state = Invalid & cache[c][l].pending = NoRequest
+           endforall
+         & forall s: SetId do forall w: WayId do !Holds(s, w, l) endforall endforall;
+end;
+
+-- a cut run leaves the line homed in set 1 alone until the commit
+assume "third line waits for the commit"
+  !LATE_THIRD_LINE | policy != FIRST_POLICY
+  | forall l: LineId do home[l] = 0 | Untouched(l) endforall;
 
 -- properties
 
@@ -1464,7 +1923,7 @@ var l: LineId; e: EntryId;
 begin
   l := llc[s][w].line;
   if llc[s][w].relocated then
-    if s = home[l] | !HasEntry(l) then
+    if s = home[l] | SliceOf(s) != SliceOf(home[l]) | !HasEntry(l) then
       return false;
     endif;
     e := EntryOf(l);
@@ -1555,6 +2014,9 @@ invariant "pointer reaches its line"
 
 invariant "memory or llc holds the latest write"
   forall l: LineId do LatestKept(l) | Moving(l) endforall;
+
+invariant "retired ways stay empty after the walk"
+  retiring | forall s: SetId do forall w: WayId do RetiredWayEmpty(s, w) endforall endforall;
 
 liveness "slice drains"
   !DRAIN_CHECK
