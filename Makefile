@@ -87,9 +87,10 @@ MODEL_SET_sol_msg_slices                   := SLICE_CHANGE:true $(MODEL_FIXED)
 MODEL_SET_sol_msg_slices_noninclusive      := SLICE_CHANGE:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive
 MODEL_SET_sol_msg_slices_early             := SLICE_CHANGE:true $(MODEL_FIXED) QUIESCE_WAITS_WRITES:false
 MODEL_SET_sol_pipe_plan                    := PLAN_ISSUE_RULE:true
-MODEL_EXPECT_sol_msg_slices_early := error: read returned stale data
+MODEL_EXPECT_sol_msg_slices_early := read returned stale data
 MODEL_EXPECT_sol_pipe_plan        := invariant "directory matches holders" failed
 model: $(addprefix model-,$(MODEL_RUNS))
+.PRECIOUS: $(BUILD)/model/%.m
 
 # each NAME:value pair rewrites one constant line, and a pair that finds no such line is an error
 model_name  = $(word 1,$(subst :, ,$1))

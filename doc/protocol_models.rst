@@ -4,11 +4,12 @@ Protocol models
 The coherence protocol of Solsona-LLC and the tag pipeline that carries it
 were model-checked with rumur before the tracker, directory and relocation
 RTL was written. The message model (``model/sol_msg.m``) checks the
-requests, grants, snoops and answers between the cores and one slice,
-together with the directory, relocation and the three inclusion policies.
-The pipeline model (``model/sol_pipe.m``) checks the tag pipeline of one
-slice cycle by cycle, with its RAM rows, forwarding, line compare and
-location locks. Both run at the smallest sizes at which requests collide.
+requests, grants, snoops and answers between the cores and the slices,
+together with the directory, relocation, the three inclusion policies,
+maintenance by address and the reconfigurations. The pipeline model
+(``model/sol_pipe.m``) checks the tag pipeline of one slice cycle by cycle,
+with its RAM rows, forwarding, line compare and location locks. Both run at
+the smallest sizes at which requests collide.
 
 Message model
 -------------
@@ -27,9 +28,9 @@ The slice has two trackers, one relocation slot, one write-table entry and
 a memory. A tracker takes a request, waits while another agent holds its
 line, and then issues tag operations. A tag operation is one atomic step
 that reads and writes the LLC tags and the directory, so the point between
-two steps is a quiesce point at which a policy commit can take effect.
-Snoops, fills, victim handling, relocation moves and memory writes are
-separate steps that interleave freely.
+two steps is a quiesce point at which a commit can take effect. Snoops,
+fills, victim handling, relocation moves and memory writes are separate
+steps that interleave freely.
 
 Every copy of a line carries a flag that says whether it holds the latest
 write: core caches, LLC ways, WriteBack data still at the core, tracker
@@ -47,14 +48,26 @@ The model contains:
 - LLC victims under the three inclusion policies, in the replacement order
   of each (invalid ways first, then ways without holders, relocated lines
   last)
-- relocation of a victim that cores hold, moves of a relocated line that is
-  chosen again, return home when the last holder leaves, and write-back
-  when the home set has no room
+- relocation of a victim that cores hold through the slot, which takes the
+  victim at the decision and holds its line and way locked until the move
+  lands in another set and sets the pointer on the home entry
+- moves of a relocated line that is chosen again, return home when the last
+  holder leaves by Evict, WriteBack or directory victim, and write-back when
+  the home set has no room
 - a relocated victim outside relocating mode, handled through one more
   operation on its home directory set
 - policy commits between any two tag operations, also while relocated lines
-  exist, and the walk that invalidates the holders of every LLC-absent entry
-  once non-inclusive mode is left
+  and LLC-absent entries exist, and the walk that invalidates the holders of
+  every LLC-absent entry once non-inclusive mode is left
+- clean, invalidate and clean-and-invalidate by address from software, one
+  command at a time, each an internal request that takes a tracker and waits
+  in the line compare like a core request
+- retirement of the last way at a commit, and the walk that empties it under
+  the active policy
+- a partition mask that, in the two-way runs, holds the first way of every
+  set, so that a move can take the fallback to ways outside the mask
+- a change from two active slices to one and back at the full quiesce
+  point, with one AXI master and write table per slice
 - the core rules on outstanding requests, on snoops that meet a WriteBack
   or an Evict in flight, and on an Upgrade from a core that is no longer a
   sharer
@@ -65,45 +78,129 @@ a dataless grant to a core that has lost its copy, a snoop answer that no
 tracker waits for, a dirty answer to a dataless Upgrade, and a second snoop
 to one core and line before the first was answered.
 
+Maintenance
+~~~~~~~~~~~
+
+A clean by address downgrades an exclusive holder with SnpDowngrade and
+leaves sharers in S alone. It locks the line's LLC way, at home or through
+the pointer, and once the answers are in, writes a dirty copy to memory and
+clears its dirty bit (or the relocated-dirty bit). For an LLC-absent line,
+the owner's dirty answer goes to memory from the line buffer. An invalidate
+by address invalidates every holder and the LLC copy and frees the entry,
+all at the decision, and discards dirty data. A clean-and-invalidate does
+the same but takes the copy into the line buffer, lets a dirty answer
+replace it, and writes the line to memory when the copy was dirty or a
+holder was exclusive. A clean and a clean-and-invalidate complete at the
+write response, and the model checks at that point that memory holds the
+latest write. After an invalidate, memory holds the line's value by
+definition.
+
+Way retirement
+~~~~~~~~~~~~~~
+
+A commit retires the last way. From then on no lookup, move or return home
+picks it. The walk takes a retired way that is valid, unlocked and whose
+line no agent holds. A line without holders is evicted and written back
+when dirty. A line with holders is handed to the slot (relocating), its
+holders are invalidated and the line written back (classic), or it is
+written back when dirty and its entry marked LLC-absent with the pointer
+cleared (non-inclusive). The walk completes when every retired way is invalid and
+unlocked. A tracker that reserved a way before the commit still installs
+its line there, and the walk then evacuates it.
+
+Slice count change
+~~~~~~~~~~~~~~~~~~
+
+In the slice runs the model has two slices. Slice 0 owns LLC sets 0 and 1,
+and slice 1 owns set 2. The first line is homed in set 0 of slice 0 at both slice counts. The
+second line is homed in set 2 of slice 1 with two active slices and in set
+0 of slice 0 with one. A commit stops every core request, waits until every
+tracker and the slot are idle, and flushes every line whose home slice
+changes. The flush invalidates the holders of the line's entry (LLC-absent
+entries included), takes the LLC copy at home or through the pointer, and
+writes it back when dirty. The hash then changes once every write has its
+response, and requests resume. A slice compares new requests only with its
+own write table, because the two slices write memory through separate AXI
+masters.
+
 Sizes
 ~~~~~
 
-The model runs at two sizes, selected by the constant ``THREE_LINES``.
+Every run of the message model is the same file with some constants
+changed. All runs have two trackers, one relocation slot, one write-table
+entry shared by the slices and one directory set of two entries shared by
+every LLC set.
 
 .. list-table::
    :header-rows: 1
 
-   * - Item
-     - Two lines
-     - Three lines
-   * - Cores
-     - 3
-     - 2
-   * - Lines
-     - 2, both homed in set 0
-     - 3, two homed in set 0 and one in set 1
-   * - LLC
+   * - Run
+     - Constants
+     - Cores and lines
+     - LLC
+     - Policies
+   * - ``sol_msg``
+     - none
+     - 3 cores, 2 lines homed in set 0
      - sets 0 and 1, one way each
+     - any number of commits, in any order
+   * - ``sol_msg_three_lines``
+     - ``THREE_LINES``, ``SWITCHING: false``
+     - 2 cores, 2 lines homed in set 0 and one in set 1
      - sets 0, 1 and 2, one way each
-   * - Directory
-     - one set of 2 entries for all LLC sets
-     - one set of 2 entries for all LLC sets
-   * - Policy commits
-     - any number, in any order
-     - one, from relocating to classic or non-inclusive, followed while
-       relocated lines are left
-   * - Trackers, relocation slots, write-table entries
-     - 2, 1, 1
-     - 2, 1, 1
+     - relocating
+   * - ``sol_msg_three_lines_classic``
+     - ``THREE_LINES``, ``LATE_THIRD_LINE``
+     - as above
+     - as above
+     - one commit, from relocating to classic
+   * - ``sol_msg_three_lines_noninclusive``
+     - as above, ``ONE_COMMIT_POLICY: NonInclusive``
+     - as above
+     - as above
+     - one commit, from relocating to non-inclusive
+   * - ``sol_msg_maintenance``, ``_classic``, ``_noninclusive``
+     - ``MAINTENANCE``, ``SWITCHING: false``, ``FIRST_POLICY``
+     - 3 cores, 2 lines homed in set 0
+     - sets 0 and 1, one way each
+     - one policy per run
+   * - ``sol_msg_two_ways``, ``_classic``, ``_noninclusive``
+     - ``TWO_WAYS``, ``SWITCHING: false``, ``FIRST_POLICY``
+     - 3 cores, 2 lines homed in set 0
+     - sets 0 and 1, two ways each, way 1 outside the mask and retired at
+       the commit
+     - one policy per run
+   * - ``sol_msg_slices``
+     - ``SLICE_CHANGE``, ``SWITCHING: false``
+     - 3 cores, one line in each slice at two slices
+     - sets 0 and 1 in slice 0, set 2 in slice 1, one way each
+     - relocating
+   * - ``sol_msg_slices_noninclusive``
+     - as above, ``FIRST_POLICY: NonInclusive``
+     - as above
+     - as above
+     - non-inclusive
+   * - ``sol_msg_slices_early``
+     - as ``sol_msg_slices``, ``QUIESCE_WAITS_WRITES: false``
+     - as above
+     - as above
+     - relocating
 
 A set without home lines stands for the rest of the slice, where a
 relocation finds a target at full size (see `Relocation targets`_). The
 two-line size checks three cores, relocation, return home and every policy
 change. Directory victims, relocated victims chosen by replacement and lines
-moved again need a third line. The three-line size has them with two cores
-and one commit, and after the commit it stops following a state once no
-relocated line and no move is left (an ``assume`` in the model). Without
-these cuts the three-line size ran past five minutes.
+moved again need a third line, and the three-line runs have them with two
+cores. ``sol_msg_three_lines`` explores relocating mode completely. The two
+commit runs leave the line homed in set 1 untouched until the commit. After
+the commit they follow a state only while a relocated line or a move is
+left, or while a tracker that has looked its line up is still at work (both
+cuts are ``assume`` statements in the model). A miss of that line after the
+commit then meets a relocated line in set 1 as its victim, and the run
+follows the operation on the victim's home directory set to its end. A
+three-line run with both commit targets and no other cut took 3.9 million
+states, and one with a single commit target 2.6 million, over five minutes
+on one thread.
 
 Properties
 ~~~~~~~~~~
@@ -122,6 +219,9 @@ Properties
      - when no core holds a line in M and no agent works on it, its LLC copy
        holds the latest write and, unless that copy is dirty, so does
        memory
+   * - Maintenance
+     - a clean or clean-and-invalidate completes only when memory holds the
+       latest write
    * - Directory covers every holder
      - every core that holds a line is a sharer of its entry, and an E or M
        holder is recorded exclusive
@@ -131,19 +231,25 @@ Properties
        pointer
    * - Single reach
      - a valid LLC way holds a line at home with no pointer to it, or a
-       relocated line that exactly one pointer reaches and that is absent
-       from home
+       relocated line that exactly one pointer reaches, that is absent
+       from home and that lies in its home slice
    * - Entries and private bits
      - every entry has a holder, and an LLC line has its private bit set
        exactly when it has an entry
    * - Dirty answers
      - every dirty answer for a line with an LLC copy finds the copy marked
        dirty by the decision
+   * - Retired ways
+     - once the walk has completed, no retired way holds a line or is
+       locked
    * - Deadlock
      - rumur's deadlock check
 
 A line that an agent works on is exempt from the structural properties until
 the agent is done, because its entry or LLC way is being rewritten.
+Relocating mode never back-invalidates in the model, because its victim
+path has no back-invalidation, so that rule is held by construction rather
+than checked.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -158,13 +264,25 @@ What it leaves out
   it meanwhile.
 - A core that asks for ownership (ReadUnique or Upgrade) stores as it takes
   the grant. A core granted E on a ReadShared stores when it chooses.
-- Partition masks, retired ways, replacement state, slice count changes,
-  maintenance other than the leave-non-inclusive walk, and errors of every
-  kind (ECC, poison, AXI error responses, quarantined directory entries,
-  snoop timeouts).
-- More than one write in flight, and the second relocation slot.
-- At three lines, a third core, a second policy commit, and the classic and
-  non-inclusive policies once no relocated line is left.
+- Replacement state, more than one partition, repartitioning, maintenance
+  by set and way or of the whole cache, the relocation search limit, and
+  errors of every kind (ECC, poison, AXI error responses, quarantined
+  directory entries, snoop timeouts).
+- More than one write in flight, the second relocation slot, and separate
+  trackers and directories per slice (the two slices share them, which
+  matters only while a slice-count commit is not in progress).
+- At three lines, a third core. In the three-line commit runs, requests
+  for the line homed in set 1 before the commit, a second commit, and the
+  new policy once no relocated line is left.
+- In the maintenance, two-way and slice runs, policy commits. Each of these
+  runs keeps one policy throughout.
+- In the two-way runs, a lookup never allocates in the retired way, because
+  it lies outside the mask, so only moves and returns home bring lines into
+  it before the commit. A move chooses its target in the step in which it
+  lands, so a move decided before the commit and landing after it is not
+  modelled.
+- In the slice runs, the change from eight to four slices. Two slices to one
+  and back has the same flush, write-response wait and rehash.
 - The liveness property ``slice drains`` (from every state the trackers, the
   slot and the write table can drain) is in the model behind the constant
   ``DRAIN_CHECK``, but rumur's liveness proof does not finish at these
@@ -331,6 +449,40 @@ The models were written to these rules, which the design follows.
    least three cycles apart. Forwarding takes only the write register and
    the write-history register, and a cancelled operation forwards nothing.
    No operation issues to a bank whose write lands on its read edge.
+#. A line passes from a tracker to the relocation slot only when the
+   tracker's work on it is done. A WriteBack from the last holder of a
+   relocated line writes its data into the relocated copy in the same
+   operation that hands the line to the slot, and waits while the slot is
+   busy. A directory victim that is relocated goes to the slot only after
+   every holder has answered, with the dirty bit that the answers left.
+#. Maintenance by address is an internal request. It takes a tracker and
+   waits in the line compare, behind every tracker, slot and write of its
+   line, as a core request does.
+#. A clean by address downgrades an exclusive holder, marks the LLC copy
+   dirty at the decision as in decision 2, and writes a dirty copy to
+   memory once the answers are in. It completes at the write response.
+#. An invalidate by address discards dirty data. It reaches a relocated
+   copy through the pointer and invalidates it in the same operation,
+   without the slot.
+#. A clean-and-invalidate writes the line to memory when its copy was dirty
+   or a holder was exclusive. A clean answer from an exclusive holder
+   therefore costs a spare write, as it does for a snooped owner.
+#. The retirement walk takes a way only when it is unlocked and its line is
+   in no line compare. A held line goes to the slot in relocating mode, and
+   the target search excludes the set the line leaves and every retired
+   way, as return home does.
+#. The retirement walk completes only when every retired way is invalid and
+   unlocked. A tracker that reserved a way before the commit still installs
+   its line there, and the walk evacuates it afterwards.
+#. A move searches the line's partition mask first. When no way in the mask
+   is a legal target, it takes any unlocked way outside the mask that is
+   not retired and is invalid or without holders. Return home uses only
+   ways inside the mask and writes the line back otherwise.
+#. A slice-count commit flushes each line whose home slice changes with one
+   internal request. It invalidates the holders of the line's entry
+   (LLC-absent entries included), takes the copy at home or through the
+   pointer, frees the entry and writes the line back when dirty. The hash
+   changes only after every write table has all its responses.
 
 Relocation targets
 ~~~~~~~~~~~~~~~~~~
@@ -426,17 +578,35 @@ under the name given here.
    set in place of the Read of Z, which writes back X in Y's way, so that a
    replayed Read of X hits Y's data. Fixed by decision 12.
 
+``race_slice_change_write_in_flight``
+   Found with ``QUIESCE_WAITS_WRITES: false`` (the hash changes as soon as
+   the flush is done), which ``sol_msg_slices_early`` keeps as its expected
+   result. It is case R6 of the design review.
+
+   #. With two slices active, core 1 reads line B, which slice 1 owns, with
+      ReadUnique and stores (M).
+   #. A commit to one slice stops the cores. The flush of slice 1
+      invalidates core 1, and its dirty answer goes to the write table of
+      slice 1.
+   #. The hash changes while that write waits for its response. Core 0
+      reads B from slice 0, whose line compare does not see the write table
+      of slice 1, and the fill from memory returns the old value.
+
+   Fixed by decision 21.
+
 Runs
 ----
 
-``make model`` translates each model with rumur, compiles the C with
-``cc -O2 -mcx16`` and runs it under a five-minute limit. The sizes and
-switches are constants at the top of each model. The message model runs at
-both sizes, and the pipeline model runs with the decided issue rule and
-with ``PLAN_ISSUE_RULE: true``, where the counterexample is the expected
-result. The figures below come from those four runs with rumur 2025.02.02
-on an 8-thread machine shared with other work (load average near 20). The
-state count of the plan-rule run varies with thread timing.
+``make model`` translates each run with rumur for one thread, compiles the
+C with ``cc -O2 -mcx16`` and runs it with a limit of five minutes of
+processor time. The Makefile derives each run from its model by rewriting
+constant lines, and stops when a constant it names is not found. The runs
+``sol_msg_slices_early`` and ``sol_pipe_plan`` must stop with their
+counterexample, and every other run must end without error. The figures
+below come from one ``make model`` with rumur 2025.02.02 on an 8-thread
+machine shared with other work (load average near 18), three runs at a
+time. The time is the processor time of the run's one thread, so it does
+not depend on the load.
 
 .. list-table::
    :header-rows: 1
@@ -445,23 +615,66 @@ state count of the plan-rule run varies with thread timing.
      - States
      - Time
      - Result
-   * - ``sol_msg``, two lines
-     - 1,455,025
-     - 82 s
+   * - ``sol_msg``
+     - 1,342,980
+     - 168 s
      - no error
-   * - ``sol_msg``, ``THREE_LINES: true``
-     - 3,901,271
-     - 217 s
+   * - ``sol_msg_three_lines``
+     - 1,475,087
+     - 175 s
      - no error
-   * - ``sol_pipe``
-     - 1,974,686
+   * - ``sol_msg_three_lines_classic``
+     - 988,946
+     - 118 s
+     - no error
+   * - ``sol_msg_three_lines_noninclusive``
+     - 978,926
+     - 135 s
+     - no error
+   * - ``sol_msg_maintenance``
+     - 427,309
+     - 58 s
+     - no error
+   * - ``sol_msg_maintenance_classic``
+     - 36,090
+     - 4 s
+     - no error
+   * - ``sol_msg_maintenance_noninclusive``
+     - 308,954
+     - 34 s
+     - no error
+   * - ``sol_msg_two_ways``
+     - 352,011
+     - 76 s
+     - no error
+   * - ``sol_msg_two_ways_classic``
+     - 33,390
+     - 5 s
+     - no error
+   * - ``sol_msg_two_ways_noninclusive``
+     - 331,471
      - 54 s
      - no error
-   * - ``sol_pipe``, ``PLAN_ISSUE_RULE: true``
-     - fewer than 1,000
+   * - ``sol_msg_slices``
+     - 737,607
+     - 95 s
+     - no error
+   * - ``sol_msg_slices_noninclusive``
+     - 684,924
+     - 71 s
+     - no error
+   * - ``sol_msg_slices_early``
+     - 29,241
+     - 3 s
+     - ``race_slice_change_write_in_flight``
+   * - ``sol_pipe``
+     - 1,974,686
+     - 146 s
+     - no error
+   * - ``sol_pipe_plan``
+     - 1,795
      - under 1 s
      - ``race_directory_row_back_to_back``
 
 The other counterexamples are found with the constants named in each
-finding, in fewer than 60,000 states and a few seconds. The traces depend on
-thread timing, and those above are the ones first reported.
+finding, in fewer than 60,000 states and a few seconds.
