@@ -77,8 +77,9 @@ module sol_reloc_bitmap
     return index;
   endfunction
 
-  // Groups at or above the first group with its bit set within the mask, wrapping around.
-  // Its lowest bit marks the pick, and the whole mask is where the next search starts.
+  // Every group from the first set group within the mask upwards, or within all groups
+  // when the mask holds none. Its lowest bit is the pick, and shifted by one it masks the
+  // groups after the pick.
   function automatic group_vec_t group_reach(group_vec_t groups, group_vec_t mask);
     group_vec_t reach;
     reach = |(groups & mask) ? groups & mask : groups;
