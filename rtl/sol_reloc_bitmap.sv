@@ -34,7 +34,7 @@ module sol_reloc_bitmap
   typedef logic [GROUPS-1:0] group_vec_t;
 
   function automatic group_t set_group(set_t set);
-    return group_t'(set >> OFFSET_W);
+    return group_t'(32'(set) >> OFFSET_W);
   endfunction
 
   function automatic set_t group_set(group_t group, offset_t offset);
@@ -90,7 +90,7 @@ module sol_reloc_bitmap
   endfunction
 
   function automatic group_vec_t reach_pick(group_vec_t reach);
-    return reach & ~(reach << 1);
+    return reach & ~group_vec_t'({reach, 1'b0});
   endfunction
 
   row_t       [GROUPS-1:0] bits_q;
@@ -171,7 +171,7 @@ module sol_reloc_bitmap
   assign pointer_offset = pointer_q[OFFSET_W-1:0];
   assign reach_pointer = group_reach(groups_q, groups_from(pointer_group));
   assign reach_same = group_reach(groups_q, stage_reach_q);
-  assign reach_next = group_reach(groups_q, stage_reach_q << 1);
+  assign reach_next = group_reach(groups_q, group_vec_t'({stage_reach_q, 1'b0}));
   assign pick_pointer = reach_pick(reach_pointer);
   assign pick_same = reach_pick(reach_same);
   assign pick_next = reach_pick(reach_next);

@@ -341,9 +341,6 @@ module sol_reloc_slot
   `SOL_ASSERT(drop_without_way,
               state_q == SLOT_PLACE_WAIT && drop_q && place_done |-> !res_i.way_valid, clk_i,
               rst_ni)
-  `SOL_ASSERT(relocation_not_last_slot,
-              take_valid_i && take_i.kind == MOVE_RELOCATE |-> INDEX != RELOC_SLOTS - 1, clk_i,
-              rst_ni)
   `SOL_ASSERT(beat_expected, beat_valid_i |-> state_q == SLOT_BEATS && !have_q[beat_i.beat], clk_i,
               rst_ni)
   `SOL_ASSERT(search_done_expected, search_done_i |-> state_q == SLOT_SEARCH_WAIT, clk_i, rst_ni)
@@ -353,6 +350,12 @@ module sol_reloc_slot
   `SOL_ASSERT(write_done_when_valid, wr_done_i |-> wr_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(wb_grant_when_valid, wb_grant_i |-> wb_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(locks_only_while_busy, free_q |-> !loc_o.llc_valid && !loc_o.dir_valid, clk_i, rst_ni)
+
+  if (INDEX == RELOC_SLOTS - 1) begin : gen_last_slot
+    `SOL_ASSERT(relocation_not_last_slot, !(take_valid_i && take_i.kind == MOVE_RELOCATE), clk_i,
+                rst_ni)
+  end
+
   `SOL_COVER(placed_any, op_valid_o && op_o.place == PLACE_ANY, clk_i, rst_ni)
   `SOL_COVER(returned_to_memory, wb_grant_i && wb_release_o, clk_i, rst_ni)
 
