@@ -34,7 +34,7 @@ module sol_reloc_bitmap
   typedef logic [GROUPS-1:0] group_vec_t;
 
   function automatic group_t set_group(set_t set);
-    return group_t'(set >> OFFSET_W);
+    return group_t'(32'(set) >> OFFSET_W);
   endfunction
 
   function automatic set_t group_set(group_t group, offset_t offset);
@@ -77,8 +77,9 @@ module sol_reloc_bitmap
     return index;
   endfunction
 
-  // Groups at or above the first group with its bit set within the mask, wrapping around.
-  // Its lowest bit marks the pick, and the whole mask is where the next search starts.
+  // Every group from the first set group within the mask upwards, or within all groups
+  // when the mask holds none. Its lowest bit is the pick, and shifted by one it masks the
+  // groups after the pick.
   function automatic group_vec_t group_reach(group_vec_t groups, group_vec_t mask);
     group_vec_t reach;
     reach = |(groups & mask) ? groups & mask : groups;
@@ -89,7 +90,7 @@ module sol_reloc_bitmap
   endfunction
 
   function automatic group_vec_t reach_pick(group_vec_t reach);
-    return reach & ~(reach << 1);
+    return reach & ~group_vec_t'({reach, 1'b0});
   endfunction
 
   row_t       [GROUPS-1:0] bits_q;
@@ -170,7 +171,7 @@ module sol_reloc_bitmap
   assign pointer_offset = pointer_q[OFFSET_W-1:0];
   assign reach_pointer = group_reach(groups_q, groups_from(pointer_group));
   assign reach_same = group_reach(groups_q, stage_reach_q);
-  assign reach_next = group_reach(groups_q, stage_reach_q << 1);
+  assign reach_next = group_reach(groups_q, group_vec_t'({stage_reach_q, 1'b0}));
   assign pick_pointer = reach_pick(reach_pointer);
   assign pick_same = reach_pick(reach_same);
   assign pick_next = reach_pick(reach_next);
