@@ -11,6 +11,7 @@ Solsona-LLC reference manual
    tracker
    tagpipe
    data_mem
+   maintenance
    protocol_models
    verification
    design_review

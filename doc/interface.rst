@@ -294,6 +294,35 @@ Requests that meet
      - the request waits until the memory write is acknowledged
    * - a request and a configuration commit
      - operations already past their lookup finish under the old settings, later ones use the new settings
+   * - a request and a maintenance command on the same line
+     - served one after the other, like two requests of different cores; the order is free
+
+Maintenance commands
+~~~~~~~~~~~~~~~~~~~~
+
+A command by address acts on its line at one point in the order of that line's requests (the point at which its home slice serves it). The registers that start it are given in the chapter on registers (section Maintenance). A command completes when MAINT_STATUS.DONE is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - holders after the command
+     - memory at completion
+     - LLC and later reads
+   * - clean
+     - an exclusive holder is left in S (it receives SnpDowngrade), sharers unchanged
+     - holds the line's value at the command's point
+     - a later read returns that value and is granted S or E as usual
+   * - invalidate
+     - none (every holder receives SnpInvalidate)
+     - unchanged by the command, dirty data is discarded
+     - the line leaves the LLC, so a later read returns memory's value
+   * - clean-and-invalidate
+     - none (every holder receives SnpInvalidate)
+     - holds the line's value at the command's point
+     - the line leaves the LLC, a later read returns that value
+
+Memory's value of a line is a value that the line held at some time since its last completed clean or clean-and-invalidate, or its initial value when it had none, because the LLC writes a dirty line back at any time it chooses. A read after an invalidate can therefore return any such value, and the line then holds the value returned. For clean and clean-and-invalidate, DONE is set only after the memory write has received its response, so a read of memory through any other path after DONE sees the value. A write response with SLVERR or DECERR sets MAINT_STATUS.ERROR and is also logged as an AXI write error. A command on a line that neither a core nor the LLC holds completes without a snoop or a memory access.
 
 Response latency
 ~~~~~~~~~~~~~~~~
@@ -318,8 +347,14 @@ cycles in normal operation. The factor covers up to 16 requests queued on one li
      - bound for a transaction that meets it
    * - commit of inclusion policy, replacement policy, partition masks or retired ways
      - B + 64, because issue stops for at most the time the tag pipelines need to drain (ten cycles) and the load takes two
-   * - way retirement walk, change of active slice count, maintenance by address, by set and way or of the whole cache
-     - not built; a commit that would start them is refused
+   * - maintenance command by address on the transaction's line
+     - B + (2M + S + 128), because one internal request can be queued ahead of it on the line. The command itself completes within B of the write of MAINT_CMD.
+   * - way retirement walk, leaving the non-inclusive policy
+     - B + (2M + S + 128), for the same reason (not built, a commit that would start them is refused)
+   * - change of active slice count, and commands of the whole cache (full quiesce)
+     - 2B + F + 64, where F = (LLC_SETS + DIR_SETS) * (2M + S + 129) bounds a slice's flush (one row read per cycle, 16 internal requests in flight). The request waits at the port while every transaction drains, the slices flush and the load takes two cycles (not built, refused)
+   * - commands by set and way
+     - B + (2M + S + 128) (not built, refused)
 
 Memory interface
 ----------------

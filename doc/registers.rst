@@ -1,7 +1,7 @@
 Registers
 ---------
 
-The register block (``sol_csr``) is the APB4 slave of the configuration port. It holds the identification registers, the shadow and active configuration with its commit control, the error log, the interrupt registers and six event counters per slice. Every register is 32 bits wide at a word-aligned byte offset. Bits that no field covers are reserved. They read as 0 and ignore writes. The C header ``sol_llc_regs.h`` gives every offset, field shift and mask, field value and reset value below under the prefix ``SOL_LLC_``.
+The register block (``sol_csr``) is the APB4 slave of the configuration port. It holds the identification registers, the shadow and active configuration with its commit control, the maintenance command registers, the error log, the interrupt registers and six event counters per slice. Every register is 32 bits wide at a word-aligned byte offset. Bits that no field covers are reserved. They read as 0 and ignore writes. The C header ``sol_llc_regs.h`` gives every offset, field shift and mask, field value and reset value below under the prefix ``SOL_LLC_``.
 
 Access
 ~~~~~~
@@ -29,9 +29,10 @@ A transfer whose setup phase lies outside reset completes without wait states. T
 
 A transfer completes with PSLVERR and has no effect in these cases:
 
-* an undefined offset, including any offset with PADDR[1:0] not zero and the reserved maintenance window,
+* an undefined offset, including any offset with PADDR[1:0] not zero,
 * a write to an RO register,
-* a write whose PSTRB is not all ones.
+* a write whose PSTRB is not all ones,
+* a write to MAINT_CMD that is refused (section Maintenance).
 
 PSTRB is not checked on reads. An erroneous read returns 0.
 
@@ -151,11 +152,31 @@ Register map
      - RO
      - 0x00000000
      - physical address [47:32] of the logged line
-   * - 0x200 to 0x21C
-     - MAINT
+   * - 0x200
+     - MAINT_CMD
+     - WO
+     -
+     - starts a maintenance command
+   * - 0x204
+     - MAINT_ADDR_LO
+     - RW
+     - 0x00000000
+     - physical address [31:6] of the line of a command by address
+   * - 0x208
+     - MAINT_ADDR_HI
+     - RW
+     - 0x00000000
+     - physical address [47:32] of the line of a command by address
+   * - 0x20C
+     - MAINT_TARGET
      - reserved
      -
-     - maintenance commands, not built in this release
+     - slice, set and way of a set/way command, not built in this release
+   * - 0x210
+     - MAINT_STATUS
+     - RO
+     - 0x00000000
+     - maintenance status
    * - 0x300
      - COUNTER_CTRL
      - WO
@@ -167,7 +188,7 @@ Register map
      - 0x00000000
      - event counter c of slice s
 
-Every other offset is undefined. This includes 0x418 + 0x20s and 0x41C + 0x20s in the counter window.
+Every other offset is undefined. This includes MAINT_TARGET, 0x214 to 0x21C, and 0x418 + 0x20s and 0x41C + 0x20s in the counter window.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -266,7 +287,35 @@ Register fields
    * - IRQ_STATUS, IRQ_ENABLE
      - 5
      - MAINT_DONE
-     - maintenance done, never set in this release
+     - a maintenance command has completed
+   * - MAINT_CMD
+     - 1:0
+     - OP
+     - 1 clean, 2 invalidate, 3 clean-and-invalidate
+   * - MAINT_CMD
+     - 5:4
+     - SCOPE
+     - 0 by address, 1 by set and way, 2 whole cache
+   * - MAINT_ADDR_LO
+     - 31:6
+     - ADDR
+     - physical address [31:6] (bits 5:0 read as 0)
+   * - MAINT_ADDR_HI
+     - 15:0
+     - ADDR
+     - physical address [47:32]
+   * - MAINT_STATUS
+     - 0
+     - BUSY
+     - a command is running
+   * - MAINT_STATUS
+     - 1
+     - DONE
+     - the last command has completed
+   * - MAINT_STATUS
+     - 2
+     - ERROR
+     - the memory write of the last command was answered with SLVERR or DECERR
    * - ERR_STATUS
      - 0
      - VALID
@@ -450,7 +499,14 @@ Every slice has six 32-bit counters, which wrap.
 
 CORRECTED can grow by more than one in a cycle when several units of the slice report a corrected error together. Writing COUNTER_CTRL with CLEAR set clears every counter of every slice. An event that reaches the counters in the cycle of the clear is counted from zero.
 
+Maintenance
+~~~~~~~~~~~
+
+A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. The address is taken in the cycle of the write, so the address registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice reports completion, BUSY is cleared, DONE is set, ERROR is set if the command's memory write failed, and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
+
+A write to MAINT_CMD is refused, with PSLVERR and no effect, while BUSY is set, when OP is 0, and when SCOPE is not 0, because commands by set and way and of the whole cache are not built in this release. A command written before STATUS.INIT_DONE is set starts its request once initialization has ended.
+
 Functions built later
 ~~~~~~~~~~~~~~~~~~~~~
 
-The maintenance command registers (offsets 0x200 to 0x21C) are reserved, and every access to them completes with PSLVERR. IRQ_STATUS.MAINT_DONE is never set. Commits that change the inclusion policy away from classic or change the active slice count are refused as described above.
+MAINT_TARGET and the offsets 0x214 to 0x21C are reserved, and every access to them completes with PSLVERR. Commits that change the inclusion policy away from classic or change the active slice count are refused as described above.
