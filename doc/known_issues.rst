@@ -17,8 +17,8 @@ Features not built
      - Refused at commit. LLC-absent entries are never created.
    * - maintenance walkers (``sol_maint``)
      - Only commands by physical address are built. There are no commands by set and way or of the whole cache, no way-retirement walk, no exit walk from the non-inclusive policy and no change of the active slice count. MAINT_CMD refuses those scopes with PSLVERR, and MAINT_TARGET answers with PSLVERR. A commit that changes the slice count is refused. Retired ways are excluded from allocation after a commit, but lines already in them stay.
-   * - maintenance of relocated lines, LLC-absent entries and marked sets
-     - Specified in the chapter on maintenance but not built, because the relocating and non-inclusive policies do not exist. A command by address in a marked directory set that finds no entry for its line does not snoop every core, so a holder whose entry was lost keeps its copy.
+   * - maintenance of relocated lines and LLC-absent entries
+     - Specified in the chapter on maintenance but not built, because the relocating and non-inclusive policies do not exist. A command by address in a marked directory set is built but no test reaches it.
    * - full quiesce
      - The ingress has no input to hold requests and no idle output, which the slice-count change needs.
    * - quarantine release

@@ -56,7 +56,7 @@ A line that no core holds and the LLC does not hold is left alone, and the comma
 Sequence in the tracker
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-An internal request takes the next tracker that frees, before that tracker is returned to the ingress as a credit, so it makes progress under full load without a reserved tracker. Before the first credit after initialization it takes the lowest free tracker. It then runs the line compare like a core request.
+Each slice offers 47 of its 48 trackers to the ingress as credits and keeps one for internal requests, so an internal request makes progress under full load and in an idle slice, where the ingress holds every credit and no tracker frees. While it waits, the slice returns no credits. It enters the allocation stage in the first cycle in which no core request arrives, which happens at the latest once the ingress has used the credits it holds. It then runs the line compare like a core request, and its tracker is not returned as a credit when it frees.
 
 1. The tracker issues ``TP_MAINT``. When the command needs snoops (an exclusive holder for clean, any holder otherwise), the operation writes nothing and returns the targets, the way and the directory entry. The tracker holds both in its location record.
 2. The snoop goes out. For clean and clean-and-invalidate a dirty answer lands in the line buffer and is written into the LLC at the line's way before the next step. For invalidate it is dropped.
@@ -76,7 +76,7 @@ LLC-absent entries, quarantine and marked sets
 
 An LLC-absent directory entry has holders but no LLC copy. Clean downgrades its exclusive holder and writes a dirty answer straight to memory through a writeback entry, keeping the entry LLC-absent. Invalidate and clean-and-invalidate invalidate every holder and free the entry, and clean-and-invalidate writes a dirty answer to memory.
 
-A quarantined tag entry is never matched, so a command by address does not reach it. It is cleared only by invalidate or clean-and-invalidate by set and way, which write nothing to memory because its contents are unknown. A command by address in a marked directory set that finds no entry for its line snoops every core, with SnpDowngrade for clean and SnpInvalidate otherwise, because the holders are unknown. A whole-cache clean-and-invalidate clears every mark of the slices it covers.
+A quarantined tag entry is never matched, so a command by address does not reach it. It is cleared only by invalidate or clean-and-invalidate by set and way, which write nothing to memory because its contents are unknown. A command by address in a marked directory set that finds its line private in the LLC but no entry for it snoops every core, with SnpDowngrade for clean and SnpInvalidate otherwise, because the holders are unknown. A whole-cache clean-and-invalidate clears every mark of the slices it covers.
 
 Commands by set and way, and of the whole cache
 -----------------------------------------------

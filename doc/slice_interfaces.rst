@@ -38,6 +38,11 @@ Delivery
 
 ``deliver_i`` has one bit per tracker. The ingress sets the bit for one cycle, in the cycle after the core accepts the last beat of a data response or a dataless response that the tracker sent (``slc_rdata_t.tracker``, ``slc_rsp_t.tracker``). Several bits can be set in one cycle.
 
+Maintenance requests
+~~~~~~~~~~~~~~~~~~~~
+
+``sol_maint`` sends a command by address (``maint_i``: operation and line) to the home slice with ``maint_valid_i`` and holds it until ``maint_ready_o``. The slice reports completion with a one-cycle ``maint_done_o`` and ``maint_err_o`` when its tracker frees. At most one command is in the slices at a time.
+
 Tracker and tag pipeline
 ------------------------
 
@@ -127,6 +132,14 @@ Every operation reads the LLC row of its line's set and the directory row of tha
      - read miss whose fill returned an AXI error
      - the way it allocated invalidated, the requester removed and the entry freed if the miss created it
      - done
+   * - TP_MAINT, first pass
+     - holders that the command must snoop (``op.maint``)
+     - none
+     - ``snp_targets`` and ``snp_op``, the way and the directory entry
+   * - TP_MAINT, final pass (``op.snooped``, or no holder to snoop)
+     - the line
+     - clean: entry shared, LLC dirty cleared. Otherwise entry freed and LLC way invalidated
+     - ``mem_write`` when the line (LLC dirty or ``op.dirty``) was read into a writeback entry with ``auto_release``, except for invalidate
 
 Victims of a miss (classic policy). The way is chosen among ways that are not held, not retired, not quarantined and in the requester's partition mask: an invalid way first, otherwise the replacement policy's choice, preferring ways that are not relocated.
 
@@ -155,6 +168,7 @@ Memory interface
 * The data read into an entry comes on the data array response with destination ``DEST_WB``. Beats written through ``wbdata_*`` take precedence over array data for the same beat.
 * ``wb_release_*``: the tracker releases an entry allocated without ``auto_release``. With ``drop`` set the entry is freed without a write.
 * ``lines_o``: every line held in the writeback buffer or in the write table. A request for one of these lines waits until it leaves.
+* ``wr_resp_*``: one cycle after each B handshake, the line of that write and whether the response was an error. A maintenance tracker waits for it.
 
 Snoops
 ------

@@ -68,7 +68,7 @@ A tracker frees when it is in ``ENTRY_SERVE``, its response is delivered and not
 Allocation and credits
 ----------------------
 
-A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 48 credits, and it owes one more for every tracker that frees. It sends one credit per cycle on ``credit_o`` while it owes any or a tracker frees, so a tracker freed while nothing is owed returns its credit in the cycle of its delivery report. Because the ingress sends only against credits, allocation always finds a free tracker. Internal requests (maintenance by address) are not built. They are to take a freed tracker in ``sol_tracker`` before it is counted as a credit, so that they make progress under full load without a reserved tracker.
+A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 47 credits, and it owes one more for every tracker that frees, except the tracker of an internal request. One tracker is thus never offered to the ingress. It sends one credit per cycle on ``credit_o`` while it owes any or a tracker frees, so a tracker freed while nothing is owed returns its credit in the cycle of its delivery report. Because the ingress sends only against credits, allocation always finds a free tracker. An internal request (maintenance by address, ``maint_valid_i``) takes that tracker. While it waits, ``credit_o`` stays low, and it is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The sequence of an internal request is given in the chapter on maintenance.
 
 Line compare and wait chains
 ----------------------------
@@ -300,6 +300,5 @@ The test prints the unloaded hit latency and ``N passed, M failed``. It needs th
 Not built
 ---------
 
-* Internal requests. No maintenance request can take a tracker yet.
 * Relocating and non-inclusive policies. The tracker has no sequence for a relocated victim (one more operation on its home directory set), for passing a line to a relocation slot, for LLC-absent reads and WriteBacks, or for a directory victim without an LLC copy. An assertion requires the classic policy.
 * Locks of relocation slots and the maintenance walker. Only tracker releases trigger a replay.

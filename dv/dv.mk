@@ -14,7 +14,9 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             registers.1 err_data.1 err_tag.1 err_dir.1 err_axi_read.1 err_axi_write.1 err_snoop_timeout.1 \
             r1_credit_writeback.1 r2_victim_race.1 r2_victim_race.2 pipe_cancel_forward.1 \
             pipe_cancel_forward.2 s2_victim_reread.1 hit_latency.1 r8_hit_rate.1 r9_hit_rate_stall.1 \
-            race_writeback_second_snoop.1 race_fill_behind_writeback.1 race_directory_row_back_to_back.1
+            race_writeback_second_snoop.1 race_fill_behind_writeback.1 race_directory_row_back_to_back.1 \
+            maint_clean.1 maint_invalidate.1 maint_clean_invalidate.1 maint_random.1 maint_random.2 \
+            maint_random.3
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := r10_dirty_stream.1 r12_stream.1

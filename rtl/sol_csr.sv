@@ -27,6 +27,12 @@ module sol_csr
     input logic [NUM_SLICES-1:0] slice_idle_i,
     input logic [NUM_SLICES-1:0] slice_init_done_i,
 
+    // maintenance
+    output logic       maint_cmd_valid_o,
+    output maint_req_t maint_cmd_o,
+    input  logic       maint_done_i,
+    input  logic       maint_err_i,
+
     // events and errors
     input slc_event_t [NUM_SLICES-1:0] slice_event_i,
     input err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] slice_err_i,
@@ -53,6 +59,10 @@ module sol_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_SET = 12'h11C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_ADDR_LO = 12'h120;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_ADDR_HI = 12'h124;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_CMD = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_LO = 12'h204;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_HI = 12'h208;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_STATUS = 12'h210;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_CTRL = 12'h300;
 
   // register arrays, decoded on the bits above the index
@@ -111,6 +121,13 @@ module sol_csr
   localparam int unsigned ADDR_LO_LINE_W = APB_DATA_W - LINE_OFFSET_W;
   localparam int unsigned ADDR_HI_LINE_W = LINE_W - ADDR_LO_LINE_W;
   localparam int unsigned COUNTER_CLEAR = 0;
+  localparam int unsigned MAINT_CMD_OP_LSB = 0;
+  localparam int unsigned MAINT_CMD_SCOPE_LSB = 4;
+  localparam int unsigned MAINT_CMD_OP_W = $bits(maint_op_e);
+  localparam int unsigned MAINT_CMD_SCOPE_W = 2;
+  localparam int unsigned MAINT_STATUS_BUSY = 0;
+  localparam int unsigned MAINT_STATUS_DONE = 1;
+  localparam int unsigned MAINT_STATUS_ERROR = 2;
 
   // interrupt bits
   localparam int unsigned IRQ_W = 6;
@@ -175,6 +192,20 @@ module sol_csr
   logic write_irq_enable;
   logic write_err_status;
   logic write_counter_ctrl;
+  logic write_maint_addr_lo;
+  logic write_maint_addr_hi;
+
+  // maintenance
+  logic maint_refused;
+  logic maint_start;
+  line_t maint_line_d;
+  line_t maint_line_q;
+  logic maint_busy_d;
+  logic maint_busy_q;
+  logic maint_done_d;
+  logic maint_done_q;
+  logic maint_err_d;
+  logic maint_err_q;
 
   // configuration
   incl_policy_e shadow_incl_d;
@@ -367,6 +398,20 @@ module sol_csr
         ADDR_ERR_SET: reg_value[LLC_SET_BITS-1:0] = log_q.set;
         ADDR_ERR_ADDR_LO: reg_value = {log_q.line[ADDR_LO_LINE_W-1:0], LINE_OFFSET_W'(0)};
         ADDR_ERR_ADDR_HI: reg_value[ADDR_HI_LINE_W-1:0] = log_q.line[LINE_W-1:ADDR_LO_LINE_W];
+        ADDR_MAINT_CMD: reg_writable = !maint_refused;
+        ADDR_MAINT_ADDR_LO: begin
+          reg_writable = 1'b1;
+          reg_value = {maint_line_q[ADDR_LO_LINE_W-1:0], LINE_OFFSET_W'(0)};
+        end
+        ADDR_MAINT_ADDR_HI: begin
+          reg_writable = 1'b1;
+          reg_value[ADDR_HI_LINE_W-1:0] = maint_line_q[LINE_W-1:ADDR_LO_LINE_W];
+        end
+        ADDR_MAINT_STATUS: begin
+          reg_value[MAINT_STATUS_BUSY]  = maint_busy_q;
+          reg_value[MAINT_STATUS_DONE]  = maint_done_q;
+          reg_value[MAINT_STATUS_ERROR] = maint_err_q;
+        end
         ADDR_COUNTER_CTRL: reg_writable = 1'b1;
         default: reg_defined = 1'b0;
       endcase
@@ -405,6 +450,57 @@ module sol_csr
   assign write_irq_enable = write_ok && apb_paddr_i == ADDR_IRQ_ENABLE;
   assign write_err_status = write_ok && apb_paddr_i == ADDR_ERR_STATUS;
   assign write_counter_ctrl = write_ok && apb_paddr_i == ADDR_COUNTER_CTRL;
+  assign write_maint_addr_lo = write_ok && apb_paddr_i == ADDR_MAINT_ADDR_LO;
+  assign write_maint_addr_hi = write_ok && apb_paddr_i == ADDR_MAINT_ADDR_HI;
+
+  // maintenance command
+  // Only commands by address are built. The refusal is taken in the setup phase and kept in
+  // slverr_q, so a command that completes between the two phases cannot start a refused write.
+  assign maint_refused = maint_busy_q ||
+      apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W] == MAINT_CMD_OP_W'(MAINT_NONE) ||
+      apb_pwdata_i[MAINT_CMD_SCOPE_LSB+:MAINT_CMD_SCOPE_W] != '0;
+  assign maint_start = write_ok && apb_paddr_i == ADDR_MAINT_CMD && !slverr_q;
+
+  always_comb begin
+    maint_line_d = maint_line_q;
+    maint_busy_d = maint_busy_q;
+    maint_done_d = maint_done_q;
+    maint_err_d  = maint_err_q;
+    if (write_maint_addr_lo) begin
+      maint_line_d[ADDR_LO_LINE_W-1:0] = apb_pwdata_i[APB_DATA_W-1:LINE_OFFSET_W];
+    end
+    if (write_maint_addr_hi) begin
+      maint_line_d[LINE_W-1:ADDR_LO_LINE_W] = apb_pwdata_i[ADDR_HI_LINE_W-1:0];
+    end
+    if (maint_start) begin
+      maint_busy_d = 1'b1;
+      maint_done_d = 1'b0;
+      maint_err_d  = 1'b0;
+    end
+    if (maint_done_i) begin
+      maint_busy_d = 1'b0;
+      maint_done_d = 1'b1;
+      maint_err_d  = maint_err_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_line_q <= '0;
+      maint_busy_q <= 1'b0;
+      maint_done_q <= 1'b0;
+      maint_err_q  <= 1'b0;
+    end else begin
+      maint_line_q <= maint_line_d;
+      maint_busy_q <= maint_busy_d;
+      maint_done_q <= maint_done_d;
+      maint_err_q  <= maint_err_d;
+    end
+  end
+
+  assign maint_cmd_valid_o = maint_start;
+  assign maint_cmd_o.op = maint_op_e'(apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W]);
+  assign maint_cmd_o.line = maint_line_q;
 
   // commit sequence
   // slice idle is ignored in the first quiesce cycle, because a slice may still issue in the
@@ -635,7 +731,7 @@ module sol_csr
     irq_set = '0;
     irq_set[IRQ_ERR_W-1:0] = err_irq_q;
     irq_set[IRQ_COMMIT_DONE] = commit_load;
-    irq_set[IRQ_MAINT_DONE] = 1'b0;
+    irq_set[IRQ_MAINT_DONE] = maint_done_i;
     irq_clear = write_irq_status ? apb_pwdata_i[IRQ_W-1:0] : '0;
     irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
     irq_enable_d = write_irq_enable ? apb_pwdata_i[IRQ_W-1:0] : irq_enable_q;
@@ -733,6 +829,7 @@ module sol_csr
   `SOL_ASSERT(log_count_tracks_valid, log_q.valid == (log_count_q != '0), clk_i, rst_ni)
   `SOL_ASSERT(log_overflow_needs_valid, log_overflow_q |-> log_q.valid, clk_i, rst_ni)
   `SOL_ASSERT(irq_follows_status, irq_o == $past(|(irq_status_q & irq_enable_q)), clk_i, rst_ni)
-  `SOL_ASSERT(maint_done_unused, !irq_status_q[IRQ_MAINT_DONE], clk_i, rst_ni)
+  `SOL_ASSERT(maint_done_when_busy, maint_done_i |-> maint_busy_q, clk_i, rst_ni)
+  `SOL_ASSERT(maint_start_when_idle, maint_start |-> !maint_busy_q, clk_i, rst_ni)
 
 endmodule

@@ -23,6 +23,7 @@ rtl/sol_tagpipe.sv
 rtl/sol_data.sv
 rtl/sol_mem_write.sv
 rtl/sol_mem.sv
+rtl/sol_maint.sv
 rtl/sol_csr.sv
 rtl/sol_slice.sv
 rtl/sol_llc.sv

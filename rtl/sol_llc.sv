@@ -90,6 +90,16 @@ module sol_llc
   logic        [NUM_SLICES-1:0]                  slc_snp_valid;
   core_snp_t   [NUM_SLICES-1:0]                  slc_snp;
 
+  logic                                          maint_cmd_valid;
+  maint_req_t                                    maint_cmd;
+  logic                                          maint_done;
+  logic                                          maint_err;
+  logic        [NUM_SLICES-1:0]                  slc_maint_valid;
+  maint_req_t                                    slc_maint;
+  logic        [NUM_SLICES-1:0]                  slc_maint_ready;
+  logic        [NUM_SLICES-1:0]                  slc_maint_done;
+  logic        [NUM_SLICES-1:0]                  slc_maint_err;
+
   // reset
   sol_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -163,6 +173,11 @@ module sol_llc
         .snprsp_valid_i (slc_snprsp_valid[s]),
         .snprsp_i       (slc_snprsp[s]),
         .deliver_i      (slc_deliver[s]),
+        .maint_valid_i  (slc_maint_valid[s]),
+        .maint_i        (slc_maint),
+        .maint_ready_o  (slc_maint_ready[s]),
+        .maint_done_o   (slc_maint_done[s]),
+        .maint_err_o    (slc_maint_err[s]),
         .rdata_offer_o  (slc_rdata_offer[s]),
         .rdata_grant_i  (slc_rdata_grant[s]),
         .rdata_valid_o  (slc_rdata_valid[s]),
@@ -195,6 +210,22 @@ module sol_llc
     );
   end
 
+  // maintenance
+  sol_maint u_maint (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .slices_i   (cfg.slices),
+      .cmd_valid_i(maint_cmd_valid),
+      .cmd_i      (maint_cmd),
+      .done_o     (maint_done),
+      .err_o      (maint_err),
+      .req_valid_o(slc_maint_valid),
+      .req_o      (slc_maint),
+      .req_ready_i(slc_maint_ready),
+      .done_i     (slc_maint_done),
+      .err_i      (slc_maint_err)
+  );
+
   // registers
   sol_csr u_csr (
       .clk_i            (clk_i),
@@ -213,6 +244,10 @@ module sol_llc
       .quiesce_o        (quiesce),
       .slice_idle_i     (slice_idle),
       .slice_init_done_i(slice_init_done),
+      .maint_cmd_valid_o(maint_cmd_valid),
+      .maint_cmd_o      (maint_cmd),
+      .maint_done_i     (maint_done),
+      .maint_err_i      (maint_err),
       .slice_event_i    (slice_event),
       .slice_err_i      (slice_err),
       .irq_o            (irq_o)

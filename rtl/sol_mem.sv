@@ -36,6 +36,9 @@ module sol_mem
     input  logic                            wb_release_valid_i,
     input  mem_wb_release_t                 wb_release_i,
     output mem_line_t       [MEM_LINES-1:0] lines_o,
+    output logic                            wr_resp_valid_o,
+    output line_t                           wr_resp_line_o,
+    output logic                            wr_resp_err_o,
     output err_rec_t                        err_o
 );
 
@@ -114,8 +117,13 @@ module sol_mem
       .wb_release_i      (wb_release_i),
       .lines_o           (lines_o),
       .error_valid_o     (write_error),
-      .error_line_o      (write_error_line)
+      .error_line_o      (write_error_line),
+      .resp_valid_o      (wr_resp_valid_o)
   );
+
+  // write responses go to the trackers by line
+  assign wr_resp_line_o = write_error_line;
+  assign wr_resp_err_o  = write_error;
 
   // fill requests
   // a line still in the buffer or the table is written before it is read again

@@ -27,7 +27,8 @@ module sol_mem_write
     input  mem_wb_release_t                 wb_release_i,
     output mem_line_t       [MEM_LINES-1:0] lines_o,
     output logic                            error_valid_o,
-    output line_t                           error_line_o
+    output line_t                           error_line_o,
+    output logic                            resp_valid_o
 );
 
   localparam int unsigned COUNT_W = WB_W + 1;
@@ -382,6 +383,7 @@ module sol_mem_write
 
   assign m_axi_bready_o = active_i;
   assign b_id = wt_id_t'(b_q.id);
+  assign resp_valid_o = b_valid_q;
   assign error_valid_o = b_valid_q && b_q.resp[1];
   assign error_line_o = wt_line_q[b_id];
 

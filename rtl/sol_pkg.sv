@@ -310,21 +310,37 @@ package sol_pkg;
     TP_EVICT       = 3'd1,
     TP_WRITEBACK   = 3'd2,
     TP_DIR_RELEASE = 3'd3,
-    TP_UNDO        = 3'd4
+    TP_UNDO        = 3'd4,
+    TP_MAINT       = 3'd5
   } tp_op_e;
 
+  // maintenance command, encoded as in MAINT_CMD.OP
+  typedef enum logic [1:0] {
+    MAINT_NONE             = 2'd0,
+    MAINT_CLEAN            = 2'd1,
+    MAINT_INVALIDATE       = 2'd2,
+    MAINT_CLEAN_INVALIDATE = 2'd3
+  } maint_op_e;
+
   typedef struct packed {
-    tp_op_e   op;
-    req_op_e  req;
-    line_t    line;
-    core_id_t core;
-    part_t    part;
-    trk_id_t  tracker;
-    logic     dirty;
-    way_t     way;
-    dir_way_t dir_way;
-    logic     way_valid;
-    logic     dir_created;
+    maint_op_e op;
+    line_t     line;
+  } maint_req_t;
+
+  typedef struct packed {
+    tp_op_e    op;
+    req_op_e   req;
+    line_t     line;
+    core_id_t  core;
+    part_t     part;
+    trk_id_t   tracker;
+    logic      dirty;
+    way_t      way;
+    dir_way_t  dir_way;
+    logic      way_valid;
+    logic      dir_created;
+    maint_op_e maint;
+    logic      snooped;
   } tp_op_t;
 
   typedef enum logic [1:0] {
@@ -358,6 +374,7 @@ package sol_pkg;
     line_t      dvic_line;
     dir_way_t   dvic_way;
     core_vec_t  dvic_targets;
+    logic       mem_write;
   } tp_res_t;
 
   typedef struct packed {

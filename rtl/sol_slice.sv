@@ -23,6 +23,13 @@ module sol_slice
     input  slc_snprsp_t snprsp_i,
     input  trk_vec_t    deliver_i,
 
+    // maintenance requests
+    input  logic       maint_valid_i,
+    input  maint_req_t maint_i,
+    output logic       maint_ready_o,
+    output logic       maint_done_o,
+    output logic       maint_err_o,
+
     // to the ingress
     output core_vec_t  rdata_offer_o,
     input  slc_grant_t rdata_grant_i,
@@ -97,6 +104,9 @@ module sol_slice
   logic                            wb_release_valid;
   mem_wb_release_t                 wb_release;
   mem_line_t       [MEM_LINES-1:0] mem_lines;
+  logic                            wr_resp_valid;
+  line_t                           wr_resp_line;
+  logic                            wr_resp_err;
 
   // snoops
   logic                            snp_req_valid;
@@ -123,6 +133,11 @@ module sol_slice
       .wdata_valid_i     (wdata_valid_i),
       .wdata_i           (wdata_i),
       .deliver_i         (deliver_i),
+      .maint_valid_i     (maint_valid_i),
+      .maint_i           (maint_i),
+      .maint_ready_o     (maint_ready_o),
+      .maint_done_o      (maint_done_o),
+      .maint_err_o       (maint_err_o),
       .rdata_offer_o     (rdata_offer_o),
       .rdata_grant_i     (rdata_grant_i),
       .rdata_valid_o     (rdata_valid_o),
@@ -156,6 +171,9 @@ module sol_slice
       .wb_release_valid_o(wb_release_valid),
       .wb_release_o      (wb_release),
       .mem_lines_i       (mem_lines),
+      .wr_resp_valid_i   (wr_resp_valid),
+      .wr_resp_line_i    (wr_resp_line),
+      .wr_resp_err_i     (wr_resp_err),
       .snp_req_valid_o   (snp_req_valid),
       .snp_req_ready_i   (snp_req_ready),
       .snp_req_op_o      (snp_req_op),
@@ -244,6 +262,9 @@ module sol_slice
       .wb_release_valid_i(wb_release_valid),
       .wb_release_i      (wb_release),
       .lines_o           (mem_lines),
+      .wr_resp_valid_o   (wr_resp_valid),
+      .wr_resp_line_o    (wr_resp_line),
+      .wr_resp_err_o     (wr_resp_err),
       .err_o             (err_o[ERR_SRC_MEM])
   );
 

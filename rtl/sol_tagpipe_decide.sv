@@ -33,6 +33,9 @@ module sol_tagpipe_decide
   line_t                        victim_line;
   dir_way_vec_t                 victim_dir_hit;
   dir_way_t                     victim_dir_way;
+  logic                         exclusive;
+  core_vec_t                    maint_snoops;
+  logic                         maint_dirty;
 
   assign set          = line_set(op_i.line);
   assign dir_set      = line_dir_set(op_i.line);
@@ -46,6 +49,11 @@ module sol_tagpipe_decide
   assign holders      = dir_i.hit ? dir_entry.sharers : lost ? '1 : '0;
   assign others       = holders & ~requester;
   assign owned        = others != '0 && (lost || (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE));
+
+  // maintenance snoops every holder, or for clean only an exclusive one
+  assign exclusive    = lost || (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE);
+  assign maint_snoops = op_i.maint == MAINT_CLEAN && !exclusive ? '0 : holders;
+  assign maint_dirty  = tag_i.hit && (hit_entry.dirty || op_i.dirty);
 
   // the miss victim and its directory entry in the same row
   assign victim_tag   = tag_i.entries[tag_i.victim_way].tag;
@@ -338,6 +346,40 @@ module sol_tagpipe_decide
         end
       end
 
+      // maintenance by address, first the snoops, then the final rows and the writeback
+      TP_MAINT: begin
+        d.res.way       = tag_i.hit_way;
+        d.res.way_valid = tag_i.hit;
+        d.res.dir_way   = dir_i.hit_way;
+        d.res.dir_valid = dir_i.hit;
+        if (!op_i.snooped && maint_snoops != '0) begin
+          d.res.snp_targets = maint_snoops;
+          d.res.snp_op      = op_i.maint == MAINT_CLEAN ? SNP_DOWNGRADE : SNP_INVALIDATE;
+        end else begin
+          if (op_i.maint == MAINT_CLEAN) begin
+            if (dir_i.hit) begin
+              d.dir_entries[dir_i.hit_way].state = DIR_SHARED;
+            end
+            if (tag_i.hit) begin
+              d.tag_entries[tag_i.hit_way].dirty = 1'b0;
+            end
+          end else begin
+            if (dir_i.hit) begin
+              d.dir_entries[dir_i.hit_way] = '0;
+            end
+            if (tag_i.hit) begin
+              d.tag_entries[tag_i.hit_way] = '0;
+            end
+          end
+          if (op_i.maint != MAINT_INVALIDATE && maint_dirty) begin
+            d.victim_line    = op_i.line;
+            d.victim_read    = 1'b1;
+            d.victim_release = 1'b1;
+            d.res.mem_write  = 1'b1;
+          end
+        end
+      end
+
       default: begin
         d.res.status = RES_REPLAY;
       end
@@ -398,10 +440,13 @@ module sol_tagpipe_decide
   `SOL_ASSERT(miss_has_no_entry,
               valid_i && op_i.op == TP_READ && !tag_i.hit && !tag_i.quarantine_any |-> !dir_i.hit,
               clk_i, rst_ni)
+  `SOL_ASSERT(maint_command_known, valid_i && op_i.op == TP_MAINT |-> op_i.maint != MAINT_NONE,
+              clk_i, rst_ni)
   `SOL_ASSERT(no_relocated_victim,
               valid_i && op_i.op == TP_READ && !tag_i.hit |-> !tag_i.relocated_only, clk_i, rst_ni)
-  `SOL_ASSERT(op_known,
-              valid_i |-> op_i.op inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_DIR_RELEASE, TP_UNDO},
-              clk_i, rst_ni)
+  `SOL_ASSERT(
+      op_known,
+      valid_i |-> op_i.op inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_DIR_RELEASE, TP_UNDO, TP_MAINT},
+      clk_i, rst_ni)
 
 endmodule

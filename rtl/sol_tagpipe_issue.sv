@@ -113,7 +113,7 @@ module sol_tagpipe_issue
       logic     data_free;
       dir_set = line_dir_set(op_i[t].line);
       bank = dir_set[BANK_W-1:0];
-      read = op_i[t].op == TP_READ;
+      read = op_i[t].op inside {TP_READ, TP_MAINT};
       row_free  = !(issued_q[1].valid && issued_q[1].dir_set == dir_set) &&
                   !(issued_q[2].valid && issued_q[2].dir_set == dir_set);
       bank_free = !(issued_q[HISTORY].valid && issued_q[HISTORY].dir_set[BANK_W-1:0] == bank);
@@ -149,7 +149,7 @@ module sol_tagpipe_issue
     end else begin
       issued_q[1].valid   <= grant_valid_o;
       issued_q[1].dir_set <= line_dir_set(grant_op_o.line);
-      issued_q[1].read    <= grant_op_o.op == TP_READ;
+      issued_q[1].read    <= grant_op_o.op inside {TP_READ, TP_MAINT};
       for (int k = 2; k <= HISTORY; k++) begin
         issued_q[k] <= issued_q[k-1];
       end
@@ -169,14 +169,15 @@ module sol_tagpipe_issue
       clk_i, rst_ni)
   `SOL_ASSERT(
       data_read_spacing,
-      grant_valid_o && grant_op_o.op == TP_READ && issued_q[1].valid && issued_q[1].read |-> issued_q[1].dir_set[BANK_W-1:0] != grant_op_o.line[BANK_W-1:0],
+      grant_valid_o && grant_op_o.op inside {TP_READ, TP_MAINT} && issued_q[1].valid && issued_q[1].read |-> issued_q[1].dir_set[BANK_W-1:0] != grant_op_o.line[BANK_W-1:0],
       clk_i, rst_ni)
   `SOL_ASSERT(writeback_reserved,
-              grant_valid_o && grant_op_o.op == TP_READ |-> wb_free_i > (WB_W + 1)'(reserved),
+              grant_valid_o && grant_op_o.op inside {TP_READ, TP_MAINT} |->
+                  wb_free_i > (WB_W + 1)'(reserved),
               clk_i, rst_ni)
   `SOL_ASSERT(
       no_read_to_waiting_bank,
-      grant_valid_o && grant_op_o.op == TP_READ |-> !data_wr_wait_i[grant_op_o.line[BANK_W-1:0]],
+      grant_valid_o && grant_op_o.op inside {TP_READ, TP_MAINT} |-> !data_wr_wait_i[grant_op_o.line[BANK_W-1:0]],
       clk_i, rst_ni)
   `SOL_ASSERT(no_grant_when_disabled, !enable_i |-> grant_o == '0, clk_i, rst_ni)
 

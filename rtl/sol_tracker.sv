@@ -20,6 +20,13 @@ module sol_tracker
     input  slc_wdata_t wdata_i,
     input  trk_vec_t   deliver_i,
 
+    // maintenance requests
+    input  logic       maint_valid_i,
+    input  maint_req_t maint_i,
+    output logic       maint_ready_o,
+    output logic       maint_done_o,
+    output logic       maint_err_o,
+
     // responses
     output core_vec_t  rdata_offer_o,
     input  slc_grant_t rdata_grant_i,
@@ -60,6 +67,9 @@ module sol_tracker
     output logic                            wb_release_valid_o,
     output mem_wb_release_t                 wb_release_o,
     input  mem_line_t       [MEM_LINES-1:0] mem_lines_i,
+    input  logic                            wr_resp_valid_i,
+    input  line_t                           wr_resp_line_i,
+    input  logic                            wr_resp_err_i,
 
     // snoops
     output logic      snp_req_valid_o,
@@ -80,6 +90,11 @@ module sol_tracker
   trk_id_t                                     alloc_index;
   trk_vec_t                                    alloc;
   trk_vec_t                                    start;
+  logic                                        alloc_maint_q;
+  maint_op_e                                   alloc_maint_op_q;
+  logic                                        maint_take;
+  trk_vec_t                                    maint_free;
+  trk_vec_t                                    maint_err;
 
   // tracker state
   trk_vec_t                                    busy;
@@ -174,12 +189,19 @@ module sol_tracker
   // allocation in the cycle after arrival, into the lowest free tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_valid_q <= 1'b0;
-      alloc_req_q   <= '0;
+      alloc_valid_q    <= 1'b0;
+      alloc_req_q      <= '0;
+      alloc_maint_q    <= 1'b0;
+      alloc_maint_op_q <= MAINT_NONE;
     end else begin
-      alloc_valid_q <= req_valid_i;
+      alloc_valid_q    <= req_valid_i || maint_take;
+      alloc_maint_q    <= maint_take;
+      alloc_maint_op_q <= maint_i.op;
       if (req_valid_i) begin
         alloc_req_q <= req_i;
+      end else if (maint_take) begin
+        alloc_req_q      <= '0;
+        alloc_req_q.line <= maint_i.line;
       end
     end
   end
@@ -196,16 +218,20 @@ module sol_tracker
   end
 
   // credits, one per cycle
-  // Freed trackers all return as credits. Internal requests (maintenance by address) will
-  // claim a freed tracker here, ahead of the credit, so that they progress under full load.
+  // One tracker is never offered as a credit, because in an idle slice the ingress holds every
+  // credit and no tracker frees. An internal request takes it. A waiting internal request holds
+  // the credits back, so the ingress runs dry and the request finds the allocation stage free.
+  assign maint_take = maint_valid_i && !req_valid_i && init_seen_q;
+  assign maint_ready_o = maint_take;
+
   always_comb begin
     free_count = '0;
     for (int t = 0; t < TRACKERS; t++) begin
-      free_count += CREDIT_W'(free[t]);
+      free_count += CREDIT_W'(free[t] && !maint_free[t]);
     end
     owed_d = owed_q + free_count - CREDIT_W'(credit_o);
     if (init_done_i && !init_seen_q) begin
-      owed_d = owed_d + CREDIT_W'(TRACKERS);
+      owed_d = owed_d + CREDIT_W'(TRACKERS - 1);
     end
   end
 
@@ -220,7 +246,11 @@ module sol_tracker
   end
 
   // a tracker freed in this cycle is returned at once when nothing else is owed
-  assign credit_o = owed_q != '0 || |free;
+  assign credit_o = (owed_q != '0 || |(free & ~maint_free)) && !maint_valid_i;
+
+  // completion of an internal request
+  assign maint_done_o = |(free & maint_free);
+  assign maint_err_o = |(free & maint_free & maint_err);
 
   // line compare, wait chains, age order
   always_comb begin
@@ -289,12 +319,18 @@ module sol_tracker
         .rst_ni(rst_ni),
         .alloc_i(alloc[t]),
         .alloc_req_i(alloc_req_q),
+        .alloc_maint_i(alloc_maint_q),
+        .alloc_maint_op_i(alloc_maint_op_q),
         .start_i(start[t]),
         .busy_o(busy[t]),
         .waiting_o(waiting[t]),
         .req_o(req[t]),
         .wb_lacking_o(wb_lacking[t]),
         .free_o(free[t]),
+        .maint_o(maint_free[t]),
+        .maint_err_o(maint_err[t]),
+        .wr_resp_valid_i(wr_resp_valid_i && wr_resp_line_i == line[t]),
+        .wr_resp_err_i(wr_resp_err_i),
         .sec_valid_o(sec_valid[t]),
         .sec_line_o(sec_line[t]),
         .sec_set_o(sec_set[t]),
@@ -576,6 +612,7 @@ module sol_tracker
   // credits handed out and not yet used by a request
   logic [CREDIT_W-1:0] outstanding_q;
   logic [CREDIT_W-1:0] idle_count;
+  logic                reserve_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -594,9 +631,11 @@ module sol_tracker
 
   `SOL_ASSERT(request_has_credit, req_valid_i |-> outstanding_q != '0, clk_i, rst_ni)
   `SOL_ASSERT(credits_bounded, int'(outstanding_q) + int'(owed_q) <= TRACKERS, clk_i, rst_ni)
+  assign reserve_idle = !alloc_maint_q && maint_free == '0;
+
   `SOL_ASSERT(credits_match_free_trackers,
               init_seen_q |-> int'(idle_count) ==
-              int'(outstanding_q) + int'(owed_q) + int'(alloc_valid_q),
+              int'(outstanding_q) + int'(owed_q) + int'(alloc_valid_q) + int'(reserve_idle),
               clk_i, rst_ni)
 `endif
 
@@ -605,6 +644,9 @@ module sol_tracker
   `SOL_ASSERT(classic_policy_only, init_done_i |-> cfg_i.incl == POLICY_CLASSIC, clk_i, rst_ni)
   `SOL_ASSERT(no_credit_before_init, !init_seen_q |-> !credit_o, clk_i, rst_ni)
   `SOL_ASSERT(alloc_finds_tracker, alloc_valid_q |-> !busy[alloc_index], clk_i, rst_ni)
+  `SOL_ASSERT(one_maint_request, maint_take |-> maint_free == '0 && !alloc_maint_q, clk_i, rst_ni)
+  `SOL_ASSERT(maint_held, maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable(maint_i),
+              clk_i, rst_ni)
   `SOL_ASSERT(deliver_to_busy, (deliver_i & ~busy) == '0, clk_i, rst_ni)
   `SOL_ASSERT(op_grant_onehot, $onehot0(op_grant_i), clk_i, rst_ni)
   `SOL_ASSERT(op_grant_to_valid, (op_grant_i & ~op_valid_o) == '0, clk_i, rst_ni)

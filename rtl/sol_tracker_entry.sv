@@ -10,14 +10,22 @@ module sol_tracker_entry
     input logic rst_ni,
 
     // allocation and start
-    input  logic     alloc_i,
-    input  slc_req_t alloc_req_i,
-    input  logic     start_i,
-    output logic     busy_o,
-    output logic     waiting_o,
-    output slc_req_t req_o,
-    output logic     wb_lacking_o,
-    output logic     free_o,
+    input  logic      alloc_i,
+    input  slc_req_t  alloc_req_i,
+    input  logic      alloc_maint_i,
+    input  maint_op_e alloc_maint_op_i,
+    input  logic      start_i,
+    output logic      busy_o,
+    output logic      waiting_o,
+    output slc_req_t  req_o,
+    output logic      wb_lacking_o,
+    output logic      free_o,
+
+    // internal request
+    output logic maint_o,
+    output logic maint_err_o,
+    input  logic wr_resp_valid_i,
+    input  logic wr_resp_err_i,
 
     // secondary line and released locations
     output logic  sec_valid_o,
@@ -97,6 +105,7 @@ module sol_tracker_entry
   logic                  dvic_finish;
   snp_job_e              next_job;
   logic      [BEATS-1:0] fill_beats_next;
+  logic                  maint_next;
 
   assign busy = entry_q.state != ENTRY_FREE;
   assign result = res_valid_i && entry_q.op_busy;
@@ -105,7 +114,7 @@ module sol_tracker_entry
   assign snp_pend = entry_q.dvic_pend || entry_q.prim_pend || entry_q.vic_pend;
   assign prim_open = entry_q.prim_pend || (entry_q.snp_busy && entry_q.snp_job == SNP_JOB_PRIMARY);
   assign lookup_done = result && res_i.status == RES_DONE &&
-      entry_q.op_kind inside {TP_READ, TP_EVICT, TP_WRITEBACK};
+      entry_q.op_kind inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_MAINT};
   assign wb_lacking = busy && entry_q.req.op == REQ_WRITEBACK && present_i != '1;
 
   // the line buffer holds what goes to the core and the array once every source has landed
@@ -134,7 +143,11 @@ module sol_tracker_entry
   assign work_done = !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait &&
       !entry_q.snp_busy && !snp_pend && !entry_q.ar_req && !entry_q.fill_wait &&
       !entry_q.array_wait && !entry_q.wr_need && entry_q.wr_pend == '0 && !entry_q.rel_req &&
-      !wb_lacking;
+      !wb_lacking && !entry_q.maint_again && !entry_q.mem_wait;
+
+  // the final maintenance pass goes once the snoop is answered and its dirty data written
+  assign maint_next = entry_q.maint_again && !entry_q.snp_busy && !snp_pend &&
+      !entry_q.wr_need && entry_q.wr_pend == '0;
 
   // a tracker frees in the cycle of its delivery report
   assign free = entry_q.state == ENTRY_SERVE &&
@@ -239,6 +252,18 @@ module sol_tracker_entry
             entry_d.wr_need = 1'b1;
           end
         end
+        TP_MAINT: begin
+          entry_d.out = OUT_DELIVERED;
+          if (|res_i.snp_targets) begin
+            entry_d.prim_pend    = 1'b1;
+            entry_d.prim_targets = res_i.snp_targets;
+            entry_d.snp_op       = res_i.snp_op;
+            entry_d.maint_again  = 1'b1;
+          end
+          if (res_i.mem_write) begin
+            entry_d.mem_wait = 1'b1;
+          end
+        end
         default: begin
           entry_d.chan = res_i.dataless && !res_i.poison_err ? CHAN_RSP : CHAN_RDATA;
           entry_d.kind = RSP_GRANT_E;
@@ -327,7 +352,13 @@ module sol_tracker_entry
           entry_d.op_kind    = TP_DIR_RELEASE;
         end
         SNP_JOB_PRIMARY: begin
-          if (snp_dirty_i && !fill_failed) begin
+          if (entry_q.maint) begin
+            // dirty data of an invalidate is dropped, clean keeps it in the LLC
+            entry_d.maint_dirty = snp_dirty_i && entry_q.maint_op != MAINT_INVALIDATE;
+            if (snp_dirty_i && entry_q.maint_op != MAINT_INVALIDATE && entry_q.way_valid) begin
+              entry_d.wr_need = 1'b1;
+            end
+          end else if (snp_dirty_i && !fill_failed) begin
             entry_d.wr_need = 1'b1;
           end
         end
@@ -365,6 +396,17 @@ module sol_tracker_entry
 
     if (array_valid_i && array_beat_i) begin
       entry_d.array_wait = 1'b0;
+    end
+
+    // final maintenance pass and its memory write
+    if (maint_next) begin
+      entry_d.maint_again   = 1'b0;
+      entry_d.maint_snooped = 1'b1;
+      entry_d.op_req        = 1'b1;
+    end
+    if (wr_resp_valid_i && entry_q.mem_wait) begin
+      entry_d.mem_wait = 1'b0;
+      entry_d.err      = entry_q.err || wr_resp_err_i;
     end
 
     // array writes
@@ -407,16 +449,19 @@ module sol_tracker_entry
       entry_d.loc       = '0;
       entry_d.out       = OUT_IDLE;
       entry_d.chan      = CHAN_NONE;
+      entry_d.maint     = 1'b0;
     end
 
     // allocation, every field not named here starts at zero
     if (alloc_i) begin
-      entry_d         = '0;
-      entry_d.state   = start_i ? ENTRY_LOOKUP : ENTRY_WAIT;
-      entry_d.req     = alloc_req_i;
-      entry_d.op_req  = start_i;
-      entry_d.op_kind = tp_op_of(alloc_req_i.op);
-      lbuf_clear_o    = 1'b1;
+      entry_d          = '0;
+      entry_d.state    = start_i ? ENTRY_LOOKUP : ENTRY_WAIT;
+      entry_d.req      = alloc_req_i;
+      entry_d.op_req   = start_i;
+      entry_d.op_kind  = alloc_maint_i ? TP_MAINT : tp_op_of(alloc_req_i.op);
+      entry_d.maint    = alloc_maint_i;
+      entry_d.maint_op = alloc_maint_op_i;
+      lbuf_clear_o     = 1'b1;
     end
   end
 
@@ -434,6 +479,8 @@ module sol_tracker_entry
   assign req_o = entry_q.req;
   assign wb_lacking_o = wb_lacking;
   assign free_o = free;
+  assign maint_o = busy && entry_q.maint;
+  assign maint_err_o = entry_q.err;
   assign sec_valid_o = entry_q.sec_valid;
   assign sec_line_o = entry_q.sec_line;
 
@@ -450,11 +497,13 @@ module sol_tracker_entry
     op_o.core        = entry_q.req.core;
     op_o.part        = entry_q.req.part;
     op_o.tracker     = trk_id_t'(INDEX);
-    op_o.dirty       = entry_q.dvic_dirty;
+    op_o.dirty       = entry_q.maint ? entry_q.maint_dirty : entry_q.dvic_dirty;
     op_o.way         = entry_q.way;
     op_o.dir_way     = entry_q.op_kind == TP_DIR_RELEASE ? entry_q.dvic_way : entry_q.dir_way;
     op_o.way_valid   = entry_q.way_valid;
     op_o.dir_created = entry_q.dir_created;
+    op_o.maint       = entry_q.maint_op;
+    op_o.snooped     = entry_q.maint_snooped;
   end
 
   // memory side
@@ -537,6 +586,12 @@ module sol_tracker_entry
               clk_i, rst_ni)
   `SOL_ASSERT(free_without_secondary, entry_q.state == ENTRY_FREE |-> !entry_q.sec_valid, clk_i,
               rst_ni)
+  `SOL_ASSERT(maint_snoops_once, result && entry_q.maint_snooped |-> res_i.snp_targets == '0,
+              clk_i, rst_ni)
+  `SOL_ASSERT(maint_write_response_expected,
+              wr_resp_valid_i && entry_q.maint && entry_q.state != ENTRY_WAIT |-> entry_q.mem_wait,
+              clk_i, rst_ni)
+  `SOL_ASSERT(maint_without_response, entry_q.maint |-> entry_q.chan == CHAN_NONE, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(state_known, entry_q.state, clk_i, rst_ni)
 
 endmodule

@@ -95,6 +95,14 @@ package sol_tracker_pkg;
     logic             wr_sec;
     way_t             wr_way;
 
+    // internal request
+    logic      maint;
+    maint_op_e maint_op;
+    logic      maint_again;
+    logic      maint_snooped;
+    logic      maint_dirty;
+    logic      mem_wait;
+
     // response
     out_state_e out;
     rsp_chan_e chan;

@@ -221,8 +221,19 @@ package sol_ref_pkg;
     endfunction
   endclass
 
+  // a maintenance invalidate leaves the line at memory's value, one of the values it held
+  // since its last clean, until a grant or a quiesce point shows which one
+  typedef enum int unsigned {
+    INV_NONE,
+    INV_OPEN,
+    INV_DONE
+  } inv_state_e;
+
   class sol_ref_model;
     line_rec_t lines[line_t];
+    line_data_t history[line_t][$];
+    int unsigned clean_from[line_t];
+    inv_state_e inv_state[line_t];
     holder_snap_t pre[line_t];
     line_t changed[$];
     grant_rec_t grants[$];
@@ -236,6 +247,9 @@ package sol_ref_pkg;
 
     function void reset();
       lines.delete();
+      history.delete();
+      clean_from.delete();
+      inv_state.delete();
       pre.delete();
       changed.delete();
       grants.delete();
@@ -254,6 +268,8 @@ package sol_ref_pkg;
       rec.evicting = '0;
       rec.reading = '0;
       lines[line] = rec;
+      history[line].push_back(rec.latest);
+      inv_state[line] = INV_NONE;
     endfunction
 
     // keep the holders as they were at the start of the cycle
@@ -333,6 +349,62 @@ package sol_ref_pkg;
         fail($sformatf("core %0d stores to %s without ownership", core, hex_line(line)));
       lines[line].latest[word*WORD_W+:WORD_W] = value;
       lines[line].bad[word] = 1'b0;
+      history[line].push_back(lines[line].latest);
+      // a store after the invalidate completed comes from a core granted after its point
+      if (inv_state[line] == INV_DONE) settle(line, lines[line].latest, "store");
+    endfunction
+
+    // maintenance by address, issued when MAINT_CMD is written and done when DONE is seen
+    function void maint_issue(line_t line, maint_op_e op);
+      ensure(line);
+      clean_from[line] = history[line].size() - 1;
+      if (op == MAINT_INVALIDATE) inv_state[line] = INV_OPEN;
+    endfunction
+
+    function bit in_history(line_t line, line_data_t value, int unsigned from);
+      for (int unsigned k = from; k < history[line].size(); k++) if (history[line][k] == value) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // memory must hold the value at the command's point or a later one
+    function void maint_done(line_t line, maint_op_e op, line_data_t memory);
+      int unsigned from;
+      ensure(line);
+      from = clean_from.exists(line) ? clean_from[line] : 0;
+      if (op == MAINT_INVALIDATE) begin
+        inv_state[line] = INV_DONE;
+        // a core that holds the line now was granted it after the command's point
+        if ((lines[line].s_vec | lines[line].e_vec | lines[line].m_vec) != '0)
+          settle(line, lines[line].latest, "holder");
+        return;
+      end
+      if (!in_history(line, memory, from))
+        fail($sformatf("clean of %s: memory holds a value the line did not have since the command", hex_line(line)));
+      else pass();
+      history[line] = history[line][from:$];
+    endfunction
+
+    // the first grant or quiesce point after an invalidate fixes the line's value
+    function void settle(line_t line, line_data_t value, string what);
+      if (inv_state[line] == INV_NONE) return;
+      if (value != lines[line].latest) begin
+        if (!in_history(line, value, 0))
+          fail($sformatf("%s of %s after an invalidate: value held at no time since the last clean", what,
+                         hex_line(line)));
+        else pass();
+        lines[line].latest = value;
+        history[line].push_back(value);
+      end
+      if (inv_state[line] == INV_DONE) begin
+        inv_state[line] = INV_NONE;
+        history[line].delete();
+        history[line].push_back(value);
+      end
+    endfunction
+
+    function bit unsettled(line_t line);
+      return inv_state.exists(line) && inv_state[line] == INV_DONE &&
+          (lines[line].s_vec | lines[line].e_vec | lines[line].m_vec | lines[line].evicting) == '0;
     endfunction
 
     function line_data_t latest(line_t line);
@@ -365,6 +437,7 @@ package sol_ref_pkg;
       rec.err = err;
       rec.dataless = dataless;
       ensure(line);
+      if (!err && !dataless && poison == '0) settle(line, data, "grant");
       check_data(rec);
       if (!err) grants.push_back(rec);
     endfunction
@@ -381,6 +454,7 @@ package sol_ref_pkg;
       ensure(line);
       lines[line].latest = mem_image.read_data(line);
       lines[line].bad |= mem_image.read_poison(line);
+      history[line].push_back(lines[line].latest);
     endfunction
 
     function void check_data(grant_rec_t g);

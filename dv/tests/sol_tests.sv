@@ -28,6 +28,10 @@ package sol_tests_pkg;
   localparam logic [11:0] REG_ERR_SET = 12'h11C;
   localparam logic [11:0] REG_ERR_ADDR_LO = 12'h120;
   localparam logic [11:0] REG_ERR_ADDR_HI = 12'h124;
+  localparam logic [11:0] REG_MAINT_CMD = 12'h200;
+  localparam logic [11:0] REG_MAINT_ADDR_LO = 12'h204;
+  localparam logic [11:0] REG_MAINT_ADDR_HI = 12'h208;
+  localparam logic [11:0] REG_MAINT_STATUS = 12'h210;
   localparam logic [11:0] REG_COUNTER_CTRL = 12'h300;
   localparam logic [11:0] REG_COUNTER = 12'h400;
 
@@ -42,6 +46,7 @@ package sol_tests_pkg;
   localparam int unsigned IRQ_AXI_WRITE = 2;
   localparam int unsigned IRQ_SNOOP_TIMEOUT = 3;
   localparam int unsigned IRQ_COMMIT = 4;
+  localparam int unsigned IRQ_MAINT = 5;
 
 
   class sol_tests;
@@ -257,9 +262,23 @@ package sol_tests_pkg;
     task quiesce_check(string where, bit with_data = 1'b0);
       wait_idle();
       snapshot(with_data);
+      if (with_data) settle_invalidated();
       if (verbose) note($sformatf("quiesce check %s", where));
       arrays.check_invariants(with_data);
     endtask
+
+    // An invalidated line that no core holds is at memory's value, or at its LLC copy when a
+    // core read it back after the command's point. The reference model checks the value against
+    // the values the line has held.
+    function void settle_invalidated();
+      foreach (ref_model.inv_state[l]) begin
+        int way;
+        if (!ref_model.unsettled(l)) continue;
+        way = arrays.find_way(l);
+        if (way >= 0) ref_model.settle(l, arrays.llc_data(home_slice(l), int'(line_set(l)), way), "LLC copy");
+        else ref_model.settle(l, mem_image.read_data(l), "memory");
+      end
+    endfunction
 
     // helpers shared by the tests
 
@@ -843,6 +862,9 @@ package sol_tests_pkg;
       regs.push_back('{REG_ERR_SET, ACC_RO, 32'h0, '1, 0});
       regs.push_back('{REG_ERR_ADDR_LO, ACC_RO, 32'h0, '1, 0});
       regs.push_back('{REG_ERR_ADDR_HI, ACC_RO, 32'h0, '1, 0});
+      regs.push_back('{REG_MAINT_ADDR_LO, ACC_RW, 32'h0, 32'hFFFF_FFC0, 32'h8765_4300});
+      regs.push_back('{REG_MAINT_ADDR_HI, ACC_RW, 32'h0, 32'h0000_FFFF, 32'h0000_1357});
+      regs.push_back('{REG_MAINT_STATUS, ACC_RO, 32'h0, 32'h7, 0});
       regs.push_back('{REG_COUNTER_CTRL, ACC_WO, 32'h0, '1, 0});
       for (int unsigned s = 0; s < NUM_SLICES; s++)
         for (int unsigned k = 0; k < 6; k++) regs.push_back('{counter_addr(s, k), ACC_RO, 32'h0, '1, 0});
@@ -889,7 +911,7 @@ package sol_tests_pkg;
       // undefined and reserved addresses
       undefined = '{12'h00C, 12'h014, 12'h018, 12'h034, 12'h03C, 12'h108, 12'h10C, 12'h128, 12'h1FC, 12'h220,
                     12'h2FC, 12'h304, 12'h3FC, 12'h418, 12'h41C, 12'h4F8, 12'h500, 12'h7FC, 12'hFFC};
-      for (int unsigned a = 32'h200; a <= 32'h21C; a += 4) undefined.push_back(12'(a));
+      for (int unsigned a = 32'h20C; a <= 32'h21C; a += 4) if (a != 32'h210) undefined.push_back(12'(a));
       undefined.push_back(12'h001);
       undefined.push_back(12'h022);
       undefined.push_back(12'h403);
@@ -1573,6 +1595,147 @@ package sol_tests_pkg;
       stream(1'b0, "stream_lines_per_cycle_per_slice");
     endtask
 
+    // maintenance by address
+
+    int unsigned maint_count;
+
+    // one command, from the address registers to DONE, with the reference model told at both ends
+    task maint_run(maint_op_e op, line_t line, bit expect_error = 1'b0);
+      logic [47:0] pa;
+      logic [31:0] status;
+      longint unsigned start;
+      pa = {line, 6'b0};
+      reg_write(REG_MAINT_ADDR_LO, pa[31:0]);
+      reg_write(REG_MAINT_ADDR_HI, 32'(pa[47:32]));
+      ref_model.maint_issue(line, op);
+      reg_write(REG_MAINT_CMD, 32'(op));
+      start = cycle;
+      status = '1;
+      while (status[0]) begin
+        reg_read(REG_MAINT_STATUS, status);
+        if (cycle - start > completion_bound()) begin
+          fail($sformatf("%s of %s not done within the completion bound", op.name(), hex_line(line)));
+          return;
+        end
+      end
+      check(status[2:1] == {expect_error, 1'b1}, $sformatf("%s of %s ends with MAINT_STATUS 0x%0h", op.name(),
+                                                          hex_line(line), status));
+      ref_model.maint_done(line, op, mem_image.read_data(line));
+      maint_count++;
+    endtask
+
+    task maint_irq_clear();
+      irq_expect(IRQ_MAINT, "maintenance done");
+      reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_MAINT);
+    endtask
+
+    // clean puts dirty data in memory, from the LLC or from the owner, and keeps the copies
+    task test_maint_clean();
+      line_t parked;
+      line_t owned;
+      line_t absent;
+      longint unsigned writes;
+      quiet_settings();
+      parked = case_line();
+      park_line(parked, 1'b1, 0);
+      maint_run(MAINT_CLEAN, parked);
+      check(mem_image.read_data(parked) == ref_model.latest(parked), "clean of a dirty LLC line: memory holds its data");
+      maint_irq_clear();
+
+      owned = case_line();
+      do_cmd(0, CMD_STORE, owned);
+      maint_run(MAINT_CLEAN, owned);
+      check(mem_image.read_data(owned) == ref_model.latest(owned), "clean of a modified line: memory holds its data");
+      expect_state(0, owned, MESI_S, "owner after clean");
+      do_cmd(1, CMD_LOAD, owned);
+      maint_irq_clear();
+
+      absent = case_line();
+      writes = mem_ctl.writes;
+      maint_run(MAINT_CLEAN, absent);
+      check(mem_ctl.writes == writes, "clean of a line nobody holds writes nothing");
+      maint_irq_clear();
+      quiesce_check("maintenance clean", 1'b1);
+    endtask
+
+    // invalidate removes every copy and discards dirty data
+    task test_maint_invalidate();
+      line_t shared;
+      line_t modified;
+      line_data_t mem_before;
+      quiet_settings();
+      shared = case_line();
+      do_cmd(0, CMD_STORE, shared);
+      do_cmd(1, CMD_LOAD, shared);
+      do_cmd(2, CMD_LOAD, shared);
+      mem_before = mem_image.read_data(shared);
+      maint_run(MAINT_INVALIDATE, shared);
+      for (int unsigned c = 0; c < 3; c++) expect_state(c, shared, MESI_I, "sharer after invalidate");
+      check(mem_image.read_data(shared) == mem_before, "invalidate leaves memory unchanged");
+      do_cmd(3, CMD_LOAD, shared);
+      check(ref_model.latest(shared) == mem_before, "read after invalidate returns memory's value");
+      maint_irq_clear();
+
+      modified = case_line();
+      do_cmd(4, CMD_STORE, modified);
+      mem_before = mem_image.read_data(modified);
+      maint_run(MAINT_INVALIDATE, modified);
+      expect_state(4, modified, MESI_I, "owner after invalidate");
+      check(mem_image.read_data(modified) == mem_before, "invalidate drops the owner's dirty data");
+      maint_irq_clear();
+      quiesce_check("maintenance invalidate", 1'b1);
+    endtask
+
+    // clean-and-invalidate writes the owner's data to memory and leaves no copy
+    task test_maint_clean_invalidate();
+      line_t l;
+      longint unsigned misses_before;
+      longint unsigned misses_after;
+      quiet_settings();
+      l = case_line();
+      do_cmd(5, CMD_STORE, l);
+      maint_run(MAINT_CLEAN_INVALIDATE, l);
+      expect_state(5, l, MESI_I, "owner after clean-and-invalidate");
+      check(mem_image.read_data(l) == ref_model.latest(l), "clean-and-invalidate: memory holds the owner's data");
+      slice_counter(home_slice(l), CNT_MISSES, misses_before);
+      do_cmd(6, CMD_LOAD, l);
+      slice_counter(home_slice(l), CNT_MISSES, misses_after);
+      check(misses_after == misses_before + 1, "the line left the LLC");
+      maint_irq_clear();
+      quiesce_check("maintenance clean-and-invalidate", 1'b1);
+    endtask
+
+    // commands on hot lines while every core runs random traffic, one operation per seed
+    task test_maint_random();
+      int unsigned seed;
+      int unsigned commands;
+      maint_op_e op;
+      line_t base;
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      if (!$value$plusargs("MAINT_COMMANDS=%d", commands)) commands = 48;
+      case (seed % 3)
+        1: op = MAINT_CLEAN;
+        2: op = MAINT_INVALIDATE;
+        default: op = MAINT_CLEAN_INVALIDATE;
+      endcase
+      base = line_t'(42'h5_0000_0000);
+      quiet_settings();
+      busy_settings();
+      set_mix(50, 30, 20, 60, 8);
+      for (int unsigned c = 0; c < NUM_CORES; c++) set_footprint(c, base, 512, 24, 8);
+      set_random(1'b1);
+      wait_cycles(2000);
+      for (int unsigned k = 0; k < commands; k++) begin
+        maint_run(op, base + line_t'($urandom_range(0, 23)));
+        wait_cycles($urandom_range(0, 200));
+      end
+      set_random(1'b0);
+      flush_all();
+      quiesce_check("maintenance under random traffic", 1'b1);
+      require(maint_count == commands, "every maintenance command completed");
+      require(ref_model.grants_checked > 1000, "random traffic produced grants");
+    endtask
+
     task test_smoke();
       line_t l;
       quiet_settings();
@@ -1615,6 +1778,10 @@ package sol_tests_pkg;
         "r9_hit_rate_stall": test_r9_hit_rate_stall();
         "r10_dirty_stream": test_r10_dirty_stream();
         "r12_stream": test_r12_stream();
+        "maint_clean": test_maint_clean();
+        "maint_invalidate": test_maint_invalidate();
+        "maint_clean_invalidate": test_maint_clean_invalidate();
+        "maint_random": test_maint_random();
         default: fail($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -176,9 +176,44 @@
 #define SOL_LLC_ERR_ADDR_HI_ADDR_SHIFT 0
 #define SOL_LLC_ERR_ADDR_HI_ADDR_MASK 0x0000FFFFu
 
-/* maintenance command window, reserved, every access completes with PSLVERR */
-#define SOL_LLC_MAINT_OFFSET 0x200u
-#define SOL_LLC_MAINT_SIZE 0x020u
+/*
+ * maintenance command, write only, reads 0. A write starts a command by address; it is refused
+ * with PSLVERR while MAINT_STATUS.BUSY is set, when OP is 0 and when SCOPE is not ADDRESS.
+ */
+#define SOL_LLC_MAINT_CMD_OFFSET 0x200u
+#define SOL_LLC_MAINT_CMD_OP_SHIFT 0
+#define SOL_LLC_MAINT_CMD_OP_MASK 0x00000003u
+#define SOL_LLC_MAINT_CMD_OP_CLEAN 1u
+#define SOL_LLC_MAINT_CMD_OP_INVALIDATE 2u
+#define SOL_LLC_MAINT_CMD_OP_CLEAN_INVALIDATE 3u
+#define SOL_LLC_MAINT_CMD_SCOPE_SHIFT 4
+#define SOL_LLC_MAINT_CMD_SCOPE_MASK 0x00000030u
+#define SOL_LLC_MAINT_CMD_SCOPE_ADDRESS 0u
+#define SOL_LLC_MAINT_CMD_SCOPE_SET_WAY 1u
+#define SOL_LLC_MAINT_CMD_SCOPE_ALL 2u
+
+/* physical address of the line of a command by address, read-write */
+#define SOL_LLC_MAINT_ADDR_LO_OFFSET 0x204u
+#define SOL_LLC_MAINT_ADDR_LO_RESET 0x00000000u
+#define SOL_LLC_MAINT_ADDR_LO_ADDR_SHIFT 6
+#define SOL_LLC_MAINT_ADDR_LO_ADDR_MASK 0xFFFFFFC0u
+#define SOL_LLC_MAINT_ADDR_HI_OFFSET 0x208u
+#define SOL_LLC_MAINT_ADDR_HI_RESET 0x00000000u
+#define SOL_LLC_MAINT_ADDR_HI_ADDR_SHIFT 0
+#define SOL_LLC_MAINT_ADDR_HI_ADDR_MASK 0x0000FFFFu
+
+/* slice, set and way of a set/way command, reserved, every access completes with PSLVERR */
+#define SOL_LLC_MAINT_TARGET_OFFSET 0x20Cu
+
+/* maintenance status, read only */
+#define SOL_LLC_MAINT_STATUS_OFFSET 0x210u
+#define SOL_LLC_MAINT_STATUS_RESET 0x00000000u
+#define SOL_LLC_MAINT_STATUS_BUSY_SHIFT 0
+#define SOL_LLC_MAINT_STATUS_BUSY_MASK 0x00000001u
+#define SOL_LLC_MAINT_STATUS_DONE_SHIFT 1
+#define SOL_LLC_MAINT_STATUS_DONE_MASK 0x00000002u
+#define SOL_LLC_MAINT_STATUS_ERROR_SHIFT 2
+#define SOL_LLC_MAINT_STATUS_ERROR_MASK 0x00000004u
 
 /* counter control, write only, reads 0 */
 #define SOL_LLC_COUNTER_CTRL_OFFSET 0x300u

@@ -51,6 +51,10 @@ module tb_csr;
   slc_event_t [  NUM_SLICES-1:0]                  slice_event;
   err_rec_t   [  NUM_SLICES-1:0][ERR_SOURCES-1:0] slice_err;
   logic                                           irq;
+  logic                                           maint_cmd_valid;
+  maint_req_t                                     maint_cmd;
+  logic                                           maint_done;
+  logic                                           maint_err;
 
   sol_csr u_csr (
       .clk_i            (clk),
@@ -69,6 +73,10 @@ module tb_csr;
       .quiesce_o        (quiesce),
       .slice_idle_i     (slice_idle),
       .slice_init_done_i(slice_init_done),
+      .maint_cmd_valid_o(maint_cmd_valid),
+      .maint_cmd_o      (maint_cmd),
+      .maint_done_i     (maint_done),
+      .maint_err_i      (maint_err),
       .slice_event_i    (slice_event),
       .slice_err_i      (slice_err),
       .irq_o            (irq)
@@ -255,6 +263,21 @@ module tb_csr;
     active.snoop_timeout = '0;
     return active;
   endfunction
+
+  // maintenance commands handed to the controller
+  int         maint_cmds;
+  maint_req_t maint_last;
+
+  initial begin
+    maint_cmds = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && maint_cmd_valid) begin
+        maint_cmds++;
+        maint_last = maint_cmd;
+      end
+    end
+  end
 
   cfg_t active_prev;
   logic quiesce_prev;
@@ -528,7 +551,11 @@ module tb_csr;
         end
         ACCESS_WO: begin
           expect_read(addr, '0, {"write-only ", name, " reads 0"});
-          reg_write(addr, '0, name);
+          if (name == "MAINT_CMD") begin
+            expect_error(1'b1, addr, '0, '1, "MAINT_CMD without an operation");
+          end else begin
+            reg_write(addr, '0, name);
+          end
           idle_cycles(3);
           check(!quiesce, {"writing 0 to ", name, " starts nothing"});
         end
@@ -551,6 +578,7 @@ module tb_csr;
     end
     check(cfg == reset_cfg(), "cfg_o unchanged by the access-type sweep");
     check(!irq, "no interrupt from the access-type sweep");
+    check(maint_cmds == 0, "no maintenance command from the access-type sweep");
   endtask
 
   task automatic test_undefined();
@@ -578,17 +606,100 @@ module tb_csr;
       end
     end
 
-    // reserved maintenance window
-    maint_base = addr_t'(hdr("SOL_LLC_MAINT_OFFSET"));
-    maint_size = int'(hdr("SOL_LLC_MAINT_SIZE"));
-    check(maint_size == 32, "maintenance window holds eight registers");
-    for (int offset = 0; offset < maint_size; offset += 4) begin
-      expect_error(1'b0, maint_base + addr_t'(offset), '0, '0, "read of a maintenance register");
-      expect_error(1'b1, maint_base + addr_t'(offset), '1, '1, "write to a maintenance register");
+    // set/way target and the rest of the maintenance window are reserved
+    maint_base = addr_t'(hdr("SOL_LLC_MAINT_TARGET_OFFSET"));
+    maint_size = int'(hdr("SOL_LLC_MAINT_STATUS_OFFSET")) - int'(maint_base);
+    check(maint_size == 4, "MAINT_TARGET lies just below MAINT_STATUS");
+    for (int addr = 'h20C; addr < 'h220; addr += 4) begin
+      if (addr != int'(hdr("SOL_LLC_MAINT_STATUS_OFFSET"))) begin
+        expect_error(1'b0, addr_t'(addr), '0, '0, "read of a reserved maintenance register");
+        expect_error(1'b1, addr_t'(addr), '1, '1, "write to a reserved maintenance register");
+      end
     end
+    check(maint_cmds == 0, "no maintenance command from the undefined sweep");
 
     check_all_reset("after the undefined-address sweep");
     check(cfg == reset_cfg() && !quiesce && !irq, "outputs unchanged by the sweep");
+  endtask
+
+  // commands by address, refusals, status and interrupt
+  task automatic test_maint();
+    addr_t      a_cmd;
+    addr_t      a_lo;
+    addr_t      a_hi;
+    addr_t      a_st;
+    data_t      busy;
+    data_t      done;
+    data_t      error;
+    data_t      irq_bit;
+    data_t      op_clean;
+    data_t      op_clean_inv;
+    data_t      scope_shift;
+    logic [47:0] pa;
+    int         cmds_before;
+
+    a_cmd = addr_t'(hdr("SOL_LLC_MAINT_CMD_OFFSET"));
+    a_lo = addr_t'(hdr("SOL_LLC_MAINT_ADDR_LO_OFFSET"));
+    a_hi = addr_t'(hdr("SOL_LLC_MAINT_ADDR_HI_OFFSET"));
+    a_st = addr_t'(hdr("SOL_LLC_MAINT_STATUS_OFFSET"));
+    busy = hdr("SOL_LLC_MAINT_STATUS_BUSY_MASK");
+    done = hdr("SOL_LLC_MAINT_STATUS_DONE_MASK");
+    error = hdr("SOL_LLC_MAINT_STATUS_ERROR_MASK");
+    irq_bit = hdr("SOL_LLC_IRQ_MAINT_DONE_MASK");
+    op_clean = hdr("SOL_LLC_MAINT_CMD_OP_CLEAN") << hdr("SOL_LLC_MAINT_CMD_OP_SHIFT");
+    op_clean_inv = hdr("SOL_LLC_MAINT_CMD_OP_CLEAN_INVALIDATE") << hdr(
+        "SOL_LLC_MAINT_CMD_OP_SHIFT");
+    scope_shift = hdr("SOL_LLC_MAINT_CMD_SCOPE_SHIFT");
+
+    // address and a clean by address
+    pa = 48'({$urandom(), $urandom()});
+    pa[5:0] = '0;
+    reg_write(a_lo, pa[31:0] | 32'h15, "MAINT_ADDR_LO");
+    reg_write(a_hi, 32'(pa[47:32]) | 32'hABCD_0000, "MAINT_ADDR_HI");
+    expect_read(a_lo, pa[31:0], "MAINT_ADDR_LO drops the offset bits");
+    expect_read(a_hi, 32'(pa[47:32]), "MAINT_ADDR_HI keeps 16 bits");
+    cmds_before = maint_cmds;
+    reg_write(a_cmd, op_clean, "MAINT_CMD clean");
+    idle_cycles(1);
+    check(maint_cmds == cmds_before + 1, "clean handed to the controller once");
+    check(maint_last.op == MAINT_CLEAN && maint_last.line == pa[47:6],
+          "clean carries its operation and line");
+    expect_read(a_st, busy, "MAINT_STATUS busy");
+
+    // refusals while busy and for commands not built
+    expect_error(1'b1, a_cmd, op_clean, '1, "MAINT_CMD while busy");
+    for (int scope = 1; scope < 4; scope++) begin
+      expect_error(1'b1, a_cmd, op_clean | data_t'(scope) << scope_shift, '1,
+                   $sformatf("MAINT_CMD of scope %0d", scope));
+    end
+    reg_write(a_lo, '0, "MAINT_ADDR_LO while busy");
+    check(maint_cmds == cmds_before + 1, "refused commands start nothing");
+
+    // completion with an error
+    @(negedge clk);
+    maint_done = 1'b1;
+    maint_err  = 1'b1;
+    @(negedge clk);
+    maint_done = 1'b0;
+    maint_err  = 1'b0;
+    expect_read(a_st, done | error, "MAINT_STATUS done with error");
+    expect_read(a_irq_status, irq_bit, "IRQ_STATUS.MAINT_DONE set");
+    reg_write(a_irq_status, irq_bit, "IRQ_STATUS clear");
+    expect_read(a_irq_status, '0, "IRQ_STATUS.MAINT_DONE cleared");
+
+    // the next command clears DONE and ERROR and takes the address of its own write
+    reg_write(a_cmd, op_clean_inv, "MAINT_CMD clean-and-invalidate");
+    idle_cycles(1);
+    check(maint_cmds == cmds_before + 2 && maint_last.op == MAINT_CLEAN_INVALIDATE &&
+          maint_last.line == {pa[47:32], 26'(0)}, "clean-and-invalidate with the new address");
+    expect_read(a_st, busy, "MAINT_STATUS busy again");
+    @(negedge clk);
+    maint_done = 1'b1;
+    @(negedge clk);
+    maint_done = 1'b0;
+    expect_read(a_st, done, "MAINT_STATUS done without error");
+    reg_write(a_irq_status, irq_bit, "IRQ_STATUS clear");
+    reg_write(a_hi, '0, "MAINT_ADDR_HI restored");
   endtask
 
   task automatic test_back_to_back();
@@ -653,10 +764,10 @@ module tb_csr;
     reg_write(a_part(15), 32'h0000_0F0F, "PART_MASK[15]");
     idle_cycles(2);
     check(cfg == reset_cfg(), "shadow writes leave cfg_o alone");
-    expect_read(a_active_cfg, hdr("SOL_LLC_CFG_RESET"), "ACTIVE_CFG before commit");
-    expect_read(a_active_retire, '0, "ACTIVE_RETIRE before commit");
-    expect_read(a_active_part(3), hdr("SOL_LLC_PART_MASK_RESET"), "ACTIVE_PART_MASK[3] before");
-    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS before commit");
+    expect_read(a_active_cfg, hdr("SOL_LLC_CFG_RESET"), "ACTIVE_CFG cmds_before commit");
+    expect_read(a_active_retire, '0, "ACTIVE_RETIRE cmds_before commit");
+    expect_read(a_active_part(3), hdr("SOL_LLC_PART_MASK_RESET"), "ACTIVE_PART_MASK[3] cmds_before");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS cmds_before commit");
 
     // commit waits for the busy slice
     loads_before = loads_seen;
@@ -1059,6 +1170,9 @@ module tb_csr;
     reg_write(a_retire, 32'h0000_00FF, "RETIRE");
     reg_write(a_reloc_limit, 32'h0000_0001, "RELOC_LIMIT");
     reg_write(a_irq_enable, '1, "IRQ_ENABLE");
+    reg_write(addr_t'(hdr("SOL_LLC_MAINT_ADDR_LO_OFFSET")), 32'h0001_2340, "MAINT_ADDR_LO");
+    reg_write(addr_t'(hdr("SOL_LLC_MAINT_CMD_OFFSET")), hdr("SOL_LLC_MAINT_CMD_OP_INVALIDATE"),
+              "MAINT_CMD left running");
     records = '0;
     records[1][0] = random_record();
     events = '0;
@@ -1067,7 +1181,7 @@ module tb_csr;
     slice_idle = 8'hFE;
     reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
     idle_cycles(2);
-    check(quiesce && irq, "state before the reset");
+    check(quiesce && irq, "state cmds_before the reset");
 
     // reset in the access phase of a write, with traffic on the inputs
     @(negedge clk);
@@ -1155,6 +1269,8 @@ module tb_csr;
     slice_init_done = '0;
     slice_event = '0;
     slice_err = '0;
+    maint_done = 1'b0;
+    maint_err = 1'b0;
     model_reset();
 
     a_status = addr_t'(hdr("SOL_LLC_STATUS_OFFSET"));
@@ -1192,6 +1308,7 @@ module tb_csr;
     test_access_types();
     test_undefined();
     test_back_to_back();
+    test_maint();
     test_immediate();
     test_init_done();
     test_commit();

@@ -115,6 +115,9 @@ module tb_sol_mem;
   mem_wb_release_t                 wb_release;
   mem_line_t       [MEM_LINES-1:0] lines;
   err_rec_t                        err;
+  logic                            wr_resp_valid;
+  line_t                           wr_resp_line;
+  logic                            wr_resp_err;
 
   sol_mem dut (
       .clk_i             (clk),
@@ -150,6 +153,9 @@ module tb_sol_mem;
       .wb_release_valid_i(wb_release_valid),
       .wb_release_i      (wb_release),
       .lines_o           (lines),
+      .wr_resp_valid_o   (wr_resp_valid),
+      .wr_resp_line_o    (wr_resp_line),
+      .wr_resp_err_o     (wr_resp_err),
       .err_o             (err)
   );
 
@@ -169,6 +175,7 @@ module tb_sol_mem;
   int unsigned             tracker_beats      [    TRACKERS];
   int unsigned             accepted_ars       [           $];
   error_t                  errors_due         [           $];
+  error_t                  responses_due      [           $];
   fill_t                   fills_due          [           $];
 
   // memory model
@@ -284,6 +291,18 @@ module tb_sol_mem;
       check(CHECK_LINES, known, $sformatf("listed line %h has no write", lines[index].line));
     end
     check(CHECK_BUFFER, 32'(wb_free) <= WB_ENTRIES, "free count above the buffer size");
+  endtask
+
+  // every write response is reported to the trackers with its line, one cycle after B
+  task automatic check_response();
+    error_t due;
+    if (!wr_resp_valid) return;
+    check(CHECK_ERRORS, responses_due.size() > 0, "write response report without a B");
+    if (responses_due.size() == 0) return;
+    due = responses_due.pop_front();
+    check(CHECK_ERRORS, wr_resp_line == due.line && wr_resp_err == (due.kind == ERR_AXI_WRITE),
+          $sformatf("write response report for line %h err %0b, expected %h err %0b",
+                    wr_resp_line, wr_resp_err, due.line, due.kind == ERR_AXI_WRITE));
   endtask
 
   task automatic check_error();
@@ -454,6 +473,7 @@ module tb_sol_mem;
       stream_writes++;
       recent_lines.push_back(line);
       if (b.resp[1]) errors_due.push_back('{kind: ERR_AXI_WRITE, line: line});
+      responses_due.push_back('{kind: b.resp[1] ? ERR_AXI_WRITE : ERR_NONE, line: line});
     end
   endtask
 
@@ -704,6 +724,7 @@ module tb_sol_mem;
     recent_lines.delete();
     accepted_ars.delete();
     errors_due.delete();
+    responses_due.delete();
     fills_due.delete();
     addresses.delete();
     beats_in.delete();
@@ -737,6 +758,7 @@ module tb_sol_mem;
   task automatic observe_and_drive(bit traffic);
     check_lines();
     check_error();
+    check_response();
     check_fill();
     observe_axi();
     observe_ports();
@@ -771,6 +793,8 @@ module tb_sol_mem;
     end
     check(CHECK_DRAIN, drained(), "traffic did not drain");
     check(CHECK_DRAIN, 32'(wb_free) == WB_ENTRIES, $sformatf("%0d buffer entries free", wb_free));
+    check(CHECK_DRAIN, responses_due.size() == 0, $sformatf(
+          "%0d write response reports missing", responses_due.size()));
     check(CHECK_DRAIN, errors_due.size() == 0, $sformatf(
           "%0d error records missing", errors_due.size()));
     foreach (lines[index]) begin

@@ -61,6 +61,9 @@ module tb_slice;
   axi_r_t                        r;
   slc_event_t                    event_out;
   err_rec_t    [ERR_SOURCES-1:0] err;
+  logic                          maint_ready;
+  logic                          maint_done;
+  logic                          maint_err;
 
   sol_slice dut (
       .clk_i          (clk),
@@ -78,6 +81,11 @@ module tb_slice;
       .snprsp_valid_i (snprsp_valid),
       .snprsp_i       (snprsp),
       .deliver_i      (deliver),
+      .maint_valid_i  (1'b0),
+      .maint_i        ('0),
+      .maint_ready_o  (maint_ready),
+      .maint_done_o   (maint_done),
+      .maint_err_o    (maint_err),
       .rdata_offer_o  (rdata_offer),
       .rdata_grant_i  (rdata_grant),
       .rdata_valid_o  (rdata_valid),
