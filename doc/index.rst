@@ -12,6 +12,7 @@ Solsona-LLC reference manual
    tagpipe
    data_mem
    relocation
+   maintenance
    protocol_models
    verification
    design_review

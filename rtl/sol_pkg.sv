@@ -313,8 +313,22 @@ package sol_pkg;
     TP_UNDO         = 4'd4,
     TP_MOVE_PLACE   = 4'd5,
     TP_MOVE_POINTER = 4'd6,
-    TP_MOVE_TAKE    = 4'd7
+    TP_MOVE_TAKE    = 4'd7,
+    TP_MAINT        = 4'd8
   } tp_op_e;
+
+  // maintenance command, encoded as in MAINT_CMD.OP
+  typedef enum logic [1:0] {
+    MAINT_NONE             = 2'd0,
+    MAINT_CLEAN            = 2'd1,
+    MAINT_INVALIDATE       = 2'd2,
+    MAINT_CLEAN_INVALIDATE = 2'd3
+  } maint_op_e;
+
+  typedef struct packed {
+    maint_op_e op;
+    line_t     line;
+  } maint_req_t;
 
   // operations come from trackers or relocation slots, results go back by source and index
   typedef enum logic {
@@ -345,6 +359,8 @@ package sol_pkg;
     logic        way_valid;
     logic        dir_created;
     place_mode_e place;
+    maint_op_e   maint;
+    logic        snooped;
   } tp_op_t;
 
   typedef enum logic [1:0] {
@@ -383,6 +399,7 @@ package sol_pkg;
     logic       rel_valid;
     logic       ret_valid;
     logic       ret_dirty;
+    logic       mem_write;
   } tp_res_t;
 
   typedef struct packed {

@@ -45,6 +45,9 @@ module sol_tagpipe_decide
   logic                         reloc_slot_any;
   slot_id_t                     reloc_slot_pick;
   logic                         slot_needed;
+  logic                         exclusive;
+  core_vec_t                    maint_snoops;
+  logic                         maint_dirty;
 
   assign set          = line_set(row_line(op_i));
   assign dir_set      = line_dir_set(row_line(op_i));
@@ -58,6 +61,11 @@ module sol_tagpipe_decide
   assign holders      = dir_i.hit ? dir_entry.sharers : lost ? '1 : '0;
   assign others       = holders & ~requester;
   assign owned        = others != '0 && (lost || (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE));
+
+  // maintenance snoops every holder, or for clean only an exclusive one
+  assign exclusive    = lost || (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE);
+  assign maint_snoops = op_i.maint == MAINT_CLEAN && !exclusive ? '0 : holders;
+  assign maint_dirty  = tag_i.hit && (hit_entry.dirty || op_i.dirty);
 
   // the miss victim and its directory entry in the same row
   assign victim_tag   = tag_i.entries[tag_i.victim_way].tag;
@@ -520,6 +528,45 @@ module sol_tagpipe_decide
         end
       end
 
+      // maintenance by address, first the snoops, then the final rows and the writeback
+      TP_MAINT: begin
+        d.res.way       = tag_i.hit_way;
+        d.res.way_valid = tag_i.hit;
+        d.res.dir_way   = dir_i.hit_way;
+        d.res.dir_valid = dir_i.hit;
+
+        // A relocated line is reached only through its pointer, which this operation does
+        // not follow. The command ends with an error and leaves the line alone.
+        if (dir_i.hit && dir_entry.ptr_valid) begin
+          d.res.poison_err = 1'b1;
+        end else if (!op_i.snooped && maint_snoops != '0) begin
+          d.res.snp_targets = maint_snoops;
+          d.res.snp_op      = op_i.maint == MAINT_CLEAN ? SNP_DOWNGRADE : SNP_INVALIDATE;
+        end else begin
+          if (op_i.maint == MAINT_CLEAN) begin
+            if (dir_i.hit) begin
+              d.dir_entries[dir_i.hit_way].state = DIR_SHARED;
+            end
+            if (tag_i.hit) begin
+              d.tag_entries[tag_i.hit_way].dirty = 1'b0;
+            end
+          end else begin
+            if (dir_i.hit) begin
+              d.dir_entries[dir_i.hit_way] = '0;
+            end
+            if (tag_i.hit) begin
+              d.tag_entries[tag_i.hit_way] = '0;
+            end
+          end
+          if (op_i.maint != MAINT_INVALIDATE && maint_dirty) begin
+            d.victim_line    = op_i.line;
+            d.victim_read    = 1'b1;
+            d.victim_release = 1'b1;
+            d.res.mem_write  = 1'b1;
+          end
+        end
+      end
+
       default: begin
         d.res.status = RES_REPLAY;
       end
@@ -607,6 +654,8 @@ module sol_tagpipe_decide
       clk_i, rst_ni)
   `SOL_ASSERT(op_known,
               valid_i |-> op_i.op inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_DIR_RELEASE, TP_UNDO,
-              TP_MOVE_PLACE, TP_MOVE_POINTER, TP_MOVE_TAKE}, clk_i, rst_ni)
+              TP_MOVE_PLACE, TP_MOVE_POINTER, TP_MOVE_TAKE, TP_MAINT}, clk_i, rst_ni)
+  `SOL_ASSERT(maint_command_known, valid_i && op_i.op == TP_MAINT |-> op_i.maint != MAINT_NONE,
+              clk_i, rst_ni)
 
 endmodule

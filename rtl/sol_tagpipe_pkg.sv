@@ -119,11 +119,11 @@ package sol_tagpipe_pkg;
 
   // operations that may read the data array, and those that may need a writeback entry
   function automatic logic reads_data(tp_op_t op);
-    return op.op inside {TP_READ, TP_MOVE_PLACE, TP_MOVE_TAKE};
+    return op.op inside {TP_READ, TP_MAINT, TP_MOVE_PLACE, TP_MOVE_TAKE};
   endfunction
 
   function automatic logic reserves(tp_op_t op);
-    return op.op inside {TP_READ, TP_MOVE_PLACE};
+    return op.op inside {TP_READ, TP_MAINT, TP_MOVE_PLACE};
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -105,6 +105,13 @@ package sol_tracker_pkg;
     logic ret_dirty;
     set_t ret_set;
     way_t ret_way;
+    // internal request
+    logic      maint;
+    maint_op_e maint_op;
+    logic      maint_again;
+    logic      maint_snooped;
+    logic      maint_dirty;
+    logic      mem_wait;
 
     // response
     out_state_e out;
