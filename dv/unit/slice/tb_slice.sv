@@ -135,6 +135,13 @@ module tb_slice;
     end
   endfunction
 
+  // no internal request is sent here, so the maintenance outputs stay quiet
+  always @(posedge clk) begin
+    if (rst_n && (maint_ready || maint_done || maint_err)) begin
+      check(1'b0, "maintenance handshake or completion without an internal request");
+    end
+  end
+
   function automatic int unsigned rand_range(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
   endfunction
