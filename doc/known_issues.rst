@@ -68,8 +68,8 @@ Checks
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
 * Verilator line and branch coverage of the RTL has not been collected.
 
-* Maintenance by address was run in these tests only, on the testbench built at -O0 (the build time on a shared machine left no room for more): ``maint_clean.1``, ``maint_invalidate.1``, ``maint_clean_invalidate.1`` and ``maint_random.1`` to ``maint_random.3``, which pass, the earlier tests ``registers.1``, ``smoke.1`` and ``r1_credit_writeback.1``, which pass, and the unit tests ``unit-csr`` (seeds 1 and 9) and ``unit-tagpipe`` (seeds 1 and 2), which pass. The rest of the top-level suite, ``unit-slice``, ``unit-mem``, ``make lint`` and ``make elab`` have not been run on this RTL. ``make lint`` (Verilator -Wall, reduced build) passed before the last tracker change, which keeps one tracker per slice out of the credits.
-* The measured hit and streaming figures above come from the RTL before that change, which offers 47 trackers per slice to core requests instead of 48.
+* Maintenance by address was run in these tests only, on the testbench built at -O0 (the build time on a shared machine left no room for more): ``maint_clean.1``, ``maint_invalidate.1``, ``maint_clean_invalidate.1`` and ``maint_random.1`` to ``maint_random.3``, which pass, the earlier tests ``registers.1``, ``smoke.1``, ``r1_credit_writeback.1``, ``incl_victims.1``, ``hit_latency.1`` (15 cycles) and ``r8_hit_rate.1`` (0.458), which pass, and the unit tests ``unit-csr`` (seeds 1 and 9) and ``unit-tagpipe`` (seeds 1 and 2), which pass. The rest of the top-level suite, ``unit-slice``, ``unit-mem``, ``make lint`` and ``make elab`` have not been run on this RTL. ``make lint`` (Verilator -Wall, reduced build) passed before the last tracker change, which keeps one tracker per slice out of the credits.
+* The streaming figures and ``r9_hit_rate_stall`` above come from the RTL before that change, which offers 47 trackers per slice to core requests instead of 48.
 
 Weaknesses
 ----------
