@@ -678,3 +678,8 @@ not depend on the load.
 
 The other counterexamples are found with the constants named in each
 finding, in fewer than 60,000 states and a few seconds.
+
+Rumur's symmetry reduction is heuristic, so a state count depends on how
+the state is encoded. The wider request type of the maintenance requests
+alone takes ``sol_msg`` from 1,455,025 to 1,342,980 states, with the same
+behaviour otherwise.
