@@ -90,7 +90,7 @@ MODEL_SET_sol_pipe_plan                    := PLAN_ISSUE_RULE:true
 MODEL_EXPECT_sol_msg_slices_early := read returned stale data
 MODEL_EXPECT_sol_pipe_plan        := invariant "directory matches holders" failed
 model: $(addprefix model-,$(MODEL_RUNS))
-.PRECIOUS: $(BUILD)/model/%.m
+.PRECIOUS: $(BUILD)/model/sol_msg_%.m $(BUILD)/model/sol_pipe_%.m $(BUILD)/model/%.m
 
 # each NAME:value pair rewrites one constant line, and a pair that finds no such line is an error
 model_name  = $(word 1,$(subst :, ,$1))
