@@ -280,7 +280,7 @@ Verification
 
 The slice test (``dv/unit/slice``) runs the reduced build of one whole slice, with the real tag pipeline, data array, memory interface, snoop unit and tracker. Models stand in for the rest. An ingress model sends requests against credits, routes WriteBack and snoop data beats after their request or answer, grants offers at random (rdata never in two cycles in a row) and reports delivery when a core accepts a response. Sixteen core models keep MESI states and answer snoops by the core rules, including a notice in flight. An AXI4 memory model answers reads out of order after 10 to 50 cycles and can return SLVERR. The lines under test sit in LLC sets 0 and 8, which share a directory set, and in set 1, so that directory victims and inclusion victims are frequent.
 
-Every data response is checked against the latest value of the line and every grant against the states of the other cores. Every dataless grant, acknowledgement and snoop is checked for legality, every error record for its kind, and the AW and W fields for their fixed values. Each run measures an unloaded hit, runs 20,000 cycles of random traffic, waits for every request to finish, reads every line once more, resets the slice, the cores and the memory in mid-traffic, runs again from the first credit after initialization and reads every line again. The seed selects one of four mixes.
+Every data response is checked against the latest value of the line and every grant against the states of the other cores. Every dataless grant, acknowledgement and snoop is checked for legality, every error record for its kind, and the AW and W fields for their fixed values. Each run measures an unloaded hit, runs 20,000 cycles of random traffic, waits for every request to finish, reads every line once more, resets the slice, the cores and the memory in mid-traffic, runs again from the first credit after initialization and reads every line again. The seed selects one of four mixes. Seeds 1 to 4 run the classic policy, and seeds 5 to 8 run the same mixes in the relocating policy with the real ``sol_reloc``, where the test also requires the inclusion-victim count to stay at zero and, for the mixes with more lines than the three sets hold, at least one relocation.
 
 .. list-table::
    :header-rows: 1
