@@ -181,7 +181,7 @@ Files
    * - ``sol_reloc_slot.sv``
      - one slot: its state, line, beats, operations, writes and location record
 
-The unit alone has been synthesized at full size (4,096 sets in 64 groups) for the slow corner at 1,739 ps (``make synth-unit-sol_reloc``), with a worst setup slack of 535 ps on the search path and 49 ps of hold slack, about 39,000 cells. It has not been placed and routed on its own.
+The unit alone has been synthesized at full size (4,096 sets in 64 groups) for the slow corner at 1,739 ps (``make synth-unit-sol_reloc``), with a worst setup slack of 538 ps on the search path and 49 ps of hold slack, about 38,600 cells. It has not been placed and routed on its own.
 
 Slot timing at the ports
 ------------------------
