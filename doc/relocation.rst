@@ -196,10 +196,12 @@ Files
    * - ``sol_reloc_slot.sv``
      - one slot: its state, line, beats, operations, writes and location record
 
+The unit alone has been synthesized at full size (4,096 sets in 64 groups) for the slow corner at 1,739 ps (``make synth-unit-sol_reloc``), with a worst setup slack of 538 ps on the search path and 49 ps of hold slack, about 38,600 cells. It has not been placed and routed on its own.
+
 Slot timing at the ports
 ------------------------
 
-A slot starts its search (relocation) or its placement (return) once both beats of its line have arrived. ``slot_free_o``, ``loc_o`` and ``lines_o`` come from registers. They change in the cycle after the hand-over, the result or the accepted write that changes them, and ``idle_o`` is the AND of ``slot_free_o``. A half of a location record or line that is not valid reads as zero.
+A slot starts its search (relocation) or its placement (return) once both beats of its line have arrived. ``slot_free_o``, ``loc_o`` and ``lines_o`` come from registers. They change in the cycle after the hand-over, the result or the accepted write that changes them, so the tag pipeline and the tracker unit cover the line and the locks in the cycle of a hand-over or a placement result from the result itself (``vic_line``, the take's entry, ``data_set`` and ``way``). ``idle_o`` is the AND of ``slot_free_o``. A half of a location record or line that is not valid reads as zero.
 
 A slot raises ``op_valid_o`` and keeps the operation stable until ``op_grant_i``, and drops it in the next cycle. It takes a result when ``res_i.src`` is ``SRC_SLOT`` and ``res_i.tracker`` is its index, and a beat when ``data_rsp_i.dest`` is ``DEST_RELOC`` and ``dest_id`` is its index. The slot's operations carry these fields, and every other field is zero.
 

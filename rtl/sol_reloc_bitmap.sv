@@ -34,7 +34,7 @@ module sol_reloc_bitmap
   typedef logic [GROUPS-1:0] group_vec_t;
 
   function automatic group_t set_group(set_t set);
-    return group_t'(set >> OFFSET_W);
+    return group_t'(32'(set) >> OFFSET_W);
   endfunction
 
   function automatic set_t group_set(group_t group, offset_t offset);
@@ -50,33 +50,47 @@ module sol_reloc_bitmap
     return '1 << index;
   endfunction
 
+  // Lowest set bit, through a prefix OR and an OR tree per index bit, which keeps the
+  // 64-bit pick at six levels where a priority chain would take 64.
   function automatic offset_t row_first(row_t row);
+    row_t    below;
+    row_t    lowest;
     offset_t first;
-    first = '0;
-    for (int index = GROUP_SETS - 1; index >= 0; index--) begin
-      if (row[index]) begin
-        first = offset_t'(index);
-      end
+    below = row << 1;
+    for (int step = 1; step < GROUP_SETS; step *= 2) begin
+      below |= below << step;
+    end
+    lowest = row & ~below;
+    first  = '0;
+    for (int index = 0; index < GROUP_SETS; index++) begin
+      first |= lowest[index] ? offset_t'(index) : '0;
     end
     return first;
   endfunction
 
-  function automatic group_t group_first(group_vec_t groups);
-    group_t first;
-    first = '0;
-    for (int index = GROUPS - 1; index >= 0; index--) begin
-      if (groups[index]) begin
-        first = group_t'(index);
-      end
+  function automatic group_t group_index(group_vec_t select);
+    group_t index;
+    index = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      index |= select[group] ? group_t'(group) : '0;
     end
-    return first;
+    return index;
   endfunction
 
-  // first group with its bit set at or after start, wrapping around
-  function automatic group_t group_pick(group_vec_t groups, group_t start);
-    group_vec_t upper;
-    upper = groups & groups_from(start);
-    return group_first(|upper ? upper : groups);
+  // Every group from the first set group within the mask upwards, or within all groups
+  // when the mask holds none. Its lowest bit is the pick, and shifted by one it masks the
+  // groups after the pick.
+  function automatic group_vec_t group_reach(group_vec_t groups, group_vec_t mask);
+    group_vec_t reach;
+    reach = |(groups & mask) ? groups & mask : groups;
+    for (int step = 1; step < GROUPS; step *= 2) begin
+      reach |= reach << step;
+    end
+    return reach;
+  endfunction
+
+  function automatic group_vec_t reach_pick(group_vec_t reach);
+    return reach & ~group_vec_t'({reach, 1'b0});
   endfunction
 
   row_t       [GROUPS-1:0] bits_q;
@@ -87,16 +101,27 @@ module sol_reloc_bitmap
 
   group_t                  pointer_group;
   offset_t                 pointer_offset;
-  group_t                  pick_pointer;
-  group_t                  pick_same;
-  group_t                  pick_next;
-  group_t                  pick;
+  group_vec_t              reach_pointer;
+  group_vec_t              reach_same;
+  group_vec_t              reach_next;
+  group_vec_t              pick_pointer;
+  group_vec_t              pick_same;
+  group_vec_t              pick_next;
+  group_t                  index_pointer;
+  group_t                  index_same;
+  group_t                  index_next;
+  logic                    move_on;
+  group_vec_t              pick;
+  group_vec_t              reach;
+  group_t                  pick_index;
 
   logic                    stage_valid_q;
   slot_id_t                stage_slot_q;
   set_t                    stage_home_q;
   logic                    stage_hit_q;
   group_t                  stage_group_q;
+  group_vec_t              stage_select_q;
+  group_vec_t              stage_reach_q;
 
   row_t                    row;
   row_t                    row_start;
@@ -106,7 +131,9 @@ module sol_reloc_bitmap
   row_t                    row_upper;
   offset_t                 row_pick;
   logic                    found;
-  logic                    found_last;
+  logic                    upper_any;
+  logic                    upper_below_last;
+  logic                    avail_below_last;
   set_t                    found_set;
   group_t                  next_group;
 
@@ -138,40 +165,63 @@ module sol_reloc_bitmap
 
   // First stage, group at or after the pointer. A search in its second stage moves the
   // pointer at the end of this cycle, so the group is picked from each place the pointer
-  // can move to and chosen late, which lets a search start in every cycle.
+  // can move to and chosen late, which lets a search start in every cycle. The places
+  // come from the registered reach of that search, to keep decoders off the late path.
   assign pointer_group = set_group(pointer_q);
   assign pointer_offset = pointer_q[OFFSET_W-1:0];
-  assign pick_pointer = group_pick(groups_q, pointer_group);
-  assign pick_same = group_pick(groups_q, stage_group_q);
-  assign pick_next = group_pick(groups_q, next_group);
+  assign reach_pointer = group_reach(groups_q, groups_from(pointer_group));
+  assign reach_same = group_reach(groups_q, stage_reach_q);
+  assign reach_next = group_reach(groups_q, group_vec_t'({stage_reach_q, 1'b0}));
+  assign pick_pointer = reach_pick(reach_pointer);
+  assign pick_same = reach_pick(reach_same);
+  assign pick_next = reach_pick(reach_next);
+  assign index_pointer = group_index(pick_pointer);
+  assign index_same = group_index(pick_same);
+  assign index_next = group_index(pick_next);
+  assign move_on = upper_any ? !upper_below_last : !avail_below_last;
 
   always_comb begin
     pick = pick_pointer;
+    reach = reach_pointer;
+    pick_index = index_pointer;
     if (stage_valid_q && stage_hit_q) begin
-      pick = found && !found_last ? pick_same : pick_next;
+      pick = move_on ? pick_next : pick_same;
+      reach = move_on ? reach_next : reach_same;
+      pick_index = move_on ? index_next : index_same;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
-      stage_slot_q  <= '0;
-      stage_home_q  <= '0;
-      stage_hit_q   <= 1'b0;
+      stage_slot_q <= '0;
+      stage_home_q <= '0;
+      stage_hit_q <= 1'b0;
       stage_group_q <= '0;
+      stage_select_q <= '0;
+      stage_reach_q <= '0;
     end else begin
       stage_valid_q <= search_valid_i;
       if (search_valid_i) begin
-        stage_slot_q  <= search_slot_i;
-        stage_home_q  <= search_home_i;
-        stage_hit_q   <= |groups_q;
-        stage_group_q <= pick;
+        stage_slot_q <= search_slot_i;
+        stage_home_q <= search_home_i;
+        stage_hit_q <= |groups_q;
+        stage_group_q <= pick_index;
+        stage_select_q <= pick;
+        stage_reach_q <= reach;
       end
     end
   end
 
-  // second stage, set of the chosen group at or after the pointer, home set excluded
-  assign row = bits_q[stage_group_q];
+  // second stage, the group's row through a one-hot select to keep the wide mux shallow
+  always_comb begin
+    row = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      row |= stage_select_q[group] ? bits_q[group] : '0;
+    end
+  end
+
+  // set at or after the pointer, wrapping, home set excluded
   assign row_start = stage_group_q == pointer_group ? row_from(pointer_offset) : '1;
   assign home_in_group = set_group(stage_home_q) == stage_group_q;
   assign row_home = home_in_group ? row_t'(1) << stage_home_q[OFFSET_W-1:0] : '0;
@@ -179,7 +229,12 @@ module sol_reloc_bitmap
   assign row_upper = row_avail & row_start;
   assign row_pick = row_first(|row_upper ? row_upper : row_avail);
   assign found = stage_hit_q && |row_avail;
-  assign found_last = row_pick == offset_t'(GROUP_SETS - 1);
+
+  // The pointer leaves the group when nothing below its last set is a candidate. The late
+  // group choice of the next search takes this from the candidates, not from the pick.
+  assign upper_any = |row_upper;
+  assign upper_below_last = |row_upper[GROUP_SETS-2:0];
+  assign avail_below_last = |row_avail[GROUP_SETS-2:0];
   assign found_set = group_set(stage_group_q, row_pick);
   assign next_group = GROUPS > 1 ? stage_group_q + 1'b1 : '0;
 
@@ -225,6 +280,14 @@ module sol_reloc_bitmap
   `SOL_ASSERT(pointer_after_group,
               stage_valid_q && stage_hit_q && !found |=> pointer_q[OFFSET_W-1:0] == '0, clk_i,
               rst_ni)
+
+  `SOL_ASSERT(
+      reach_from_select,
+      stage_valid_q && stage_hit_q |-> (stage_reach_q & stage_select_q) != '0 && (stage_reach_q & (stage_select_q - 1'b1)) == '0,
+      clk_i, rst_ni)
+  `SOL_ASSERT(select_matches_group,
+              stage_valid_q && stage_hit_q |-> stage_select_q == group_vec_t'(1) << stage_group_q,
+              clk_i, rst_ni)
 
   for (genvar group = 0; group < GROUPS; group++) begin : gen_group_check
     `SOL_ASSERT(group_level_exact, groups_q[group] == |bits_q[group], clk_i, rst_ni)
