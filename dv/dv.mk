@@ -3,8 +3,8 @@
 DV_BUILD := $(BUILD)/dv
 DV_TB    := $(DV_BUILD)/obj/tb
 DV_JOBS  ?= 4
-DV_SRCS  := dv/tb/sol_tb_pkg.sv dv/tb/sol_ref_model.sv dv/tb/sol_checker.sv dv/tb/sol_tb_if.sv \
-            dv/tb/sol_apb_bfm.sv dv/tb/sol_core_model.sv dv/tb/sol_axi_mem.sv dv/tests/sol_tests.sv dv/tb/tb_top.sv
+DV_SRCS  := dv/tb/sol_tb_pkg.sv dv/tb/sol_ref_model.sv dv/tb/sol_tb_if.sv dv/tb/sol_apb_bfm.sv \
+            dv/tb/sol_core_model.sv dv/tb/sol_checker.sv dv/tb/sol_axi_mem.sv dv/tests/sol_tests.sv dv/tb/tb_top.sv
 DV_DEPS  := $(DV_SRCS) dv/tb/sol_tb_dpi.cpp \
             $(SMALL_F) $(wildcard rtl/*.sv rtl/*.f rtl/sim/*.sv)
 
@@ -14,10 +14,12 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             registers.1 err_data.1 err_tag.1 err_dir.1 err_axi_read.1 err_axi_write.1 err_snoop_timeout.1 \
             r1_credit_writeback.1 r2_victim_race.1 r2_victim_race.2 pipe_cancel_forward.1 \
             pipe_cancel_forward.2 s2_victim_reread.1 hit_latency.1 r8_hit_rate.1 r9_hit_rate_stall.1 \
-            race_writeback_second_snoop.1 race_fill_behind_writeback.1 race_directory_row_back_to_back.1
+            race_writeback_second_snoop.1 race_fill_behind_writeback.1 race_directory_row_back_to_back.1 \
+            uc1_classic.1 uc1_classic.2
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 r12_stream.1
+DV_KNOWN := r10_dirty_stream.1 r12_stream.1 uc1_relocating.1 uc1_relocating.2 reloc_pointer_hit.1 reloc_return.1 \
+            reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1
 
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
 

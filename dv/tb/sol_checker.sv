@@ -2,6 +2,7 @@ package sol_checker_pkg;
   import sol_pkg::*;
   import sol_tb_pkg::*;
   import sol_ref_pkg::*;
+  import sol_core_pkg::*;
 
   typedef struct {
     int unsigned slice;
@@ -96,6 +97,77 @@ package sol_checker_pkg;
       end
     endfunction
 
+    // a line wherever it lies in its home slice, relocated or not
+    function bit find_anywhere(line_t line, output loc_t loc, output bit moved);
+      tag_entry_t entry;
+      int unsigned slice;
+      slice = home_slice(line);
+      moved = 1'b0;
+      loc = '{slice: slice, set: 0, way: 0, dirty: 1'b0};
+      for (int unsigned set = 0; set < LLC_SETS; set++) begin
+        for (int unsigned way = 0; way < LLC_WAYS; way++) begin
+          entry = tag_entry(slice, set, way);
+          if (!entry.valid || entry.tag != line_llc_tag(line)) continue;
+          if (entry.relocated ? entry.home != line_set(line) : set != int'(line_set(line))) continue;
+          loc = '{slice: slice, set: set, way: way, dirty: entry.dirty};
+          moved = entry.relocated;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // the core models' own caches: one writer or several readers, the latest value, and the reference's view
+    function void check_cores();
+      core_vec_t s_vec[line_t];
+      core_vec_t e_vec[line_t];
+      core_vec_t m_vec[line_t];
+      line_data_t expected;
+      line_poison_t bad;
+      core_vec_t owners;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        foreach (agents[c].cache[l]) begin
+          if (!s_vec.exists(l)) begin
+            s_vec[l] = '0;
+            e_vec[l] = '0;
+            m_vec[l] = '0;
+          end
+          case (agents[c].cache[l].state)
+            MESI_S: s_vec[l][c] = 1'b1;
+            MESI_E: e_vec[l][c] = 1'b1;
+            MESI_M: m_vec[l][c] = 1'b1;
+            default: fail($sformatf("core %0d keeps %s in state I", c, hex_line(l)));
+          endcase
+          if (!ref_model.lines.exists(l)) begin
+            fail($sformatf("core %0d holds %s, unknown to the reference model", c, hex_line(l)));
+            continue;
+          end
+          expected = ref_model.lines[l].latest;
+          bad = ref_model.lines[l].bad | agents[c].cache[l].poison;
+          for (int unsigned k = 0; k < LINE_WORDS; k++) begin
+            if (bad[k]) continue;
+            check(agents[c].cache[l].data[k*WORD_W+:WORD_W] === expected[k*WORD_W+:WORD_W],
+                  $sformatf("core %0d copy of %s word %0d: expected 0x%016h, seen 0x%016h", c, hex_line(l), k,
+                            expected[k*WORD_W+:WORD_W], agents[c].cache[l].data[k*WORD_W+:WORD_W]));
+          end
+        end
+      end
+      foreach (s_vec[l]) begin
+        owners = e_vec[l] | m_vec[l];
+        check($countones(owners) <= 1 && (owners == '0 || s_vec[l] == '0),
+              $sformatf("core caches break single writer on %s: S 0x%04h E 0x%04h M 0x%04h", hex_line(l), s_vec[l],
+                        e_vec[l], m_vec[l]));
+        if (!ref_model.lines.exists(l)) continue;
+        check(s_vec[l] == ref_model.lines[l].s_vec && e_vec[l] == ref_model.lines[l].e_vec &&
+              m_vec[l] == ref_model.lines[l].m_vec,
+              $sformatf("core caches and reference model differ on %s", hex_line(l)));
+      end
+      foreach (ref_model.lines[l])
+        if (!s_vec.exists(l))
+          check((ref_model.lines[l].s_vec | ref_model.lines[l].e_vec | ref_model.lines[l].m_vec) == '0,
+                $sformatf("reference model lists holders of %s that no core cache has", hex_line(l)));
+    endfunction
+
     // the three invariants at a quiesce point, and the data when asked
     function void check_invariants(bit with_data);
       loc_t home_loc[line_t];
@@ -167,6 +239,10 @@ package sol_checker_pkg;
               if (!pointers.exists(key) || pointers[key] != 1 || pointer_line[key] != line)
                 fail($sformatf("relocated %s at slice %0d set %0d way %0d not reached through exactly one pointer",
                                hex_line(line), s, set, way));
+              if (int'(te.home) == set)
+                fail($sformatf("%s relocated into its own home set %0d of slice %0d", hex_line(line), set, s));
+              check(holders(line) != '0, $sformatf("relocated %s at slice %0d set %0d way %0d has no holder",
+                                                   hex_line(line), s, set, way));
             end
             held = holders(line);
             check(te.priv == (held != '0), $sformatf("private bit %0d of %s, held by cores 0x%04h", te.priv,
@@ -180,18 +256,34 @@ package sol_checker_pkg;
 
       foreach (pointers[k]) begin
         te = tag_entry(k >> 16, (k >> 8) & 32'hFF, k & 32'hFF);
-        if (!te.valid || !te.relocated)
-          fail($sformatf("directory pointer of %s to slice %0d set %0d way %0d finds no relocated line",
+        if (!te.valid || !te.relocated || {te.tag, te.home} != pointer_line[k])
+          fail($sformatf("directory pointer of %s to slice %0d set %0d way %0d finds no relocated copy of it",
                          hex_line(pointer_line[k]), k >> 16, (k >> 8) & 32'hFF, k & 32'hFF));
+        else pass();
       end
 
       foreach (ref_model.lines[l]) begin
         held = holders(l);
         if (held == '0) continue;
-        check(home_loc.exists(l) || moved_loc.exists(l),
-              $sformatf("%s held by cores 0x%04h has no LLC copy", hex_line(l), held));
-        check(dir_of.exists(l), $sformatf("%s held by cores 0x%04h has no directory entry", hex_line(l), held));
+        if (!dir_of.exists(l)) begin
+          fail($sformatf("%s held by cores 0x%04h has no directory entry", hex_line(l), held));
+          continue;
+        end
+        pass();
+        if (!inclusive) continue;
+        if (dir_of[l].ptr_valid) begin
+          loc = '{slice: 0, set: LLC_SETS, way: LLC_WAYS, dirty: 1'b0};
+          if (moved_loc.exists(l)) loc = moved_loc[l];
+          check(!home_loc.exists(l) && loc.set == int'(dir_of[l].ptr_set) && loc.way == int'(dir_of[l].ptr_way),
+                $sformatf("%s held by cores 0x%04h has no LLC copy at its pointer (set %0d way %0d)", hex_line(l),
+                          held, dir_of[l].ptr_set, dir_of[l].ptr_way));
+        end else begin
+          check(home_loc.exists(l), $sformatf("%s held by cores 0x%04h has no LLC copy in its home set", hex_line(l),
+                                              held));
+        end
       end
+
+      check_cores();
 
       if (!with_data) return;
       foreach (ref_model.lines[l]) begin

@@ -570,8 +570,10 @@ package sol_core_pkg;
       answer.data = '0;
       if (line_busy(line) && (pend[line_txn[line]].op == REQ_EVICT || pend[line_txn[line]].op == REQ_WRITEBACK)) begin
         t = line_txn[line];
-        if (!ref_model.other_reading(core, line))
+        if (!ref_model.other_reading(core, line)) begin
           ref_model.cov.victim(pend[t].op == REQ_WRITEBACK ? VICTIM_WRITEBACK : VICTIM_EVICTING);
+          ref_model.victim_snoop(core, line, snp.op);
+        end
         // the WriteBack data goes to the first snoop only, later snoops find the line gone
         if (pend[t].op == REQ_WRITEBACK) begin
           if (!pend[t].snooped) begin
@@ -590,6 +592,7 @@ package sol_core_pkg;
       end else if (cache.exists(line)) begin
         answer.rsp.held = 1'b1;
         if (!ref_model.other_reading(core, line)) begin
+          ref_model.victim_snoop(core, line, snp.op);
           case (cache[line].state)
             MESI_S: ref_model.cov.victim(VICTIM_SHARED);
             MESI_E: ref_model.cov.victim(VICTIM_EXCLUSIVE);

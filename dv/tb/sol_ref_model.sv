@@ -230,6 +230,11 @@ package sol_ref_pkg;
     longint unsigned grants_checked;
     sol_coverage cov;
 
+    // invalidating snoops that no request of another core explains, one per line until it is granted again
+    bit victim_open[line_t];
+    longint unsigned victim_episodes[NUM_SLICES];
+    string victim_log[$];
+
     function new();
       cov = new();
     endfunction
@@ -240,6 +245,17 @@ package sol_ref_pkg;
       changed.delete();
       grants.delete();
       recent.delete();
+      victim_open.delete();
+      victim_log.delete();
+      foreach (victim_episodes[s]) victim_episodes[s] = 0;
+    endfunction
+
+    function void victim_snoop(int unsigned core, line_t line, snp_op_e op);
+      if (op != SNP_INVALIDATE || victim_open.exists(line)) return;
+      victim_open[line] = 1'b1;
+      victim_episodes[home_slice(line)]++;
+      if (victim_log.size() < 32)
+        victim_log.push_back($sformatf("cycle %0d core %0d %s", cycle, core, hex_line(line)));
     endfunction
 
     function void ensure(line_t line);
@@ -365,6 +381,7 @@ package sol_ref_pkg;
       rec.err = err;
       rec.dataless = dataless;
       ensure(line);
+      victim_open.delete(line);
       check_data(rec);
       if (!err) grants.push_back(rec);
     endfunction

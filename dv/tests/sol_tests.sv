@@ -33,6 +33,7 @@ package sol_tests_pkg;
 
   localparam int unsigned CNT_HITS = 0;
   localparam int unsigned CNT_MISSES = 1;
+  localparam int unsigned CNT_RELOCATIONS = 2;
   localparam int unsigned CNT_INCL_VICTIMS = 3;
   localparam int unsigned CNT_DIR_VICTIMS = 4;
   localparam int unsigned CNT_CORRECTED = 5;
@@ -42,6 +43,13 @@ package sol_tests_pkg;
   localparam int unsigned IRQ_AXI_WRITE = 2;
   localparam int unsigned IRQ_SNOOP_TIMEOUT = 3;
   localparam int unsigned IRQ_COMMIT = 4;
+
+  localparam int unsigned INCL_RELOCATING = 0;
+  localparam int unsigned INCL_CLASSIC = 1;
+
+  // partition of the directed relocation tests and its two ways
+  localparam int unsigned RELOC_PART = 1;
+  localparam logic [15:0] RELOC_MASK = 16'h0003;
 
 
   class sol_tests;
@@ -1573,6 +1581,451 @@ package sol_tests_pkg;
       stream(1'b0, "stream_lines_per_cycle_per_slice");
     endtask
 
+    // inclusion policy and partition masks
+
+    task set_part_mask(int unsigned part, logic [15:0] mask);
+      reg_write(REG_PART_MASK + 12'(4 * part), 32'(mask));
+    endtask
+
+    // commits the shadow copies with the given inclusion policy, true when it is active afterwards
+    task set_policy(int unsigned incl, output bit ok);
+      logic [31:0] cfg;
+      logic [31:0] active;
+      bit refused;
+      reg_read(REG_ACTIVE_CFG, cfg);
+      cfg[1:0] = 2'(incl);
+      commit_cfg(cfg, refused);
+      reg_read(REG_ACTIVE_CFG, active);
+      ok = !refused && active[1:0] == 2'(incl);
+      check(ok, $sformatf("commit of inclusion policy %0d: refused %0d, active policy %0d", incl, refused,
+                          active[1:0]));
+    endtask
+
+    task sum_counter_per_slice(int unsigned index, output longint unsigned values[NUM_SLICES]);
+      for (int unsigned s = 0; s < NUM_SLICES; s++) slice_counter(s, index, values[s]);
+    endtask
+
+    // every back-invalidation that no request explains must be a counted victim
+    task victims_explained(bit relocating);
+      longint unsigned incl[NUM_SLICES];
+      longint unsigned dir[NUM_SLICES];
+      longint unsigned earlier;
+      earlier = checks_failed;
+      sum_counter_per_slice(CNT_INCL_VICTIMS, incl);
+      sum_counter_per_slice(CNT_DIR_VICTIMS, dir);
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (relocating)
+          check(incl[s] == 0, $sformatf("slice %0d counts %0d inclusion victims in the relocating policy", s, incl[s]));
+        check(ref_model.victim_episodes[s] <= incl[s] + dir[s],
+              $sformatf("slice %0d: %0d lines invalidated with no request of another core, %0d inclusion and %0d directory victims counted",
+                        s, ref_model.victim_episodes[s], incl[s], dir[s]));
+      end
+      if (checks_failed != earlier) foreach (ref_model.victim_log[i]) $display("  victim snoop %s", ref_model.victim_log[i]);
+    endtask
+
+    task reloc_setup(output bit ok);
+      set_part_mask(RELOC_PART, RELOC_MASK);
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) fail("relocating policy not active, the relocation checks of this test cannot run");
+    endtask
+
+    // two lines of a two-way partition held in their home set, the second pair of cores optional
+    task reloc_prepare(int unsigned slice, int unsigned set, int unsigned region, int unsigned first,
+                       bit shared, bit dirty, output line_t pair[2], output line_t third);
+      for (int unsigned c = first; c < first + 5; c++) core_ctl[c % NUM_CORES].part = part_t'(RELOC_PART);
+      for (int unsigned i = 0; i < 2; i++) begin
+        pair[i] = make_line(slice, set, i, region);
+        if (dirty) park_line(pair[i], 1'b1, (first + 2 * i) % NUM_CORES);
+        do_cmd((first + 2 * i) % NUM_CORES, CMD_READ_SHARED, pair[i]);
+        if (shared) do_cmd((first + 2 * i + 1) % NUM_CORES, CMD_READ_SHARED, pair[i]);
+      end
+      third = make_line(slice, set, 2, region);
+    endtask
+
+    // the third line of the set moves one of the pair, found by backdoor
+    task reloc_trigger(line_t pair[2], line_t third, int unsigned first, output line_t moved, output line_t kept,
+                       output bit ok);
+      longint unsigned moves_before;
+      longint unsigned after;
+      loc_t loc;
+      bit is_moved[2];
+      bit found;
+      int unsigned slice;
+      slice = home_slice(third);
+      slice_counter(slice, CNT_RELOCATIONS, moves_before);
+      do_cmd((first + 4) % NUM_CORES, CMD_READ_SHARED, third);
+      wait_idle();
+      slice_counter(slice, CNT_RELOCATIONS, after);
+      snapshot(1'b0);
+      for (int unsigned i = 0; i < 2; i++) begin
+        found = arrays.find_anywhere(pair[i], loc, is_moved[i]);
+        if (!found) is_moved[i] = 1'b0;
+      end
+      ok = is_moved[0] != is_moved[1] && after == moves_before + 1;
+      moved = is_moved[0] ? pair[0] : pair[1];
+      kept = is_moved[0] ? pair[1] : pair[0];
+      check(ok, $sformatf("miss of %s into a set whose partition ways are held: relocation counter +%0d, relocated %0d%0d",
+                          hex_line(third), after - moves_before, is_moved[0], is_moved[1]));
+    endtask
+
+    task evict_all_holders(line_t line);
+      for (int unsigned c = 0; c < NUM_CORES; c++)
+        if (ref_state(c, line) != MESI_I) core_ctl[c].push(CMD_EVICT, line);
+      wait_idle();
+    endtask
+
+    // a relocated line read and read for ownership through its pointer, on an unloaded slice
+    task test_reloc_pointer_hit();
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      longint unsigned worst;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      worst = 0;
+      for (int unsigned round = 0; round < 4; round++) begin
+        reloc_prepare((round * 3) % NUM_SLICES, 2 + round * 3, 30, 0, 1'b1, round % 2 == 1, pair, third);
+        reloc_trigger(pair, third, 0, moved, kept, ok);
+        if (!ok) continue;
+        do_cmd(6, CMD_READ_SHARED, moved);
+        expect_state(6, moved, MESI_S, "ReadShared of a relocated line");
+        if (core_ctl[6].last_first_beat_latency > worst) worst = core_ctl[6].last_first_beat_latency;
+        quiesce_check($sformatf("pointer hit, round %0d read", round), 1'b1);
+        do_cmd(7, CMD_READ_UNIQUE, moved, round % 2 == 0);
+        expect_owned(7, moved, "ReadUnique of a relocated line");
+        for (int unsigned c = 0; c < 7; c++) expect_state(c, moved, MESI_I, "ReadUnique of a relocated line");
+        quiesce_check($sformatf("pointer hit, round %0d read for ownership", round), 1'b1);
+        do_cmd(8, CMD_LOAD, moved);
+        expect_state(8, moved, MESI_S, "ReadShared of a relocated line owned by another core");
+        flush_all();
+        quiesce_check($sformatf("pointer hit, round %0d flushed", round), 1'b1);
+      end
+      measured("relocated_read_hit_first_beat_cycles", real'(worst), 16.0, 1'b1);
+    endtask
+
+    // the last holder of a relocated line leaves: home with room, home full, clean and dirty, Evict and WriteBack
+    task test_reloc_return();
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      loc_t loc;
+      bit is_moved;
+      bit found;
+      bit room;
+      bit dirty;
+      bit single;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 6; round++) begin
+        room = round % 2 == 0;
+        dirty = round / 2 == 1;
+        single = round / 2 == 2;
+        reloc_prepare((round * 5 + 1) % NUM_SLICES, 1 + round * 2, 31, 0, !single, dirty, pair, third);
+        reloc_trigger(pair, third, 0, moved, kept, ok);
+        if (!ok) continue;
+        if (single) begin
+          for (int unsigned c = 0; c < 4; c++) if (ref_state(c, moved) != MESI_I) do_cmd(c, CMD_STORE, moved);
+        end
+        if (room) evict_all_holders(kept);
+        evict_all_holders(moved);
+        snapshot(1'b0);
+        found = arrays.find_anywhere(moved, loc, is_moved);
+        if (room)
+          check(found && !is_moved && loc.set == int'(line_set(moved)),
+                $sformatf("round %0d: %s did not return to its home set with room (found %0d relocated %0d set %0d)",
+                          round, hex_line(moved), found, is_moved, loc.set));
+        else
+          check(!found, $sformatf("round %0d: %s still in the LLC after its last holder left a full home set (set %0d relocated %0d)",
+                                  round, hex_line(moved), loc.set, is_moved));
+        quiesce_check($sformatf("return, round %0d", round), 1'b1);
+        do_cmd(9, CMD_LOAD, moved);
+        flush_all();
+      end
+      quiesce_check("return, flushed", 1'b1);
+    endtask
+
+    // Evict and WriteBack of the pair sent 0 to 46 cycles after the miss that moves one of them
+    task test_reloc_race_evict();
+      line_t pair[2];
+      line_t third;
+      longint unsigned moves_before;
+      longint unsigned after;
+      int unsigned moved_rounds[2];
+      int unsigned slice;
+      bit wb;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      moved_rounds = '{0, 0};
+      for (int unsigned d = 0; d < 48; d++) begin
+        wb = d % 2 == 1;
+        slice = d % NUM_SLICES;
+        reloc_prepare(slice, 1 + (d / NUM_SLICES) * 2, 32, 0, 1'b0, 1'b0, pair, third);
+        if (wb) begin
+          do_cmd(0, CMD_STORE, pair[0]);
+          do_cmd(2, CMD_STORE, pair[1]);
+        end
+        slice_counter(slice, CNT_RELOCATIONS, moves_before);
+        core_ctl[4].push(CMD_READ_SHARED, third);
+        core_ctl[0].push_wait(int'(d / 2 * 2));
+        core_ctl[0].push(CMD_EVICT, pair[0]);
+        core_ctl[2].push_wait(int'(d / 2 * 2));
+        core_ctl[2].push(CMD_EVICT, pair[1]);
+        wait_idle();
+        slice_counter(slice, CNT_RELOCATIONS, after);
+        if (after > moves_before) moved_rounds[wb]++;
+        if (d % 8 == 7) quiesce_check($sformatf("eviction racing a move, offset %0d", d), 1'b1);
+        flush_all();
+      end
+      $display("COVER reloc_race_evict rounds with a move: Evict %0d WriteBack %0d", moved_rounds[0], moved_rounds[1]);
+      require(moved_rounds[0] > 0, "Evict sent while its line was moved");
+      require(moved_rounds[1] > 0, "WriteBack sent while its line was moved");
+      quiesce_check("eviction racing a move, flushed", 1'b1);
+      victims_explained(1'b1);
+    endtask
+
+    // directory victims taken in the home directory set of a relocated line until it is chosen
+    task test_reloc_dir_victim();
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      line_t other;
+      longint unsigned victims;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned added;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 2; round++) begin
+        slice = 3 + round;
+        set = 2 + round;
+        reloc_prepare(slice, set, 33, 0, 1'b1, round == 1, pair, third);
+        reloc_trigger(pair, third, 0, moved, kept, ok);
+        if (!ok) continue;
+        added = 0;
+        while (arrays.holders(moved) != '0 && added < 48) begin
+          other = make_line(slice, set ^ DIR_SETS, added, 33);
+          do_cmd(8 + added % 8, CMD_READ_SHARED, other);
+          added++;
+        end
+        wait_idle();
+        require(arrays.holders(moved) == '0,
+                $sformatf("round %0d: relocated %s chosen as a directory victim", round, hex_line(moved)));
+        slice_counter(slice, CNT_DIR_VICTIMS, victims);
+        require(victims > 0, $sformatf("directory victims counted in slice %0d", slice));
+        quiesce_check($sformatf("directory victim of a relocated line, round %0d", round), 1'b1);
+        do_cmd(9, CMD_LOAD, moved);
+        flush_all();
+      end
+      quiesce_check("directory victim of a relocated line, flushed", 1'b1);
+      victims_explained(1'b1);
+    endtask
+
+    // a double-bit data error on both lines of the pair, so the moved one carries it
+    task test_reloc_data_error();
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      longint unsigned seen;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      int unsigned slice;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      slice = 2;
+      reloc_prepare(slice, 9, 34, 0, 1'b1, 1'b1, pair, third);
+      ref_model.mark_bad(pair[0], line_poison_t'(1) << 1, 1'b1);
+      ref_model.mark_bad(pair[1], line_poison_t'(1) << (WORDS + 2), 1'b1);
+      flip_data(pair[0], 0, 1, 3, 40);
+      flip_data(pair[1], 1, 2, 5, 50);
+      clear_error_log();
+      reloc_trigger(pair, third, 0, moved, kept, ok);
+      if (!ok) return;
+      log_expect(ERR_DATA_UE, slice, "double-bit error read by a move", info, set, logged);
+      irq_expect(IRQ_UE, "double-bit error read by a move");
+      seen = core_ctl[6].poison_seen + core_ctl[6].errors_seen;
+      do_cmd(6, CMD_READ_SHARED, moved);
+      check(core_ctl[6].poison_seen + core_ctl[6].errors_seen > seen,
+            $sformatf("read of %s moved with a double-bit error returned without poison or err", hex_line(moved)));
+      quiesce_check("double-bit error during a move", 1'b1);
+      evict_all_holders(moved);
+      quiesce_check("double-bit error during a move, line returned", 1'b1);
+    endtask
+
+    // a two-way partition of eight cores whose ways are all held, so a move must leave the mask
+    task test_reloc_partition_full();
+      line_t lines[$];
+      longint unsigned relocations;
+      longint unsigned incl;
+      tag_entry_t entry;
+      int unsigned outside;
+      int unsigned slice;
+      bit ok;
+      quiet_settings();
+      slice = 6;
+      set_part_mask(2, 16'h00C0);
+      reg_write(REG_RELOC_LIMIT, 32'd2);
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) begin
+        fail("relocating policy not active, the relocation checks of this test cannot run");
+        return;
+      end
+      for (int unsigned c = 8; c < NUM_CORES; c++) core_ctl[c].part = part_t'(2);
+      for (int unsigned i = 0; i < 3; i++)
+        for (int unsigned set = 0; set < LLC_SETS; set++) lines.push_back(make_line(slice, set, i, 35));
+      foreach (lines[i]) begin
+        core_ctl[8 + i % 8].push(CMD_READ_SHARED, lines[i]);
+        if (i == 2 * LLC_SETS - 1) wait_idle();
+      end
+      wait_idle();
+      slice_counter(slice, CNT_RELOCATIONS, relocations);
+      counter_sum(CNT_INCL_VICTIMS, incl);
+      check(incl == 0, $sformatf("%0d inclusion victims in the relocating policy", incl));
+      require(relocations >= LLC_SETS, $sformatf("%0d relocations in slice %0d, expected at least %0d", relocations,
+                                                 slice, LLC_SETS));
+      snapshot(1'b0);
+      outside = 0;
+      for (int unsigned set = 0; set < LLC_SETS; set++)
+        for (int unsigned way = 0; way < LLC_WAYS; way++) begin
+          entry = arrays.tag_entry(slice, set, way);
+          if (entry.valid && entry.relocated && entry.part == part_t'(2) && ((16'h00C0 >> way) & 16'h1) == 0) outside++;
+        end
+      $display("COVER reloc_partition_full relocations %0d, relocated lines outside the mask %0d", relocations, outside);
+      require(outside > 0, "relocation placed outside the partition mask");
+      quiesce_check("two-way partition full", 1'b1);
+      foreach (lines[i]) core_ctl[i % 8].push(i % 3 == 0 ? CMD_STORE : CMD_LOAD, lines[i]);
+      wait_idle();
+      quiesce_check("two-way partition full, shared", 1'b1);
+      flush_all();
+      quiesce_check("two-way partition full, flushed", 1'b1);
+      victims_explained(1'b1);
+    endtask
+
+    // moves while every other set of the slice has a fill and a dirty victim in flight
+    task test_reloc_target_in_flight();
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      line_t fresh;
+      loc_t loc;
+      bit is_moved;
+      int unsigned slice;
+      int unsigned home;
+      int unsigned next[LLC_SETS];
+      int unsigned moves;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      slice = 5;
+      home = 0;
+      moves = 0;
+      foreach (next[set]) next[set] = 0;
+
+      // every other set full of dirty lines that no core holds
+      for (int unsigned set = 1; set < LLC_SETS; set++)
+        for (int unsigned i = 0; i < LLC_WAYS; i++) begin
+          core_ctl[5 + (set + i) % 11].push(CMD_STORE, make_line(slice, set, next[set], 36));
+          core_ctl[5 + (set + i) % 11].push(CMD_EVICT, make_line(slice, set, next[set], 36));
+          next[set]++;
+        end
+      wait_idle();
+
+      for (int unsigned round = 0; round < 12; round++) begin
+        reloc_prepare(slice, home, 37 + round, 0, 1'b0, round % 2 == 1, pair, third);
+        core_ctl[4].push_wait(int'(round));
+        core_ctl[4].push(CMD_READ_SHARED, third);
+        for (int unsigned set = 1; set < LLC_SETS; set++) begin
+          fresh = make_line(slice, set, next[set], 36);
+          next[set]++;
+          core_ctl[5 + set % 11].push(CMD_STORE, fresh);
+          core_ctl[5 + set % 11].push(CMD_EVICT, fresh);
+        end
+        wait_idle();
+        snapshot(1'b0);
+        for (int unsigned i = 0; i < 2; i++)
+          if (arrays.find_anywhere(pair[i], loc, is_moved) && is_moved) moves++;
+        quiesce_check($sformatf("target set with lines in flight, round %0d", round), 1'b1);
+        evict_all_holders(pair[0]);
+        evict_all_holders(pair[1]);
+        evict_all_holders(third);
+      end
+      $display("COVER reloc_target_in_flight moves %0d of 12", moves);
+      require(moves > 0, "a line moved while fills and victims of the other sets were in flight");
+      flush_all();
+      quiesce_check("target set with lines in flight, flushed", 1'b1);
+      victims_explained(1'b1);
+    endtask
+
+    // use case 1: random sharing in four partitions of four ways, relocating or classic
+    task uc1(int unsigned incl);
+      longint unsigned cycles;
+      longint unsigned values[NUM_SLICES];
+      longint unsigned relocations;
+      longint unsigned incl_sum;
+      longint unsigned dir;
+      bit ok;
+      if (!$value$plusargs("RANDOM_CYCLES=%d", cycles)) cycles = 24000;
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      for (int unsigned p = 0; p < 4; p++) set_part_mask(1 + p, 16'h000F << (4 * p));
+      set_policy(incl, ok);
+      if (!ok) return;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].part = part_t'(1 + c % 4);
+        set_footprint(c, line_t'(42'h7_0000_0000), 3072, 64, 8);
+      end
+      core_ctl[5].stall_low = 160;
+      core_ctl[5].stall_high = 240;
+      random_phase(cycles, 4);
+      core_ctl[5].stall_low = 0;
+      flush_all();
+      quiesce_check("use case 1, flushed", 1'b1);
+      sum_counter_per_slice(CNT_INCL_VICTIMS, values);
+      incl_sum = 0;
+      foreach (values[s]) begin
+        incl_sum += values[s];
+        if (incl == INCL_RELOCATING)
+          check(values[s] == 0, $sformatf("slice %0d counts %0d inclusion victims in the relocating policy", s, values[s]));
+      end
+      counter_sum(CNT_RELOCATIONS, relocations);
+      counter_sum(CNT_DIR_VICTIMS, dir);
+      $display("COVER uc1 policy %0d relocations %0d inclusion_victims %0d directory_victims %0d", incl, relocations,
+               incl_sum, dir);
+      if (incl == INCL_RELOCATING) begin
+        require(relocations > 0, "relocations in the relocating policy");
+      end else begin
+        require(incl_sum > 0, "classic mode shows back-invalidations (inclusion-victim counter)");
+        check(relocations == 0, $sformatf("%0d relocations in the classic policy", relocations));
+      end
+      require(ref_model.grants_checked > 1000, "random traffic produced grants");
+      victims_explained(incl == INCL_RELOCATING);
+    endtask
+
+    task test_uc1_relocating();
+      uc1(INCL_RELOCATING);
+    endtask
+
+    task test_uc1_classic();
+      uc1(INCL_CLASSIC);
+    endtask
+
     task test_smoke();
       line_t l;
       quiet_settings();
@@ -1615,8 +2068,21 @@ package sol_tests_pkg;
         "r9_hit_rate_stall": test_r9_hit_rate_stall();
         "r10_dirty_stream": test_r10_dirty_stream();
         "r12_stream": test_r12_stream();
-        default: fail($sformatf("unknown test %s", name));
+        "uc1_relocating": test_uc1_relocating();
+        "uc1_classic": test_uc1_classic();
+        "reloc_pointer_hit": test_reloc_pointer_hit();
+        "reloc_return": test_reloc_return();
+        "reloc_race_evict": test_reloc_race_evict();
+        "reloc_dir_victim": test_reloc_dir_victim();
+        "reloc_data_error": test_reloc_data_error();
+        "reloc_partition_full": test_reloc_partition_full();
+        "reloc_target_in_flight": test_reloc_target_in_flight();
+        default: begin
+          fail($sformatf("unknown test %s", name));
+          return;
+        end
       endcase
+      quiesce_check("end of test", 1'b1);
     endtask
   endclass
 
