@@ -81,6 +81,8 @@ Each core model holds a fully associative private cache of 32 lines, a quarter o
      - cycles from a snoop to its answer
    * - ``req_gate``
      - no new request is presented while it is set, and a request already valid stays valid until its transfer
+   * - ``part``
+     - partition id sent with every request, 0 unless a test sets it
 
 A load of a line held in S, E or M is served locally and compared with the latest value. A load of a line in I sends ReadShared. A store to E or M is local and turns E into M. A store to S sends Upgrade and a store to I sends ReadUnique, and the store is made when the grant arrives. An eviction sends Evict from S or E and WriteBack from M, and the line leaves the cache when the request is created. A store writes one 64-bit word with the value 0x5C, the core number and the core's store count. A line that holds poisoned words is never stored to.
 
@@ -116,6 +118,8 @@ Its checks are:
 * a ReadShared is granted S when another core held the line at the start of the cycle of its last beat and has no eviction of it in flight, E when no other core holds it or evicts it, and either state when another core's eviction is not yet acknowledged;
 * after every cycle, single writer or multiple readers holds for every line that changed.
 
+An invalidating snoop to a core that holds the line or evicts it, while no other core has a request for the line outstanding, can only come from a victim. The reference model counts such snoops once per line until the line is granted again, by home slice. The relocation tests and the use case 1 tests compare the count of each slice with its counters. It must not exceed the sum of the inclusion-victim and directory-victim counters, and in the relocating policy the inclusion-victim counter must be zero, so a back-invalidation that neither a request of another core nor a directory victim explains is an error.
+
 Checkers
 --------
 
@@ -123,8 +127,14 @@ At a quiesce point (all core models idle, no AXI transaction outstanding for 64 
 
 * every line held by a core has a valid LLC copy and a directory entry;
 * every valid directory entry lists exactly the cores that hold its line, is exclusive when a core holds it in E or M and shared when cores hold it in S only, lies in the line's home slice and is not LLC-absent in an inclusive policy;
-* every valid LLC line lies in its home slice, appears once, and is reached either from its home set or through exactly one directory pointer, never both, and every pointer reaches a relocated line;
-* the private bit of every valid LLC line is set exactly when a core holds the line.
+* every valid LLC line lies in its home slice, appears once, and is reached either from its home set or through exactly one directory pointer, never both;
+* every pointer names a way that holds its own line relocated, with ``home`` equal to the line's set, and no line is relocated into its home set;
+* a line held by a core whose directory entry has a pointer has its LLC copy at exactly that set and way and none at home, and one without a pointer has its copy in its home set;
+* every relocated line has a holder;
+* the private bit of every valid LLC line is set exactly when a core holds the line;
+* the caches of the sixteen core models, read directly, hold every line in one writer or several readers, agree with the holders that the reference model keeps, and hold the latest value in every word that is not poisoned.
+
+Every random test runs these checks at each of its quiesce points, and every test runs them with the data once more after it ends.
 
 When the data array is copied as well, every line that no core holds in M must equal its latest value in the LLC, and in memory when the LLC copy is clean or absent. This is the check that no write was lost.
 
@@ -163,6 +173,8 @@ Tests
 -----
 
 Directed tests set the mix and the backpressure they need and check their outcome and the invariants with data at their end. A test that is meant to produce a case (a race, a victim, an error) fails when the case did not happen.
+
+A test selects its inclusion policy and partition masks as software would: it writes PART_MASK and CFG over APB, writes COMMIT, polls STATUS until COMMIT_BUSY is clear and reads ACTIVE_CFG back. A refused commit fails the test. Counters are read over APB as well.
 
 .. list-table::
    :header-rows: 1
@@ -257,6 +269,33 @@ Directed tests set the mix and the backpressure they need and check their outcom
    * - ``r12_stream``
      - 1
      - review case R12: streaming misses with fills and 86-cycle memory
+   * - ``uc1_relocating``
+     - 1, 2
+     - use case 1: as ``random`` in the relocating policy, with cores c in partition 1 + c mod 4 and partition p + 1 owning ways 4p to 4p + 3. Every slice's inclusion-victim counter is zero, the relocation counters sum above zero, and every unexplained back-invalidation is a counted directory victim
+   * - ``uc1_classic``
+     - 1, 2
+     - the same in the classic policy on the same seeds, with inclusion victims above zero and no relocation
+   * - ``reloc_pointer_hit``
+     - 1
+     - in four slices, two lines of a two-way partition held by two cores each fill their home set's ways and a third miss moves one of them. ReadShared of the moved line (S granted, first beat within 16 cycles), ReadUnique (E granted, both sharers invalidated) and a read while another core owns it
+   * - ``reloc_return``
+     - 1
+     - the last holder of a moved line leaves with Evict (clean and dirty LLC copy, two sharers) or with WriteBack (a single holder that stored), once with room in the home set, where the line must return home, and once with the home ways held, where it must leave the LLC and a dirty copy must reach memory
+   * - ``reloc_race_evict``
+     - 1
+     - the holders of both lines of the pair send Evict (even cases) or WriteBack (odd cases) 0 to 46 cycles after the miss that moves one of them, in 48 cases over every slice. A move must happen in cases of both kinds
+   * - ``reloc_dir_victim``
+     - 1
+     - after a move, lines of the LLC set that shares the home directory set are read until the directory chooses the moved line as a victim. Its sharers are invalidated, the entry and its pointer go, and the line returns home or leaves, clean and dirty
+   * - ``reloc_data_error``
+     - 1
+     - a double-bit error in one word of each line of the pair, both dirty in the LLC and shared, before the miss that moves one of them. The move logs DATA_UE with the interrupt, and a read of the moved line returns the word poisoned
+   * - ``reloc_partition_full``
+     - 1
+     - review case S4: eight cores share partition 2 (ways 6 and 7) with RELOC_LIMIT 2 and read three lines into every set of slice 6. Once both ways of every set are held, each further miss must move its victim out of the mask. At least 16 relocations, a relocated line outside the mask, and no inclusion victim
+   * - ``reloc_target_in_flight``
+     - 1
+     - every set of slice 5 other than the home set is full of dirty lines that no core holds. In 12 rounds a miss moves a line of the home set while every other set gets a store miss, so the target set of the move has a fill and a dirty victim in flight
 
 Measured targets
 ----------------
@@ -274,6 +313,10 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
      - ``hit_latency``
      - at most 16
      - cycles from the request transfer to the first cycle in which beat 0 is valid, worst of eight slices
+   * - ``relocated_read_hit_first_beat_cycles``
+     - ``reloc_pointer_hit``
+     - at most 16
+     - as above for a ReadShared of a relocated line held in S by two other cores, worst of four slices
    * - ``hit_lines_per_cycle_per_slice``
      - ``r8_hit_rate``
      - at least 0.45
@@ -294,7 +337,7 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
 Planned cases
 -------------
 
-These cases belong to parts that are not built yet and have no test of their own yet. The fourth counterexample of the protocol models (``race_victim_forward``) is covered by ``pipe_cancel_forward``.
+These cases belong to parts that are not built yet and have no test of their own yet. Case S4 is covered by ``reloc_partition_full``. The fourth counterexample of the protocol models (``race_victim_forward``) is covered by ``pipe_cancel_forward``.
 
 .. list-table::
    :header-rows: 1
@@ -303,8 +346,6 @@ These cases belong to parts that are not built yet and have no test of their own
      - planned test
    * - a WriteBack from the real owner in a directory set marked after an uncorrectable error, and a relocated dirty line whose pointer was in the lost entry (design-review case S3)
      - ``err_dir_marked_writeback``, ``err_dir_marked_relocated``
-   * - relocating mode with eight cores sharing a two-way partition, where the search within the mask fails and must continue outside it (S4); the inclusion-victim counter must stay zero
-     - ``reloc_partition_full``
    * - a whole-cache clean under traffic while relocations move dirty lines behind the walker, and in non-inclusive mode with a modified LLC-absent line (S5)
      - ``maint_clean_all_traffic``
 
@@ -338,7 +379,7 @@ Lint
 Results
 -------
 
-Every test of the list was run on its seeds against the RTL of this release with ``make test``. All pass except the two streaming measurements, which miss their target and are listed in the known issues.
+Every test of the list was run on its seeds with the binary and arguments of ``make test``, against the RTL of this release with the relocation unit before its last change (a quarantined way found by a take is now handed over for a drop placement, which no test reaches). All pass. The two streaming measurements were not run again with this RTL and are listed in the known issues with their last figures.
 
 .. list-table::
    :header-rows: 1
@@ -347,35 +388,55 @@ Every test of the list was run on its seeds against the RTL of this release with
      - checks passed
      - result
    * - ``random`` 1, 2, 3
-     - 981,216, 980,955, 983,899
+     - 1,047,202, 1,047,017, 1,049,800
      - pass
    * - ``reset_traffic`` 1, 2
-     - 461,477, 430,083
+     - 497,894, 466,602
      - pass
    * - ``r2_victim_race`` 1, 2
-     - 33,108, 32,989
+     - 35,838, 35,754
      - pass
    * - ``pipe_cancel_forward`` 1, 2
-     - 47,159, 47,237
+     - 48,874, 48,961
      - pass
    * - ``race_writeback_second_snoop``, ``race_fill_behind_writeback``, ``race_directory_row_back_to_back``
-     - 3,396, 4,847, 20,078
+     - 3,924, 6,260, 23,357
      - pass
    * - every other directed and error test
-     - 70 to 5,280 each
+     - 88 to 6,364 each
      - pass
    * - ``r8_hit_rate``, ``r9_hit_rate_stall``
-     - 470,584, 474,020
+     - 490,040, 493,476
      - pass, 0.458 and 0.452 hit lines per cycle per slice
    * - ``hit_latency``
-     - 273
+     - 385
      - pass, first beat 15 cycles after acceptance
-   * - ``r12_stream``
-     - 644,878 and one failed
-     - 0.346 lines per cycle per slice, below 0.4
-   * - ``r10_dirty_stream``
-     - 524,903 and one failed
-     - 0.216 lines per cycle per slice, below 0.4
+   * - ``uc1_relocating`` 1, 2
+     - 1,054,184, 1,053,296
+     - pass, 89 and 102 relocations, 16 and 21 directory victims, no inclusion victim
+   * - ``uc1_classic`` 1, 2
+     - 1,054,702, 1,055,384
+     - pass, 1,253 and 1,273 inclusion victims, no relocation
+   * - ``reloc_pointer_hit``
+     - 2,423
+     - pass, first beat 15 cycles after acceptance
+   * - ``reloc_return``, ``reloc_dir_victim``, ``reloc_data_error``
+     - 2,235, 3,436, 417
+     - pass
+   * - ``reloc_race_evict``
+     - 13,566
+     - pass, a move in 20 Evict and 20 WriteBack cases of 24 each
+   * - ``reloc_partition_full``
+     - 5,703
+     - pass, 16 relocations, all 16 placed outside the mask
+   * - ``reloc_target_in_flight``
+     - 62,159
+     - pass, a move in every one of the 12 rounds
+   * - ``r12_stream``, ``r10_dirty_stream``
+     - not run with this RTL
+     - last figures 0.346 and 0.216 lines per cycle per slice, below 0.4
+
+The relocation and use case 1 tests take about 11 CPU-minutes together, of which the four use case 1 runs take 8.
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
@@ -398,9 +459,10 @@ The testbench takes the reading given here wherever the interface specification 
 Not covered
 -----------
 
-* Relocating and non-inclusive policies, retirement walks, repartitioning under traffic, slice count changes and maintenance are not built and have no test. A commit of the relocating policy is checked to be refused or loaded consistently.
-* Use case 2 (reconfiguration under traffic) and use case 4 (isolation of a partition) are not tested. Commits are tested only while the block is idle.
-* Partition ids other than 0 are not sent by the core models.
-* A double-bit error during relocation, a directory victim whose line is relocated and the other corner cases of relocation are not tested.
+* The non-inclusive policy, retirement walks, repartitioning under traffic, slice count changes and maintenance are not built and have no test.
+* Use case 2 (reconfiguration under traffic) and use case 4 (isolation of a partition) are not tested. Commits are tested only while the block is idle, so a switch away from the relocating policy with relocated lines in place is not tested.
+* Partition ids other than 0 are sent only by the use case 1 and relocation tests.
+* Of the corner cases of relocation, a slice going offline with a writeback in flight to it is not tested, because slice count changes are not built. A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
+* In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.
 * A directory set marked after an uncorrectable error is tested with one ReadShared only, and a WriteBack in such a set is not tested.
 * The cover groups are sampled and their bins printed per test. No merged coverage figure is produced, and line and branch coverage of the RTL is not measured.

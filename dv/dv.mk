@@ -15,11 +15,11 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             r1_credit_writeback.1 r2_victim_race.1 r2_victim_race.2 pipe_cancel_forward.1 \
             pipe_cancel_forward.2 s2_victim_reread.1 hit_latency.1 r8_hit_rate.1 r9_hit_rate_stall.1 \
             race_writeback_second_snoop.1 race_fill_behind_writeback.1 race_directory_row_back_to_back.1 \
-            uc1_classic.1 uc1_classic.2
+            uc1_relocating.1 uc1_relocating.2 uc1_classic.1 uc1_classic.2 reloc_pointer_hit.1 reloc_return.1 \
+            reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 r12_stream.1 uc1_relocating.1 uc1_relocating.2 reloc_pointer_hit.1 reloc_return.1 \
-            reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1
+DV_KNOWN := r10_dirty_stream.1 r12_stream.1
 
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
 
