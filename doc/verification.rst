@@ -128,7 +128,7 @@ At a quiesce point (all core models idle, no AXI transaction outstanding for 64 
 
 When the data array is copied as well, every line that no core holds in M must equal its latest value in the LLC, and in memory when the LLC copy is clean or absent. This is the check that no write was lost.
 
-The top level carries concurrent assertions at every core, AXI and APB port. Valid must stay high and the payload stable until ready, valid, ready and a valid payload must never be unknown, and the ports must stay quiet in reset and initialization as below. A failing assertion counts as a failed check.
+The top level carries concurrent assertions at every core, AXI and APB port. Valid must stay high and the payload stable until ready, valid, ready and a valid payload must never be unknown, and the ports must stay quiet from the second cycle of a reset to the end of initialization, as below. The first sampled cycle of a reset is left out, because at power-up it still shows values that no reset has cleared. A failing assertion counts as a failed check.
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 

@@ -330,19 +330,25 @@ module sol_llc
                                   apb_pwdata_i & {APB_DATA_W{apb_pwrite_i}}, apb_pstrb_i,
                                   apb_pprot_i}), clk_i, rst_n)
 
-  // Quiet ports in reset and initialization. These watch the reset itself, so the assertion
-  // reset is tied off.
-  `SOL_ASSERT(
-      core_ready_low_before_init,
-      !rst_n || !init_done |-> {core_req_ready_o, core_wdata_ready_o, core_snprsp_ready_o} == '0,
-      clk_i, 1'b1)
-  `SOL_ASSERT(
-      core_valid_low_before_init,
-      !rst_n || !init_done |-> {core_rsp_valid_o, core_rdata_valid_o, core_snp_valid_o} == '0,
-      clk_i, 1'b1)
-  `SOL_ASSERT(axi_quiet_before_init,
-              !rst_n || !init_done |-> {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o} == '0,
-              clk_i, 1'b1)
-  `SOL_ASSERT(apb_quiet_in_reset, !rst_n |-> !apb_pready_o && !apb_pslverr_o, clk_i, 1'b1)
+  // Quiet ports in reset and initialization. The reset checks take the cycle after a cycle in
+  // reset, because at power-up the first edge shows values that no reset has cleared yet, and
+  // their assertion reset is tied off because they watch the reset itself.
+  `SOL_ASSERT(core_ready_low_in_reset,
+              !rst_n |=> {core_req_ready_o, core_wdata_ready_o, core_snprsp_ready_o} == '0, clk_i,
+              1'b1)
+  `SOL_ASSERT(core_valid_low_in_reset,
+              !rst_n |=> {core_rsp_valid_o, core_rdata_valid_o, core_snp_valid_o} == '0, clk_i,
+              1'b1)
+  `SOL_ASSERT(axi_quiet_in_reset,
+              !rst_n |=> {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o} == '0, clk_i, 1'b1)
+  `SOL_ASSERT(apb_quiet_in_reset, !rst_n |=> !apb_pready_o && !apb_pslverr_o, clk_i, 1'b1)
+  `SOL_ASSERT(core_ready_low_in_init,
+              !init_done |-> {core_req_ready_o, core_wdata_ready_o, core_snprsp_ready_o} == '0,
+              clk_i, rst_n)
+  `SOL_ASSERT(core_valid_low_in_init,
+              !init_done |-> {core_rsp_valid_o, core_rdata_valid_o, core_snp_valid_o} == '0, clk_i,
+              rst_n)
+  `SOL_ASSERT(axi_quiet_in_init,
+              !init_done |-> {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o} == '0, clk_i, rst_n)
 
 endmodule
