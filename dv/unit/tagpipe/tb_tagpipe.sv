@@ -1392,11 +1392,12 @@ module tb_tagpipe;
   task automatic stale_writeback_last_sharer(int rounds);
     int unsigned count_at_start = count_stale_last;
     for (int i = 0; i < rounds; i++) begin
-      int    owner = rand_range(0, NUM_CORES - 1);
-      int    reader = (owner + rand_range(1, NUM_CORES - 1)) % NUM_CORES;
-      line_t line = line_t'({5000 + i, 4'(ACTIVE[i % ACTIVE_SETS])});
-      int    t;
-      int    entry;
+      int         owner = rand_range(0, NUM_CORES - 1);
+      int         reader = (owner + rand_range(1, NUM_CORES - 1)) % NUM_CORES;
+      line_t      line = line_t'({5000 + i, 4'(ACTIVE[i%ACTIVE_SETS])});
+      int         t;
+      int         entry;
+      ref_entry_t listed;
 
       // the owner takes the line, an undone fill is retried
       for (int tries = 0; tries < 8 && state_of(owner, line) == C_I; tries++) begin
@@ -1418,8 +1419,9 @@ module tb_tagpipe;
       notices[notices.size()-1].ready = int'(cycle);
       wait_notices();
       entry = find_entry(line);
-      check(entry >= 0 && dir[dset_of(line)][entry].sharers == core_vec_t'(1) << owner &&
-                !dir[dset_of(line)][entry].excl, "entry does not list the owner alone as sharer");
+      if (entry >= 0) listed = dir[dset_of(line)][entry];
+      check(entry >= 0 && listed.sharers == core_vec_t'(1) << owner && !listed.excl,
+            "entry does not list the owner alone as sharer");
       foreach (notices[k]) begin
         if (notices[k].core == owner && notices[k].line == line) notices[k].ready = int'(cycle);
       end
