@@ -138,7 +138,7 @@ Every random test runs these checks at each of its quiesce points, and every tes
 
 When the data array is copied as well, every line that no core holds in M must equal its latest value in the LLC, and in memory when the LLC copy is clean or absent. This is the check that no write was lost.
 
-The top level carries concurrent assertions at every core, AXI and APB port. Valid must stay high and the payload stable until ready, valid, ready and a valid payload must never be unknown, and the ports must stay quiet in reset and initialization as below. A failing assertion counts as a failed check.
+The top level carries concurrent assertions at every core, AXI and APB port. Valid must stay high and the payload stable until ready, valid, ready and a valid payload must never be unknown, and the ports must stay quiet from the second cycle of a reset to the end of initialization, as below. The first sampled cycle of a reset is left out, because at power-up it still shows values that no reset has cleared. A failing assertion counts as a failed check.
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 
@@ -442,6 +442,8 @@ Every test of the list was run on its seeds with the binary and arguments of ``m
      - last figures 0.346 and 0.216 lines per cycle per slice, below 0.4
 
 The relocation and use case 1 tests take about 11 CPU-minutes together, of which the four use case 1 runs take 8.
+
+After the port assertions of the top level, the shared RAM backdoor and the review tests S1 to S3 were added, the tests were run again, first on an intermediate build. There every directed, error and race test, ``reset_traffic`` 1, ``r2_victim_race`` 1, ``hit_latency`` (15 cycles) and ``s2_victim_reread`` passed. ``r2_victim_race`` 2 failed on the port check for reset at the first clock edge of power-up, and ``random`` 1 on an error of the first version of the cancel monitor. Both checks were corrected. The final build passes ``r2_victim_race`` 2 (40,627 checks), ``pipe_cancel_forward`` 1 and 2 (54,151 and 53,982 checks, with 2,330 and 2,248 cancels, of which 1,171 and 1,115 were followed on the same set and 1,159 and 1,132 on the paired directory set), ``s2_victim_reread`` (3 and 15 dirty victims waiting for AW behind a full write table), ``err_dir_marked_writeback`` (224 checks, the design keeps the owner's WriteBack through the private bit of the LLC copy) and ``smoke``. ``random``, ``reset_traffic`` 2, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r10_dirty_stream`` and ``r12_stream`` have not been run on this release.
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
