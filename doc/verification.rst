@@ -379,7 +379,7 @@ Lint
 Results
 -------
 
-Every test of the list was run on its seeds with the binary and arguments of ``make test``, against the RTL of this release with the relocation unit before its last change (a quarantined way found by a take is now handed over for a drop placement, which no test reaches). All pass. The two streaming measurements were not run again with this RTL and are listed in the known issues with their last figures.
+Every test of the list was run on its seeds with the binary and arguments of ``make test``, against the RTL of this release with the relocation unit before its last change (a quarantined way found by a take is now handed over for a drop placement, which no test reaches). All pass. On the RTL with that change, the seven relocation tests and seed 1 of both use case 1 tests were run again and gave the same check counts and figures. The other tests and seed 2 were not run on it. The two streaming measurements were not run again with this RTL and are listed in the known issues with their last figures.
 
 .. list-table::
    :header-rows: 1
