@@ -15,5 +15,6 @@ Solsona-LLC reference manual
    maintenance
    protocol_models
    verification
+   timing
    design_review
    known_issues

@@ -45,7 +45,7 @@ Targets
    * - 0.4 streaming miss lines per cycle per slice
      - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; this release measures 0.346 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and queueing at the tag pipeline, whose read operations issue at most every other cycle, adds to the 86 memory cycles. Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
    * - 575 MHz on ASAP7
-     - not met. ``make synth`` on the previous RTL gave -11,105 ps worst setup slack on the data array request nets (fanout 9,216 macro pins, unbuffered), and -570 ps on the worst logic path (tag pipeline result into the tracker arbiters, 39 levels). The RTL of this release adds a registered distribution stage per macro group in the data array, registers the slice messages at the ingress, and shortens the tracker and tag pipeline paths. The netlist of ``make synth-unit-sol_tagpipe`` on it gives +33 ps on the decision stage (design-review finding R11), which was -199 ps, and -5 ps at the grant output. These figures come from a shorter timing script, because the timing script of ``syn/`` stops with a segmentation fault in OpenSTA on this netlist, which is itself an open fault of the flow. The tracker unit alone (``make synth-unit-sol_tracker``, on the RTL before its last change to the hit offer) still shows -836 ps in the line compare and -804 to -898 ps in the entries, with every input arriving at 30% of the period; its path list is missing for the same fault. A full ``make synth`` of this release has not been run.
+     - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search.
 
 Failing tests
 -------------

@@ -1840,6 +1840,8 @@ package sol_tests_pkg;
       quiesce_check("maintenance under random traffic", 1'b1);
       require(maint_count == commands, "every maintenance command completed");
       require(ref_model.grants_checked > 1000, "random traffic produced grants");
+    endtask
+
     // inclusion policy and partition masks
 
     task set_part_mask(int unsigned part, logic [15:0] mask);
