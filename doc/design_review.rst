@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -29,17 +29,17 @@ Findings
      - One line is chosen both as relocation victim and as directory victim, so it is moved with no entry pointing to it.
      - serious
      - Both victims are decided in one pass. A line that is both is back-invalidated as the directory victim and evicted without a move. A slot never takes a line without an entry.
-     - not built yet (relocation); the rule is in the specification
+     - top-level tests ``uc1_relocating`` (directory victims and relocations together); no directed test forces both victims onto one line. A relocating miss that needs a directory victim writes nothing until that victim is released, so the two are never the same line in one pass
    * - R4
      - A relocated directory victim reaches its slot before its dirty snoop data, the slot drops it as clean, and the data lands in a reused way.
      - serious
      - A line passes to a slot only after every holder has answered and its data is written, with its final dirty bit. The lock passes in the same cycle.
-     - not built yet (relocation)
+     - top-level test ``reloc_dir_victim``
    * - R5
      - Outside relocating mode a miss picks a relocated line, whose holders and dirty bit live in its home directory set, and evicts it blind.
      - serious
-     - Replacement prefers ways that are not relocated. A relocated victim is handled through one more operation on its home directory set.
-     - not built yet (relocation and policy switch)
+     - A relocated way is never chosen as a victim in any policy, and placements keep a way of every partition's mask free of relocated lines in every set (row L1), so a relocated line leaves its way only when its last holder leaves and it returns home.
+     - top-level tests ``uc1_relocating`` and ``reloc_return``; a policy switch with relocated lines present is not tested
    * - R6
      - Going from 8 to 4 slices, a flushed dirty line's write is still in flight when the hash changes, and the new home slice reads old data through another AXI master.
      - serious
@@ -88,7 +88,7 @@ Findings
    * - R15
      - The tracker budget for streaming misses is thin.
      - minor
-     - Internal requests take the next free tracker ahead of core requests, and the AR issues within four cycles of the decision.
+     - The AR issues within four cycles of the decision. Internal requests were to take the next free tracker ahead of core requests, but one tracker per slice is now kept for them (row M1).
      - top-level tests ``r10_dirty_stream`` and ``r12_stream`` (both below target today)
    * - R16
      - A retirement walk's share of the pipeline leaks through the line requests and moves it causes.
@@ -129,9 +129,79 @@ Findings
      - With partition masks, relocating mode finds no non-private way in the victim's mask within the search limit and back-invalidates, although the directory bounds private lines to half the slice.
      - serious
      - When the search within the mask fails it continues with any unlocked, non-retired way of the slice that is invalid or non-private, and retries while all are locked. Relocating mode never back-invalidates.
-     - not built yet (relocation)
+     - top-level test ``reloc_partition_full`` (every relocation placed outside a two-way mask, no inclusion victim)
    * - S5
      - A whole-cache clean under traffic misses a dirty line that a relocation moved behind the walker, or an LLC-absent modified line, and reports completion.
      - serious
      - Whole-cache operations run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does.
      - not built yet (maintenance)
+   * - L1
+     - Placements outside a partition's mask fill the only ways of another partition in a set with relocated lines that cores keep. Relocated ways are never victims, so that partition's misses in the set replay without bound.
+     - serious
+     - A placement refuses a way when taking it would leave some partition without a way of its mask in the set that is neither relocated nor retired.
+     - no directed test forces a set down to its last way without relocated lines; ``reloc_partition_full`` places lines outside the mask
+   * - L2
+     - A miss replays because both slots are busy. The slots free, no tracker frees afterwards, and the miss is never reissued.
+     - serious
+     - A slot that frees or drops its location record wakes replaying trackers like a freed tracker.
+     - no directed test; the relocating seeds of the slice unit test and the top-level relocation tests run with it
+   * - L3
+     - The only set with a candidate lies before the search pointer in its group, the pointer does not move on a failed search, and every later search fails the same way.
+     - serious
+     - The search wraps at both levels and the pointer advances past the searched group when nothing is found.
+     - relocation unit test (directed bitmap phases with single bits around the pointer and only the home set)
+   * - L4
+     - A request waiting behind an Evict that freed a relocated line's entry is released when the line passes to its slot, misses, and fills stale data from memory while the slot places a second copy at home.
+     - serious
+     - Slot lines join the memory lines of the tracker unit from the hand-over cycle, so allocation, the recheck of released waiters and the victim compare all see them.
+     - top-level test ``reloc_race_evict`` (Evict and WriteBack racing a move)
+   * - L5
+     - The result of a relocating miss either starts back-invalidation snoops (breaking case S4) or hides the victim's line from a request allocated in the result cycle.
+     - serious
+     - The result carries ``rel_valid`` and the victim's line with ``vic_valid`` clear, and the same-cycle compare uses either flag.
+     - top-level tests ``uc1_relocating`` (seeds 1 and 2, no inclusion victim and no unexplained back-invalidation)
+   * - L6
+     - With many retired ways both slots wait for placements that are cancelled by trackers which in turn wait for a free slot to return a relocated line.
+     - serious
+     - The last slot never takes a relocation. Returns always finish, so trackers waiting to return a line always progress.
+     - relocation unit test (relocations handed only to the first slot) and an assertion in the last slot
+   * - L7
+     - The victim's directory entry is quarantined before or during its move, so the pointer is lost or never set and a dirty line is stranded.
+     - serious
+     - A victim whose entry is quarantined is never chosen. A quarantine during the move is a double fault that is logged and listed as a known weakness.
+     - not covered, listed as a known weakness
+   * - L8
+     - Hits through pointers into one sub-bank keep a fill write to that sub-bank waiting without bound, because the issue rule checks only the home bank.
+     - minor
+     - The check stage tests the write wait of the pointer's sub-bank and replays.
+     - no directed test
+   * - L9
+     - A return placement cancelled on the line compare would search again and move the line away from its home.
+     - minor
+     - A cancelled home placement is reissued as a drop placement, which only allocates the writeback entry of a dirty line.
+     - relocation unit test (cancelled home placements)
+   * - L10
+     - A take from a quarantined way reads the line's partition from the corrupt tag and can place the line outside its mask.
+     - minor
+     - Such a take hands the line over for a drop placement.
+     - no test reaches a take from a quarantined way
+   * - M1
+     - One tracker per slice is kept out of the credits for internal requests, so reads hold at most 43 trackers instead of 44, which lowers the streaming ceiling from about 0.346 to about 0.339 lines per cycle.
+     - minor
+     - Kept in this release, because the plan's rule (an internal request takes the next tracker that frees) hangs in an idle slice. A credit recall from the ingress, which keeps all 48 credits, is the planned fix and is listed as a known issue.
+     - streaming tests ``r12_stream`` and ``r10_dirty_stream`` (known failures)
+   * - M2
+     - Walkers with several internal requests in flight would either keep the credits of every tracker they use or take trackers whose credits the ingress holds.
+     - serious once walkers exist
+     - This release runs at most one internal request per slice. The budget of internal trackers must be specified with the walkers.
+     - not built yet (walkers)
+   * - M3
+     - The completion bound of a command by address does not count the requests ahead of it on its line, the wait for an allocation cycle or its own write response.
+     - minor
+     - Open, listed as a known issue.
+     - none
+   * - M4
+     - The chapters on the ingress and the interface still state the credit limits of 48 offered trackers.
+     - minor
+     - Open, listed as a known issue.
+     - none
