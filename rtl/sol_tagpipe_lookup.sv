@@ -77,7 +77,7 @@ module sol_tagpipe_lookup
     guarded = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       usable = part_mask_i[p] & ~retired_i & ~relocated;
-      if ($onehot(usable)) begin
+      if (usable != '0 && (usable & (usable - way_vec_t'(1))) == '0) begin
         guarded |= usable;
       end
     end
