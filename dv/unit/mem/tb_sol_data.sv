@@ -418,6 +418,7 @@ module tb_sol_data;
             dest: data_dest_e'($urandom_range(0, 2)),
             dest_id: trk_id_t'($urandom_range(0, WB_ENTRIES - 1))
         };
+        if (rd.dest == DEST_RELOC) rd.dest_id = trk_id_t'($urandom_range(0, RELOC_SLOTS - 1));
       end
     end
 
