@@ -41,9 +41,9 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.458, and 0.452 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``)
+     - 0.458, and 0.454 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``)
    * - 0.4 streaming miss lines per cycle per slice
-     - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; this release measures 0.346 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and queueing at the tag pipeline, whose read operations issue at most every other cycle, adds to the 86 memory cycles. Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
+     - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; this release measures 0.339 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). The clean figure fell from 0.346 because one tracker per slice is now kept for internal requests (design-review row M1). A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and queueing at the tag pipeline, whose read operations issue at most every other cycle, adds to the 86 memory cycles. Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search.
 
@@ -70,8 +70,7 @@ Checks
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
 * Verilator line and branch coverage of the RTL has not been collected.
 
-* Maintenance by address was run in these tests only, on the testbench built at -O0 (the build time on a shared machine left no room for more): ``maint_clean.1``, ``maint_invalidate.1``, ``maint_clean_invalidate.1`` and ``maint_random.1`` to ``maint_random.3``, which pass, the earlier tests ``registers.1``, ``smoke.1``, ``r1_credit_writeback.1``, ``incl_victims.1``, ``hit_latency.1`` (15 cycles) and ``r8_hit_rate.1`` (0.458), which pass, and the unit tests ``unit-csr`` (seeds 1 and 9) and ``unit-tagpipe`` (seeds 1 and 2), which pass. The rest of the top-level suite, ``unit-slice``, ``unit-mem``, ``make lint`` and ``make elab`` have not been run on this RTL. ``make lint`` (Verilator -Wall, reduced build) passed before the last tracker change, which keeps one tracker per slice out of the credits.
-* The streaming figures and ``r9_hit_rate_stall`` above come from the RTL before that change, which offers 47 trackers per slice to core requests instead of 48.
+* The message model follows the relocation scheme of the plan in two points where the RTL differs: a WriteBack from the last holder of a relocated line hands the line to the slot in the same operation that writes its data (the RTL writes the data first and then issues a take), and invalidation by address of a relocated line invalidates the relocated copy (the RTL ends such a command with an error). The pipeline model has no move operations.
 
 Weaknesses
 ----------
@@ -80,6 +79,7 @@ Weaknesses
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
 * A tracker returns an Evict or WriteBack acknowledgement through the same delivery path as data, so a core that holds rsp ready low keeps the line locked longer. This costs throughput only.
 * A tracker frees itself and returns its credit in the cycle of its delivery report, so a combinational path runs from the ingress's delivery registers through the slice to the ingress credit counter.
+* One tracker per slice is kept out of the credits for internal requests (design-review row M1). A credit recall from the ingress would keep all 48 trackers for core requests. The completion bound of a command by address in the chapter on the interface does not count the requests ahead of it on its line (row M3), and the chapters on the ingress and the interface still state the credit limits of 48 offered trackers (row M4).
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * ``sol_data`` and ``sol_mem`` still take the data array's write ready and the AR ready from signals that arrive late in the cycle.
 * A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees.
