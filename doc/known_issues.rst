@@ -65,7 +65,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 Checks
 ------
 
-* The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone took 14.6 minutes on six cores of this machine (80 CPU-minutes), and a run limited to two cores had not finished after 35 minutes. ``make elab`` alone takes eight minutes on one core, most of it in read_slang.
+* The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone took about 27 minutes on the eight cores of this machine while other builds shared it, and a rerun with its compiler cache warm took 15 minutes (98 checks passed). ``make elab`` alone takes about eight minutes on one core, most of it in read_slang, and the top-level testbench build takes about ten.
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
 * Verilator line and branch coverage of the RTL has not been collected.
