@@ -49,6 +49,7 @@ elab:
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 include dv/unit/unit.mk
+include dv/formal/formal.mk
 -include dv/dv.mk
 
 clean:

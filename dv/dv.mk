@@ -47,7 +47,7 @@ $(DV_BUILD)/run/%.known: $(DV_TB)
 # Verilator writes the C++, and the compile runs in the job slots of make -j when given, else in DV_JOBS
 $(DV_TB): $(DV_DEPS)
 	@mkdir -p $(DV_BUILD)
-	@$(VERILATOR) --cc --exe --main --timing --assert --verilate-jobs $(DV_JOBS) --output-groups 0 \
+	@$(VERILATOR) --cc --exe --main --timing --assert $(DV_COV_FLAGS) --verilate-jobs $(DV_JOBS) --output-groups 0 \
 	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -f $(SMALL_F) -Idv/tb $(DV_SRCS) $(CURDIR)/dv/tb/sol_tb_dpi.cpp \
 	  --top-module tb_top --Mdir $(DV_BUILD)/obj -o tb > $(DV_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(DV_BUILD)/build.log; exit 1; }

@@ -1,6 +1,6 @@
 # unit testbenches: dv/unit/NAME/tb_NAME.f with top module tb_NAME, unless UNIT_FILE_NAME and UNIT_TOP_NAME say otherwise
 
-UNITS            ?= common csr ingress tagpipe slice mem data reloc reloc_full
+UNITS            ?= common csr ingress tagpipe slice mem data reloc reloc_full formal
 UNIT_SEEDS_common = 1 7
 UNIT_SEEDS_csr    = 1 9
 UNIT_SEEDS_tagpipe = 1 2
@@ -19,6 +19,8 @@ UNIT_SEEDS_reloc  = 1 2
 UNIT_FILE_reloc_full = dv/unit/reloc/tb_reloc_full.f
 UNIT_TOP_reloc_full = tb_reloc
 UNIT_SEEDS_reloc_full = 3
+UNIT_FILE_formal = dv/formal/tb_formal.f
+UNIT_SEEDS_formal = 1 2
 # the runs of most units take seconds, so their C++ is compiled without optimisation
 UNIT_OPT          = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 UNIT_OPT_slice    = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
