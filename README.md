@@ -85,11 +85,12 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make test` | unit testbenches and top-level tests on fixed seeds |
 | `make elab` | Yosys reads the full design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table's rows for units whose tests pass, each against its test |
+| `make formal` | SymbiYosys proofs of the harnesses in `dv/formal/` (the same properties run in Verilator as the unit test `formal`) |
 | `make model` | the two rumur models (not part of CI) |
 | `make synth` | ASAP7 synthesis and timing of every unit at full size (not part of CI) |
 | `make pnr` | layout of slice 0 at 128 sets with its ingress and registers (not part of CI; has not completed, see the known issues) |
 
-CI runs `bash .ci/run`, which runs `make lint test elab mutants` in one make with a job per core.
+CI runs `bash .ci/run`, which runs `make lint test elab formal mutants` in one make with a job per core.
 
 ## Known issues
 
