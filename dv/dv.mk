@@ -4,7 +4,8 @@ DV_BUILD := $(BUILD)/dv
 DV_TB    := $(DV_BUILD)/obj/tb
 DV_JOBS  ?= 4
 DV_SRCS  := dv/tb/sol_tb_pkg.sv dv/tb/sol_ref_model.sv dv/tb/sol_tb_if.sv dv/tb/sol_apb_bfm.sv \
-            dv/tb/sol_core_model.sv dv/tb/sol_checker.sv dv/tb/sol_axi_mem.sv dv/tests/sol_tests.sv dv/tb/tb_top.sv
+            dv/tb/sol_core_model.sv dv/tb/sol_checker.sv dv/tb/sol_axi_mem.sv dv/tb/sol_perf_mon.sv \
+            dv/tests/sol_tests.sv dv/tb/tb_top.sv
 DV_DEPS  := $(DV_SRCS) dv/tb/sol_tb_dpi.cpp \
             $(SMALL_F) $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/sim/*.sv)
 
@@ -26,7 +27,7 @@ DV_KNOWN := r10_dirty_stream.1 r12_stream.1
 
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
 
-.PHONY: dv-build dv-test dv-known dv-lint
+.PHONY: dv-build dv-test dv-known dv-lint perf-stream
 test: dv-test dv-known
 dv-build: $(DV_TB)
 dv-test: $(DV_PASS)
@@ -68,3 +69,16 @@ $(DV_BUILD)/run/%.pass: $(DV_TB)
 dv-lint:
 	$(VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps --top-module tb_top -f $(SMALL_F) $(VLT) \
 	  dv/tb/sol_tb_waivers.vlt -Idv/tb $(DV_SRCS)
+
+# phase and utilization tables of slice 0 in the two streaming tests, which fail their target today
+PERF_STREAM := r12_stream.1 r10_dirty_stream.1
+
+perf-stream: $(DV_TB)
+	@mkdir -p $(DV_BUILD)/run
+	@for run in $(PERF_STREAM); do \
+	  test=$${run%.*}; seed=$${run##*.}; log=$(DV_BUILD)/run/perf-$$run.log; \
+	  timeout 600 $(DV_TB) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+error+limit+100000 > $$log 2>&1 || true; \
+	  echo "$$run"; \
+	  grep -E '^(MEASURED|PERF)' $$log || { echo "$$run: no PERF lines, see $$log"; exit 1; }; \
+	done

@@ -151,6 +151,45 @@ module tb_top;
     .r_o      (axi_r)
   );
 
+  // passive monitor of slice 0 and its ingress ports
+  sol_perf_mon u_perf_mon (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .core_req_valid_i  (u_dut.u_ingress.core_req_valid_i),
+    .core_req_ready_i  (u_dut.u_ingress.core_req_ready_o),
+    .core_req_i        (u_dut.u_ingress.core_req_i),
+    .core_rdata_valid_i(u_dut.u_ingress.core_rdata_valid_o),
+    .core_rdata_ready_i(u_dut.u_ingress.core_rdata_ready_i),
+    .core_rdata_i      (u_dut.u_ingress.core_rdata_o),
+    .core_rsp_valid_i  (u_dut.u_ingress.core_rsp_valid_o),
+    .core_rsp_ready_i  (u_dut.u_ingress.core_rsp_ready_i),
+    .core_rsp_i        (u_dut.u_ingress.core_rsp_o),
+    .req_valid_i       (u_dut.gen_slice[0].u_slice.req_valid_i),
+    .req_i             (u_dut.gen_slice[0].u_slice.req_i),
+    .credit_i          (u_dut.gen_slice[0].u_slice.credit_o),
+    .deliver_i         (u_dut.gen_slice[0].u_slice.deliver_i),
+    .rsp_valid_i       (u_dut.gen_slice[0].u_slice.rsp_valid_o),
+    .rsp_i             (u_dut.gen_slice[0].u_slice.rsp_o),
+    .rsp_grant_i       (u_dut.gen_slice[0].u_slice.rsp_grant_i),
+    .op_valid_i        (u_dut.gen_slice[0].u_slice.u_tracker.op_valid_o),
+    .op_i              (u_dut.gen_slice[0].u_slice.u_tracker.op_o),
+    .op_grant_i        (u_dut.gen_slice[0].u_slice.u_tracker.op_grant_i),
+    .move_grant_i      (u_dut.gen_slice[0].u_slice.u_tagpipe.move_grant_o),
+    .loc_i             (u_dut.gen_slice[0].u_slice.u_tracker.loc_o),
+    .data_rsp_valid_i  (u_dut.gen_slice[0].u_slice.u_data.rsp_valid_o),
+    .data_wr_valid_i   (u_dut.gen_slice[0].u_slice.u_data.wr_valid_i),
+    .data_wr_ready_i   (u_dut.gen_slice[0].u_slice.u_data.wr_ready_o),
+    .wb_free_i         (u_dut.gen_slice[0].u_slice.u_mem.wb_free_o),
+    .arvalid_i         (u_dut.gen_slice[0].u_slice.m_axi_arvalid_o),
+    .arready_i         (u_dut.gen_slice[0].u_slice.m_axi_arready_i),
+    .ar_i              (u_dut.gen_slice[0].u_slice.m_axi_ar_o),
+    .rvalid_i          (u_dut.gen_slice[0].u_slice.m_axi_rvalid_i),
+    .rready_i          (u_dut.gen_slice[0].u_slice.m_axi_rready_o),
+    .r_i               (u_dut.gen_slice[0].u_slice.m_axi_r_i),
+    .wvalid_i          (u_dut.gen_slice[0].u_slice.m_axi_wvalid_o),
+    .wready_i          (u_dut.gen_slice[0].u_slice.m_axi_wready_i)
+  );
+
   // clock, cycle count and end-of-cycle checks
   initial begin
     clk = 1'b0;

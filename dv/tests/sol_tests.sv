@@ -1659,6 +1659,7 @@ package sol_tests_pkg;
       start_lines = 0;
       for (int unsigned c = 0; c < NUM_CORES; c++) start_lines += core_ctl[c].lines_received;
       start_cycle = cycle;
+      sol_perf_pkg::perf_stats.start();
       latency = 0;
       for (int unsigned c = 0; c < NUM_CORES; c++) latency -= core_ctl[c].read_latency_sum;
       in_flight = 0;
@@ -1676,6 +1677,7 @@ package sol_tests_pkg;
           end
         end
       end
+      sol_perf_pkg::perf_stats.stop();
       lines = 0;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         lines += core_ctl[c].lines_received;
@@ -1687,6 +1689,7 @@ package sol_tests_pkg;
       $display("COVER %s request port not ready with a valid request: %0d%% of core cycles behind an eviction, %0d%% behind a read",
                name, blocked_evict * 100 / 64'(5000 * NUM_CORES), blocked_read * 100 / 64'(5000 * NUM_CORES));
       measured(name, real'(lines - start_lines) / real'(cycle - start_cycle) / real'(NUM_SLICES), 0.4, 1'b0);
+      sol_perf_pkg::perf_stats.report(name, dirty);
       set_random(1'b0);
       for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].stream_on = 1'b0;
       flush_all();
