@@ -15,6 +15,7 @@ Solsona-LLC reference manual
    maintenance
    protocol_models
    verification
+   performance
    timing
    design_review
    known_issues

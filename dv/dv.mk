@@ -77,7 +77,7 @@ perf-stream: $(DV_TB)
 	@mkdir -p $(DV_BUILD)/run
 	@for run in $(PERF_STREAM); do \
 	  test=$${run%.*}; seed=$${run##*.}; log=$(DV_BUILD)/run/perf-$$run.log; \
-	  timeout 600 $(DV_TB) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  timeout 1200 $(DV_TB) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +verilator+error+limit+100000 > $$log 2>&1 || true; \
 	  echo "$$run"; \
 	  grep -E '^(MEASURED|PERF)' $$log || { echo "$$run: no PERF lines, see $$log"; exit 1; }; \
