@@ -74,17 +74,18 @@ MODEL_RUNS := sol_msg sol_msg_three_lines sol_msg_three_lines_classic sol_msg_th
               sol_msg_two_ways sol_msg_two_ways_classic sol_msg_two_ways_noninclusive \
               sol_msg_slices sol_msg_slices_noninclusive sol_msg_slices_early sol_pipe sol_pipe_plan
 MODEL_FIXED := SWITCHING:false
-MODEL_SET_sol_msg_three_lines              := THREE_LINES:true $(MODEL_FIXED)
-MODEL_SET_sol_msg_three_lines_classic      := THREE_LINES:true LATE_THIRD_LINE:true
-MODEL_SET_sol_msg_three_lines_noninclusive := THREE_LINES:true LATE_THIRD_LINE:true ONE_COMMIT_POLICY:NonInclusive
+MODEL_SET_sol_msg                          := QUEUED_ACKS:false
+MODEL_SET_sol_msg_three_lines              := THREE_LINES:true $(MODEL_FIXED) QUEUED_ACKS:false
+MODEL_SET_sol_msg_three_lines_classic      := THREE_LINES:true LATE_THIRD_LINE:true QUEUED_ACKS:false
+MODEL_SET_sol_msg_three_lines_noninclusive := THREE_LINES:true LATE_THIRD_LINE:true ONE_COMMIT_POLICY:NonInclusive QUEUED_ACKS:false
 MODEL_SET_sol_msg_maintenance              := MAINTENANCE:true $(MODEL_FIXED)
 MODEL_SET_sol_msg_maintenance_classic      := MAINTENANCE:true $(MODEL_FIXED) FIRST_POLICY:Classic
 MODEL_SET_sol_msg_maintenance_noninclusive := MAINTENANCE:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive
 MODEL_SET_sol_msg_two_ways                 := TWO_WAYS:true $(MODEL_FIXED)
 MODEL_SET_sol_msg_two_ways_classic         := TWO_WAYS:true $(MODEL_FIXED) FIRST_POLICY:Classic
 MODEL_SET_sol_msg_two_ways_noninclusive    := TWO_WAYS:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive
-MODEL_SET_sol_msg_slices                   := SLICE_CHANGE:true $(MODEL_FIXED)
-MODEL_SET_sol_msg_slices_noninclusive      := SLICE_CHANGE:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive
+MODEL_SET_sol_msg_slices                   := SLICE_CHANGE:true $(MODEL_FIXED) QUEUED_ACKS:false
+MODEL_SET_sol_msg_slices_noninclusive      := SLICE_CHANGE:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive QUEUED_ACKS:false
 MODEL_SET_sol_msg_slices_early             := SLICE_CHANGE:true $(MODEL_FIXED) QUIESCE_WAITS_WRITES:false
 MODEL_SET_sol_pipe_plan                    := PLAN_ISSUE_RULE:true
 MODEL_EXPECT_sol_msg_slices_early := read returned stale data
@@ -103,7 +104,7 @@ $(BUILD)/model/sol_msg_%.m: model/sol_msg.m
 $(BUILD)/model/sol_pipe_%.m: model/sol_pipe.m
 	@mkdir -p $(@D) && $(call model_set,$(MODEL_SET_sol_pipe_$*),$<,$@)
 $(BUILD)/model/%.m: model/%.m
-	@mkdir -p $(@D) && cp $< $@
+	@mkdir -p $(@D) && $(if $(MODEL_SET_$*),$(call model_set,$(MODEL_SET_$*),$<,$@),cp $< $@)
 
 model-%: $(BUILD)/model/%.m
 	$(RUMUR) --threads 1 --output $(BUILD)/model/$*.c $<

@@ -70,7 +70,7 @@ Checks
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
 * Verilator line and branch coverage of the RTL has not been collected.
 
-* The message model follows the relocation scheme of the plan in two points where the RTL differs: a WriteBack from the last holder of a relocated line hands the line to the slot in the same operation that writes its data (the RTL writes the data first and then issues a take), and invalidation by address of a relocated line invalidates the relocated copy (the RTL ends such a command with an error). The pipeline model has no move operations.
+* The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.
 
 Weaknesses
 ----------

@@ -32,6 +32,14 @@ two steps is a quiesce point at which a commit can take effect. Snoops,
 fills, victim handling, relocation moves and memory writes are separate
 steps that interleave freely.
 
+An Evict or WriteBack frees its tracker as soon as its tag operation is
+done, or for the last holder of a relocated line once its take has handed
+the line to the slot. Its acknowledgement then waits in a queue of the
+slice, and the core takes it at any later step. A queued acknowledgement
+keeps the credit of its request, so a core sends a request only while the
+busy core trackers and the queued acknowledgements together number fewer
+than the trackers.
+
 Every copy of a line carries a flag that says whether it holds the latest
 write: core caches, LLC ways, WriteBack data still at the core, tracker
 buffers, the write table and memory. A store clears the flag in every copy
@@ -46,14 +54,20 @@ The model contains:
   into the LLC copy (or to memory when LLC-absent), followed by a replay of
   the request
 - LLC victims under the three inclusion policies, in the replacement order
-  of each (invalid ways first, then ways without holders, relocated lines
-  last)
+  of each (invalid ways first, then ways without holders in the relocating
+  and non-inclusive policies, relocated lines last)
+- the WriteBack of an LLC-absent line by its owner, which frees the entry
+  and writes the line dirty and without holders into a way of its home set,
+  whose line leaves as a victim (written back when dirty, and dropped to an
+  LLC-absent entry when held)
 - relocation of a victim that cores hold through the slot, which takes the
   victim at the decision and holds its line and way locked until the move
   lands in another set and sets the pointer on the home entry
 - moves of a relocated line that is chosen again, return home when the last
   holder leaves by Evict, WriteBack or directory victim, and write-back when
-  the home set has no room
+  the home set has no room. The Evict or WriteBack frees the entry and
+  writes its data into the relocated copy at its decision, and hands the
+  line to the slot with a later take, waiting while the slot is busy.
 - a relocated victim outside relocating mode, handled through one more
   operation on its home directory set
 - policy commits between any two tag operations, also while relocated lines
@@ -76,7 +90,8 @@ A message that arrives in a state that does not expect it stops the check
 with an error. This covers a grant without a request or of the wrong kind,
 a dataless grant to a core that has lost its copy, a snoop answer that no
 tracker waits for, a dirty answer to a dataless Upgrade, and a second snoop
-to one core and line before the first was answered.
+to one core and line before the first was answered, and a snoop to a core
+for a line whose Evict or WriteBack acknowledgement is still queued.
 
 Maintenance
 ~~~~~~~~~~~
@@ -86,8 +101,10 @@ leaves sharers in S alone. It locks the line's LLC way, at home or through
 the pointer, and once the answers are in, writes a dirty copy to memory and
 clears its dirty bit (or the relocated-dirty bit). For an LLC-absent line,
 the owner's dirty answer goes to memory from the line buffer. An invalidate
-by address invalidates every holder and the LLC copy and frees the entry,
-all at the decision, and discards dirty data. A clean-and-invalidate does
+by address invalidates every holder and frees the entry at the decision,
+and discards dirty data. A copy at home is invalidated in the same step. A
+relocated copy stays locked in its way, and a take invalidates it once every
+answer is in. A clean-and-invalidate does
 the same but takes the copy into the line buffer, lets a dirty answer
 replace it, and writes the line to memory when the copy was dirty or a
 holder was exclusive. A clean and a clean-and-invalidate complete at the
@@ -202,6 +219,15 @@ three-line run with both commit targets and no other cut took 3.9 million
 states, and one with a single commit target 2.6 million, over five minutes
 on one thread.
 
+The maintenance and two-way runs and ``sol_msg_slices_early`` keep the
+acknowledgement queue. The other runs set ``QUEUED_ACKS`` to false, so that
+the core takes an acknowledgement in the step in which its tracker frees.
+With the queue, ``sol_msg`` had explored 900,000 states in 152 s of its five
+minutes with 145,000 still queued, and ``sol_msg_three_lines_noninclusive``
+910,000 states in 168 s with 90,000 queued. The acknowledgement order is
+therefore checked with three cores and two lines under one policy, and not
+across a policy commit, with a third line or at a slice-count change.
+
 Properties
 ~~~~~~~~~~
 
@@ -239,6 +265,9 @@ Properties
    * - Dirty answers
      - every dirty answer for a line with an LLC copy finds the copy marked
        dirty by the decision
+   * - Acknowledgement order
+     - no snoop and no grant for a line reaches a core while the
+       acknowledgement of its Evict or WriteBack of that line is queued
    * - Retired ways
      - once the walk has completed, no retired way holds a line or is
        locked
@@ -256,18 +285,30 @@ What it leaves out
 
 - The tag pipeline. Each tag operation is atomic here. Its stages,
   forwarding and cancel are checked by the pipeline model.
-- Port queues, credits and crossbars. A request takes a tracker in the step
-  in which the core sends it, a snoop answer is taken by the slice in the
-  step in which it is sent, and a grant or acknowledgement is taken by the
-  core in the step in which it is sent. No ordering is lost, because the
-  tracker holds the line from lookup to delivery and nothing else can act on
-  it meanwhile.
+- Port queues and crossbars. A request takes a tracker in the step in which
+  the core sends it, a snoop answer is taken by the slice in the step in
+  which it is sent, and a grant is taken by the core in the step in which
+  it is sent. No ordering is lost, because the tracker holds the line from
+  lookup to delivery and nothing else can act on it meanwhile.
+- The order of the acknowledgement queue. Queued acknowledgements are taken
+  in any order, which covers the round-robin pick of the design. The limit
+  on the credits that one core's queued acknowledgements hold is not
+  modelled, and neither is the tracker kept for internal requests.
+- Relocated ways as victims. A miss whose only candidates are relocated
+  lines takes one (moved again in relocating mode, handled through its home
+  directory set otherwise), where the design never chooses a relocated way
+  and replays. A WriteBack that re-allocates an absent line never takes a
+  relocated way in the model either.
+- The flush of a slice-count change takes a relocated copy at the decision,
+  without a separate take.
 - A core that asks for ownership (ReadUnique or Upgrade) stores as it takes
   the grant. A core granted E on a ReadShared stores when it chooses.
 - Replacement state, more than one partition, repartitioning, maintenance
   by set and way or of the whole cache, the relocation search limit, and
   errors of every kind (ECC, poison, AXI error responses, quarantined
-  directory entries, snoop timeouts).
+  directory entries, snoop timeouts). The snoops that a marked directory set
+  sends to every core, including a core whose acknowledgement is queued, are
+  therefore not modelled.
 - More than one write in flight, the second relocation slot, and separate
   trackers and directories per slice (the two slices share them, which
   matters only while a slice-count commit is not in progress).
@@ -420,6 +461,12 @@ The models were written to these rules, which the design follows.
    clears the sender's sharer bit if it is set, and frees the entry when no
    holder is left. The sender cannot hold the line while its request is
    outstanding.
+#. An Evict or WriteBack frees its tracker when its work on the line is
+   done, and its acknowledgement leaves from a queue of the slice. A later
+   request of another core for the line is served without waiting for it.
+   No snoop and no response for the line reaches the evicting core before
+   its acknowledgement, because the decision removed it from the entry and
+   the core sends no other request for the line until then.
 #. A request that needs an entry in a full directory set takes a directory
    victim first and replays its lookup. When the LLC victim is the same
    line, the replay finds it without holders and evicts it.
@@ -439,8 +486,18 @@ The models were written to these rules, which the design follows.
    back-invalidates a victim.
 #. A return home that finds no unlocked way without holders in the home set
    writes the line back instead of waiting.
-#. A read of an LLC-absent line whose exclusive owner is snooped fills from
-   memory only after a clean answer.
+#. A read of an LLC-absent line that snoops any holder fills from memory
+   only after every answer is clean, and a dirty answer is the data. A read
+   without snoop targets fills at once.
+#. In the non-inclusive policy a miss takes an invalid way first, then a way
+   without holders, and a held way last, as in the relocating policy.
+#. A WriteBack from the owner of an LLC-absent line frees the entry and
+   writes the line dirty and without holders into a way of its home set. The
+   way is chosen as for a non-inclusive miss, outside the partition mask if
+   need be, but never retired, locked, relocated or holding a line that an
+   agent works on. Its line leaves as a victim, written back when dirty and
+   dropped to an LLC-absent entry when held. The WriteBack waits while no
+   way qualifies.
 #. A dirty victim stays in the line compare from the moment its data leaves
    the LLC until its memory write is acknowledged, first as the tracker's
    secondary line and then in the write table. A new tracker for that line
@@ -450,10 +507,11 @@ The models were written to these rules, which the design follows.
    the write-history register, and a cancelled operation forwards nothing.
    No operation issues to a bank whose write lands on its read edge.
 #. A line passes from a tracker to the relocation slot only when the
-   tracker's work on it is done. A WriteBack from the last holder of a
-   relocated line writes its data into the relocated copy in the same
-   operation that hands the line to the slot, and waits while the slot is
-   busy. A directory victim that is relocated goes to the slot only after
+   tracker's work on it is done. An Evict or WriteBack from the last holder
+   of a relocated line frees the entry and writes its data into the
+   relocated copy at its decision, and keeps the line and the way until a
+   take hands the line to the slot. The take waits while the slot is busy,
+   and the acknowledgement is queued at the take. A directory victim that is relocated goes to the slot only after
    every holder has answered, with the dirty bit that the answers left.
 #. Maintenance by address is an internal request. It takes a tracker and
    waits in the line compare, behind every tracker, slot and write of its
@@ -462,8 +520,10 @@ The models were written to these rules, which the design follows.
    dirty at the decision as in decision 2, and writes a dirty copy to
    memory once the answers are in. It completes at the write response.
 #. An invalidate by address discards dirty data. It reaches a relocated
-   copy through the pointer and invalidates it in the same operation,
-   without the slot.
+   copy through the pointer, frees the entry at the decision and keeps the
+   copy's way locked. Once every answer is in, a take invalidates the way
+   and hands nothing to the slot. A clean-and-invalidate does the same after
+   taking the copy into the line buffer.
 #. A clean-and-invalidate writes the line to memory when its copy was dirty
    or a holder was exclusive. A clean answer from an exclusive holder
    therefore costs a spare write, as it does for a snooped owner.

@@ -28,6 +28,7 @@ const
   KEEP_ENTRY: true;
   COMPARE_WRITES: true;
   DRAIN_CHECK: false;
+  QUEUED_ACKS: true;
 
 type
   Policy: enum { Relocating, Classic, NonInclusive };
@@ -50,7 +51,7 @@ type
                   Evacuate, Flush, CleanLine, InvalidateLine, CleanInvalidateLine };
   Grant: enum { NoGrant, GrantShared, GrantExclusive, GrantUpgrade };
   Snoop: enum { NoSnoop, SnpInvalidate, SnpDowngrade };
-  Phase: enum { Idle, Waiting, Ready, Active };
+  Phase: enum { Idle, Waiting, Ready, Active, Taking };
   FillState: enum { NoFill, FillNow, FillIfClean };
   SecondKind: enum { NoSecond, DirectoryVictim, BackInvalidate, RelocatedVictim };
   SlotKind: enum { SlotIdle, Move, ReturnHome };
@@ -145,6 +146,7 @@ var
   quiesce: Quiesce;
   slices: 1..2;
   upper: array [LineId] of boolean;
+  acks: array [CoreId] of array [LineId] of boolean;
 
 -- where a line is
 
@@ -308,8 +310,7 @@ begin
   return Unheld;
 end;
 
--- relocating keeps held lines longest, the other policies only spare relocated lines
-function Rank(c: WayClass): 0..3;
+function HeldLast(c: WayClass): 0..3;
 begin
   switch c
   case Empty:
@@ -317,13 +318,19 @@ begin
   case Unheld:
     return 1;
   case Held:
-    if policy = Relocating then
-      return 2;
-    endif;
-    return 1;
+    return 2;
   else
     return 3;
   endswitch;
+end;
+
+-- classic ranks held and unheld lines alike, and every policy spares relocated lines
+function Rank(c: WayClass): 0..3;
+begin
+  if policy = Classic & c = Held then
+    return 1;
+  endif;
+  return HeldLast(c);
 end;
 
 function Candidate(s: SetId; w: WayId): boolean;
@@ -340,6 +347,31 @@ begin
          & forall o: WayId do
              !Candidate(s, o) | Rank(ClassOf(s, o)) >= Rank(ClassOf(s, w))
            endforall;
+end;
+
+-- a writeback that re-allocates an absent line may leave the mask but never takes a relocated way
+function ReallocCandidate(s: SetId; w: WayId): boolean;
+begin
+  return !Locked(s, w) & !Retired(w)
+         & (!llc[s][w].valid | (!llc[s][w].relocated & !Busy(llc[s][w].line)));
+end;
+
+function ReallocLegal(s: SetId; w: WayId): boolean;
+begin
+  return ReallocCandidate(s, w)
+         & forall o: WayId do
+             !ReallocCandidate(s, o) | HeldLast(ClassOf(s, o)) >= HeldLast(ClassOf(s, w))
+           endforall;
+end;
+
+function Reallocates(t: TrackerId): boolean;
+var e: EntryId;
+begin
+  if tracker[t].kind != WriteBack | !HasEntry(tracker[t].line) then
+    return false;
+  endif;
+  e := EntryOf(tracker[t].line);
+  return directory[e].absent & directory[e].exclusive & directory[e].sharers[tracker[t].core];
 end;
 
 function DirectoryVictimLegal(d: EntryId): boolean;
@@ -408,6 +440,9 @@ function Choice(t: TrackerId; w: WayId; d: EntryId): boolean;
 var l: LineId;
 begin
   l := tracker[t].line;
+  if Reallocates(t) then
+    return ReallocLegal(home[l], w);
+  endif;
   if !Reads(t) then
     return true;
   endif;
@@ -450,6 +485,7 @@ end;
 procedure SendSnoop(c: CoreId; l: LineId; kind: Snoop);
 begin
   assert snoop[c][l] = NoSnoop "second snoop to one core and line";
+  assert !acks[c][l] "snoop reached a core before its acknowledgement";
   snoop[c][l] := kind;
 end;
 
@@ -587,8 +623,45 @@ begin
   Reserve(t, d);
 end;
 
+-- the acknowledgement waits in the slice queue, and the core may take it at any later step
+procedure Acknowledge(t: TrackerId);
+begin
+  if QUEUED_ACKS then
+    acks[tracker[t].core][tracker[t].line] := true;
+  else
+    cache[tracker[t].core][tracker[t].line].pending := NoRequest;
+  endif;
+  undefine cache[tracker[t].core][tracker[t].line].writeback;
+  FreeTracker(t);
+end;
+
+-- an absent line written back takes a way in its home set, and that way's line leaves as a victim
+procedure Reallocate(t: TrackerId; e: EntryId; w: WayId);
+var line: LineId; set: SetId; victim: EntryId;
+begin
+  line := tracker[t].line;
+  set := home[line];
+  if llc[set][w].valid then
+    if llc[set][w].dirty then
+      Write(llc[set][w].line, llc[set][w].latest);
+    endif;
+    if llc[set][w].private then
+      victim := EntryOf(llc[set][w].line);
+      directory[victim].absent := true;
+    endif;
+  endif;
+  undefine llc[set][w];
+  llc[set][w].valid := true;
+  llc[set][w].line := line;
+  llc[set][w].dirty := true;
+  llc[set][w].private := false;
+  llc[set][w].relocated := false;
+  llc[set][w].latest := tracker[t].data;
+  FreeRow(e);
+end;
+
 -- eviction notices and write-backs
-procedure Release(t: TrackerId);
+procedure Release(t: TrackerId; way: WayId);
 var
   core: CoreId;
   line: LineId;
@@ -601,49 +674,55 @@ begin
   core := tracker[t].core;
   line := tracker[t].line;
   holder := HasEntry(line) & directory[EntryOf(line)].sharers[core];
-  if holder then
-    e := EntryOf(line);
-    owner := directory[e].exclusive & tracker[t].kind = WriteBack;
-    last := forall o: CoreId do o = core | !directory[e].sharers[o] endforall;
-    if owner & directory[e].absent & !WriteFree() then
+  if !holder then
+    Acknowledge(t);
+    return;
+  endif;
+
+  e := EntryOf(line);
+  owner := directory[e].exclusive & tracker[t].kind = WriteBack;
+  last := forall o: CoreId do o = core | !directory[e].sharers[o] endforall;
+  if owner & directory[e].absent then
+    if llc[home[line]][way].valid & llc[home[line]][way].dirty & !WriteFree() then
       return;
     endif;
-    if last & !directory[e].absent & directory[e].pointer & slot.kind != SlotIdle then
-      return;
-    endif;
+    Reallocate(t, e, way);
+    Acknowledge(t);
+    return;
+  endif;
 
-    if owner then
-      if directory[e].absent then
-        Write(line, tracker[t].data);
-      elsif directory[e].pointer then
-        llc[directory[e].pointerSet][directory[e].pointerWay].latest := tracker[t].data;
-        directory[e].relocatedDirty := true;
-      else
-        w := HomeWay(line);
-        llc[home[line]][w].latest := tracker[t].data;
-        llc[home[line]][w].dirty := true;
-      endif;
-    endif;
-
-    directory[e].sharers[core] := false;
-    directory[e].exclusive := false;
-    if last then
-      if !directory[e].absent then
-        if directory[e].pointer then
-          StartReturn(line, directory[e].pointerSet, directory[e].pointerWay,
-                      directory[e].relocatedDirty);
-        else
-          llc[home[line]][HomeWay(line)].private := false;
-        endif;
-      endif;
-      FreeRow(e);
+  if owner then
+    if directory[e].pointer then
+      llc[directory[e].pointerSet][directory[e].pointerWay].latest := tracker[t].data;
+      directory[e].relocatedDirty := true;
+    else
+      w := HomeWay(line);
+      llc[home[line]][w].latest := tracker[t].data;
+      llc[home[line]][w].dirty := true;
     endif;
   endif;
 
-  -- the acknowledgement is taken at once, as nothing can reach the line before it lands
-  cache[core][line].pending := NoRequest;
-  undefine cache[core][line].writeback;
-  FreeTracker(t);
+  directory[e].sharers[core] := false;
+  directory[e].exclusive := false;
+  if !last then
+    Acknowledge(t);
+    return;
+  endif;
+
+  -- the last holder of a relocated line keeps its tracker until the take hands the line to the slot
+  if !directory[e].absent & directory[e].pointer then
+    tracker[t].phase := Taking;
+    Place(t, directory[e].pointerSet, directory[e].pointerWay);
+    tracker[t].dirty := directory[e].relocatedDirty;
+    undefine cache[core][line].writeback;
+    FreeRow(e);
+    return;
+  endif;
+  if !directory[e].absent then
+    llc[home[line]][HomeWay(line)].private := false;
+  endif;
+  FreeRow(e);
+  Acknowledge(t);
 end;
 
 procedure WalkLookup(t: TrackerId);
@@ -687,7 +766,13 @@ begin
       tracker[t].dirty := llc[s][w].dirty;
     endif;
     tracker[t].data := llc[s][w].latest;
-    Invalidate(s, w);
+
+    -- a relocated copy stays locked in its way until a take after the answers invalidates it
+    if Pointed(l) & (tracker[t].kind = InvalidateLine | tracker[t].kind = CleanInvalidateLine) then
+      Place(t, s, w);
+    else
+      Invalidate(s, w);
+    endif;
   endif;
 
   if HasEntry(l) then
@@ -812,7 +897,9 @@ function ConcludeReady(t: TrackerId): boolean;
 begin
   switch tracker[t].kind
   case InvalidateLine:
-    return true;
+    return !tracker[t].placed;
+  case CleanInvalidateLine:
+    return !tracker[t].placed & (!tracker[t].dirty | WriteFree());
   case CleanLine:
     if tracker[t].placed then
       return !CopyDirty(t) | WriteFree();
@@ -911,7 +998,7 @@ begin
     return;
   endswitch;
   if kind = Evict | kind = WriteBack then
-    Release(t);
+    Release(t, way);
     return;
   endif;
 
@@ -1080,8 +1167,9 @@ begin
   if owner then
     MarkDirty(e, s, w);
   endif;
+  -- an absent line with snoop targets reads memory only once every answer is clean
   if installed then
-    if absent & owner then
+    if absent & !NoneSnooped(t) then
       tracker[t].fill := FillIfClean;
     else
       tracker[t].fill := FillNow;
@@ -1373,6 +1461,26 @@ begin
   return exists t: TrackerId do tracker[t].phase = Idle endexists;
 end;
 
+-- a queued acknowledgement keeps the credit of its request until the core takes it
+function CreditFree(): boolean;
+var used: 0..TRACKER_COUNT + CORE_COUNT * LINE_COUNT;
+begin
+  used := 0;
+  for t: TrackerId do
+    if tracker[t].phase != Idle & !Internal(tracker[t].kind) then
+      used := used + 1;
+    endif;
+  endfor;
+  for c: CoreId do
+    for l: LineId do
+      if acks[c][l] then
+        used := used + 1;
+      endif;
+    endfor;
+  endfor;
+  return TrackerFree() & used < TRACKER_COUNT;
+end;
+
 -- the request takes a tracker as it is sent, so the port queue is not modelled
 procedure Issue(c: CoreId; l: LineId; kind: Request);
 var done: boolean;
@@ -1404,21 +1512,21 @@ end;
 ruleset c: CoreId; l: LineId do
 
   rule "core reads shared"
-    cache[c][l].state = Invalid & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
+    cache[c][l].state = Invalid & cache[c][l].pending = NoRequest & CreditFree() & quiesce = Running
   ==>
   begin
     Issue(c, l, ReadShared);
   end;
 
   rule "core reads unique"
-    cache[c][l].state = Invalid & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
+    cache[c][l].state = Invalid & cache[c][l].pending = NoRequest & CreditFree() & quiesce = Running
   ==>
   begin
     Issue(c, l, ReadUnique);
   end;
 
   rule "core upgrades"
-    cache[c][l].state = Shared & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
+    cache[c][l].state = Shared & cache[c][l].pending = NoRequest & CreditFree() & quiesce = Running
   ==>
   begin
     Issue(c, l, Upgrade);
@@ -1426,7 +1534,7 @@ ruleset c: CoreId; l: LineId do
 
   rule "core evicts"
     (cache[c][l].state = Shared | cache[c][l].state = Exclusive)
-    & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
+    & cache[c][l].pending = NoRequest & CreditFree() & quiesce = Running
   ==>
   begin
     cache[c][l].state := Invalid;
@@ -1435,13 +1543,21 @@ ruleset c: CoreId; l: LineId do
   end;
 
   rule "core writes back"
-    cache[c][l].state = Modified & cache[c][l].pending = NoRequest & TrackerFree() & quiesce = Running
+    cache[c][l].state = Modified & cache[c][l].pending = NoRequest & CreditFree() & quiesce = Running
   ==>
   begin
     cache[c][l].writeback := cache[c][l].latest;
     cache[c][l].state := Invalid;
     undefine cache[c][l].latest;
     Issue(c, l, WriteBack);
+  end;
+
+  rule "core takes acknowledgement"
+    acks[c][l]
+  ==>
+  begin
+    acks[c][l] := false;
+    cache[c][l].pending := NoRequest;
   end;
 
   rule "core stores"
@@ -1518,6 +1634,26 @@ ruleset t: TrackerId do
   ==>
   begin
     Conclude(t);
+  end;
+
+  rule "tracker takes relocated copy"
+    tracker[t].phase = Active & tracker[t].placed & NoneSnooped(t)
+    & (tracker[t].kind = InvalidateLine | tracker[t].kind = CleanInvalidateLine)
+  ==>
+  begin
+    Invalidate(tracker[t].placeSet, tracker[t].placeWay);
+    tracker[t].placed := false;
+    undefine tracker[t].placeSet;
+    undefine tracker[t].placeWay;
+    Advance(t);
+  end;
+
+  rule "tracker hands relocated line to the slot"
+    tracker[t].phase = Taking & slot.kind = SlotIdle
+  ==>
+  begin
+    StartReturn(tracker[t].line, tracker[t].placeSet, tracker[t].placeWay, tracker[t].dirty);
+    Acknowledge(t);
   end;
 
   rule "maintenance completes at the write response"
@@ -1841,6 +1977,7 @@ begin
       cache[c][l].state := Invalid;
       cache[c][l].pending := NoRequest;
       snoop[c][l] := NoSnoop;
+      acks[c][l] := false;
     endfor;
   endfor;
   for s: SetId do
