@@ -72,7 +72,8 @@ mutant-%:
 MODEL_RUNS := sol_msg sol_msg_three_lines sol_msg_three_lines_classic sol_msg_three_lines_noninclusive \
               sol_msg_maintenance sol_msg_maintenance_classic sol_msg_maintenance_noninclusive \
               sol_msg_two_ways sol_msg_two_ways_classic sol_msg_two_ways_noninclusive \
-              sol_msg_slices sol_msg_slices_noninclusive sol_msg_slices_early sol_pipe sol_pipe_plan
+              sol_msg_slices sol_msg_slices_noninclusive sol_msg_slices_early sol_msg_take_early \
+              sol_pipe sol_pipe_plan
 MODEL_FIXED := SWITCHING:false
 MODEL_SET_sol_msg                          := QUEUED_ACKS:false
 MODEL_SET_sol_msg_three_lines              := THREE_LINES:true $(MODEL_FIXED) QUEUED_ACKS:false
@@ -87,8 +88,10 @@ MODEL_SET_sol_msg_two_ways_noninclusive    := TWO_WAYS:true $(MODEL_FIXED) FIRST
 MODEL_SET_sol_msg_slices                   := SLICE_CHANGE:true $(MODEL_FIXED) QUEUED_ACKS:false
 MODEL_SET_sol_msg_slices_noninclusive      := SLICE_CHANGE:true $(MODEL_FIXED) FIRST_POLICY:NonInclusive QUEUED_ACKS:false
 MODEL_SET_sol_msg_slices_early             := SLICE_CHANGE:true $(MODEL_FIXED) QUIESCE_WAITS_WRITES:false
+MODEL_SET_sol_msg_take_early               := $(MODEL_FIXED) QUEUED_ACKS:false TAKE_HOLDS_LINE:false
 MODEL_SET_sol_pipe_plan                    := PLAN_ISSUE_RULE:true
 MODEL_EXPECT_sol_msg_slices_early := read returned stale data
+MODEL_EXPECT_sol_msg_take_early   := invariant "memory or llc holds the latest write" failed
 MODEL_EXPECT_sol_pipe_plan        := invariant "directory matches holders" failed
 model: $(addprefix model-,$(MODEL_RUNS))
 .PRECIOUS: $(BUILD)/model/sol_msg_%.m $(BUILD)/model/sol_pipe_%.m $(BUILD)/model/%.m
@@ -99,11 +102,11 @@ model_value = $(word 2,$(subst :, ,$1))
 model_set   = sed $(foreach pair,$1,-e 's/^  $(call model_name,$(pair)): [A-Za-z]*;/  $(call model_name,$(pair)): $(call model_value,$(pair));/') $2 > $3 \
               $(foreach pair,$1,&& grep -q '^  $(call model_name,$(pair)): $(call model_value,$(pair));' $3)
 
-$(BUILD)/model/sol_msg_%.m: model/sol_msg.m
+$(BUILD)/model/sol_msg_%.m: model/sol_msg.m Makefile
 	@mkdir -p $(@D) && $(call model_set,$(MODEL_SET_sol_msg_$*),$<,$@)
-$(BUILD)/model/sol_pipe_%.m: model/sol_pipe.m
+$(BUILD)/model/sol_pipe_%.m: model/sol_pipe.m Makefile
 	@mkdir -p $(@D) && $(call model_set,$(MODEL_SET_sol_pipe_$*),$<,$@)
-$(BUILD)/model/%.m: model/%.m
+$(BUILD)/model/%.m: model/%.m Makefile
 	@mkdir -p $(@D) && $(if $(MODEL_SET_$*),$(call model_set,$(MODEL_SET_$*),$<,$@),cp $< $@)
 
 model-%: $(BUILD)/model/%.m

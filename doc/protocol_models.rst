@@ -157,17 +157,17 @@ every LLC set.
      - LLC
      - Policies
    * - ``sol_msg``
-     - none
+     - ``QUEUED_ACKS: false``
      - 3 cores, 2 lines homed in set 0
      - sets 0 and 1, one way each
      - any number of commits, in any order
    * - ``sol_msg_three_lines``
-     - ``THREE_LINES``, ``SWITCHING: false``
+     - ``THREE_LINES``, ``SWITCHING: false``, ``QUEUED_ACKS: false``
      - 2 cores, 2 lines homed in set 0 and one in set 1
      - sets 0, 1 and 2, one way each
      - relocating
    * - ``sol_msg_three_lines_classic``
-     - ``THREE_LINES``, ``LATE_THIRD_LINE``
+     - ``THREE_LINES``, ``LATE_THIRD_LINE``, ``QUEUED_ACKS: false``
      - as above
      - as above
      - one commit, from relocating to classic
@@ -188,7 +188,7 @@ every LLC set.
        the commit
      - one policy per run
    * - ``sol_msg_slices``
-     - ``SLICE_CHANGE``, ``SWITCHING: false``
+     - ``SLICE_CHANGE``, ``SWITCHING: false``, ``QUEUED_ACKS: false``
      - 3 cores, one line in each slice at two slices
      - sets 0 and 1 in slice 0, set 2 in slice 1, one way each
      - relocating
@@ -198,9 +198,16 @@ every LLC set.
      - as above
      - non-inclusive
    * - ``sol_msg_slices_early``
-     - as ``sol_msg_slices``, ``QUIESCE_WAITS_WRITES: false``
+     - ``SLICE_CHANGE``, ``SWITCHING: false``,
+       ``QUIESCE_WAITS_WRITES: false``
      - as above
      - as above
+     - relocating
+   * - ``sol_msg_take_early``
+     - ``SWITCHING: false``, ``QUEUED_ACKS: false``,
+       ``TAKE_HOLDS_LINE: false``
+     - 3 cores, 2 lines homed in set 0
+     - sets 0 and 1, one way each
      - relocating
 
 A set without home lines stands for the rest of the slice, where a
@@ -654,6 +661,24 @@ under the name given here.
 
    Fixed by decision 21.
 
+``race_writeback_relocated_take``
+   Found with ``TAKE_HOLDS_LINE: false`` (the tracker of the last holder's
+   Evict or WriteBack lets its line go at the decision, before its take),
+   which ``sol_msg_take_early`` keeps as its expected result.
+
+   #. Core 2 reads line A with ReadUnique and stores (M). A is placed in
+      set 0.
+   #. Core 1's ReadShared of line B misses in set 0 and hands A to the slot,
+      which moves it to set 1 and sets the pointer on A's entry.
+   #. Core 2 writes A back. The WriteBack writes its data into the relocated
+      copy and frees the entry. Once the tracker lets A go, A is reached
+      neither from its home set nor through a pointer while memory holds an
+      old value, so a read of A would miss and fill from memory.
+
+   Fixed by decision 13. The tracker keeps the line until its take has
+   handed it to the slot, which the early free of Evict and WriteBack
+   trackers must keep.
+
 Runs
 ----
 
@@ -661,11 +686,10 @@ Runs
 C with ``cc -O2 -mcx16`` and runs it with a limit of five minutes of
 processor time. The Makefile derives each run from its model by rewriting
 constant lines, and stops when a constant it names is not found. The runs
-``sol_msg_slices_early`` and ``sol_pipe_plan`` must stop with their
-counterexample, and every other run must end without error. The figures
-below come from one ``make model`` with rumur 2025.02.02 on an 8-thread
-machine shared with other work (load average near 18), three runs at a
-time. The time is the processor time of the run's one thread, so it does
+``sol_msg_slices_early``, ``sol_msg_take_early`` and ``sol_pipe_plan`` must
+stop with their counterexample, and every other run must end without
+error. The figures below come from rumur 2025.02.02 on an 8-thread machine
+shared with other work (load average near 22), two runs at a time. The time is the processor time of the run's one thread, so it does
 not depend on the load.
 
 .. list-table::

@@ -29,6 +29,7 @@ const
   COMPARE_WRITES: true;
   DRAIN_CHECK: false;
   QUEUED_ACKS: true;
+  TAKE_HOLDS_LINE: true;
 
 type
   Policy: enum { Relocating, Classic, NonInclusive };
@@ -218,7 +219,7 @@ end;
 
 function TrackerOn(t: TrackerId; l: LineId): boolean;
 begin
-  return tracker[t].phase != Idle
+  return tracker[t].phase != Idle & (TAKE_HOLDS_LINE | tracker[t].phase != Taking)
          & (tracker[t].line = l | (tracker[t].second != NoSecond & tracker[t].secondLine = l));
 end;
 
