@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13) before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -84,7 +84,7 @@ Findings
      - A clean exclusive owner of an LLC-absent line answers without data.
      - minor
      - A clean answer means memory is current, so the line is read from memory.
-     - not built yet (non-inclusive policy)
+     - top-level test ``noninc_read_absent`` (owner dirty and clean, ReadShared and ReadUnique)
    * - R15
      - The tracker budget for streaming misses is thin.
      - minor
@@ -104,12 +104,77 @@ Findings
      - An AXI read error on an LLC-absent line deletes its sharers' directory entry.
      - minor
      - The error path undoes only what its own request added.
-     - top-level test ``err_axi_read``; slice unit test (read errors with undo) (read error undo in classic mode); the non-inclusive case is not built yet
+     - top-level tests ``err_axi_read`` and ``noninc_axi_read_error`` (sharers keep the absent entry, a clean owner invalidated by a ReadUnique frees it); slice unit test (read errors with undo) in classic mode
    * - R19
      - The dirty data of an LLC-absent directory victim has nowhere to go.
      - minor
      - It is written to memory through the writeback buffer.
-     - not built yet (non-inclusive policy)
+     - top-level test ``noninc_dir_victim`` (memory checked by backdoor)
+   * - N1
+     - In the non-inclusive policy a directory error loses an absent entry whose owner holds the line in M. A read then finds neither entry nor tag and, by the marked-set rule for misses, snoops nobody and returns stale memory data.
+     - serious
+     - While the policy is non-inclusive, a read in a marked set that finds neither entry nor tag (and no quarantined tag) snoops every other core with SnpInvalidate, fills only after clean answers, grants E and takes a new entry.
+     - no directed test; marked sets are not exercised in the non-inclusive policy
+   * - N2
+     - As N1, but the owner sends a WriteBack. It finds neither entry nor tag and is discarded as stale, losing the only copy of the data.
+     - serious
+     - While the policy is non-inclusive, such a WriteBack is kept and placed in the LLC as a WriteBack of an absent line. A stale sender can reach this case only after a directory victim took its data to memory.
+     - no directed test
+   * - N3
+     - A read of an absent line in a set holding a quarantined tag would return poison, because of the rule for misses in such sets.
+     - minor
+     - A match on an absent entry comes before the poison rule, since the entry shows that the line is not the quarantined one.
+     - no directed test
+   * - N4
+     - A WriteBack from the owner of a line whose tag is quarantined is still discarded, although a re-allocation could now keep its data.
+     - minor
+     - Not changed in this release, listed as a known issue.
+     - none
+   * - N5
+     - A dirty held victim is dropped and its memory write fails, so a later reader gets the old value while the holders keep the new one.
+     - minor
+     - The outcome is stated in the chapter on the interface (section Non-inclusive policy). The preference for clean held victims is not built.
+     - none
+   * - N6
+     - The rules that the testbench checks in this policy were not written down.
+     - minor
+     - Listed in the chapter on the interface (section Non-inclusive policy). The checker applies them when a test selects the non-inclusive policy.
+     - top-level tests ``noninc_*`` and ``uc1_noninclusive``
+   * - N7
+     - The observable outcomes of a WriteBack of an absent line, a not-held answer from the owner, and requests that meet a drop or the owner's WriteBack were not specified.
+     - minor
+     - Added to the chapter on the interface.
+     - ``uc1_noninclusive`` (random traffic); no directed race test
+   * - N8
+     - The relocation and overview chapters and the message model still described WriteBacks of absent lines going to memory and victim choice as in the classic policy.
+     - minor
+     - The chapters are updated. The message model is not, which is listed as a known issue.
+     - none for the model
+   * - N9
+     - (a) A WriteBack re-allocation could take a held way whose entry is lost, which needs a back-invalidation that a WriteBack tracker cannot do. (b) A WriteBack whose partition mask is wholly retired would replay without bound.
+     - minor
+     - (a) Such a WriteBack replays. (b) The way choice of a WriteBack ignores the partition mask and keeps the retired mask.
+     - no directed test
+   * - N10
+     - Every TP_WRITEBACK reserves a writeback entry and obeys the data-read spacing, in every policy.
+     - minor
+     - The issue stage takes the active policy, and only the non-inclusive policy treats a WriteBack so.
+     - tag pipeline unit test (its model of the issue rules, classic policy)
+   * - N11
+     - Leaving the non-inclusive policy is refused, so the policy cycle of reconfiguration under traffic cannot pass.
+     - minor
+     - The refusal is stated in the chapter on registers and listed as a known issue with the missing exit walk.
+     - CSR unit test (commit of the non-inclusive policy accepted, leaving it refused)
+   * - N12
+     - A clean by address of an absent line writes nothing and completes with MAINT_STATUS.ERROR, which the chapter on registers defined as a failed memory write only.
+     - minor
+     - Built: clean downgrades the owner and sends a dirty answer to memory through a writeback entry, and the other commands invalidate every holder and free the entry. ERROR keeps its meaning for absent lines and also covers a relocated line left alone.
+     - top-level test ``noninc_maint``
+   * - N13
+     - The counter events of the absent cases and the ABSENT_DROPS offset were left open.
+     - minor
+     - A read of an absent line counts as a miss, including a dataless Upgrade, and a WriteBack re-allocation counts nothing. Absent drops are not counted, and offsets 0x418 + 0x20s stay undefined.
+     - none
    * - S1
      - Miss A issues at cycle 4 and picks victim Y at 8. B, a hit on another line of the same set, issues at 6 and compares against A's forwarded row. At 9 the line compare cancels A, but B writes back the whole row with A's tag in Y's way, so Y is lost. Sets that share a directory row have the same exposure.
      - serious

@@ -297,6 +297,69 @@ Requests that meet
    * - a request and a maintenance command on the same line
      - served one after the other, like two requests of different cores; the order is free
 
+Non-inclusive policy
+~~~~~~~~~~~~~~~~~~~~
+
+The inclusion policy is chosen by a commit (chapter on registers, section Configuration and commit). In the non-inclusive policy (CFG.INCL = 2) the LLC may drop a line that cores hold. No snoop is sent for such a drop, so LLC replacement never takes a line away from a core. The directory keeps the line's holders and marks the line LLC-absent. Dirty LLC data of a dropped line is written to memory. Snoops are then sent only for coherence (another core's ReadShared, ReadUnique or Upgrade), for directory victims and for maintenance commands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request to an LLC-absent line
+     - holders snooped
+     - data returned
+     - grant
+   * - ReadShared, another core exclusive
+     - the owner receives SnpDowngrade
+     - the owner's dirty data, otherwise memory's value after the owner has answered
+     - S
+   * - ReadShared, sharers only
+     - none
+     - memory's value
+     - S
+   * - ReadUnique, or Upgrade from a core that is not a sharer
+     - every other holder receives SnpInvalidate
+     - a dirty answer's data, otherwise memory's value after every holder has answered
+     - E
+   * - Upgrade from a sharer
+     - the other sharers receive SnpInvalidate
+     - none (``RSP_GRANT_E``)
+     - E
+   * - WriteBack from the owner
+     - none
+     - none (``RSP_WB_ACK``)
+     - the line is placed in the LLC, dirty and without holders
+   * - Evict
+     - none
+     - none (``RSP_EVICT_ACK``)
+     - the line stays absent while other holders remain
+
+A read of an LLC-absent line places the line in the LLC again, so a later read hits. Such a read counts as a miss. A read whose data comes from memory behaves as a miss for latency, and one that snoops an owner first takes the snoop's time as well. An answer not held from the recorded owner counts as a clean answer, and the state granted to a ReadShared then follows the rule of the section Requests and grants. A read that fails with an AXI read error leaves the other holders as they were.
+
+A WriteBack of an LLC-absent line leaves memory unchanged until the LLC writes the line back. A dirty LLC line that is dropped while cores hold it is written to memory, and when that write fails (logged as an AXI write error) memory keeps an older value that a later read of the line from memory returns, while the holders keep the newer one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a read of an LLC-absent line and the owner's WriteBack of it
+     - served one after the other. When the WriteBack comes first, the line is placed in the LLC and the read hits. When the read comes first, the owner answers its snoop with the WriteBack data, which fills the LLC, and the WriteBack is then stale
+   * - a request for a line that the LLC drops
+     - the request waits until the drop is complete, and a dirty line's request waits for the memory write, then it finds the line LLC-absent
+   * - a directory victim of an LLC-absent line
+     - its holders are invalidated and dirty data goes to memory, then the line is neither in the LLC nor held
+
+These rules hold in every quiesced state of the non-inclusive policy and are checked by the testbench.
+
+* Every line that a core holds has exactly one directory entry, whose sharers are exactly its holders.
+* An LLC-absent entry has a holder, no tag in its home set and no relocation pointer.
+* An entry that is not LLC-absent reaches exactly one LLC copy, at home or through its pointer.
+* A valid tag has its private bit set exactly when its line has an entry.
+* When no core holds a line in M and the line has no LLC copy, memory holds its latest value.
+
+A commit of the non-inclusive policy is accepted from either other policy. A commit that leaves the non-inclusive policy is refused in this release, because the walk that would invalidate the holders of every LLC-absent line is not built. Only a reset leaves the policy.
+
 Maintenance commands
 ~~~~~~~~~~~~~~~~~~~~
 

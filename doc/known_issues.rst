@@ -15,12 +15,12 @@ Features not built
      - The reset policy stays classic, so software must commit the relocating policy before replacement stops back-invalidating held lines.
    * - retirement limit
      - A commit that retires more than seven ways in the relocating policy is not refused, although a move may then find no target and wait.
-   * - non-inclusive policy
-     - Refused at commit. LLC-absent entries are never created.
+   * - leaving the non-inclusive policy
+     - A commit that leaves the non-inclusive policy is refused whether or not LLC-absent entries exist, because the exit walk is not built. Only a reset leaves the policy, so the policy cycle of reconfiguration under traffic (relocating, classic, non-inclusive, relocating) cannot pass (design-review row N11).
    * - maintenance walkers (``sol_maint``)
      - Only commands by physical address are built. There are no commands by set and way or of the whole cache, no way-retirement walk, no exit walk from the non-inclusive policy and no change of the active slice count. MAINT_CMD refuses those scopes with PSLVERR, and MAINT_TARGET answers with PSLVERR. A commit that changes the slice count is refused. Retired ways are excluded from allocation after a commit, but lines already in them stay.
-   * - maintenance of relocated lines and LLC-absent entries
-     - Specified in the chapter on maintenance but not built. A command by address on a relocated line completes with the error flag and leaves the line as it is, so a clean of a relocated dirty line does not reach memory. LLC-absent entries do not exist because the non-inclusive policy is not built. A command by address in a marked directory set is built but no test reaches it.
+   * - maintenance of relocated lines
+     - Specified in the chapter on maintenance but not built. A command by address on a relocated line completes with the error flag and leaves the line as it is, so a clean of a relocated dirty line does not reach memory. A command by address in a marked directory set is built but no test reaches it.
    * - full quiesce
      - The ingress has no input to hold requests and no idle output, which the slice-count change needs.
    * - quarantine release
@@ -83,6 +83,10 @@ Weaknesses
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * ``sol_data`` and ``sol_mem`` still take the data array's write ready and the AR ready from signals that arrive late in the cycle.
 * A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees.
+* In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
+* In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
+* The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
+* The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * The partition rule of a placement (one way of every partition's mask kept free of relocated lines) sits in the lookup stage, and the lookup and decision stages with the move operations added have not been synthesized and timed.

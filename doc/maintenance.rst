@@ -18,13 +18,13 @@ Built in this release
    * - commands by slice, set and way, and of the whole cache
      - specified below, not built. Their command encodings complete with PSLVERR.
    * - inclusion and replacement policy switch, repartition, retirement mask
-     - the pipeline quiesce is built. A switch to the non-inclusive policy is refused.
+     - the pipeline quiesce is built. A commit that leaves the non-inclusive policy is refused.
    * - way retirement walk and the walk that leaves the non-inclusive policy
      - specified below, not built
    * - full quiesce and change of the active slice count
      - specified below, not built. A commit that changes the slice count is refused.
 
-LLC-absent entries do not exist in this release, because the non-inclusive policy is not built. Relocated lines exist once the relocating policy has been committed, but commands by address do not follow the directory pointer yet. A command whose line is relocated leaves the line, the holders and the directory entry as they are and completes with the error flag of MAINT_STATUS set. The rules for relocated lines and LLC-absent entries below are part of the design that the controller and the tracker must follow once this is built.
+Relocated lines exist once the relocating policy has been committed, but commands by address do not follow the directory pointer yet. A command whose line is relocated leaves the line, the holders and the directory entry as they are and completes with the error flag of MAINT_STATUS set. Commands by address on LLC-absent entries are built as described below. The rules for relocated lines and LLC-absent entries below are part of the design that the controller and the tracker must follow once this is built.
 
 Commands by address
 -------------------
@@ -74,7 +74,7 @@ A relocated line is found through the pointer (set, way) of its directory entry 
 LLC-absent entries, quarantine and marked sets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An LLC-absent directory entry has holders but no LLC copy. Clean downgrades its exclusive holder and writes a dirty answer straight to memory through a writeback entry, keeping the entry LLC-absent. Invalidate and clean-and-invalidate invalidate every holder and free the entry, and clean-and-invalidate writes a dirty answer to memory.
+An LLC-absent directory entry has holders but no LLC copy. Clean downgrades its exclusive holder and writes a dirty answer straight to memory through a writeback entry, keeping the entry LLC-absent. Invalidate and clean-and-invalidate invalidate every holder and free the entry, and clean-and-invalidate writes a dirty answer to memory. The first ``TP_MAINT`` returns ``absent`` with the snoop and, except for invalidate, allocates the writeback entry (``vic_wb``, ``auto_release`` clear). The snoop data goes to that entry, the tracker releases it once every holder has answered (with ``drop`` when no answer was dirty) and waits for the write response of a dirty answer. The final ``TP_MAINT`` writes the entry and no tag. A clean that finds no exclusive holder needs no snoop and writes nothing to memory, because memory is current for an absent line that no core holds in E or M.
 
 A quarantined tag entry is never matched, so a command by address does not reach it. It is cleared only by invalidate or clean-and-invalidate by set and way, which write nothing to memory because its contents are unknown. A command by address in a marked directory set that finds its line private in the LLC but no entry for it snoops every core, with SnpDowngrade for clean and SnpInvalidate otherwise, because the holders are unknown. A whole-cache clean-and-invalidate clears every mark of the slices it covers.
 

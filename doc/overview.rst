@@ -229,6 +229,8 @@ Coherence
 
 A line has a directory entry exactly while some core holds it, and the private bit of its LLC entry mirrors that. The directory is written to the request's final state at its lookup, and the snoops and data moves follow under the line lock. When an exclusive holder is snooped, the LLC copy is marked dirty at the lookup, because the holder may have written the line silently. A clean answer then costs one spare write to memory and nothing else.
 
+In the non-inclusive policy a read of an LLC-absent line is served like a miss, except that another holder that must be snooped answers first and a dirty answer supplies the data. A WriteBack of such a line places it in the LLC again.
+
 A grant to a line without an entry needs one. When the directory set is full, its tree-PLRU picks an entry that no tracker holds, the holders of that line are invalidated, their dirty data is written into the line's LLC copy, the entry is freed, and the request looks its line up again. This is counted as a directory victim.
 
 Inclusion policies
@@ -244,9 +246,9 @@ Inclusion policies
    * - classic
      - chosen by the replacement policy among the ways no tracker holds, and its holders invalidated (an inclusion victim)
    * - non-inclusive
-     - chosen by the replacement policy, evicted, and its directory entry kept with LLC-absent set
+     - chosen only when no way of the set in the requester's mask is invalid or free of holders, then dropped without a snoop, and its directory entry kept with LLC-absent set
 
-The relocating and classic policies are built, and classic is the reset policy. The register block refuses a commit of the non-inclusive policy. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target. The retirement commit does not check this yet.
+All three policies are built, and classic is the reset policy. A commit that leaves the non-inclusive policy is refused, because the walk over LLC-absent entries is not built. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target. The retirement commit does not check this yet.
 
 Errors
 ------

@@ -315,7 +315,7 @@ Register fields
    * - MAINT_STATUS
      - 2
      - ERROR
-     - the memory write of the last command was answered with SLVERR or DECERR
+     - the memory write of the last command was answered with SLVERR or DECERR, or the command left its relocated line alone
    * - ERR_STATUS
      - 0
      - VALID
@@ -386,7 +386,7 @@ A commit runs as follows.
 
 With idle slices the quiesce request therefore lasts exactly two cycles. A load takes the shadow values present in the load cycle, so a shadow write that completes before it is included. Software should wait until COMMIT_BUSY is clear before it writes the shadows for the next commit. A write to COMMIT while COMMIT_BUSY is set has no effect and completes without error.
 
-In this release a commit is refused when the shadow CFG.INCL is non-inclusive or the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES. This includes the reserved encodings 3 of both fields. The reset policy stays classic, so the relocating policy takes effect only after software commits it. The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
+In this release a commit is refused when the active CFG.INCL is non-inclusive and the shadow CFG.INCL is not, or when the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES. This includes the reserved encodings 3 of both fields. Leaving the non-inclusive policy is refused whether or not any LLC-absent entry exists, because the walk that would remove them is not built, so only a reset leaves that policy. The reset policy stays classic, so the relocating policy takes effect only after software commits it. The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
 
 Error log
 ~~~~~~~~~
@@ -489,7 +489,7 @@ Every slice has six 32-bit counters, which wrap.
      - lines moved to another set
    * - 3
      - INCL_VICTIMS
-     - LLC victims whose holders were back-invalidated
+     - LLC victims whose holders were back-invalidated. A held victim dropped to an LLC-absent entry in the non-inclusive policy is not counted here or elsewhere.
    * - 4
      - DIR_VICTIMS
      - directory victims
@@ -502,11 +502,11 @@ CORRECTED can grow by more than one in a cycle when several units of the slice r
 Maintenance
 ~~~~~~~~~~~
 
-A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. The address is taken in the cycle of the write, so the address registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice reports completion, BUSY is cleared, DONE is set, ERROR is set if the command's memory write failed, and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
+A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. The address is taken in the cycle of the write, so the address registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice reports completion, BUSY is cleared, DONE is set, ERROR is set if the command's memory write failed or the command could not act on its line (a relocated line, see the chapter on maintenance), and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
 
 A write to MAINT_CMD is refused, with PSLVERR and no effect, while BUSY is set, when OP is 0, and when SCOPE is not 0, because commands by set and way and of the whole cache are not built in this release. A command written before STATUS.INIT_DONE is set starts its request once initialization has ended.
 
 Functions built later
 ~~~~~~~~~~~~~~~~~~~~~
 
-MAINT_TARGET and the offsets 0x214 to 0x21C are reserved, and every access to them completes with PSLVERR. Commits of the non-inclusive policy and commits that change the active slice count are refused as described above.
+MAINT_TARGET and the offsets 0x214 to 0x21C are reserved, and every access to them completes with PSLVERR. Commits that leave the non-inclusive policy and commits that change the active slice count are refused as described above.

@@ -23,8 +23,8 @@ The inclusion policy is a field of the active configuration (``cfg_t.incl``). It
      - an invalid way, else any valid way by the replacement policy
      - back-invalidated (an inclusion victim), its directory entry reused by the new line
    * - non-inclusive
-     - as classic
-     - dropped from the LLC, written back when dirty, its directory entry kept with ``llc_absent`` set
+     - as relocating
+     - dropped from the LLC without a snoop, written back when dirty, its directory entry kept with ``llc_absent`` set and its pointer cleared
 
 A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. A miss whose set has no allowed way replays. Placements keep at least one way of every partition's mask free of relocated lines in every set (see the relocation sequence), so such a replay lasts only while ways are locked.
 
@@ -130,7 +130,13 @@ Classic and non-inclusive policies after a switch can leave relocated lines in p
 Non-inclusive policy
 --------------------
 
-A victim with holders is dropped from the LLC. When dirty it is read into a writeback entry and written to memory. Its directory entry keeps the holders and gets ``llc_absent``. A request whose entry has ``llc_absent`` set needs a way in the LLC as on a miss. When the entry is exclusive to another core, that core is snooped first, and a dirty answer supplies the data. Otherwise (a clean answer or sharers only) memory is current and the line is read from memory. Either way the data is written into the new way and ``llc_absent`` is cleared. A WriteBack to an LLC-absent line writes its data to memory through a writeback entry and frees the entry. A directory victim whose entry is LLC-absent sends its dirty data to memory the same way (design-review finding R19). A read error on an LLC-absent line undoes only the way and the sharer bit that the request added (R18).
+A victim with holders is dropped from the LLC without a snoop. When dirty in the LLC it is read into a writeback entry and written to memory. Its directory entry keeps the holders and state, gets ``llc_absent`` and loses its pointer. The miss then needs an entry of its own, as in the relocating policy. The chapter on the tag pipeline (section LLC-absent entries) gives each operation on an absent entry.
+
+A read whose entry has ``llc_absent`` set takes a way as a miss does and places the line there again. When other holders must be snooped (an exclusive owner, or the sharers of a ReadUnique), the fill waits for every answer. A dirty answer supplies the data, and after clean answers the line is read from memory, which is then current (design-review finding R14). A ReadShared that finds sharers only reads memory at once. A dataless Upgrade from a sharer leaves the line absent. A WriteBack from the owner of an absent line also takes a way and places the line there, dirty and without holders, and frees the entry. A directory victim whose entry is absent sends its dirty snoop data to memory through a writeback entry (R19). A read error on an absent line undoes only the way and the sharer bit that the request added (R18).
+
+While the policy is non-inclusive, a line of a marked directory set that has neither an entry nor a tag may have lost an absent entry. A read of it therefore snoops every other core and fills from memory only after clean answers, and a WriteBack of it is kept and placed in the LLC.
+
+A commit that leaves the non-inclusive policy is refused, because the walk that invalidates the holders of every absent entry is not built.
 
 Locks and line compare
 ----------------------

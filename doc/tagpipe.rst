@@ -137,10 +137,10 @@ Every operation works on the row of its line's set, except ``TP_MOVE_PLACE`` and
 * initialization is done and ``quiesce_i`` is low,
 * no operation on the same directory row was granted one or two cycles before, which also covers the same tag row because two sets that share a tag row share the directory row,
 * no operation to the same bank was granted five cycles before, because that operation's write lands on the edge of this read,
-* for ``TP_READ``, ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which may read data, no such operation was granted one cycle before (the data response carries one beat per cycle) and ``data_wr_wait_i`` of the bank is low,
-* for ``TP_READ`` and ``TP_MOVE_PLACE``, ``wb_free_i`` is larger than the number of these operations granted in the five cycles before.
+* for ``TP_READ``, ``TP_MAINT``, ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which may read data, and for ``TP_WRITEBACK`` in the non-inclusive policy, no such operation was granted one cycle before (the data response carries one beat per cycle) and ``data_wr_wait_i`` of the bank is low,
+* for ``TP_READ``, ``TP_MAINT`` and ``TP_MOVE_PLACE``, and for ``TP_WRITEBACK`` in the non-inclusive policy, ``wb_free_i`` is larger than the number of these operations granted in the five cycles before.
 
-A ``TP_READ`` or ``TP_MOVE_PLACE`` reserves a writeback entry at issue, because it may need one for its victim. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
+These operations reserve a writeback entry at issue, because they may need one for a victim. A ``TP_WRITEBACK`` needs one only when its line is LLC-absent, which the issue stage cannot tell, so every WriteBack is treated so in the non-inclusive policy, the only one in which absent lines exist. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
 
 The maintenance walker will be granted after the trackers, by masking the tracker grant in ``sol_tagpipe_issue``.
 
@@ -172,7 +172,7 @@ The lookup stage forms these classes.
      - allowed and invalid, lowest way first
      - miss, first choice
    * - replaceable way
-     - allowed, valid and not relocated, one way chosen by the replacement policy among those without holders when the relocating policy has any, else among all
+     - allowed, valid and not relocated, one way chosen by the replacement policy among those without holders when the relocating or non-inclusive policy has any, else among all
      - miss, second choice
    * - placement way
      - allowed, invalid first, else valid without holders and not relocated by the replacement policy
@@ -189,9 +189,50 @@ The lookup stage forms these classes.
 
 A way is allowed when it is in ``cfg_i.part_mask[op.part]``, not in ``cfg_i.retired``, not locked and not quarantined. A placement past its search limit (``PLACE_ANY``) ignores the partition mask. A relocating placement (``PLACE_MASK``, ``PLACE_ANY``) also refuses a way that is the only one of some partition's mask in the row that is neither relocated nor retired. The masks apply to allocation only, and lookups match all ways.
 
-In the classic policy a read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. In the relocating policy such a victim keeps its entry and goes to a slot, and the miss needs an entry of its own. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss with no allowed way returns ``RES_REPLAY``. In the classic policy a victim with private copies brings its entry along, so the LLC victim and the directory victim of one operation cannot be the same line.
+In the classic policy a read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. In the relocating policy such a victim keeps its entry and goes to a slot, and the miss needs an entry of its own. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss with no allowed way returns ``RES_REPLAY``. In the classic policy a victim with private copies brings its entry along, so the LLC victim and the directory victim of one operation cannot be the same line. In the non-inclusive policy such a victim keeps its entry, which is marked LLC-absent (see below), and the miss needs an entry of its own as in the relocating policy.
 
 The relocation chapter describes the move operations, pointer hits and returns. A relocating miss whose held victim has no entry in a marked set, which happens only after an uncorrectable directory error, returns ``RES_REPLAY``, because the victim's holders are unknown.
+
+LLC-absent entries
+~~~~~~~~~~~~~~~~~~
+
+An entry with ``llc_absent`` set has holders but no tag in its home set, and its ``ptr_valid`` is clear. In the non-inclusive policy a ``TP_READ`` miss whose victim has holders and an entry in the row drops the victim without a snoop: the new line takes the way, the victim's entry gets ``llc_absent`` and loses its pointer, and a dirty victim is read into a writeback entry with ``auto_release`` as a victim without holders is. The result has no victim fields. A held victim whose entry is lost in a marked set is back-invalidated as in the classic policy, because no entry can record its holders. The same victim rules apply to the way that a ``TP_WRITEBACK`` takes for an absent line. The rules below act on absent entries in every policy, although only the non-inclusive policy creates them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - rows written
+     - result
+   * - ``TP_READ``, Upgrade from a listed sharer
+     - entry exclusive to the requester, still absent
+     - dataless grant E, SnpInvalidate to the other sharers, no way
+   * - ``TP_READ``, any other read
+     - a way is taken as for a miss and gets the line's tag, private, and dirty when an exclusive holder is snooped. The entry takes the state and sharers of a hit and ``llc_absent`` is cleared
+     - ``absent``, ``way``, ``dir_way`` and the grant and snoops of a hit. ``fill`` is set when there are no snoop targets, and ``dir_created``, ``llc_hit`` and ``data_read`` are clear
+   * - ``TP_WRITEBACK`` from the owner
+     - the entry is freed, a way is taken as for a miss and gets the line's tag, dirty and not private
+     - ``way`` for the data write
+   * - ``TP_EVICT``, stale ``TP_WRITEBACK``
+     - as for any entry, the last holder frees it
+     - as for any entry
+   * - ``TP_READ`` whose directory victim is absent
+     - none, and a writeback entry is allocated without a read (``auto_release`` clear)
+     - ``RES_DIR_VICTIM`` with ``dvic_absent`` and the entry in ``vic_wb``
+   * - ``TP_DIR_RELEASE`` of an absent entry
+     - the entry is freed
+     - no way
+   * - ``TP_UNDO`` of an absent read
+     - the way invalidated and the requester removed. The entry is freed when no holder is left, else it is marked absent again
+     - done
+   * - ``TP_MAINT``, first pass
+     - none, and a writeback entry is allocated without a read unless the command is invalidate (``auto_release`` clear)
+     - ``absent``, the snoop, and the entry in ``vic_wb``
+   * - ``TP_MAINT``, final pass
+     - clean: entry shared, still absent. Otherwise the entry is freed
+     - no ``mem_write``, the tracker waits for the write itself
+
+A read or WriteBack for an absent line that finds no way returns ``RES_REPLAY``, and so does a WriteBack whose only way is held by a line whose entry is lost. The way of a WriteBack is chosen without the partition mask, because the line has no holders afterwards. A set holding a quarantined tag does not stop such a read, because the entry shows that the line is not in the LLC. An absent read counts as a miss.
 
 Line compare
 ~~~~~~~~~~~~
@@ -221,6 +262,12 @@ Data reads and writeback allocations leave the check stage in u+5, after the lin
    * - miss, victim clean without holders, or invalid way
      - none
      - none
+   * - miss or absent WriteBack in the non-inclusive policy, victim with holders, dirty
+     - ``DEST_WB``, allocated entry
+     - ``auto_release`` set
+   * - directory victim whose entry is absent
+     - none
+     - ``auto_release`` clear, index in ``res_o.vic_wb``
 
 A relocating miss reads its held victim for the slot (``DEST_RELOC``, slot index), and a take reads the relocated way the same way. A placement reads a dirty occupant into an entry with ``auto_release`` set. A home or drop placement of a dirty line that finds no way allocates an entry without a read, with ``auto_release`` clear and its index in ``vic_wb``. The data response carries one beat per cycle, so the issue rule keeps any two operations that may read at least two cycles apart.
 
@@ -288,7 +335,7 @@ A quarantined directory entry marks its directory set. The row itself counts as 
 * ``TP_EVICT`` returns ``stale`` and leaves the private bit set.
 * An inclusion victim whose entry is lost is sent to all cores (``vic_targets`` all ones).
 
-A line that misses in the LLC has no holders, because a private copy always has an LLC copy, so a miss in a marked set snoops nobody.
+In the relocating and classic policies a line that misses in the LLC has no holders, because a private copy always has an LLC copy, so a miss in a marked set snoops nobody. In the non-inclusive policy the line may have lost an absent entry. A ``TP_READ`` in a marked set that finds neither entry nor tag, and no quarantined tag, therefore sends SnpInvalidate to every other core, takes a way and a new entry and returns ``absent`` without ``fill``, so the fill waits for clean answers. A ``TP_WRITEBACK`` in that case is accepted as from the owner and placed in the LLC as for an absent line.
 
 Readings of the interface
 -------------------------
@@ -298,7 +345,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 * ``RES_DIR_VICTIM`` returns the victim entry in ``dir_way`` with ``dir_valid`` set as well as in ``dvic_way``, and ``way_valid`` clear.
 * The result of ``TP_DIR_RELEASE`` has ``way_valid`` set only when ``op.dirty`` is set and the line is in the LLC.
 * A ``TP_WRITEBACK`` from a core that is not the owner but is still listed as a sharer removes it. Such a core lost its data to a SnpDowngrade while its WriteBack was in flight and holds nothing.
-* ``dir_created`` is set for all read misses, including one that reuses the entry of its inclusion victim, and for a hit that allocates an entry.
+* ``dir_created`` is set for all read misses, including one that reuses the entry of its inclusion victim, and for a hit that allocates an entry. It is clear for a read of an absent line, which keeps its entry.
 * ``data_read`` is clear for a dataless Upgrade grant. ``snp_op`` is valid only when ``snp_targets`` is not zero.
 * A record must be visible in ``loc_i`` in the cycle after the tracker sees the result that it is loaded from.
 
@@ -320,7 +367,7 @@ Events
    * - ``hit``
      - ``TP_READ`` with ``RES_DONE`` and ``llc_hit``
    * - ``miss``
-     - ``TP_READ`` with ``RES_DONE`` that missed, including a poisoned miss
+     - ``TP_READ`` with ``RES_DONE`` that missed, including a poisoned miss and any read of an LLC-absent line
    * - ``incl_victim``
      - ``TP_READ`` with ``RES_DONE`` and ``vic_valid``
    * - ``dir_victim``
@@ -331,8 +378,7 @@ Events
 Not built
 ---------
 
-* The non-inclusive policy. An assertion requires ``cfg_i.incl`` to be relocating or classic after initialization.
-* LLC-absent fields of directory entries are carried through but never set, and a lost directory entry's pointer cannot be recovered.
+* A lost directory entry's pointer cannot be recovered.
 * Marked sets are cleared only by reset, since whole-cache maintenance does not exist yet.
 * The marked-set rebuild uses invalidation rather than SnpDowngrade answers, as described above.
 

@@ -146,6 +146,23 @@ Directory victim
    5. With ``ret_valid`` the victim was relocated, and its return follows the writes (see below).
    6. The record and the secondary line are dropped and ``TP_READ`` is issued again.
 
+Read of an LLC-absent line
+   1. ``TP_READ`` returns ``absent`` with the way that now holds the line's tag, the grant and the snoop of a hit.
+   2. With ``fill`` set (no snoop targets) the sequence is that of a read miss.
+   3. Otherwise the snoop goes out first. A dirty answer's beats land in the line buffer, the response is offered once both are present and the snoop is done, and both are written at the way.
+   4. After a clean answer from every target, the AR is requested through the arbiter and the fill continues as for a read miss.
+
+Directory victim of an LLC-absent entry
+   1. ``TP_READ`` returns ``RES_DIR_VICTIM`` with ``dvic_absent`` and a writeback entry in ``vic_wb``.
+   2. SnpInvalidate goes to ``dvic_targets``, and dirty beats go to entry ``vic_wb`` on ``wbdata_o``, not into the line buffer.
+   3. Once every holder has answered, ``wb_release_o`` releases the entry, with ``drop`` set when no answer was dirty, and ``TP_DIR_RELEASE`` is issued with ``dirty`` clear.
+   4. The secondary line is kept through the release and dropped with the record once ``TP_DIR_RELEASE`` has completed and the release has been granted. ``TP_READ`` is then issued again.
+
+Maintenance of an LLC-absent line
+   1. The first ``TP_MAINT`` returns ``absent`` with the snoop and, except for invalidate, a writeback entry in ``vic_wb``.
+   2. The snoop data goes to that entry on ``wbdata_o``. Once every holder has answered, the entry is released with ``drop`` set when no answer was dirty, and a dirty answer makes the tracker wait for its write response.
+   3. The final ``TP_MAINT`` follows as for any line.
+
 Evict
    1. ``TP_EVICT`` returns ``RES_DONE``, stale or not.
    2. ``RSP_EVICT_ACK`` is offered at once. With ``ret_valid`` the return follows.
@@ -157,13 +174,13 @@ Return of a relocated line
 
 WriteBack
    1. ``TP_WRITEBACK`` is issued without waiting for the data. The beats are collected whenever they come.
-   2. When the requester was the owner (not ``stale``, ``way_valid``), both beats are written at (``data_set``, ``way``) once present. A stale WriteBack's beats are dropped.
+   2. When the requester was the owner (not ``stale``, ``way_valid``), both beats are written at (``data_set``, ``way``) once present. For an LLC-absent line that way was taken by the WriteBack itself, and the sequence is the same. A stale WriteBack's beats are dropped.
    3. ``RSP_WB_ACK`` is offered after the result. The tracker keeps the line until both beats have arrived and, for the owner, are written.
 
 AXI read error
    1. A fill beat carries ``err``. Nothing is written into the array.
    2. When both beats are in, the response is offered with ``err`` set, every word poisoned, zero data and ``GRANT_S``, which grants nothing.
-   3. ``TP_UNDO`` is issued with the way, ``dir_way`` and ``dir_created`` of the miss.
+   3. ``TP_UNDO`` is issued with the way, ``dir_way`` and ``dir_created`` of the miss. A read of an absent line has ``dir_created`` clear, so the undo keeps the entry for its other holders and marks it absent again.
 
 Poisoned miss
    1. ``TP_READ`` returns ``poison_err``.
@@ -306,5 +323,4 @@ The test prints the unloaded hit latency and ``N passed, M failed``. It needs th
 Not built
 ---------
 
-* The non-inclusive policy. The tracker has no sequence for LLC-absent reads and WriteBacks, or for a directory victim without an LLC copy. An assertion requires the relocating or the classic policy.
 * Locks of the maintenance walker.

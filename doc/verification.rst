@@ -301,6 +301,27 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``reloc_target_in_flight``
      - 1
      - every set of slice 5 other than the home set is full of dirty lines that no core holds. In 12 rounds a miss moves a line of the home set while every other set gets a store miss, so the target set of the move has a fill and a dirty victim in flight
+   * - ``noninc_drop``
+     - 1
+     - in the non-inclusive policy, two lines of a two-way partition held alike (two sharers, a clean owner, a dirty owner, each with the LLC copy clean and dirty) fill their home set's ways and a third miss drops one of them. No holder is snooped, no inclusion victim is counted, and the dropped line keeps its holders and an LLC-absent entry without a pointer
+   * - ``noninc_read_absent``
+     - 1
+     - a dropped line read by another core: ReadShared and ReadUnique with a dirty and a clean owner, ReadShared and ReadUnique with sharers only (no sharer snooped by the ReadShared), and an Upgrade from a sharer, which must carry no data and leave the line absent. Every other read places the line in the LLC again
+   * - ``noninc_writeback``
+     - 1
+     - the owner of a dropped line writes it back (the line must be placed in the LLC, dirty and without holders, and its entry freed) or evicts it clean (the entry freed, nothing placed). A clean by address then puts the line's latest value in memory, read by backdoor
+   * - ``noninc_dir_victim``
+     - 1
+     - lines of the paired LLC set are read until the directory chooses a dropped line whose owner holds it dirty (or a sharer that stored through a dataless Upgrade). The line must end in neither the LLC nor the directory, with its latest value in memory
+   * - ``noninc_axi_read_error``
+     - 1
+     - a read of a dropped line fails with SLVERR: with two sharers the entry keeps them and stays absent, with a clean owner and ReadUnique the entry is freed, and with a clean owner and ReadShared the owner stays as sharer of an absent entry
+   * - ``noninc_maint``
+     - 1
+     - clean, clean-and-invalidate and invalidate by address of dropped lines with a dirty owner or with sharers. Clean keeps the entry absent and downgrades the owner, the others free the entry and invalidate every holder, and memory holds the latest value after clean and clean-and-invalidate
+   * - ``uc1_noninclusive``
+     - 1
+     - use case 1 as ``uc1_relocating`` in the non-inclusive policy: LLC-absent entries exist before the final flush, every slice's inclusion-victim counter is zero, no relocation, and every unexplained back-invalidation is a counted directory victim. The checker applies the rules of the non-inclusive policy in the chapter on the interface
 
 Measured targets
 ----------------

@@ -507,7 +507,10 @@ module sol_csr
   // cycle in which quiesce rises.
   assign commit_start = write_commit && apb_pwdata_i[COMMIT_START] && !commit_busy_q;
   assign commit_load = commit_armed_q && (&slice_idle_i);
-  assign commit_allowed = shadow_incl_q inside {POLICY_RELOCATING, POLICY_CLASSIC} &&
+  // Leaving the non-inclusive policy needs the walk over LLC-absent entries, which is not
+  // built, so only a reset leaves it.
+  assign commit_allowed = shadow_incl_q inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
+      !(active_incl_q == POLICY_NON_INCLUSIVE && shadow_incl_q != POLICY_NON_INCLUSIVE) &&
       shadow_slices_q == active_slices_q;
 
   always_comb begin
@@ -817,7 +820,8 @@ module sol_csr
   `SOL_ASSERT(quiesce_ends_at_load, $fell(quiesce_o) |-> $past(commit_load), clk_i, rst_ni)
   `SOL_ASSERT(armed_only_when_busy, commit_armed_q |-> commit_busy_q, clk_i, rst_ni)
   `SOL_ASSERT(active_policy_built,
-              cfg_o.incl inside {POLICY_RELOCATING, POLICY_CLASSIC} && cfg_o.slices == SLICES_8,
+              cfg_o.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
+              cfg_o.slices == SLICES_8,
               clk_i, rst_ni)
 
   // error log and interrupt

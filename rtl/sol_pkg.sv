@@ -400,6 +400,8 @@ package sol_pkg;
     logic       ret_valid;
     logic       ret_dirty;
     logic       mem_write;
+    logic       absent;
+    logic       dvic_absent;
   } tp_res_t;
 
   typedef struct packed {

@@ -91,6 +91,7 @@ module sol_tagpipe
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (init_done_o && !quiesce_i),
+      .incl_i        (cfg_i.incl),
       .move_valid_i  (move_valid_i),
       .move_i        (move_i),
       .move_grant_o  (move_grant_o),
@@ -289,9 +290,11 @@ module sol_tagpipe
     end
   end
 
-  // a placement past its search limit may take any way of the set
+  // A placement past its search limit may take any way of the set. So may a WriteBack of an
+  // LLC-absent line, which has no holders afterwards and must not wait on a retired mask.
   always_comb begin
-    if (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place == PLACE_ANY) begin
+    if (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place == PLACE_ANY ||
+        cmp_op_q.op == TP_WRITEBACK) begin
       alloc_mask = ~cfg_i.retired;
     end else begin
       alloc_mask = cfg_i.part_mask[cmp_op_q.part] & ~cfg_i.retired;
@@ -306,7 +309,7 @@ module sol_tagpipe
       .line_i      (row_line(cmp_op_q)),
       .lock_i      (record_llc_lock | claim_llc_lock),
       .alloc_mask_i(alloc_mask),
-      .nonheld_first_i(cmp_op_q.op == TP_READ && cfg_i.incl == POLICY_RELOCATING),
+      .nonheld_first_i(cmp_op_q.op inside {TP_READ, TP_WRITEBACK} && cfg_i.incl != POLICY_CLASSIC),
       .nonheld_only_i(cmp_op_q.op == TP_MOVE_PLACE),
       .guard_i     (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place inside {PLACE_MASK, PLACE_ANY}),
       .part_mask_i (cfg_i.part_mask),
@@ -564,8 +567,9 @@ module sol_tagpipe
   assign unused_cfg = ^{cfg_i.slices, cfg_i.reloc_limit, cfg_i.snoop_timeout};
 
   // checks
-  `SOL_ASSERT(policy_built,
-              init_done_o |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC}, clk_i, rst_ni)
+  `SOL_ASSERT(policy_known,
+              init_done_o |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE},
+              clk_i, rst_ni)
   `SOL_ASSERT(take_into_free_slot, take_valid_o |-> slot_free_i[take_o.slot], clk_i, rst_ni)
   `SOL_ASSERT(one_claim_per_slot, $onehot0(slot_claim_chk_q) && (slot_claim_chk_q & slot_claim_res_q) == '0,
               clk_i, rst_ni)

@@ -48,6 +48,14 @@ module sol_tagpipe_decide
   logic                         exclusive;
   core_vec_t                    maint_snoops;
   logic                         maint_dirty;
+  logic                         absent;
+  logic                         absent_read;
+  logic                         absent_lost;
+  logic                         writeback_lost;
+  logic                         unknown_holders;
+  logic                         alloc_valid;
+  way_t                         alloc_way;
+  logic                         alloc_from_victim;
 
   assign set          = line_set(row_line(op_i));
   assign dir_set      = line_dir_set(row_line(op_i));
@@ -58,9 +66,10 @@ module sol_tagpipe_decide
   // Holders of the line. In a marked set an LLC line that is still private but has no
   // entry lost it to an uncorrectable error, so every core may hold it.
   assign lost         = dir_i.marked && !dir_i.hit && tag_i.hit && hit_entry.priv;
-  assign holders      = dir_i.hit ? dir_entry.sharers : lost ? '1 : '0;
+  assign unknown_holders = lost || absent_lost;
+  assign holders      = dir_i.hit ? dir_entry.sharers : unknown_holders ? '1 : '0;
   assign others       = holders & ~requester;
-  assign owned        = others != '0 && (lost || (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE));
+  assign owned        = others != '0 && (unknown_holders || (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE));
 
   // maintenance snoops every holder, or for clean only an exclusive one
   assign exclusive    = lost || (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE);
@@ -80,6 +89,20 @@ module sol_tagpipe_decide
   assign found_dirty  = tag_i.hit ? hit_entry.dirty : dir_entry.reloc_dirty;
   assign found_way    = tag_i.hit ? tag_i.hit_way : dir_entry.ptr_way;
   assign found_set    = tag_i.hit ? set : dir_entry.ptr_set;
+
+  // An LLC-absent line has an entry with holders but no tag. A read or WriteBack places it in
+  // the LLC again through the same way choice as a miss.
+  assign absent       = !row_from_set(op_i) && dir_i.hit && dir_entry.llc_absent && !found;
+  assign absent_read  = op_i.op == TP_READ && absent;
+
+  // In the non-inclusive policy a line of a marked set with neither tag nor entry may have
+  // lost an absent entry, so a read snoops every other core and a WriteBack is kept.
+  assign absent_lost    = op_i.op == TP_READ && incl_i == POLICY_NON_INCLUSIVE && dir_i.marked &&
+                          !dir_i.hit && !found && !tag_i.quarantine_any;
+  assign writeback_lost = incl_i == POLICY_NON_INCLUSIVE && dir_i.marked && !dir_i.hit && !found;
+  assign alloc_valid  = tag_i.invalid_valid || tag_i.victim_valid;
+  assign alloc_way    = tag_i.invalid_valid ? tag_i.invalid_way : tag_i.victim_way;
+  assign alloc_from_victim = !tag_i.invalid_valid;
 
   // Free relocation slot, the lowest first. The last slot is kept for returns, which always
   // finish, so a tracker waiting for a return never waits on a relocation.
@@ -120,6 +143,10 @@ module sol_tagpipe_decide
     logic       entry_placed;
     logic       from_victim;
     logic       llc_dirty;
+    logic       allocating;
+    logic       way_taken;
+    logic       drop_valid;
+    dir_way_t   drop_way;
 
     d                = '0;
     d.res.src        = op_i.src;
@@ -145,22 +172,28 @@ module sol_tagpipe_decide
     slot_needed      = 1'b0;
     from_victim      = 1'b0;
     llc_dirty        = 1'b0;
+    allocating       = 1'b0;
+    way_taken        = 1'b1;
+    drop_valid       = 1'b0;
+    drop_way         = '0;
 
     unique case (op_i.op)
 
-      // read hit
+      // read hit, or a read that finds its line LLC-absent
       TP_READ: begin
-        if (found) begin
-          way             = found_way;
-          tag_new         = hit_entry;
+        if (found || absent_read || absent_lost) begin
           dir_new.valid   = 1'b1;
           dir_new.tag     = line_dir_tag(op_i.line);
           dir_new.state   = DIR_EXCLUSIVE;
           dir_new.sharers = requester;
-          llc_dirty       = found_dirty;
-          d.res.data_set  = found_set;
+          if (found) begin
+            way            = found_way;
+            tag_new        = hit_entry;
+            llc_dirty      = found_dirty;
+            d.res.data_set = found_set;
+          end
 
-          if (op_i.req == REQ_READ_SHARED && !lost) begin
+          if (op_i.req == REQ_READ_SHARED && !unknown_holders) begin
             if (others == '0) begin
               d.res.grant = GRANT_E;
             end else if (owned) begin
@@ -178,7 +211,7 @@ module sol_tagpipe_decide
           end else begin
             d.res.snp_targets = others;
             d.res.dataless = op_i.req == REQ_UPGRADE && dir_i.hit && dir_entry.sharers[op_i.core];
-            llc_dirty = found_dirty || owned;
+            llc_dirty = (found && found_dirty) || owned;
           end
 
           if (dir_i.hit) begin
@@ -192,29 +225,42 @@ module sol_tagpipe_decide
             entry_needed = 1'b1;
           end
 
+          // a dataless upgrade leaves an absent line absent, any other read takes a way for it
+          if (absent_read || absent_lost) begin
+            dir_new.llc_absent = d.res.dataless;
+            allocating         = !d.res.dataless;
+            way_taken          = !d.res.dataless;
+          end
+
           // read miss in a set holding a quarantined tag, which may be the lost line
         end else if (tag_i.quarantine_any) begin
           d.res.poison_err = 1'b1;
           d.count_miss     = 1'b1;
 
           // read miss
-        end else if (tag_i.invalid_valid || tag_i.victim_valid) begin
-          way             = tag_i.invalid_valid ? tag_i.invalid_way : tag_i.victim_way;
-          from_victim     = !tag_i.invalid_valid;
-          tag_new.valid   = 1'b1;
-          tag_new.priv    = 1'b1;
-          tag_new.part    = op_i.part;
-          tag_new.tag     = line_llc_tag(op_i.line);
-          tag_new.home    = set;
+        end else begin
+          allocating      = 1'b1;
           dir_new.valid   = 1'b1;
           dir_new.tag     = line_dir_tag(op_i.line);
           dir_new.state   = DIR_EXCLUSIVE;
           dir_new.sharers = requester;
+        end
+
+        // way and victim of a miss or of an absent line
+        if (allocating && alloc_valid) begin
+          way           = alloc_way;
+          from_victim   = alloc_from_victim;
+          tag_new       = '0;
+          tag_new.valid = 1'b1;
+          tag_new.priv  = 1'b1;
+          tag_new.part  = op_i.part;
+          tag_new.tag   = line_llc_tag(op_i.line);
+          tag_new.home  = set;
 
           if (from_victim) begin
             d.cam_llc     = 1'b1;
             d.victim_line = victim_line;
-            if (victim_priv && incl_i == POLICY_RELOCATING) begin
+            if (victim_priv && incl_i == POLICY_RELOCATING && !absent_read) begin
               // Held victim handed to a slot with its beats, its entry stays and is claimed.
               // One without an entry lost it to a quarantine, so it is not taken at all.
               if (|victim_dir_hit) begin
@@ -235,6 +281,14 @@ module sol_tagpipe_decide
               end else begin
                 d.res.status = RES_REPLAY;
               end
+            end else if (victim_priv && |victim_dir_hit &&
+                         (incl_i == POLICY_NON_INCLUSIVE || absent_read)) begin
+              // held victim dropped without a snoop, its entry kept as LLC-absent
+              drop_valid       = 1'b1;
+              drop_way         = victim_dir_way;
+              d.victim_read    = victim_dirty;
+              d.victim_release = victim_dirty;
+              entry_needed     = !absent_read;
             end else if (victim_priv) begin
               // inclusion victim, its entry passes to the new line
               d.res.vic_valid     = 1'b1;
@@ -247,20 +301,20 @@ module sol_tagpipe_decide
                 entry_placed = 1'b1;
               end else begin
                 d.res.vic_targets = dir_i.marked ? '1 : '0;
-                entry_needed = 1'b1;
+                entry_needed = !absent_read;
               end
             end else begin
               d.victim_read    = victim_dirty;
               d.victim_release = victim_dirty;
-              entry_needed     = 1'b1;
+              entry_needed     = !absent_read;
             end
           end else begin
-            entry_needed = 1'b1;
+            entry_needed = !absent_read;
           end
 
           // No way can be taken. A set whose only candidates are relocated lines is where a
           // relocated victim would become the secondary line of the tracker.
-        end else begin
+        end else if (allocating) begin
           d.res.status = RES_REPLAY;
         end
 
@@ -297,26 +351,41 @@ module sol_tagpipe_decide
             d.res.data_read = !d.res.dataless;
             d.ptr_read      = ptr_hit && !d.res.dataless;
             d.count_hit     = 1'b1;
+          end else if (absent_read || absent_lost) begin
+            // Without snoops memory is current and the fill goes at once. With them the
+            // tracker waits for the answers, because a dirty one carries the data.
+            tag_new.dirty   = llc_dirty;
+            d.res.absent    = way_taken;
+            d.res.fill      = way_taken && d.res.snp_targets == '0;
+            d.count_miss    = 1'b1;
+            d.count_incl_victim = d.res.vic_valid;
           end else begin
             d.res.fill          = 1'b1;
             d.res.dir_created   = 1'b1;
             d.count_miss        = 1'b1;
             d.count_incl_victim = d.res.vic_valid;
           end
+          if (drop_valid) begin
+            d.dir_entries[drop_way].llc_absent  = 1'b1;
+            d.dir_entries[drop_way].ptr_valid   = 1'b0;
+            d.dir_entries[drop_way].ptr_set     = '0;
+            d.dir_entries[drop_way].ptr_way     = '0;
+            d.dir_entries[drop_way].reloc_dirty = 1'b0;
+          end
           // a pointer hit keeps the dirty bit in the entry and leaves the home tag row alone
           if (ptr_hit) begin
             dir_new.reloc_dirty = llc_dirty;
-          end else begin
+          end else if (way_taken) begin
             d.tag_entries[way] = tag_new;
           end
           d.dir_entries[entry_way] = dir_new;
-          d.res.way                = way;
-          d.res.way_valid          = 1'b1;
+          d.res.way                = way_taken ? way : '0;
+          d.res.way_valid          = way_taken;
           d.res.dir_way            = entry_way;
           d.res.dir_valid          = 1'b1;
 
           // replacement state
-          if (ptr_hit) begin
+          if (ptr_hit || !way_taken) begin
             d.repl = tag_i.repl;
           end else if (repl_i == REPL_SRRIP) begin
             d.repl = rrpv_set(from_victim ? tag_i.aged : tag_i.repl, way,
@@ -347,6 +416,14 @@ module sol_tagpipe_decide
           d.hold_dir_valid    = 1'b0;
           d.hold_dir_way      = '0;
           d.count_dir_victim  = d.res.status == RES_DIR_VICTIM;
+
+          // The dirty answers of an absent directory victim go to memory through an entry
+          // allocated here, because the line has no way to take them.
+          if (d.res.status == RES_DIR_VICTIM && dir_i.entries[dir_i.victim_way].llc_absent) begin
+            d.res.dvic_absent = 1'b1;
+            d.wb_only         = 1'b1;
+            d.victim_line     = d.res.dvic_line;
+          end
         end
       end
 
@@ -374,7 +451,7 @@ module sol_tagpipe_decide
       // writeback notice
       TP_WRITEBACK: begin
         if (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE && dir_entry.sharers == requester ||
-            lost) begin
+            lost || writeback_lost) begin
           if (dir_i.hit) begin
             d.dir_entries[dir_i.hit_way] = '0;
           end
@@ -386,6 +463,42 @@ module sol_tagpipe_decide
             d.tag_entries[tag_i.hit_way].priv  = 1'b0;
             d.res.way                          = tag_i.hit_way;
             d.res.way_valid                    = 1'b1;
+          end else if (absent || writeback_lost) begin
+            // An absent line is placed in the LLC again, dirty and without holders. A held
+            // victim is dropped to an absent entry, one whose entry is lost makes it replay.
+            if (alloc_valid && !(alloc_from_victim && victim_priv && !(|victim_dir_hit))) begin
+              way           = alloc_way;
+              from_victim   = alloc_from_victim;
+              tag_new.valid = 1'b1;
+              tag_new.dirty = 1'b1;
+              tag_new.part  = op_i.part;
+              tag_new.tag   = line_llc_tag(op_i.line);
+              tag_new.home  = set;
+              if (from_victim) begin
+                d.cam_llc        = 1'b1;
+                d.victim_line    = victim_line;
+                d.victim_read    = victim_dirty;
+                d.victim_release = victim_dirty;
+                if (victim_priv) begin
+                  d.dir_entries[victim_dir_way].llc_absent  = 1'b1;
+                  d.dir_entries[victim_dir_way].ptr_valid   = 1'b0;
+                  d.dir_entries[victim_dir_way].ptr_set     = '0;
+                  d.dir_entries[victim_dir_way].ptr_way     = '0;
+                  d.dir_entries[victim_dir_way].reloc_dirty = 1'b0;
+                end
+              end
+              d.tag_entries[way] = tag_new;
+              d.res.way          = way;
+              d.res.way_valid    = 1'b1;
+              if (repl_i == REPL_SRRIP) begin
+                d.repl = rrpv_set(from_victim ? tag_i.aged : tag_i.repl, way, RRPV_INSERT);
+              end else begin
+                d.repl[PLRU_W-1:0] = plru_touch(tag_i.repl[PLRU_W-1:0], way);
+              end
+            end else begin
+              d.dir_entries = dir_i.entries;
+              d.res.status  = RES_REPLAY;
+            end
           end else begin
             // the tag was quarantined, so the data has no place left
             d.res.stale = 1'b1;
@@ -439,6 +552,9 @@ module sol_tagpipe_decide
           dir_new.sharers = dir_entry.sharers & ~requester;
           if (op_i.dir_created || dir_new.sharers == '0) begin
             dir_new = '0;
+          end else begin
+            // a read of an absent line kept its entry, which loses the way again
+            dir_new.llc_absent = 1'b1;
           end
           d.dir_entries[dir_i.hit_way] = dir_new;
         end
@@ -542,6 +658,13 @@ module sol_tagpipe_decide
         end else if (!op_i.snooped && maint_snoops != '0) begin
           d.res.snp_targets = maint_snoops;
           d.res.snp_op      = op_i.maint == MAINT_CLEAN ? SNP_DOWNGRADE : SNP_INVALIDATE;
+
+          // an absent line has no way, so a dirty answer goes to memory through an entry
+          if (absent) begin
+            d.res.absent  = 1'b1;
+            d.wb_only     = op_i.maint != MAINT_INVALIDATE;
+            d.victim_line = op_i.line;
+          end
         end else begin
           if (op_i.maint == MAINT_CLEAN) begin
             if (dir_i.hit) begin
@@ -614,11 +737,11 @@ module sol_tagpipe_decide
 
   `SOL_ASSERT(
       victim_way_unlocked,
-      valid_i && decision_o.res.status == RES_DONE && op_i.op inside {TP_READ, TP_MOVE_PLACE} && !found && decision_o.res.way_valid |-> !tag_i.lock[decision_o.res.way],
+      valid_i && decision_o.res.status == RES_DONE && (op_i.op inside {TP_READ, TP_MOVE_PLACE} || op_i.op == TP_WRITEBACK && (absent || writeback_lost)) && !found && decision_o.res.way_valid |-> !tag_i.lock[decision_o.res.way],
       clk_i, rst_ni)
   `SOL_ASSERT(
       victim_way_usable,
-      valid_i && decision_o.res.status == RES_DONE && decision_o.res.fill |-> !tag_i.quarantine[decision_o.res.way],
+      valid_i && decision_o.res.status == RES_DONE && op_i.op == TP_READ && (decision_o.res.fill || decision_o.res.absent) |-> !tag_i.quarantine[decision_o.res.way],
       clk_i, rst_ni)
   `SOL_ASSERT(
       new_entry_from_class,
@@ -632,13 +755,22 @@ module sol_tagpipe_decide
               valid_i && op_i.op == TP_DIR_RELEASE && dir_i.hit |-> dir_i.hit_way == op_i.dir_way,
               clk_i, rst_ni)
   `SOL_ASSERT(miss_has_no_entry,
-              valid_i && op_i.op == TP_READ && !found && !tag_i.quarantine_any |-> !dir_i.hit,
+              valid_i && op_i.op == TP_READ && !found && !tag_i.quarantine_any |-> !dir_i.hit || dir_entry.llc_absent,
+              clk_i, rst_ni)
+  `SOL_ASSERT(absent_without_pointer,
+              valid_i && !row_from_set(op_i) && dir_i.hit && dir_entry.llc_absent |-> !dir_entry.ptr_valid,
+              clk_i, rst_ni)
+  `SOL_ASSERT(absent_line_has_no_tag,
+              valid_i && !row_from_set(op_i) && dir_i.hit && dir_entry.llc_absent |-> !tag_i.hit,
+              clk_i, rst_ni)
+  `SOL_ASSERT(absent_read_keeps_entry,
+              valid_i && op_i.op == TP_READ && decision_o.res.status == RES_DONE && decision_o.res.absent && dir_i.hit |-> !decision_o.res.dir_created && decision_o.res.dir_way == dir_i.hit_way && !decision_o.res.llc_hit,
               clk_i, rst_ni)
   `SOL_ASSERT(home_or_pointer, valid_i && !row_from_set(op_i) |-> !(tag_i.hit && ptr_hit), clk_i,
               rst_ni)
   `SOL_ASSERT(
       held_victim_only_when_no_other,
-      valid_i && op_i.op == TP_READ && incl_i == POLICY_RELOCATING && decision_o.res.status == RES_DONE && decision_o.res.fill && tag_i.entries[decision_o.res.way].valid && tag_i.entries[decision_o.res.way].priv |-> !tag_i.invalid_valid && !tag_i.nonheld_valid,
+      valid_i && op_i.op == TP_READ && incl_i != POLICY_CLASSIC && decision_o.res.status == RES_DONE && (decision_o.res.fill || decision_o.res.absent) && tag_i.entries[decision_o.res.way].valid && tag_i.entries[decision_o.res.way].priv |-> !tag_i.invalid_valid && !tag_i.nonheld_valid,
       clk_i, rst_ni)
   `SOL_ASSERT(placement_takes_no_held_way,
               valid_i && op_i.op == TP_MOVE_PLACE && decision_o.res.way_valid |->

@@ -8,6 +8,7 @@ module sol_tagpipe_issue
     input logic rst_ni,
 
     input logic                     enable_i,
+    input incl_policy_e             incl_i,
     input logic   [RELOC_SLOTS-1:0] move_valid_i,
     input tp_op_t [RELOC_SLOTS-1:0] move_i,
     input logic   [   TRACKERS-1:0] op_valid_i,
@@ -110,7 +111,7 @@ module sol_tagpipe_issue
 
   // eligibility, the same rules for tracker and move operations
   function automatic logic may_issue(tp_op_t candidate, issued_t [HISTORY:1] issued,
-                                     logic [BANKS-1:0] wr_wait, logic room);
+                                     logic [BANKS-1:0] wr_wait, logic room, incl_policy_e incl);
     dir_set_t dir_set;
     bank_t    bank;
     logic     row_free;
@@ -122,17 +123,18 @@ module sol_tagpipe_issue
                !(issued[2].valid && issued[2].dir_set == dir_set);
     bank_free = !(issued[HISTORY].valid && issued[HISTORY].dir_set[BANK_W-1:0] == bank);
     data_free = !(issued[1].valid && issued[1].read) && !wr_wait[bank] &&
-                (!reserves(candidate) || room);
-    return row_free && bank_free && (!reads_data(candidate) || data_free);
+                (!reserves(candidate, incl) || room);
+    return row_free && bank_free && (!reads_data(candidate, incl) || data_free);
   endfunction
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      eligible[t] = enable_i && op_valid_i[t] && may_issue(op_i[t], issued_q, data_wr_wait_i, wb_room);
+      eligible[t] = enable_i && op_valid_i[t] &&
+                    may_issue(op_i[t], issued_q, data_wr_wait_i, wb_room, incl_i);
     end
     for (int s = 0; s < RELOC_SLOTS; s++) begin
       move_eligible[s] = enable_i && move_valid_i[s] &&
-                         may_issue(move_i[s], issued_q, data_wr_wait_i, wb_room);
+                         may_issue(move_i[s], issued_q, data_wr_wait_i, wb_room, incl_i);
     end
   end
 
@@ -175,8 +177,8 @@ module sol_tagpipe_issue
     end else begin
       issued_q[1].valid   <= grant_valid_o;
       issued_q[1].dir_set <= line_dir_set(row_line(grant_op_o));
-      issued_q[1].read    <= reads_data(grant_op_o);
-      issued_q[1].reserve <= reserves(grant_op_o);
+      issued_q[1].read    <= reads_data(grant_op_o, incl_i);
+      issued_q[1].reserve <= reserves(grant_op_o, incl_i);
       for (int k = 2; k <= HISTORY; k++) begin
         issued_q[k] <= issued_q[k-1];
       end
@@ -198,14 +200,14 @@ module sol_tagpipe_issue
       grant_valid_o && issued_q[HISTORY].valid |-> issued_q[HISTORY].dir_set[BANK_W-1:0] != row_line(grant_op_o) [BANK_W-1:0],
       clk_i, rst_ni)
   `SOL_ASSERT(data_read_spacing,
-              grant_valid_o && reads_data(grant_op_o) |-> !(issued_q[1].valid && issued_q[1].read),
+              grant_valid_o && reads_data(grant_op_o, incl_i) |-> !(issued_q[1].valid && issued_q[1].read),
               clk_i, rst_ni)
   `SOL_ASSERT(writeback_reserved,
-              grant_valid_o && reserves(grant_op_o) |-> wb_free_i > (WB_W + 1)'(reserved),
+              grant_valid_o && reserves(grant_op_o, incl_i) |-> wb_free_i > (WB_W + 1)'(reserved),
               clk_i, rst_ni)
   `SOL_ASSERT(
       no_read_to_waiting_bank,
-      grant_valid_o && reads_data(grant_op_o) |-> !data_wr_wait_i[row_line(grant_op_o) [BANK_W-1:0]],
+      grant_valid_o && reads_data(grant_op_o, incl_i) |-> !data_wr_wait_i[row_line(grant_op_o) [BANK_W-1:0]],
       clk_i, rst_ni)
   `SOL_ASSERT(no_grant_when_disabled, !enable_i |-> grant_o == '0 && move_grant_o == '0, clk_i,
               rst_ni)

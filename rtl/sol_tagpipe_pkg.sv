@@ -118,12 +118,16 @@ package sol_tagpipe_pkg;
   endfunction
 
   // operations that may read the data array, and those that may need a writeback entry
-  function automatic logic reads_data(tp_op_t op);
-    return op.op inside {TP_READ, TP_MAINT, TP_MOVE_PLACE, TP_MOVE_TAKE};
+  // A WriteBack of an LLC-absent line takes a way and may evict a dirty victim. Such lines
+  // exist only in the non-inclusive policy, which only a reset leaves.
+  function automatic logic reads_data(tp_op_t op, incl_policy_e incl);
+    return op.op inside {TP_READ, TP_MAINT, TP_MOVE_PLACE, TP_MOVE_TAKE} ||
+        (op.op == TP_WRITEBACK && incl == POLICY_NON_INCLUSIVE);
   endfunction
 
-  function automatic logic reserves(tp_op_t op);
-    return op.op inside {TP_READ, TP_MAINT, TP_MOVE_PLACE};
+  function automatic logic reserves(tp_op_t op, incl_policy_e incl);
+    return op.op inside {TP_READ, TP_MAINT, TP_MOVE_PLACE} ||
+        (op.op == TP_WRITEBACK && incl == POLICY_NON_INCLUSIVE);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -658,7 +658,8 @@ module sol_tracker
   `SOL_ASSERT_INIT(early_offer_after_result, DATA_READ_CYCLES >= 3)
 
   `SOL_ASSERT(policy_built,
-              init_done_i |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC}, clk_i, rst_ni)
+              init_done_i |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE},
+              clk_i, rst_ni)
   `SOL_ASSERT(no_credit_before_init, !init_seen_q |-> !credit_o, clk_i, rst_ni)
   `SOL_ASSERT(alloc_finds_tracker, alloc_valid_q |-> !busy[alloc_index], clk_i, rst_ni)
   `SOL_ASSERT(one_maint_request, maint_take |-> maint_free == '0 && !alloc_maint_q, clk_i, rst_ni)

@@ -146,7 +146,7 @@ module sol_tracker_entry
       !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait;
 
   assign dvic_finish = entry_q.state == ENTRY_DIR_VICTIM && entry_q.wr_sec && entry_q.wr_pend == '0 &&
-      !entry_q.ret_pend && !take_open;
+      !entry_q.ret_pend && !take_open && !entry_q.rel_req;
 
   // nothing the tracker started is still outstanding
   assign work_done = !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait &&
@@ -226,12 +226,18 @@ module sol_tracker_entry
       entry_d.loc.dir_way   = res_i.dvic_way;
       entry_d.dvic_way      = res_i.dvic_way;
       entry_d.dvic_dirty    = 1'b0;
+      entry_d.dvic_absent   = res_i.dvic_absent;
+      entry_d.vic_wb        = res_i.vic_wb;
       if (|res_i.dvic_targets) begin
         entry_d.dvic_pend   = 1'b1;
         entry_d.vic_targets = res_i.dvic_targets;
       end else begin
         entry_d.op_req  = 1'b1;
         entry_d.op_kind = TP_DIR_RELEASE;
+        if (res_i.dvic_absent) begin
+          entry_d.rel_req  = 1'b1;
+          entry_d.rel_drop = 1'b1;
+        end
       end
     end
 
@@ -278,6 +284,8 @@ module sol_tracker_entry
             entry_d.prim_targets = res_i.snp_targets;
             entry_d.snp_op       = res_i.snp_op;
             entry_d.maint_again  = 1'b1;
+            entry_d.maint_absent = res_i.absent;
+            entry_d.vic_wb       = res_i.vic_wb;
           end
           if (res_i.mem_write) begin
             entry_d.mem_wait = 1'b1;
@@ -303,6 +311,10 @@ module sol_tracker_entry
               entry_d.ar_req    = !ar_sent_i;
               entry_d.fill_wait = 1'b1;
               entry_d.wr_need   = 1'b1;
+            end
+            if (res_i.absent && !res_i.fill) begin
+              entry_d.fill_after_snoop = 1'b1;
+              entry_d.wr_need          = 1'b1;
             end
             if (res_i.vic_valid) begin
               entry_d.sec_valid     = 1'b1;
@@ -370,6 +382,7 @@ module sol_tracker_entry
       loc_drop_o         = 1'b1;
       entry_d.wr_sec     = 1'b0;
       entry_d.dvic_dirty = 1'b0;
+      entry_d.dvic_absent = 1'b0;
       entry_d.op_req     = 1'b1;
       entry_d.op_kind    = TP_READ;
     end
@@ -388,9 +401,13 @@ module sol_tracker_entry
       entry_d.snp_busy = 1'b0;
       unique case (entry_q.snp_job)
         SNP_JOB_DIR_VICTIM: begin
-          entry_d.dvic_dirty = snp_dirty_i;
+          entry_d.dvic_dirty = snp_dirty_i && !entry_q.dvic_absent;
           entry_d.op_req     = 1'b1;
           entry_d.op_kind    = TP_DIR_RELEASE;
+          if (entry_q.dvic_absent) begin
+            entry_d.rel_req  = 1'b1;
+            entry_d.rel_drop = !snp_dirty_i;
+          end
         end
         SNP_JOB_PRIMARY: begin
           if (entry_q.maint) begin
@@ -399,8 +416,24 @@ module sol_tracker_entry
             if (snp_dirty_i && entry_q.maint_op != MAINT_INVALIDATE && entry_q.way_valid) begin
               entry_d.wr_need = 1'b1;
             end
+
+            // the dirty answer for an absent line is already in its writeback entry
+            if (entry_q.maint_absent && entry_q.maint_op != MAINT_INVALIDATE) begin
+              entry_d.rel_req  = 1'b1;
+              entry_d.rel_drop = !snp_dirty_i;
+              entry_d.mem_wait = snp_dirty_i;
+            end
           end else if (snp_dirty_i && !fill_failed) begin
             entry_d.wr_need = 1'b1;
+          end
+
+          // an absent line fills from memory only after clean answers
+          if (entry_q.fill_after_snoop) begin
+            entry_d.fill_after_snoop = 1'b0;
+            if (!snp_dirty_i) begin
+              entry_d.ar_req    = 1'b1;
+              entry_d.fill_wait = 1'b1;
+            end
           end
         end
         default: begin
@@ -410,11 +443,14 @@ module sol_tracker_entry
       endcase
     end
 
-    // victim writeback entry released, the secondary line goes with it
+    // An inclusion victim's secondary line goes with its writeback entry. A directory victim
+    // keeps its line until its entry is released as well.
     if (rel_grant_i) begin
       entry_d.rel_req = 1'b0;
-      entry_d.sec_valid = 1'b0;
-      sec_drop_o = 1'b1;
+      if (entry_q.state != ENTRY_DIR_VICTIM) begin
+        entry_d.sec_valid = 1'b0;
+        sec_drop_o = entry_q.sec_valid;
+      end
     end
 
     // fill
@@ -558,7 +594,10 @@ module sol_tracker_entry
   assign rel_req_o = entry_q.rel_req;
   assign rel_o.entry = entry_q.vic_wb;
   assign rel_o.drop = entry_q.rel_drop;
-  assign snp_to_wb_o = entry_q.snp_busy && entry_q.snp_job == SNP_JOB_VICTIM;
+  assign snp_to_wb_o = entry_q.snp_busy && (entry_q.snp_job == SNP_JOB_VICTIM ||
+      (entry_q.snp_job == SNP_JOB_DIR_VICTIM && entry_q.dvic_absent) ||
+      (entry_q.snp_job == SNP_JOB_PRIMARY && entry_q.maint_absent &&
+       entry_q.maint_op != MAINT_INVALIDATE));
   assign vic_wb_o = entry_q.vic_wb;
 
   assign wr_req_o = entry_q.wr_pend & ~entry_q.wr_queued;
@@ -613,8 +652,16 @@ module sol_tracker_entry
               rst_ni)
   `SOL_ASSERT(read_result_kind,
               result && entry_q.op_kind == TP_READ && res_i.status == RES_DONE |-> $onehot
-              ({res_i.poison_err, res_i.dataless, res_i.data_read, res_i.fill}), clk_i, rst_ni)
+              ({res_i.poison_err, res_i.dataless, res_i.data_read, res_i.fill || res_i.absent}),
+              clk_i, rst_ni)
   `SOL_ASSERT(fill_is_miss, result && res_i.fill |-> !res_i.llc_hit, clk_i, rst_ni)
+  `SOL_ASSERT(absent_read_has_way,
+              result && res_i.status == RES_DONE && res_i.absent && entry_q.op_kind != TP_MAINT |-> entry_q.op_kind == TP_READ && res_i.way_valid,
+              clk_i, rst_ni)
+  `SOL_ASSERT(absent_fill_waits_for_snoop, entry_q.fill_after_snoop |-> prim_open, clk_i, rst_ni)
+  `SOL_ASSERT(absent_victim_release_once,
+              result && res_i.status == RES_DIR_VICTIM && res_i.dvic_absent |-> !entry_q.rel_req, clk_i,
+              rst_ni)
   `SOL_ASSERT(victim_has_holders,
               result && res_i.status == RES_DONE && res_i.vic_valid |-> |res_i.vic_targets, clk_i,
               rst_ni)

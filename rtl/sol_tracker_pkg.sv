@@ -68,6 +68,7 @@ package sol_tracker_pkg;
     logic dir_created;
     dir_way_t dvic_way;
     logic dvic_dirty;
+    logic dvic_absent;
 
     // snoop jobs
     logic prim_pend;
@@ -85,6 +86,7 @@ package sol_tracker_pkg;
     logic [BEATS-1:0] fill_beats;
     logic             fill_err;
     logic             array_wait;
+    logic             fill_after_snoop;
 
     // victim writeback entry
     wb_id_t vic_wb;
@@ -111,6 +113,7 @@ package sol_tracker_pkg;
     logic      maint_again;
     logic      maint_snooped;
     logic      maint_dirty;
+    logic      maint_absent;
     logic      mem_wait;
 
     // response

@@ -55,6 +55,14 @@ package sol_tests_pkg;
   int unsigned pipe_cancel_dir_pair;
   localparam int unsigned INCL_RELOCATING = 0;
   localparam int unsigned INCL_CLASSIC = 1;
+  localparam int unsigned INCL_NON_INCLUSIVE = 2;
+
+  // how the directed non-inclusive tests hold a pair of lines
+  typedef enum int {
+    HOLD_SHARED,
+    HOLD_CLEAN_OWNER,
+    HOLD_DIRTY_OWNER
+  } hold_e;
 
   // partition of the directed relocation tests and its two ways
   localparam int unsigned RELOC_PART = 1;
@@ -2240,6 +2248,7 @@ package sol_tests_pkg;
       longint unsigned relocations;
       longint unsigned incl_sum;
       longint unsigned dir;
+      int unsigned absent;
       bit ok;
       if (!$value$plusargs("RANDOM_CYCLES=%d", cycles)) cycles = 24000;
       quiet_settings();
@@ -2248,6 +2257,7 @@ package sol_tests_pkg;
       for (int unsigned p = 0; p < 4; p++) set_part_mask(1 + p, 16'h000F << (4 * p));
       set_policy(incl, ok);
       if (!ok) return;
+      arrays.inclusive = incl != INCL_NON_INCLUSIVE;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         core_ctl[c].part = part_t'(1 + c % 4);
         set_footprint(c, line_t'(42'h7_0000_0000), 3072, 64, 8);
@@ -2256,14 +2266,19 @@ package sol_tests_pkg;
       core_ctl[5].stall_high = 240;
       random_phase(cycles, 4);
       core_ctl[5].stall_low = 0;
+      if (incl == INCL_NON_INCLUSIVE) begin
+        absent = absent_entries();
+        $display("COVER uc1 LLC-absent entries before the flush %0d", absent);
+        require(absent > 0, "held victims dropped to LLC-absent entries");
+      end
       flush_all();
       quiesce_check("use case 1, flushed", 1'b1);
       sum_counter_per_slice(CNT_INCL_VICTIMS, values);
       incl_sum = 0;
       foreach (values[s]) begin
         incl_sum += values[s];
-        if (incl == INCL_RELOCATING)
-          check(values[s] == 0, $sformatf("slice %0d counts %0d inclusion victims in the relocating policy", s, values[s]));
+        if (incl != INCL_CLASSIC)
+          check(values[s] == 0, $sformatf("slice %0d counts %0d inclusion victims in policy %0d", s, values[s], incl));
       end
       counter_sum(CNT_RELOCATIONS, relocations);
       counter_sum(CNT_DIR_VICTIMS, dir);
@@ -2271,12 +2286,14 @@ package sol_tests_pkg;
                incl_sum, dir);
       if (incl == INCL_RELOCATING) begin
         require(relocations > 0, "relocations in the relocating policy");
+      end else if (incl == INCL_NON_INCLUSIVE) begin
+        check(relocations == 0, $sformatf("%0d relocations in the non-inclusive policy", relocations));
       end else begin
         require(incl_sum > 0, "classic mode shows back-invalidations (inclusion-victim counter)");
         check(relocations == 0, $sformatf("%0d relocations in the classic policy", relocations));
       end
       require(ref_model.grants_checked > 1000, "random traffic produced grants");
-      victims_explained(incl == INCL_RELOCATING);
+      victims_explained(incl != INCL_CLASSIC);
     endtask
 
     task test_uc1_relocating();
@@ -2286,6 +2303,355 @@ package sol_tests_pkg;
     task test_uc1_classic();
       uc1(INCL_CLASSIC);
     endtask
+
+    task test_uc1_noninclusive();
+      uc1(INCL_NON_INCLUSIVE);
+    endtask
+
+    // non-inclusive policy
+
+    task noninc_setup(output bit ok);
+      set_part_mask(RELOC_PART, RELOC_MASK);
+      set_policy(INCL_NON_INCLUSIVE, ok);
+      arrays.inclusive = 1'b0;
+      if (!ok) fail("non-inclusive policy not active, the checks of this test cannot run");
+    endtask
+
+    // Both lines of a two-way partition are held alike, then a third line of the partition
+    // misses in their set. One of the pair must leave the LLC without a snoop and keep its entry.
+    task noninc_drop_one(int unsigned slice, int unsigned set, int unsigned region, hold_e hold,
+                         bit llc_dirty, output line_t dropped, output line_t kept, output bit ok);
+      line_t pair[2];
+      line_t third;
+      longint unsigned snoops[4];
+      longint unsigned incl_before;
+      longint unsigned incl_after;
+      int way[2];
+      int dir_way;
+      dir_entry_t entry;
+      for (int unsigned c = 0; c < 5; c++) core_ctl[c].part = part_t'(RELOC_PART);
+      for (int unsigned i = 0; i < 2; i++) begin
+        pair[i] = make_line(slice, set, i, region);
+        if (llc_dirty) park_line(pair[i], 1'b1, 2 * i);
+        case (hold)
+          HOLD_SHARED: begin
+            do_cmd(2 * i, CMD_READ_SHARED, pair[i]);
+            do_cmd(2 * i + 1, CMD_READ_SHARED, pair[i]);
+          end
+          HOLD_CLEAN_OWNER: do_cmd(2 * i, CMD_READ_SHARED, pair[i]);
+          default: do_cmd(2 * i, CMD_STORE, pair[i]);
+        endcase
+      end
+      third = make_line(slice, set, 2, region);
+      for (int unsigned c = 0; c < 4; c++) snoops[c] = core_ctl[c].snoops;
+      slice_counter(slice, CNT_INCL_VICTIMS, incl_before);
+      do_cmd(4, CMD_READ_SHARED, third);
+      wait_idle();
+      slice_counter(slice, CNT_INCL_VICTIMS, incl_after);
+      snapshot(1'b1);
+      for (int unsigned i = 0; i < 2; i++) way[i] = arrays.find_way(pair[i]);
+      ok = (way[0] < 0) != (way[1] < 0);
+      check(ok, $sformatf("miss of %s into a set whose partition ways are held: ways of the pair %0d and %0d",
+                          hex_line(third), way[0], way[1]));
+      dropped = way[0] < 0 ? pair[0] : pair[1];
+      kept = way[0] < 0 ? pair[1] : pair[0];
+      for (int unsigned c = 0; c < 4; c++)
+        check(core_ctl[c].snoops == snoops[c], $sformatf("core %0d snooped when a held victim was dropped", c));
+      check(incl_after == incl_before, $sformatf("slice %0d counted %0d inclusion victims for a drop", slice,
+                                                 incl_after - incl_before));
+      check(arrays.holders(dropped) != '0, $sformatf("dropped %s lost its holders", hex_line(dropped)));
+      dir_way = arrays.find_dir_way(dropped);
+      check(dir_way >= 0, $sformatf("dropped %s has no directory entry", hex_line(dropped)));
+      if (dir_way >= 0) begin
+        entry = arrays.dir_entry(slice, int'(line_dir_set(dropped)), dir_way);
+        check(entry.llc_absent && !entry.ptr_valid,
+              $sformatf("entry of dropped %s: llc_absent %0d ptr_valid %0d", hex_line(dropped), entry.llc_absent,
+                        entry.ptr_valid));
+      end
+    endtask
+
+    function int unsigned first_holder(line_t line);
+      core_vec_t held;
+      held = arrays.holders(line);
+      for (int unsigned c = 0; c < NUM_CORES; c++) if (held[c]) return c;
+      return 0;
+    endfunction
+
+    task expect_absent(line_t line, bit absent, string what);
+      int way;
+      int dir_way;
+      dir_entry_t entry;
+      locate(line, way, dir_way);
+      if (absent) begin
+        check(way < 0 && dir_way >= 0, $sformatf("%s: %s at way %0d, entry %0d, expected LLC-absent", what,
+                                                 hex_line(line), way, dir_way));
+        if (dir_way >= 0) begin
+          entry = arrays.dir_entry(home_slice(line), int'(line_dir_set(line)), dir_way);
+          check(entry.llc_absent, $sformatf("%s: entry of %s not marked LLC-absent", what, hex_line(line)));
+        end
+      end else if (dir_way >= 0) begin
+        entry = arrays.dir_entry(home_slice(line), int'(line_dir_set(line)), dir_way);
+        check(way >= 0 && !entry.llc_absent, $sformatf("%s: %s at way %0d, llc_absent %0d, expected in the LLC",
+                                                       what, hex_line(line), way, entry.llc_absent));
+      end
+    endtask
+
+    // a miss drops a held victim: shared, clean and dirty owners, with the LLC copy clean and dirty
+    task test_noninc_drop();
+      line_t dropped;
+      line_t kept;
+      bit ok;
+      quiet_settings();
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 6; round++) begin
+        noninc_drop_one(round % NUM_SLICES, 1 + round * 2, 40, hold_e'(round % 3), round >= 3, dropped, kept, ok);
+        quiesce_check($sformatf("held victim dropped, round %0d", round), 1'b1);
+        flush_all();
+        quiesce_check($sformatf("held victim dropped, round %0d, flushed", round), 1'b1);
+      end
+    endtask
+
+    // another core reads an absent line: owner dirty and clean, sharers only, and a dataless Upgrade
+    task test_noninc_read_absent();
+      line_t dropped;
+      line_t kept;
+      core_vec_t held;
+      longint unsigned snoops[NUM_CORES];
+      longint unsigned received;
+      int unsigned sharer;
+      hold_e hold;
+      bit ok;
+      quiet_settings();
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 7; round++) begin
+        hold = round < 4 ? (round % 2 == 0 ? HOLD_DIRTY_OWNER : HOLD_CLEAN_OWNER) : HOLD_SHARED;
+        noninc_drop_one((round * 3) % NUM_SLICES, 2 + round * 2, 42, hold, round == 5, dropped, kept, ok);
+        if (!ok) continue;
+        held = arrays.holders(dropped);
+        for (int unsigned c = 0; c < NUM_CORES; c++) snoops[c] = core_ctl[c].snoops;
+        case (round)
+          0, 1, 4: begin
+            do_cmd(6, CMD_READ_SHARED, dropped);
+            expect_state(6, dropped, MESI_S, $sformatf("round %0d, ReadShared of an absent line", round));
+            for (int unsigned c = 0; c < 4; c++)
+              if (held[c]) expect_state(c, dropped, MESI_S, $sformatf("round %0d, holder after ReadShared", round));
+            if (round == 4)
+              for (int unsigned c = 0; c < 4; c++)
+                check(core_ctl[c].snoops == snoops[c], $sformatf("round 4: sharer %0d snooped by a ReadShared", c));
+          end
+          2, 3, 5: begin
+            do_cmd(6, CMD_READ_UNIQUE, dropped, round == 2);
+            expect_owned(6, dropped, $sformatf("round %0d, ReadUnique of an absent line", round));
+            for (int unsigned c = 0; c < 4; c++)
+              expect_state(c, dropped, MESI_I, $sformatf("round %0d, holder after ReadUnique", round));
+          end
+          default: begin
+            sharer = first_holder(dropped);
+            received = core_ctl[sharer].lines_received;
+            do_cmd(sharer, CMD_UPGRADE, dropped);
+            expect_owned(sharer, dropped, "Upgrade of an absent line");
+            check(core_ctl[sharer].lines_received == received, "Upgrade of an absent line by a sharer carried data");
+          end
+        endcase
+        wait_idle();
+        expect_absent(dropped, round == 6, $sformatf("round %0d, after the request", round));
+        quiesce_check($sformatf("read of an absent line, round %0d", round), 1'b1);
+        do_cmd(7, CMD_LOAD, dropped);
+        flush_all();
+        quiesce_check($sformatf("read of an absent line, round %0d, flushed", round), 1'b1);
+      end
+    endtask
+
+    // the owner writes an absent line back: it is placed in the LLC, and a clean puts it in memory
+    task test_noninc_writeback();
+      line_t dropped;
+      line_t kept;
+      int way;
+      int dir_way;
+      int unsigned owner;
+      tag_entry_t entry;
+      bit ok;
+      quiet_settings();
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 4; round++) begin
+        noninc_drop_one((round * 5 + 2) % NUM_SLICES, 3 + round * 3, 43,
+                        round == 3 ? HOLD_CLEAN_OWNER : HOLD_DIRTY_OWNER, round == 1, dropped, kept, ok);
+        if (!ok) continue;
+        owner = first_holder(dropped);
+        do_cmd(owner, CMD_EVICT, dropped);
+        wait_idle();
+        locate(dropped, way, dir_way);
+        check(dir_way < 0, $sformatf("round %0d: entry of %s kept after its last holder left", round,
+                                     hex_line(dropped)));
+        if (round == 3) begin
+          check(way < 0, $sformatf("round 3: Evict of an absent line placed it at way %0d", way));
+        end else begin
+          check(way >= 0, $sformatf("round %0d: WriteBack of absent %s not placed in the LLC", round,
+                                    hex_line(dropped)));
+          if (way >= 0) begin
+            entry = arrays.tag_entry(home_slice(dropped), int'(line_set(dropped)), way);
+            check(entry.dirty && !entry.priv, $sformatf("round %0d: written-back line dirty %0d private %0d", round,
+                                                        entry.dirty, entry.priv));
+          end
+        end
+        quiesce_check($sformatf("WriteBack of an absent line, round %0d", round), 1'b1);
+        maint_run(MAINT_CLEAN, dropped);
+        check(mem_image.read_data(dropped) == ref_model.latest(dropped),
+              $sformatf("round %0d: memory after the clean of an absent line written back", round));
+        maint_irq_clear();
+        quiesce_check($sformatf("WriteBack of an absent line, round %0d, cleaned", round), 1'b1);
+        flush_all();
+      end
+      quiesce_check("WriteBack of an absent line, flushed", 1'b1);
+    endtask
+
+    // an absent entry whose owner holds dirty data becomes a directory victim
+    task test_noninc_dir_victim();
+      line_t dropped;
+      line_t kept;
+      line_t other;
+      longint unsigned victims;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned added;
+      int way;
+      int dir_way;
+      bit ok;
+      quiet_settings();
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 2; round++) begin
+        slice = 3 + round;
+        set = 2 + round;
+        noninc_drop_one(slice, set, 44, round == 0 ? HOLD_DIRTY_OWNER : HOLD_SHARED, round == 1, dropped, kept, ok);
+        if (!ok) continue;
+        if (round == 1) do_cmd(first_holder(dropped), CMD_STORE, dropped);
+        added = 0;
+        while (arrays.holders(dropped) != '0 && added < 48) begin
+          other = make_line(slice, set ^ DIR_SETS, added, 44);
+          do_cmd(8 + added % 8, CMD_READ_SHARED, other);
+          added++;
+        end
+        wait_idle();
+        require(arrays.holders(dropped) == '0,
+                $sformatf("round %0d: absent %s chosen as a directory victim", round, hex_line(dropped)));
+        slice_counter(slice, CNT_DIR_VICTIMS, victims);
+        require(victims > 0, $sformatf("directory victims counted in slice %0d", slice));
+        locate(dropped, way, dir_way);
+        check(way < 0 && dir_way < 0, $sformatf("round %0d: directory victim %s left at way %0d, entry %0d", round,
+                                                hex_line(dropped), way, dir_way));
+        check(mem_image.read_data(dropped) == ref_model.latest(dropped),
+              $sformatf("round %0d: memory lacks the dirty data of absent directory victim %s", round,
+                        hex_line(dropped)));
+        quiesce_check($sformatf("directory victim of an absent line, round %0d", round), 1'b1);
+        do_cmd(9, CMD_LOAD, dropped);
+        flush_all();
+      end
+      quiesce_check("directory victim of an absent line, flushed", 1'b1);
+    endtask
+
+    // a read of an absent line fails on AXI: only the requester's own additions are undone
+    task test_noninc_axi_read_error();
+      line_t dropped;
+      line_t kept;
+      core_vec_t held;
+      longint unsigned errs;
+      int way;
+      int dir_way;
+      dir_entry_t entry;
+      bit ok;
+      quiet_settings();
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 3; round++) begin
+        noninc_drop_one((round * 3 + 1) % NUM_SLICES, 4 + round * 3, 45,
+                        round == 0 ? HOLD_SHARED : HOLD_CLEAN_OWNER, 1'b0, dropped, kept, ok);
+        if (!ok) continue;
+        held = arrays.holders(dropped);
+        mem_ctl.rd_err[dropped] = AXI_RESP_SLVERR;
+        errs = core_ctl[6].errors_seen;
+        do_cmd(6, round == 1 ? CMD_READ_UNIQUE : CMD_READ_SHARED, dropped);
+        check(core_ctl[6].errors_seen == errs + 1, $sformatf("round %0d: no err response", round));
+        expect_state(6, dropped, MESI_I, $sformatf("round %0d, after an err response", round));
+        wait_idle();
+        locate(dropped, way, dir_way);
+        check(way < 0, $sformatf("round %0d: failed read left %s at way %0d", round, hex_line(dropped), way));
+        if (round == 1) begin
+          check(dir_way < 0, $sformatf("round 1: entry of %s kept with no holder", hex_line(dropped)));
+        end else begin
+          check(dir_way >= 0, $sformatf("round %0d: entry of %s removed with its holders", round,
+                                        hex_line(dropped)));
+          if (dir_way >= 0) begin
+            entry = arrays.dir_entry(home_slice(dropped), int'(line_dir_set(dropped)), dir_way);
+            check(entry.llc_absent && entry.sharers == held,
+                  $sformatf("round %0d: entry after the error: llc_absent %0d sharers 0x%04h, holders 0x%04h", round,
+                            entry.llc_absent, entry.sharers, held));
+          end
+        end
+        mem_ctl.rd_err.delete(dropped);
+        quiesce_check($sformatf("AXI read error on an absent line, round %0d", round), 1'b1);
+        do_cmd(6, CMD_READ_SHARED, dropped);
+        expect_absent(dropped, 1'b0, $sformatf("round %0d, read after the error cleared", round));
+        flush_all();
+      end
+      quiesce_check("AXI read errors on absent lines, flushed", 1'b1);
+    endtask
+
+    // maintenance by address of absent lines: clean keeps the entry, the others free it
+    task test_noninc_maint();
+      line_t dropped;
+      line_t kept;
+      maint_op_e op;
+      int way;
+      int dir_way;
+      int unsigned owner;
+      bit ok;
+      quiet_settings();
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 6; round++) begin
+        op = round % 3 == 0 ? MAINT_CLEAN : round % 3 == 1 ? MAINT_CLEAN_INVALIDATE : MAINT_INVALIDATE;
+        noninc_drop_one((round * 3 + 2) % NUM_SLICES, 1 + round * 2, 46,
+                        round < 3 ? HOLD_DIRTY_OWNER : HOLD_SHARED, round >= 3, dropped, kept, ok);
+        if (!ok) continue;
+        owner = first_holder(dropped);
+        maint_run(op, dropped);
+        maint_irq_clear();
+        if (op == MAINT_CLEAN) begin
+          expect_absent(dropped, 1'b1, $sformatf("round %0d, clean of an absent line", round));
+          if (round < 3) expect_state(owner, dropped, MESI_S, "owner after the clean of an absent line");
+        end else begin
+          locate(dropped, way, dir_way);
+          check(way < 0 && dir_way < 0, $sformatf("round %0d: %s of absent %s left way %0d, entry %0d", round,
+                                                  op.name(), hex_line(dropped), way, dir_way));
+          for (int unsigned c = 0; c < NUM_CORES; c++)
+            expect_state(c, dropped, MESI_I, $sformatf("round %0d, after %s", round, op.name()));
+        end
+        if (op != MAINT_INVALIDATE)
+          check(mem_image.read_data(dropped) == ref_model.latest(dropped),
+                $sformatf("round %0d: memory after %s of an absent line", round, op.name()));
+        quiesce_check($sformatf("maintenance of an absent line, round %0d", round), 1'b1);
+        flush_all();
+      end
+      quiesce_check("maintenance of absent lines, flushed", 1'b1);
+    endtask
+
+    // directory entries marked LLC-absent in the arrays of the last snapshot
+    function int unsigned absent_entries();
+      int unsigned count;
+      dir_entry_t entry;
+      count = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned d = 0; d < DIR_SETS; d++)
+          for (int unsigned e = 0; e < DIR_WAYS; e++) begin
+            entry = arrays.dir_entry(s, d, e);
+            if (entry.valid && entry.llc_absent) count++;
+          end
+      return count;
+    endfunction
 
     task test_smoke();
       line_t l;
@@ -2336,6 +2702,13 @@ package sol_tests_pkg;
         "maint_random": test_maint_random();
         "uc1_relocating": test_uc1_relocating();
         "uc1_classic": test_uc1_classic();
+        "uc1_noninclusive": test_uc1_noninclusive();
+        "noninc_drop": test_noninc_drop();
+        "noninc_read_absent": test_noninc_read_absent();
+        "noninc_writeback": test_noninc_writeback();
+        "noninc_dir_victim": test_noninc_dir_victim();
+        "noninc_axi_read_error": test_noninc_axi_read_error();
+        "noninc_maint": test_noninc_maint();
         "reloc_pointer_hit": test_reloc_pointer_hit();
         "reloc_return": test_reloc_return();
         "reloc_race_evict": test_reloc_race_evict();

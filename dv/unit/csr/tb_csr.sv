@@ -823,12 +823,11 @@ module tb_csr;
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
 
     // refused commits
-    for (int refusal = 1; refusal < 6; refusal++) begin
+    for (int refusal = 2; refusal < 6; refusal++) begin
       data_t bad;
       data_t active_before;
       cfg_t  cfg_before;
       unique case (refusal)
-        1: bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_NON_INCLUSIVE"));
         2: bad = field("SOL_LLC_CFG_INCL", 3);
         3:
         bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
@@ -881,6 +880,34 @@ module tb_csr;
     wait_commit_end(cycles);
     expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS refusal cleared");
     check(cfg == reset_cfg(), "defaults committed again");
+    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+
+    // the non-inclusive policy is accepted, and only a reset leaves it
+    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_NON_INCLUSIVE")), "CFG");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    @(negedge clk);
+    wait_commit_end(cycles);
+    check(cfg.incl == POLICY_NON_INCLUSIVE, "cfg_o carries the non-inclusive policy");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS after the non-inclusive commit");
+    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+    for (int leave = 0; leave < 2; leave++) begin
+      reg_write(a_cfg, field("SOL_LLC_CFG_INCL", leave == 0 ? hdr("SOL_LLC_CFG_INCL_CLASSIC") :
+                                                hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
+      reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+      @(negedge clk);
+      wait_commit_end(cycles);
+      check(cfg.incl == POLICY_NON_INCLUSIVE, $sformatf("commit %0d leaving the non-inclusive policy refused", leave));
+      expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1) | field("SOL_LLC_STATUS_COMMIT_REFUSED", 1),
+                  "STATUS after leaving the non-inclusive policy");
+      reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+    end
+    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_NON_INCLUSIVE")) |
+              field("SOL_LLC_CFG_REPL", 1), "CFG");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    @(negedge clk);
+    wait_commit_end(cycles);
+    check(cfg.incl == POLICY_NON_INCLUSIVE && cfg.repl == REPL_PLRU,
+          "replacement change within the non-inclusive policy accepted");
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
     expect_read(a_irq_status, '0, "IRQ_STATUS clear after the commit tests");
   endtask
