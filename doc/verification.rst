@@ -35,6 +35,9 @@ Testbench
    * - APB master
      - ``dv/tb/sol_apb_bfm.sv``
      - read and write tasks returning PSLVERR
+   * - performance monitor
+     - ``dv/tb/sol_perf_mon.sv``
+     - passive monitor of slice 0 that prints the phase and utilization tables of the streaming tests (chapter on performance)
    * - tests
      - ``dv/tests/sol_tests.sv``
      - helpers, every test, and the monitor of tag pipeline cancels that is bound into each slice
@@ -49,7 +52,7 @@ Testbench
      - the waivers of the testbench lint, listed under Lint below
    * - make fragment
      - ``dv/dv.mk``
-     - targets ``dv-build``, ``dv-test``, ``dv-known`` and ``dv-lint``, the test lists
+     - targets ``dv-build``, ``dv-test``, ``dv-known``, ``dv-lint`` and ``perf-stream``, the test lists
 
 Each model is a module whose per-cycle behaviour is a class method, because Verilator inlines module functions at every call site. Random numbers come from ``$urandom``, seeded in every process from ``+SEED``. ``+verilator+seed`` sets the random initial contents of the RAM macro models and ``+verilator+rand+reset+2`` those of the flops. ``randomize()`` is not used.
 

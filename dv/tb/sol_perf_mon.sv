@@ -184,7 +184,7 @@ package sol_perf_pkg;
     endfunction
 
     function longint unsigned line_key(core_id_t core, line_t line);
-      return {18'(core), line};
+      return 64'({core, line});
     endfunction
 
     // phases of a request whose tracker has freed
