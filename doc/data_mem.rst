@@ -43,10 +43,22 @@ Ports
      - in
      - ``data_rd_t``
      - read of both beats of (set, way) for destination ``dest``, ``dest_id``, one-cycle pulse
+   * - ``rd_free_o``
+     - out
+     - ``DATA_QUEUE_W`` + 1 bits
+     - free entries of the read queue at the start of the cycle
+   * - ``rsp_next_valid_o``, ``rsp_next_o``
+     - out
+     - ``data_rd_t``
+     - beat 0 of this read is on ``rsp_o`` in the next cycle
    * - ``rsp_valid_o``, ``rsp_o``
      - out
      - ``data_rd_rsp_t``
      - one corrected beat with its poison bits, one-cycle pulse
+   * - ``wb_pend_o``
+     - out
+     - one bit per writeback entry
+     - a read into that entry was requested and its beat 1 has not been on ``rsp_o`` yet
    * - ``wr_valid_i``, ``wr_i``, ``wr_ready_o``
      - in, in, out
      - ``data_wr_t``
@@ -63,7 +75,9 @@ Ports
 Reads
 ~~~~~
 
-A read is registered inside the unit and occupies the pins of its sub-bank for the two cycles after the request. All timing is fixed, and the beats are on ``rsp_o`` four and five cycles after the request.
+``rsp_o`` carries one beat a cycle and the two beats of a read go back to back, so at most one read starts every two cycles. A read starts in the cycle it is requested when no read started in the cycle before, no read waits in the queue and no write to its sub-bank is accepted in that cycle. A read that cannot start is placed at the tail of an eight-entry queue (``DATA_QUEUE``). In each cycle in which no read started in the cycle before, the oldest queued read starts unless a write to its sub-bank is accepted in that cycle, and a new read starts only when no queued read does. Reads of different lines have no order between them, so a new read can pass a queued read that waits for a write. A younger queued read never needs to pass the oldest, because writes are refused on the oldest read's sub-bank once it has waited a cycle (see the writes below), so a write can hold it back only in its first cycle at the head, when it is the only queued read. The requester must never send a read while the queue is full, counting the reads it still has on the way (the tag pipeline's issue rule does this with ``rd_free_o``).
+
+A read that starts in cycle k owns the pins of its sub-bank in k+1 and k+2, one beat each. On an unloaded array k is the cycle of the request, and the beats are on ``rsp_o`` four and five cycles after it. A read that meets a read started in the cycle before, or a write accepted on its sub-bank, starts one or two cycles later, so a hit measured behind a fill, writeback or scrub write can take one or two cycles more than the unloaded hit.
 
 .. list-table::
    :header-rows: 1
@@ -71,13 +85,13 @@ A read is registered inside the unit and occupies the pins of its sub-bank for t
    * - cycle
      - step
    * - k
-     - ``rd_valid_i`` with set and way
+     - read starts (``rd_valid_i`` in the same cycle, or the queue)
    * - k+1
      - beat 0 row on the sub-bank wrapper pins
    * - k+2
      - beat 0 on the macro pins, beat 1 on the wrapper pins
    * - k+3
-     - beat 0 captured by the group read register, beat 1 on the macro pins
+     - beat 0 captured by the group read register, beat 1 on the macro pins, ``rsp_next_valid_o`` for beat 0
    * - k+4
      - beat 0 corrected from that register and presented on ``rsp_o``
    * - k+5
@@ -85,16 +99,23 @@ A read is registered inside the unit and occupies the pins of its sub-bank for t
    * - k+6
      - error record of beat 1 on ``err_o``
 
-``rsp_o`` carries one beat a cycle, so any two reads must be at least two cycles apart, whatever their sub-banks. The rule that two reads of one sub-bank are two cycles apart follows from it. The destination fields are returned unchanged with each beat.
+The destination fields are returned unchanged with each beat. ``rsp_next_valid_o`` lets the tracker raise a data response one cycle before its beat 0 reaches the line buffer, whenever the read starts. ``wb_pend_o`` is registered. It rises in the cycle after a read with ``DEST_WB`` is requested and falls in the cycle after its beat 1, and the writeback buffer keeps the entry until then.
 
 Writes
 ~~~~~~
 
-A write carries one beat. It is accepted in a cycle in which ``wr_valid_i`` and ``wr_ready_o`` are both high, encoded and registered, put on the wrapper pins in the next cycle and written into the macro one cycle later. Reads and writes pass the distribution stage in the same order. ``wr_ready_o`` is low when a read was requested on the write's sub-bank in the same cycle or in the one before, because that read owns the pins in the next cycle. It is also low in reset and in the first cycle after it. It depends on ``rd_valid_i``, ``rd_i`` and the set of ``wr_i``, never on ``wr_valid_i``. The writer must hold ``wr_valid_i`` and ``wr_i`` until the write is accepted.
+A write carries one beat. It is accepted in a cycle in which ``wr_valid_i`` and ``wr_ready_o`` are both high, encoded and registered, put on the wrapper pins in the next cycle and written into the macro one cycle later. Reads and writes pass the distribution stage in the same order. Writes come before reads that have not started, and ``wr_ready_o`` is low only in these cases:
 
-A read requested in or after the cycle in which a write of the same beat is accepted returns the written data. A read requested earlier returns the old data.
+* in reset and in the first cycle after it,
+* when the read that started in the cycle before owns the write's sub-bank in the next cycle (its beat 1),
+* when the oldest queued read waited in the cycle before and its sub-bank is the write's, which bounds how long writes can hold a read back,
+* when a queued read names the write's set and way, so that the write cannot change the data of a read requested before it.
 
-``wr_wait_o[b]`` is registered. It is high from the cycle after the fifth consecutive refusal of a write to sub-bank b up to and including the cycle in which that write is accepted. The tag pipeline then issues no read-capable operation to sub-bank b, and the write is accepted two cycles after the last read to that sub-bank already in flight.
+``wr_ready_o`` is formed from registers and from the set and way of ``wr_i``, never from ``rd_valid_i`` or ``wr_valid_i``. A read requested late in the cycle therefore no longer reaches the write handshakes of the tracker and the slots. The writer must hold ``wr_valid_i`` and ``wr_i`` until the write is accepted.
+
+A read requested in or after the cycle in which a write of the same beat is accepted returns the written data. A read requested earlier returns the old data. The slice never requests a read and accepts a write of the same line in one cycle, because the line of a pending write is locked before the reading operation's decision, and an assertion checks it.
+
+``wr_wait_o[b]`` is registered. It is high from the cycle after the fifth consecutive refusal of a write to sub-bank b up to and including the cycle in which that write is accepted. A refusal for a queued read of the same line does not count, because holding back new reads does not help it. The tag pipeline then issues no read-capable operation to sub-bank b, and the write is accepted once the reads to that sub-bank already queued or started have left its pins.
 
 Errors and poison
 ~~~~~~~~~~~~~~~~~
@@ -132,7 +153,7 @@ The mark is an even syndrome, so no single-bit error produces it, but 8 of the 2
 Scrub
 ~~~~~
 
-A beat with a single- or double-bit error is rewritten through a two-entry scrub queue. The entry is taken in the response cycle and holds set, way, beat, the corrected data and the poison bits, which mark the uncorrectable words and the words that were already poisoned. An entry is written when its sub-bank's pins are free in the next cycle, that is when no read owns them and no tracker write was accepted for that sub-bank in the same cycle. Tracker writes therefore come first.
+A beat with a single- or double-bit error is rewritten through a two-entry scrub queue. The entry is taken in the response cycle and holds set, way, beat, the corrected data and the poison bits, which mark the uncorrectable words and the words that were already poisoned. An entry is written when its sub-bank's pins are free in the next cycle, that is when no read starts on that sub-bank in the same cycle, the read started in the cycle before does not own them for its beat 1, and no tracker write was accepted for that sub-bank in the same cycle. Reads and tracker writes therefore come first.
 
 A tracker write of the same beat supersedes a correction. An entry is dropped when such a write is accepted, and a read whose pin cycle came before the write lands does not enqueue at all. An entry is taken only when a slot is free at the start of the response cycle, so an entry leaving in that cycle makes no room. When both slots are taken the correction is dropped and the error stays stored, so the next read of the beat finds and records it again.
 
@@ -178,7 +199,7 @@ The buffer holds ``WB_ENTRIES`` (16) lines in flops. ``wb_free_o`` is a register
      - address issue
      - the entry is in the W order queue
 
-A tracker beat and an array beat of the same beat in the same cycle also leave the tracker's data. A release with ``drop`` set frees the entry at once without a write. A release, with or without ``drop``, must come after the array beats read into the entry have arrived, because a late array beat would land in a freed or reused entry. The tracker releases only after its snoops have completed, which is always later than the array beats, four and five cycles after allocation.
+A tracker beat and an array beat of the same beat in the same cycle also leave the tracker's data. A release with ``drop`` set frees the entry without a write. An array read into an entry can wait in the data array's queue, so its beats may come after the tracker's snoops have completed and after its release. While ``wb_pend_i`` is set for an entry, the entry is not ready for a write and is not freed, and a release with ``drop`` that arrives then frees it in the cycle after ``wb_pend_i`` falls. A late array beat can therefore never land in a freed or reused entry.
 
 Writes and the write table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -256,6 +277,6 @@ Two self-checking Verilator testbenches are kept in ``dv/unit/mem``. Both print 
      - AXI slave model with random ready, random latency, out-of-order B, interleaved R and SLVERR or DECERR on either beat, against random fills, allocations, array and tracker beats in either order, releases and drops on a pool of 20 lines. It checks every AXI field, the W data and poison against the allocation order of each line, fill beats, victim-before-fill and one write per line at the slave, ``lines_o`` every cycle, error records, drain, a reset in mid-traffic with a request in the first cycle after it, and a streaming phase of 0.4 victims a cycle at a fixed write latency of 100 cycles.
    * - ``tb_sol_data``
      - reduced (``SOL_LLC_SET_BITS`` = 4)
-     - random reads two cycles apart and held writes with poison on 48 beats, single- and double-bit errors injected through the backdoor and judged against the stored code in the cycle in which each read is on the macro pins. It checks response timing and destination, data, poison, error records, ``wr_ready_o`` against the sub-bank rule, ``wr_wait_o``, that every macro write is a tracker write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, and a reset in mid-traffic with a read and a write presented in the first cycle after it, where the read is served and the write is accepted one cycle later.
+     - random reads in any cycle while the queue has room and held writes with poison on 48 beats, single- and double-bit errors injected through the backdoor and judged against the stored code in the cycle in which each read is on the macro pins. A reference scheduler written from the read and write rules above predicts the start of every read and the ready of every write. It checks response timing and destination, ``rsp_next_valid_o``, ``rd_free_o``, ``wb_pend_o``, data, poison, error records, ``wr_ready_o``, ``wr_wait_o``, that every macro write is a tracker write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, and a reset in mid-traffic with a read and a write presented in the first cycle after it, where the read is served and the write is accepted one cycle later.
 
-With the distribution stage, ``tb_sol_mem`` passed on seeds 1 and 2 and ``tb_sol_data`` on seeds 1 and 6. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. Synthesis and timing of the two units have not been run.
+With the distribution stage, ``tb_sol_mem`` passed on seeds 1 and 2 and ``tb_sol_data`` on seeds 1 and 6. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. With the read queue, ``tb_sol_data`` passed on seeds 1 and 6, with 7,920 and 7,903 reads started, the queue full at times, no queued read passing an older one and about 5,000 writes held for a queued read of their line. ``tb_sol_mem`` passed before the wait for queued array beats was added and holds ``wb_pend_i`` low. Synthesis and timing of the two units have not been run, so the start decision behind the write ready has not been timed.

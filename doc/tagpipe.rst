@@ -82,6 +82,9 @@ The ports of ``sol_tagpipe`` are those of its instance in ``sol_slice``.
    * - ``data_wr_wait_i``
      - in
      - per sub-bank, a write has waited too long
+   * - ``data_rd_free_i``
+     - in
+     - free entries of the data array's read queue (``rd_free_o``)
    * - ``wb_free_i``, ``wb_alloc_valid_o``, ``wb_alloc_o``, ``wb_alloc_id_i``
      - in, out, out, in
      - writeback entries
@@ -137,10 +140,12 @@ Every operation works on the row of its line's set, except ``TP_MOVE_PLACE`` and
 * initialization is done and ``quiesce_i`` is low,
 * no operation on the same directory row was granted one or two cycles before, which also covers the same tag row because two sets that share a tag row share the directory row,
 * no operation to the same bank was granted five cycles before, because that operation's write lands on the edge of this read,
-* for ``TP_READ``, ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which may read data, no such operation was granted one cycle before (the data response carries one beat per cycle) and ``data_wr_wait_i`` of the bank is low,
-* for ``TP_READ`` and ``TP_MOVE_PLACE``, ``wb_free_i`` is larger than the number of these operations granted in the five cycles before.
+* for ``TP_READ``, ``TP_MAINT``, ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which may read data, ``data_rd_free_i`` is larger than the number of these operations granted in the five cycles before, and ``data_wr_wait_i`` of the bank is low,
+* for ``TP_READ``, ``TP_MAINT`` and ``TP_MOVE_PLACE``, ``wb_free_i`` is larger than the number of these operations granted in the five cycles before.
 
-A ``TP_READ`` or ``TP_MOVE_PLACE`` reserves a writeback entry at issue, because it may need one for its victim. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
+Operations that may read data issue in consecutive cycles. The data array starts one line read every two cycles at most and queues the others (see the data array chapter). An operation granted in u sends its read in u+5, and until then only the reads of the operations granted in u-5 to u-1 can enter the queue, one per cycle. ``data_rd_free_i`` counts the free entries at the start of the cycle, so the rule above leaves room for every one of these reads and for the new one, even when the queue does not drain at all. The queue has eight entries (``DATA_QUEUE``). Six of them let a run of operations that read nothing (a miss with a clean or invalid victim) issue in every cycle, and the other two absorb a burst of about ten hits before the rate of one read every two cycles stalls the issue.
+
+A ``TP_READ``, ``TP_MAINT`` or ``TP_MOVE_PLACE`` reserves a writeback entry at issue, because it may need one for its victim. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
 
 The maintenance walker will be granted after the trackers, by masking the tracker grant in ``sol_tagpipe_issue``.
 
@@ -222,7 +227,9 @@ Data reads and writeback allocations leave the check stage in u+5, after the lin
      - none
      - none
 
-A relocating miss reads its held victim for the slot (``DEST_RELOC``, slot index), and a take reads the relocated way the same way. A placement reads a dirty occupant into an entry with ``auto_release`` set. A home or drop placement of a dirty line that finds no way allocates an entry without a read, with ``auto_release`` clear and its index in ``vic_wb``. The data response carries one beat per cycle, so the issue rule keeps any two operations that may read at least two cycles apart.
+A relocating miss reads its held victim for the slot (``DEST_RELOC``, slot index), and a take reads the relocated way the same way. A placement reads a dirty occupant into an entry with ``auto_release`` set. A home or drop placement of a dirty line that finds no way allocates an entry without a read, with ``auto_release`` clear and its index in ``vic_wb``.
+
+A read that the data array cannot start at once waits in its queue, so its beats reach the destination nine and ten cycles after the grant only on an unloaded slice. The tracker raises the early offer of a hit when the data array announces beat 0 (``rsp_next_valid_o``), the slots collect both beats whenever they come, and the writeback buffer keeps an entry whose array beats are still to come (``wb_pend_o``).
 
 Replacement
 -----------
@@ -339,4 +346,4 @@ Not built
 Verification
 ------------
 
-The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds pass. The unit has not been synthesized and timed on its own yet, so the fit of the lookup and decision stages in 1,739 ps is not measured.
+The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, a model of the data array's read queue that drains at a random rate below one read every two cycles and must never overflow, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds passed before the read queue, and seeds 1 and 2 pass with it. The unit has not been synthesized and timed on its own yet, so the fit of the lookup and decision stages in 1,739 ps is not measured.

@@ -117,7 +117,7 @@ Sequences
 
 Read hit (ReadShared, ReadUnique, Upgrade served with data)
    1. ``TP_READ`` returns ``RES_DONE`` with ``data_read``, the grant, and ``snp_targets`` when other cores hold the line.
-   2. The array beats land in the line buffer in u+8 and u+9.
+   2. The array beats land in the line buffer back to back, in u+8 and u+9 on an unloaded slice and later when the data array queues the read.
    3. With snoop targets, the snoop is sent with ``snp_op``. A dirty answer's beats replace the array beats, and both are then written into the array at the hit way.
    4. Without snoop targets the response is offered in u+9 (see the next section), otherwise when both beats are present and the snoop is done.
 
@@ -180,7 +180,7 @@ Response path and latency
 
 For each core, ``sol_tracker_out`` keeps a round-robin choice among the trackers that offer a response to that core. ``rdata_offer_o`` and ``rsp_offer_o`` are formed from the registered response states, and the granted core is masked out in the grant cycle. A grant sends the chosen tracker's beat 0 at once and beat 1 in the next cycle from the same tracker. A data response offered early can be chosen only from the cycle after it was first offered, so a grant won by another response of the same core never picks it before its beat 0 is in the line buffer.
 
-The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. This relies on the fixed timing of the data array: the read is issued in u+5 together with the result, and its beats arrive ``DATA_READ_CYCLES`` (4) and five cycles later. The tracker counts the wait from its result, so the constant in ``sol_tracker_pkg`` must follow the data unit. An offer that comes late only costs latency, while one that comes early is caught by the assertion that every beat sent is present.
+The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. The result arms it, and the data array's announcement of beat 0 for this tracker (``data_next_valid_i`` with ``DEST_TRACKER``) raises it, because a queued read returns later than the fixed four and five cycles after the result. An offer that comes late only costs latency, while one that comes early is caught by the assertion that every beat sent is present.
 
 .. list-table::
    :header-rows: 1
@@ -268,7 +268,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 * The inclusion victim's secondary line is held until its writeback entry is released, not until the tracker frees.
 * ``snp_done_held_i`` is only checked against the targets. No directory entry is rebuilt from it.
 * ``done_valid_o`` comes at least one cycle after the last snoop data beat of the tracker.
-* Array reads from the tag pipeline must be at least two cycles apart over all sub-banks. The early offer, the line buffer and ``sol_data`` carry one beat per cycle.
+* Array beats may come in any cycle after the result, and the two beats of one read come back to back. ``sol_data`` announces beat 0 one cycle ahead.
 
 Assertions
 ----------
@@ -301,7 +301,7 @@ Every data response is checked against the latest value of the line and every gr
      - 80
      - snoop answers up to 40 cycles late against a timeout of 25 cycles
 
-The test prints the unloaded hit latency and ``N passed, M failed``. It needs the data reads of the tag pipeline two cycles apart over all sub-banks, as stated under readings of the interface. The current tag pipeline spaces them per sub-bank only, so two reads to different sub-banks in consecutive cycles stop the run at an assertion of ``sol_data``. Poisoned array data, quarantined tags and marked directory sets are not exercised.
+The test prints the unloaded hit latency and ``N passed, M failed``. Poisoned array data, quarantined tags and marked directory sets are not exercised.
 
 Not built
 ---------

@@ -7,8 +7,12 @@ module sol_data
     input  logic                     rst_ni,
     input  logic                     rd_valid_i,
     input  data_rd_t                 rd_i,
+    output data_room_t               rd_free_o,
+    output logic                     rsp_next_valid_o,
+    output data_rd_t                 rsp_next_o,
     output logic                     rsp_valid_o,
     output data_rd_rsp_t             rsp_o,
+    output wb_mask_t                 wb_pend_o,
     input  logic                     wr_valid_i,
     input  data_wr_t                 wr_i,
     output logic                     wr_ready_o,
@@ -36,7 +40,25 @@ module sol_data
   // ready from the first cycle after reset, so nothing is taken while in reset
   logic                                          active_q;
 
+  // read queue, oldest entry first
+  data_rd_t   [  DATA_QUEUE-1:0]                 queue_q;
+  data_rd_t   [  DATA_QUEUE-1:0]                 queue_d;
+  logic       [  DATA_QUEUE-1:0]                 queue_valid_q;
+  logic       [  DATA_QUEUE-1:0]                 queue_valid_d;
+  logic       [  DATA_QUEUE_W:0]                 queue_count_q;
+  logic       [  DATA_QUEUE_W:0]                 queue_tail;
+  bank_t                                         head_bank;
+  logic       [  DATA_QUEUE-1:0]                 queue_same_line;
+  logic                                          queue_pop;
+  logic                                          queue_push;
+  logic                                          head_wait_q;
+  wb_mask_t                                      wb_pend_q;
+
   // read schedule
+  logic                                          start;
+  logic                                          bypass;
+  data_rd_t                                      start_rd;
+  bank_t                                         arrive_bank;
   key_t                                          read_key;
   key_t                                          follow_key;
   row_t                                          next_read_row;
@@ -70,9 +92,9 @@ module sol_data
   bank_t                                         write_bank;
   logic                                          write_accept;
   logic                                          write_refused;
+  logic                                          write_line_queued;
   logic       [  DATA_ROW_W-1:0]                 write_code;
   logic       [       BANKS-1:0]                 write_to;
-  logic       [       BANKS-1:0]                 write_here;
   logic       [      WAIT_W-1:0]                 wait_count_q;
   logic       [       BANKS-1:0]                 wait_q;
 
@@ -119,15 +141,101 @@ module sol_data
     end
   end
 
-  // read schedule
-  // beat 0 is on the pins in the cycle after the request and beat 1 in the cycle after that
-  assign read_key = key_of(rd_i.set, rd_i.way, 1'b0);
-  assign follow_key = key_of(follow_q.set, follow_q.way, 1'b1);
-  assign next_read_row = rd_valid_i ? read_key[ROW_W-1:0] : follow_key[ROW_W-1:0];
+  // writes first
+  // The ready comes from registers and the write's own set and way, never from rd_valid_i,
+  // which arrives late behind the line compare. A read that meets an accepted write on its
+  // sub-bank waits instead.
+  assign write_key  = key_of(wr_i.set, wr_i.way, wr_i.beat);
+  assign write_bank = write_key[ROW_W+:BANK_W];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < DATA_QUEUE; slot++) begin
+      queue_same_line[slot] = queue_valid_q[slot] && queue_q[slot].set == wr_i.set &&
+          queue_q[slot].way == wr_i.way;
+    end
+  end
+
+  assign head_bank = queue_q[0].set[BANK_W-1:0];
+
+  // a write of a line whose read still waits would overtake it and change the data it returns
+  assign write_line_queued = |queue_same_line;
+  assign wr_ready_o = active_q && !(follow_valid_q && follow_key[ROW_W+:BANK_W] == write_bank) &&
+      !(head_wait_q && head_bank == write_bank) && !write_line_queued;
+  assign write_accept = wr_valid_i && wr_ready_o;
+  assign write_refused = wr_valid_i && !wr_ready_o;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      read_next[bank] = (rd_valid_i && read_key[ROW_W+:BANK_W] == bank_t'(bank)) ||
+      write_to[bank] = write_accept && write_bank == bank_t'(bank);
+    end
+  end
+
+  sol_data_ecc_enc u_write_enc (
+      .data_i  (wr_i.data),
+      .poison_i(wr_i.poison),
+      .code_o  (write_code)
+  );
+
+  // read start
+  // One read starts every two cycles at most, the oldest queued one, else the arriving one. A
+  // younger queued read never needs to pass the oldest, because the oldest can only be held
+  // back by a write in its first cycle at the head, when it is the only entry.
+  assign queue_pop = queue_valid_q[0] && !follow_valid_q &&
+      !(write_accept && head_bank == write_bank);
+  assign arrive_bank = rd_i.set[BANK_W-1:0];
+  assign bypass = rd_valid_i && !follow_valid_q && !queue_pop &&
+      !(write_accept && arrive_bank == write_bank);
+  assign start = queue_pop || bypass;
+  assign queue_push = rd_valid_i && !bypass;
+  assign start_rd = queue_pop ? queue_q[0] : rd_i;
+
+  // queue update
+  assign queue_tail = queue_count_q - (DATA_QUEUE_W + 1)'(queue_pop);
+
+  always_comb begin
+    queue_d = queue_q;
+    queue_valid_d = queue_valid_q;
+    if (queue_pop) begin
+      for (int unsigned slot = 0; slot + 1 < DATA_QUEUE; slot++) begin
+        queue_d[slot] = queue_q[slot+1];
+        queue_valid_d[slot] = queue_valid_q[slot+1];
+      end
+      queue_valid_d[DATA_QUEUE-1] = 1'b0;
+    end
+    for (int unsigned slot = 0; slot < DATA_QUEUE; slot++) begin
+      if (queue_push && queue_tail == (DATA_QUEUE_W + 1)'(slot)) begin
+        queue_d[slot] = rd_i;
+        queue_valid_d[slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      queue_count_q <= '0;
+      head_wait_q   <= 1'b0;
+    end else begin
+      queue_valid_q <= queue_valid_d;
+      queue_count_q <= queue_tail + (DATA_QUEUE_W + 1)'(queue_push);
+      head_wait_q   <= queue_valid_q[0] && !queue_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    queue_q <= queue_d;
+  end
+
+  assign rd_free_o = (DATA_QUEUE_W + 1)'(DATA_QUEUE) - queue_count_q;
+
+  // beat 0 is on the pins in the cycle after the start and beat 1 in the cycle after that
+  assign read_key = key_of(start_rd.set, start_rd.way, 1'b0);
+  assign follow_key = key_of(follow_q.set, follow_q.way, 1'b1);
+  assign next_read_row = start ? read_key[ROW_W-1:0] : follow_key[ROW_W-1:0];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      read_next[bank] = (start && read_key[ROW_W+:BANK_W] == bank_t'(bank)) ||
           (follow_valid_q && follow_key[ROW_W+:BANK_W] == bank_t'(bank));
     end
   end
@@ -137,12 +245,30 @@ module sol_data
       follow_valid_q <= 1'b0;
       follow_q       <= '0;
     end else begin
-      follow_valid_q <= rd_valid_i;
-      if (rd_valid_i) begin
-        follow_q <= rd_i;
+      follow_valid_q <= start;
+      if (start) begin
+        follow_q <= start_rd;
       end
     end
   end
+
+  // writeback entries whose array beats are still to come
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_pend_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
+        if (rd_valid_i && rd_i.dest == DEST_WB && rd_i.dest_id == trk_id_t'(entry)) begin
+          wb_pend_q[entry] <= 1'b1;
+        end else if (out_valid_q && out_beat_q && out_q.dest == DEST_WB &&
+                     out_q.dest_id == trk_id_t'(entry)) begin
+          wb_pend_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign wb_pend_o = wb_pend_q;
 
   // read stages
   // a write that lands after a read's pin cycle makes that read's scrub stale
@@ -164,9 +290,9 @@ module sol_data
       out_beat_q    <= 1'b0;
       out_stale_q   <= 1'b0;
     end else begin
-      issue_valid_q <= rd_valid_i || follow_valid_q;
-      issue_q       <= rd_valid_i ? rd_i : follow_q;
-      issue_beat_q  <= !rd_valid_i;
+      issue_valid_q <= start || follow_valid_q;
+      issue_q       <= start ? start_rd : follow_q;
+      issue_beat_q  <= !start;
       dist_valid_q  <= issue_valid_q;
       dist_q        <= issue_q;
       dist_beat_q   <= issue_beat_q;
@@ -183,44 +309,26 @@ module sol_data
   end
 
   assign issue_key = key_of(issue_q.set, issue_q.way, issue_beat_q);
-  assign dist_key = key_of(dist_q.set, dist_q.way, dist_beat_q);
+  assign dist_key  = key_of(dist_q.set, dist_q.way, dist_beat_q);
   assign macro_key = key_of(macro_q.set, macro_q.way, macro_beat_q);
-  assign out_key = key_of(out_q.set, out_q.way, out_beat_q);
-
-  // writes
-  assign write_key = key_of(wr_i.set, wr_i.way, wr_i.beat);
-  assign write_bank = write_key[ROW_W+:BANK_W];
-  assign wr_ready_o = active_q && !read_next[write_bank];
-  assign write_accept = wr_valid_i && wr_ready_o;
-  assign write_refused = wr_valid_i && !wr_ready_o;
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      write_here[bank] = wr_valid_i && active_q && write_bank == bank_t'(bank);
-      write_to[bank]   = write_here[bank] && !read_next[bank];
-    end
-  end
-
-  sol_data_ecc_enc u_write_enc (
-      .data_i  (wr_i.data),
-      .poison_i(wr_i.poison),
-      .code_o  (write_code)
-  );
+  assign out_key   = key_of(out_q.set, out_q.way, out_beat_q);
 
   // write wait
-  // a write refused five cycles in a row makes the tag pipeline hold back reads to its bank
+  // A write refused five cycles in a row makes the tag pipeline hold back reads to its bank.
+  // A wait for a queued read of the same line does not count, because holding back new reads
+  // does not help it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_count_q <= '0;
       wait_q       <= '0;
     end else begin
-      if (!write_refused) begin
+      if (!write_refused || write_line_queued) begin
         wait_count_q <= '0;
       end else if (wait_count_q <= WAIT_W'(WAIT_LIMIT)) begin
         wait_count_q <= wait_count_q + 1'b1;
       end
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        wait_q[bank] <= write_refused && write_bank == bank_t'(bank) &&
+        wait_q[bank] <= write_refused && !write_line_queued && write_bank == bank_t'(bank) &&
             wait_count_q >= WAIT_W'(WAIT_LIMIT);
       end
     end
@@ -337,7 +445,7 @@ module sol_data
         pin_we_q[bank]  <= !read_next[bank] && (write_to[bank] || scrub_to[bank]);
         if (read_next[bank]) begin
           pin_addr_q[bank] <= next_read_row;
-        end else if (write_here[bank]) begin
+        end else if (write_to[bank]) begin
           pin_addr_q[bank] <= write_key[ROW_W-1:0];
         end else if (scrub_here[bank]) begin
           pin_addr_q[bank] <= scrub_row[bank];
@@ -346,10 +454,10 @@ module sol_data
     end
   end
 
-  // write data is loaded whether or not a read takes the pins, so no read reaches these registers
+  // the write data enables see no read, because an accepted write always gets its pins
   always_ff @(posedge clk_i) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (write_here[bank]) begin
+      if (write_to[bank]) begin
         pin_wdata_q[bank] <= write_code;
       end else if (scrub_here[bank]) begin
         pin_wdata_q[bank] <= scrub_bank_code[bank];
@@ -382,6 +490,9 @@ module sol_data
       .double_o  (word_double),
       .syndrome_o(word_syndrome)
   );
+
+  assign rsp_next_valid_o = macro_valid_q && !macro_beat_q;
+  assign rsp_next_o = macro_q;
 
   assign rsp_valid_o = out_valid_q;
   assign rsp_o = '{
@@ -438,8 +549,31 @@ module sol_data
   `SOL_ASSERT_KNOWN(wr_valid_known, wr_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(wr_key_known, wr_valid_i ? write_key : '0, clk_i, rst_ni)
 
-  // the response carries one beat a cycle, so any two reads are two cycles apart
-  `SOL_ASSERT(reads_two_cycles_apart, rd_valid_i |=> !rd_valid_i, clk_i, rst_ni)
+  // read queue
+  `SOL_ASSERT(queue_no_overflow,
+              queue_push |-> queue_count_q < (DATA_QUEUE_W + 1)'(DATA_QUEUE) || queue_pop, clk_i,
+              rst_ni)
+  `SOL_ASSERT(queue_packed, queue_valid_q == DATA_QUEUE'((1 << queue_count_q) - 1), clk_i, rst_ni)
+  `SOL_ASSERT(one_start_per_two_cycles, start |=> !start, clk_i, rst_ni)
+  `SOL_ASSERT(unloaded_read_starts,
+              rd_valid_i && queue_count_q == '0 && !follow_valid_q && !write_accept |-> start,
+              clk_i, rst_ni)
+  `SOL_ASSERT(head_waits_at_most_two, head_wait_q && $past(head_wait_q) |-> queue_pop, clk_i,
+              rst_ni)
+  `SOL_ASSERT(
+      head_alone_when_held,
+      queue_valid_q[0] && !head_wait_q && !follow_valid_q |-> queue_count_q == (DATA_QUEUE_W + 1)'(1),
+      clk_i, rst_ni)
+  `SOL_ASSERT(no_write_behind_queued_read, write_accept |-> !write_line_queued, clk_i, rst_ni)
+  `SOL_ASSERT(no_read_and_write_of_one_line,
+              !(rd_valid_i && write_accept && rd_i.set == wr_i.set && rd_i.way == wr_i.way), clk_i,
+              rst_ni)
+  `SOL_ASSERT(wb_pend_single,
+              rd_valid_i && rd_i.dest == DEST_WB |-> !wb_pend_q[rd_i.dest_id[WB_W-1:0]], clk_i,
+              rst_ni)
+  `SOL_COVER(queue_full, queue_count_q == (DATA_QUEUE_W + 1)'(DATA_QUEUE), clk_i, rst_ni)
+  `SOL_COVER(read_passes_held_head, bypass && queue_valid_q[0], clk_i, rst_ni)
+  `SOL_COVER(write_behind_queued_read, wr_valid_i && write_line_queued, clk_i, rst_ni)
   `SOL_ASSERT(read_dest_fits,
               rd_valid_i && rd_i.dest == DEST_WB |-> 32'(rd_i.dest_id) < WB_ENTRIES, clk_i, rst_ni)
   `SOL_ASSERT(read_dest_legal, rd_valid_i |-> rd_i.dest != 2'd3, clk_i, rst_ni)
@@ -464,14 +598,17 @@ module sol_data
                 rst_ni)
   end
 
-  `SOL_ASSERT(beat0_timing, rd_valid_i |-> ##4 rsp_valid_o && !rsp_o.beat, clk_i, rst_ni)
-  `SOL_ASSERT(beat1_timing, rd_valid_i |-> ##5 rsp_valid_o && rsp_o.beat, clk_i, rst_ni)
-  `SOL_ASSERT(beat0_dest, rsp_valid_o && !rsp_o.beat |-> rsp_o.dest_id == $past(rd_i.dest_id, 4),
-              clk_i, rst_ni)
-  `SOL_ASSERT(beat1_dest, rsp_valid_o && rsp_o.beat |-> rsp_o.dest_id == $past(rd_i.dest_id, 5),
-              clk_i, rst_ni)
-  `SOL_ASSERT(response_after_read, rsp_valid_o |-> $past(rd_valid_i, 4) || $past(rd_valid_i, 5),
-              clk_i, rst_ni)
+  `SOL_ASSERT(beat0_timing, start |-> ##4 rsp_valid_o && !rsp_o.beat, clk_i, rst_ni)
+  `SOL_ASSERT(beat1_timing, start |-> ##5 rsp_valid_o && rsp_o.beat, clk_i, rst_ni)
+  `SOL_ASSERT(beat0_dest, rsp_valid_o && !rsp_o.beat |-> rsp_o.dest == $past(start_rd.dest, 4)
+                          && rsp_o.dest_id == $past(start_rd.dest_id, 4), clk_i, rst_ni)
+  `SOL_ASSERT(beat1_dest, rsp_valid_o && rsp_o.beat |-> rsp_o.dest == $past(start_rd.dest, 5)
+                          && rsp_o.dest_id == $past(start_rd.dest_id, 5), clk_i, rst_ni)
+  `SOL_ASSERT(response_after_start, rsp_valid_o |-> $past(start, 4) || $past(start, 5), clk_i,
+              rst_ni)
+  `SOL_ASSERT(next_names_beat0,
+              rsp_next_valid_o |=> rsp_valid_o && !rsp_o.beat && rsp_o.dest == $past
+              (rsp_next_o.dest) && rsp_o.dest_id == $past(rsp_next_o.dest_id), clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(rsp_known, rsp_valid_o ? rsp_o : '0, clk_i, rst_ni)
 
   `SOL_ASSERT(error_after_response, err_o.valid |-> $past(rsp_valid_o), clk_i, rst_ni)

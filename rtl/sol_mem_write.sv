@@ -21,6 +21,7 @@ module sol_mem_write
     output wb_id_t                          wb_alloc_id_o,
     input  logic                            data_rsp_valid_i,
     input  data_rd_rsp_t                    data_rsp_i,
+    input  wb_mask_t                        array_pend_i,
     input  logic                            wbdata_valid_i,
     input  mem_wbdata_t                     wbdata_i,
     input  logic                            wb_release_valid_i,
@@ -45,6 +46,7 @@ module sol_mem_write
   line_t      [ WB_ENTRIES-1:0]            wb_line_q;
   wb_vec_t                                 wb_auto_q;
   wb_vec_t                                 wb_released_q;
+  wb_vec_t                                 wb_drop_q;
   logic       [ WB_ENTRIES-1:0][BEATS-1:0] wb_have_q;
   logic       [ WB_ENTRIES-1:0][BEATS-1:0] wb_tracker_q;
   wb_vec_t                                 wb_sent_q;
@@ -60,6 +62,7 @@ module sol_mem_write
   wb_vec_t                                 same_line;
   wb_vec_t                                 release_keep;
   wb_vec_t                                 release_drop;
+  wb_vec_t                                 drop_now;
   wb_vec_t                                 sent_out;
   wb_vec_t                                 freed;
   logic       [ WB_ENTRIES-1:0][BEATS-1:0] tracker_write;
@@ -154,7 +157,9 @@ module sol_mem_write
     end
   end
 
-  assign freed = release_drop | sent_out;
+  // an entry whose array beats are still to come is kept until they have landed
+  assign drop_now = (release_drop | wb_drop_q) & ~array_pend_i;
+  assign freed = drop_now | sent_out;
 
   // Buffer state. The lowest free entry takes the allocation's fields in every cycle and only
   // its valid bit follows wb_alloc_valid_i, which arrives late in the cycle.
@@ -164,6 +169,7 @@ module sol_mem_write
       wb_line_q     <= '0;
       wb_auto_q     <= '0;
       wb_released_q <= '0;
+      wb_drop_q     <= '0;
       wb_have_q     <= '0;
       wb_tracker_q  <= '0;
       wb_sent_q     <= '0;
@@ -175,6 +181,7 @@ module sol_mem_write
           wb_line_q[entry]     <= wb_alloc_i.line;
           wb_auto_q[entry]     <= wb_alloc_i.auto_release;
           wb_released_q[entry] <= 1'b0;
+          wb_drop_q[entry]     <= 1'b0;
           wb_have_q[entry]     <= '0;
           wb_tracker_q[entry]  <= '0;
           wb_sent_q[entry]     <= 1'b0;
@@ -186,6 +193,7 @@ module sol_mem_write
           if (release_keep[entry]) begin
             wb_released_q[entry] <= 1'b1;
           end
+          wb_drop_q[entry] <= (wb_drop_q[entry] || release_drop[entry]) && array_pend_i[entry];
           wb_have_q[entry] <= wb_have_q[entry] | tracker_write[entry] | array_write[entry];
           wb_tracker_q[entry] <= wb_tracker_q[entry] | tracker_write[entry];
           if (issue && pick[entry]) begin
@@ -230,7 +238,7 @@ module sol_mem_write
     for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
       ready[entry] = wb_valid_q[entry] && &wb_have_q[entry] &&
           (wb_auto_q[entry] || wb_released_q[entry]) && !wb_sent_q[entry] &&
-          wb_after_q[entry] == '0;
+          wb_after_q[entry] == '0 && !array_pend_i[entry];
     end
   end
 
@@ -423,7 +431,11 @@ module sol_mem_write
               rst_ni)
   `SOL_ASSERT(release_only_held, wb_release_valid_i |-> !wb_auto_q[wb_release_i.entry], clk_i,
               rst_ni)
-  `SOL_ASSERT(freed_once, (release_drop & sent_out) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(freed_once, (drop_now & sent_out) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(pending_entry_kept, (alloc_lowest & array_pend_i) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(dropped_entry_idle, (wb_drop_q & ~wb_valid_q) == '0, clk_i, rst_ni)
+  `SOL_COVER(drop_waits_for_array, release_drop != '0 && (release_drop & array_pend_i) != '0,
+             clk_i, rst_ni)
   `SOL_ASSERT(sent_entry_complete, sent_out != '0 |-> (sent_out & ~wb_sent_q) == '0, clk_i, rst_ni)
 
   // table

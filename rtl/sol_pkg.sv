@@ -24,6 +24,8 @@ package sol_pkg;
   localparam int unsigned WB_ENTRIES = 16;
   localparam int unsigned WB_W = $clog2(WB_ENTRIES);
   localparam int unsigned WRITE_TABLE = 48;
+  localparam int unsigned DATA_QUEUE = 8;
+  localparam int unsigned DATA_QUEUE_W = $clog2(DATA_QUEUE);
   localparam int unsigned WT_W = $clog2(WRITE_TABLE);
   localparam int unsigned NUM_PARTS = 16;
   localparam int unsigned PART_W = $clog2(NUM_PARTS);
@@ -69,6 +71,8 @@ package sol_pkg;
   typedef logic [LLC_WAYS-1:0] way_vec_t;
   typedef logic [DIR_WAYS-1:0] dir_way_vec_t;
   typedef logic [TRACKERS-1:0] trk_vec_t;
+  typedef logic [WB_ENTRIES-1:0] wb_mask_t;
+  typedef logic [DATA_QUEUE_W:0] data_room_t;
   typedef logic [BEAT_W-1:0] beat_data_t;
   typedef logic [WORDS-1:0] poison_t;
 

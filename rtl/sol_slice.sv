@@ -84,6 +84,10 @@ module sol_slice
   data_rd_t                        data_rd;
   logic                            data_rsp_valid;
   data_rd_rsp_t                    data_rsp;
+  logic                            data_next_valid;
+  data_rd_t                        data_next;
+  data_room_t                      data_rd_free;
+  wb_mask_t                        data_wb_pend;
   logic                            data_wr_valid;
   data_wr_t                        data_wr;
   logic                            data_wr_ready;
@@ -191,6 +195,9 @@ module sol_slice
       .cam_hit_o         (cam_hit),
       .data_rsp_valid_i  (data_rsp_valid),
       .data_rsp_i        (data_rsp),
+      .data_next_valid_i (data_next_valid),
+      .data_next_dest_i  (data_next.dest),
+      .data_next_id_i    (data_next.dest_id),
       .data_wr_valid_o   (trk_wr_valid),
       .data_wr_o         (trk_wr),
       .data_wr_ready_i   (trk_wr_ready),
@@ -251,6 +258,7 @@ module sol_slice
       .data_rd_valid_o (data_rd_valid),
       .data_rd_o       (data_rd),
       .data_wr_wait_i  (data_wr_wait),
+      .data_rd_free_i  (data_rd_free),
       .wb_free_i       (wb_free),
       .wb_alloc_valid_o(wb_alloc_valid),
       .wb_alloc_o      (wb_alloc),
@@ -402,8 +410,12 @@ module sol_slice
       .rst_ni     (rst_ni),
       .rd_valid_i (data_rd_valid),
       .rd_i       (data_rd),
+      .rd_free_o  (data_rd_free),
+      .rsp_next_valid_o(data_next_valid),
+      .rsp_next_o (data_next),
       .rsp_valid_o(data_rsp_valid),
       .rsp_o      (data_rsp),
+      .wb_pend_o  (data_wb_pend),
       .wr_valid_i (data_wr_valid),
       .wr_i       (data_wr),
       .wr_ready_o (data_wr_ready),
@@ -440,6 +452,7 @@ module sol_slice
       .wb_alloc_id_o     (wb_alloc_id),
       .data_rsp_valid_i  (data_rsp_valid),
       .data_rsp_i        (data_rsp),
+      .wb_pend_i         (data_wb_pend),
       .wbdata_valid_i    (wbdata_valid),
       .wbdata_i          (wbdata),
       .wb_release_valid_i(wb_release_valid),
@@ -481,7 +494,15 @@ module sol_slice
 
   assign unused_reloc = ^{reloc_idle, slot_beat_count, slot_rel_count};
 
+  // the trackers take only the destination of an announced beat
+  logic unused_next;
+
+  assign unused_next = ^{data_next.set, data_next.way};
+
   `SOL_ASSERT(slot_beat_queued, slot_wbdata_valid |-> slot_beat_ready, clk_i, rst_ni)
   `SOL_ASSERT(slot_release_queued, slot_release_valid |-> slot_rel_ready, clk_i, rst_ni)
+  `SOL_ASSERT(array_beat_to_pending_entry,
+              data_rsp_valid && data_rsp.dest == DEST_WB |-> data_wb_pend[data_rsp.dest_id[WB_W-1:0]],
+              clk_i, rst_ni)
 
 endmodule

@@ -43,6 +43,7 @@ module sol_tagpipe
     output logic                      data_rd_valid_o,
     output data_rd_t                  data_rd_o,
     input  logic          [BANKS-1:0] data_wr_wait_i,
+    input  data_room_t                data_rd_free_i,
     input  logic          [   WB_W:0] wb_free_i,
     output logic                      wb_alloc_valid_o,
     output mem_wb_alloc_t             wb_alloc_o,
@@ -97,6 +98,7 @@ module sol_tagpipe
       .op_valid_i    (op_valid_i),
       .op_i          (op_i),
       .data_wr_wait_i(data_wr_wait_i),
+      .data_rd_free_i(data_rd_free_i),
       .wb_free_i     (wb_free_i),
       .grant_o       (op_grant_o),
       .grant_valid_o (grant_valid),
@@ -579,9 +581,6 @@ module sol_tagpipe
       cmp_valid_q |-> fwd_wr_q == (wr_q.set == cmp_set) && fwd_hist_q == (hist_q.valid && hist_q.set == cmp_set) && fwd_dir_wr_q == (line_dir_set(
       line_t'(wr_q.set)) == cmp_dir_set) && fwd_dir_hist_q == (hist_q.valid && line_dir_set(
       line_t'(hist_q.set)) == cmp_dir_set), clk_i, rst_ni)
-  `SOL_ASSERT(data_read_spacing, data_rd_valid_o && $past(data_rd_valid_o) |-> $past
-                                 (data_rd_o.set[BANK_W-1:0]) != data_rd_o.set[BANK_W-1:0], clk_i,
-              rst_ni)
   `SOL_ASSERT(cam_hit_known, cam_valid_o |-> !$isunknown(cam_hit_i), clk_i, rst_ni)
   `SOL_ASSERT(wb_entry_free, wb_alloc_valid_o |-> wb_free_i != '0, clk_i, rst_ni)
   `SOL_ASSERT(victim_in_alloc_mask,

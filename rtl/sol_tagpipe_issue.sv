@@ -13,6 +13,7 @@ module sol_tagpipe_issue
     input logic   [   TRACKERS-1:0] op_valid_i,
     input tp_op_t [   TRACKERS-1:0] op_i,
     input logic   [   BANKS-1:0] data_wr_wait_i,
+    input data_room_t            data_rd_free_i,
     input logic   [      WB_W:0] wb_free_i,
 
     output logic   [RELOC_SLOTS-1:0] move_grant_o,
@@ -41,6 +42,8 @@ module sol_tagpipe_issue
   logic [RELOC_SLOTS-1:0] move_grant;
   logic [RESERVE_W-1:0] reserved;
   logic wb_room;
+  logic [RESERVE_W-1:0] reads_ahead;
+  logic data_room;
 
   // age order
   assign rising = op_valid_i & ~valid_q;
@@ -108,9 +111,20 @@ module sol_tagpipe_issue
 
   assign wb_room = wb_free_i > (WB_W + 1)'(reserved);
 
+  // Room in the data array's read queue for every read-capable operation not yet at the check
+  // stage and this one. Draining is ignored, so the queue cannot overflow.
+  always_comb begin
+    reads_ahead = '0;
+    for (int k = 1; k <= HISTORY; k++) begin
+      reads_ahead += RESERVE_W'(issued_q[k].valid && issued_q[k].read);
+    end
+  end
+
+  assign data_room = 32'(data_rd_free_i) > 32'(reads_ahead);
+
   // eligibility, the same rules for tracker and move operations
   function automatic logic may_issue(tp_op_t candidate, issued_t [HISTORY:1] issued,
-                                     logic [BANKS-1:0] wr_wait, logic room);
+                                     logic [BANKS-1:0] wr_wait, logic room, logic read_room);
     dir_set_t dir_set;
     bank_t    bank;
     logic     row_free;
@@ -121,18 +135,18 @@ module sol_tagpipe_issue
     row_free = !(issued[1].valid && issued[1].dir_set == dir_set) &&
                !(issued[2].valid && issued[2].dir_set == dir_set);
     bank_free = !(issued[HISTORY].valid && issued[HISTORY].dir_set[BANK_W-1:0] == bank);
-    data_free = !(issued[1].valid && issued[1].read) && !wr_wait[bank] &&
-                (!reserves(candidate) || room);
+    data_free = read_room && !wr_wait[bank] && (!reserves(candidate) || room);
     return row_free && bank_free && (!reads_data(candidate) || data_free);
   endfunction
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      eligible[t] = enable_i && op_valid_i[t] && may_issue(op_i[t], issued_q, data_wr_wait_i, wb_room);
+      eligible[t] = enable_i && op_valid_i[t] &&
+                    may_issue(op_i[t], issued_q, data_wr_wait_i, wb_room, data_room);
     end
     for (int s = 0; s < RELOC_SLOTS; s++) begin
       move_eligible[s] = enable_i && move_valid_i[s] &&
-                         may_issue(move_i[s], issued_q, data_wr_wait_i, wb_room);
+                         may_issue(move_i[s], issued_q, data_wr_wait_i, wb_room, data_room);
     end
   end
 
@@ -197,8 +211,8 @@ module sol_tagpipe_issue
       no_read_on_written_bank,
       grant_valid_o && issued_q[HISTORY].valid |-> issued_q[HISTORY].dir_set[BANK_W-1:0] != row_line(grant_op_o) [BANK_W-1:0],
       clk_i, rst_ni)
-  `SOL_ASSERT(data_read_spacing,
-              grant_valid_o && reads_data(grant_op_o) |-> !(issued_q[1].valid && issued_q[1].read),
+  `SOL_ASSERT(data_queue_room,
+              grant_valid_o && reads_data(grant_op_o) |-> 32'(data_rd_free_i) > 32'(reads_ahead),
               clk_i, rst_ni)
   `SOL_ASSERT(writeback_reserved,
               grant_valid_o && reserves(grant_op_o) |-> wb_free_i > (WB_W + 1)'(reserved),

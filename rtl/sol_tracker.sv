@@ -52,6 +52,9 @@ module sol_tracker
     // data array
     input  logic         data_rsp_valid_i,
     input  data_rd_rsp_t data_rsp_i,
+    input  logic         data_next_valid_i,
+    input  data_dest_e   data_next_dest_i,
+    input  trk_id_t      data_next_id_i,
     output logic         data_wr_valid_o,
     output data_wr_t     data_wr_o,
     input  logic         data_wr_ready_i,
@@ -364,6 +367,8 @@ module sol_tracker
         .array_valid_i(data_rsp_valid_i && data_rsp_i.dest == DEST_TRACKER &&
                      data_rsp_i.dest_id == trk_id_t'(t)),
         .array_beat_i(data_rsp_i.beat),
+        .array_next_i(data_next_valid_i && data_next_dest_i == DEST_TRACKER &&
+                      data_next_id_i == trk_id_t'(t)),
         .fill_valid_i(fill_valid_i && fill_i.tracker == trk_id_t'(t)),
         .fill_beat_i(fill_i.beat),
         .fill_err_i(fill_i.err),
@@ -654,8 +659,6 @@ module sol_tracker
               int'(outstanding_q) + int'(owed_q) + int'(alloc_valid_q) + int'(reserve_idle),
               clk_i, rst_ni)
 `endif
-
-  `SOL_ASSERT_INIT(early_offer_after_result, DATA_READ_CYCLES >= 3)
 
   `SOL_ASSERT(policy_built,
               init_done_i |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC}, clk_i, rst_ni)

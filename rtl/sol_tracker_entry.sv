@@ -48,6 +48,7 @@ module sol_tracker_entry
     input  logic [BEATS-1:0] present_i,
     input  logic             array_valid_i,
     input  logic             array_beat_i,
+    input  logic             array_next_i,
     input  logic             fill_valid_i,
     input  logic             fill_beat_i,
     input  logic             fill_err_i,
@@ -133,7 +134,7 @@ module sol_tracker_entry
   always_comb begin
     unique case (entry_q.chan)
       CHAN_RDATA:
-      offer_ready = entry_q.err || (entry_q.early && entry_q.early_wait == '0) || data_final;
+      offer_ready = entry_q.err || (entry_q.early && array_next_i) || data_final;
       CHAN_RSP: offer_ready = !prim_open;
       default: offer_ready = 1'b0;
     endcase
@@ -297,7 +298,6 @@ module sol_tracker_entry
             if (res_i.data_read) begin
               entry_d.array_wait = 1'b1;
               entry_d.early      = !(|res_i.snp_targets) && !res_i.fill && !res_i.dataless;
-              entry_d.early_wait = EARLY_WAIT_W'(EARLY_WAIT);
             end
             if (res_i.fill) begin
               entry_d.ar_req    = !ar_sent_i;
@@ -468,10 +468,7 @@ module sol_tracker_entry
 
     // response
     // A hit without snoops is offered one cycle before its beat 0 reaches the line buffer,
-    // counted from the array read that went out with the result.
-    if (entry_q.early && entry_q.early_wait != '0) begin
-      entry_d.early_wait = entry_q.early_wait - EARLY_WAIT_W'(1);
-    end
+    // when the data array announces that beat, because a queued read can return later than u+9.
     if (entry_q.out == OUT_WAIT && (offer_ready || fill_offer)) begin
       entry_d.out   = OUT_OFFER;
       entry_d.early = 1'b0;

@@ -12,11 +12,6 @@ package sol_tracker_pkg;
   // lines that new requests wait for, those of the memory unit and of the relocation slots
   localparam int unsigned HELD_LINES = MEM_LINES + RELOC_SLOTS;
 
-  // cycles from an array read request to its beat 0 on the data response
-  localparam int unsigned DATA_READ_CYCLES = 4;
-  localparam int unsigned EARLY_WAIT = DATA_READ_CYCLES - 3;
-  localparam int unsigned EARLY_WAIT_W = EARLY_WAIT > 1 ? $clog2(EARLY_WAIT + 1) : 1;
-
   typedef enum logic [2:0] {
     ENTRY_FREE       = 3'd0,
     ENTRY_WAIT       = 3'd1,
@@ -120,7 +115,6 @@ package sol_tracker_pkg;
     grant_e grant;
     logic err;
     logic early;
-    logic [EARLY_WAIT_W-1:0] early_wait;
   } entry_t;
 
   // what the response path reads from one tracker

@@ -26,6 +26,7 @@ module tb_sol_data;
     CHECK_WRITE_WAIT,
     CHECK_SCRUB,
     CHECK_RESET,
+    CHECK_QUEUE,
     CHECK_GROUPS
   } check_e;
 
@@ -53,8 +54,12 @@ module tb_sol_data;
   logic                     rst_n;
   logic                     rd_valid;
   data_rd_t                 rd;
+  data_room_t               rd_free;
+  logic                     rsp_next_valid;
+  data_rd_t                 rsp_next;
   logic                     rsp_valid;
   data_rd_rsp_t             rsp;
+  wb_mask_t                 wb_pend;
   logic                     wr_valid;
   data_wr_t                 wr;
   logic                     wr_ready;
@@ -66,8 +71,12 @@ module tb_sol_data;
       .rst_ni     (rst_n),
       .rd_valid_i (rd_valid),
       .rd_i       (rd),
+      .rd_free_o  (rd_free),
+      .rsp_next_valid_o(rsp_next_valid),
+      .rsp_next_o (rsp_next),
       .rsp_valid_o(rsp_valid),
       .rsp_o      (rsp),
+      .wb_pend_o  (wb_pend),
       .wr_valid_i (wr_valid),
       .wr_i       (wr),
       .wr_ready_o (wr_ready),
@@ -114,8 +123,6 @@ module tb_sol_data;
   int unsigned                  captures        [        $];
 
   int                           cycle;
-  int                           last_read;
-  logic        [     BANKS-1:0] last_read_banks;
   int unsigned                  refused_run;
   bit                           write_taken;
   int unsigned                  since_reset;
@@ -125,6 +132,18 @@ module tb_sol_data;
   int                           hold_bank;
   int unsigned                  read_percent;
   int unsigned                  inject_percent;
+
+  // scheduler reference: queued reads, the read started in the cycle before and whether the
+  // oldest queued read waited in the cycle before
+  data_rd_t                     ref_queue       [        $];
+  bit                           ref_follow;
+  int unsigned                  ref_follow_bank;
+  bit                           ref_head_waited;
+  bit                           ref_pend        [WB_ENTRIES];
+  int unsigned                  starts;
+  int unsigned                  out_of_order;
+  int unsigned                  queue_peak;
+  int unsigned                  same_line_waits;
 
   function automatic void check(check_e group, bit condition, string message);
     if (condition) begin
@@ -303,8 +322,10 @@ module tb_sol_data;
 
   task automatic check_response();
     response_t expected;
+    bit        next_due;
     if (responses_due.size() > 0 && responses_due[0].due == cycle) begin
       expected = responses_due.pop_front();
+      if (expected.dest == DEST_WB && expected.beat) ref_pend[expected.dest_id[WB_W-1:0]] = 1'b0;
       check(CHECK_TIMING,
             rsp_valid && rsp.beat == expected.beat && rsp.dest == expected.dest &&
             rsp.dest_id == expected.dest_id,
@@ -326,6 +347,13 @@ module tb_sol_data;
     end else begin
       check(CHECK_TIMING, !rsp_valid, "response without a read");
     end
+    next_due = responses_due.size() > 0 && responses_due[0].due == cycle + 1 &&
+        !responses_due[0].beat;
+    check(CHECK_TIMING, rsp_next_valid == next_due && (!next_due || (
+          rsp_next.dest == responses_due[0].dest && rsp_next.dest_id == responses_due[0].dest_id &&
+          rsp_next.set == location_set(responses_due[0].location) &&
+          rsp_next.way == location_way(responses_due[0].location))),
+          "beat 0 not announced in the cycle before");
   endtask
 
   task automatic check_error();
@@ -340,20 +368,41 @@ module tb_sol_data;
     end
   endtask
 
-  // a write is refused exactly when a read owns its sub-bank in the next cycle
+  function automatic bit line_queued(set_t set, way_t way);
+    foreach (ref_queue[index]) begin
+      if (ref_queue[index].set == set && ref_queue[index].way == way) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // registered state seen in this cycle, before the cycle's own updates
+  task automatic check_state();
+    check(CHECK_QUEUE, 32'(rd_free) == DATA_QUEUE - ref_queue.size(), $sformatf(
+          "read queue room %0d with %0d reads queued", rd_free, ref_queue.size()));
+    for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
+      check(CHECK_QUEUE, wb_pend[entry] == ref_pend[entry], $sformatf(
+            "writeback entry %0d pending %0d", entry, wb_pend[entry]));
+    end
+  endtask
+
+  // Writes go first. A write is refused when the read started in the cycle before owns its
+  // sub-bank, when the oldest queued read waited in the cycle before on its sub-bank, and when
+  // a queued read names its set and way.
   task automatic observe_write();
     int unsigned bank = 32'(wr.set) % BANKS;
-    bit          busy = (rd_valid && 32'(rd.set) % BANKS == bank) || last_read_banks[bank] ||
-        since_reset == 1;
+    bit          same_line = line_queued(wr.set, wr.way);
+    bit          busy = (ref_follow && ref_follow_bank == bank) ||
+        (ref_head_waited && 32'(ref_queue[0].set) % BANKS == bank) || same_line || since_reset == 1;
     bit wait_due = refused_run > WAIT_LIMIT;
     if (wr_valid) begin
       check(CHECK_WRITE_READY, wr_ready == !busy, $sformatf(
             "ready %0d with the sub-bank %s", wr_ready, busy ? "busy" : "free"));
+      if (same_line) same_line_waits++;
     end
     check(CHECK_WRITE_WAIT, wr_wait == (wait_due ? BANKS'(1) << hold_bank : '0), $sformatf(
           "wait %b after %0d refusals", wr_wait, refused_run));
     hold_bank   = int'(bank);
-    refused_run = wr_valid && !wr_ready ? refused_run + 1 : 0;
+    refused_run = wr_valid && !wr_ready && !same_line ? refused_run + 1 : 0;
     write_taken = wr_valid && wr_ready;
     if (wr_valid && wr_ready) begin
       automatic int unsigned location = location_of(wr.set, wr.way, wr.beat);
@@ -365,22 +414,56 @@ module tb_sol_data;
     end
   endtask
 
+  // One read starts every two cycles at most: the oldest queued read whose sub-bank took no
+  // write in this cycle, else the arriving read. A read that does not start is queued.
   task automatic observe_read_request();
-    last_read_banks = '0;
-    if (rd_valid) begin
-      int unsigned location = location_of(rd.set, rd.way, 1'b0);
-      last_read_banks[32'(rd.set)%BANKS] = 1'b1;
+    int unsigned write_bank = 32'(wr.set) % BANKS;
+    bit          go = 1'b0;
+    int          index = -1;
+    bit          head_waited;
+    data_rd_t    read;
+    if (!ref_follow) begin
+      foreach (ref_queue[slot]) begin
+        if (!go && !(write_taken && 32'(ref_queue[slot].set) % BANKS == write_bank)) begin
+          go    = 1'b1;
+          index = slot;
+        end
+      end
+      if (!go && rd_valid && !(write_taken && 32'(rd.set) % BANKS == write_bank)) go = 1'b1;
+    end
+    head_waited = ref_queue.size() > 0 && !(go && index == 0);
+    if (go) begin
+      read = index >= 0 ? ref_queue[index] : rd;
+      if (index >= 0) ref_queue.delete(index);
+      if (index > 0) out_of_order++;
+      starts++;
       for (int unsigned beat = 0; beat < BEATS; beat++) begin
         response_t read_beat;
-        read_beat.dest     = rd.dest;
-        read_beat.dest_id  = rd.dest_id;
+        read_beat.dest     = read.dest;
+        read_beat.dest_id  = read.dest_id;
         read_beat.beat     = 1'(beat);
-        read_beat.location = location + beat;
+        read_beat.location = location_of(read.set, read.way, 1'b0) + beat;
         read_beat.due      = cycle + 2 + beat;
         pending.push_back(read_beat);
       end
-      last_read = cycle;
+      ref_follow_bank = 32'(read.set) % BANKS;
     end
+    if (rd_valid && !(go && index < 0)) begin
+      check(CHECK_QUEUE, ref_queue.size() < DATA_QUEUE, "read queue overflow");
+      ref_queue.push_back(rd);
+    end
+    if (rd_valid && rd.dest == DEST_WB) ref_pend[rd.dest_id[WB_W-1:0]] = 1'b1;
+    if (ref_queue.size() > queue_peak) queue_peak = ref_queue.size();
+    ref_follow      = go;
+    ref_head_waited = head_waited;
+  endtask
+
+  task automatic reset_reference();
+    ref_queue.delete();
+    ref_follow      = 1'b0;
+    ref_follow_bank = 0;
+    ref_head_waited = 1'b0;
+    foreach (ref_pend[entry]) ref_pend[entry] = 1'b0;
   endtask
 
   // stimulus, driven at the falling edge
@@ -403,14 +486,15 @@ module tb_sol_data;
       end
     end
 
-    // reads two cycles apart, the way the tag pipeline sends them
+    // reads in any cycle while the queue has room, never of the line the write presents
     rd_valid = 1'b0;
-    if (traffic && cycle > last_read && chance(read_percent)) begin
+    if (traffic && ref_queue.size() < DATA_QUEUE && chance(read_percent)) begin
       int unsigned location = $urandom_range(0, LOCATIONS / BEATS - 1) * BEATS;
       if (only_bank >= 0) begin
         location = (location % (POOL_WAYS * BEATS)) + POOL_WAYS * BEATS * 32'(only_bank);
       end
-      if (known[location] && known[location+1] && !wr_wait[location_bank(location)]) begin
+      if (known[location] && known[location+1] && !wr_wait[location_bank(location)] &&
+          !(wr_valid && wr.set == location_set(location) && wr.way == location_way(location))) begin
         rd_valid = 1'b1;
         rd = '{
             set: location_set(location),
@@ -419,6 +503,7 @@ module tb_sol_data;
             dest_id: trk_id_t'($urandom_range(0, WB_ENTRIES - 1))
         };
         if (rd.dest == DEST_RELOC) rd.dest_id = trk_id_t'($urandom_range(0, RELOC_SLOTS - 1));
+        if (rd.dest == DEST_WB && ref_pend[rd.dest_id[WB_W-1:0]]) rd.dest = DEST_TRACKER;
       end
     end
 
@@ -447,6 +532,7 @@ module tb_sol_data;
     cycle++;
     since_reset++;
     if (cycle > CYCLE_LIMIT) $fatal(1, "tb_sol_data stopped at cycle %0d", cycle);
+    check_state();
     observe_pins();
     observe_reads();
     check_response();
@@ -515,10 +601,9 @@ module tb_sol_data;
     $display("tb_sol_data seed %0d", seed);
 
     cycle = 0;
-    last_read = -10;
     hold_bank = 0;
     refused_run = 0;
-    last_read_banks = '0;
+    reset_reference();
     rst_n = 1'b0;
     idle_inputs();
     repeat (3) @(posedge clk);
@@ -571,9 +656,8 @@ module tb_sol_data;
       known[location_of(landings[index].set, landings[index].way, landings[index].beat)] = 1'b0;
     end
     landings.delete();
-    last_read_banks = '0;
+    reset_reference();
     refused_run = 0;
-    last_read = cycle - 10;
     rst_n = 1'b1;
     since_reset = 0;
     if (known[0] && known[1]) begin
@@ -606,6 +690,8 @@ module tb_sol_data;
     end
     $display("errors found %0d, scrub writes %0d, double-bit errors read as poison %0d",
              error_count, scrub_writes, aliased);
+    $display("reads started %0d, queued reads passed %0d, queue peak %0d, writes behind a queued read %0d",
+             starts, out_of_order, queue_peak, same_line_waits);
     $display("%0d passed, %0d failed", groups_passed, groups_failed);
     if (groups_failed != 0) $fatal(1, "tb_sol_data failed");
     $finish;

@@ -148,6 +148,7 @@ module tb_sol_mem;
       .wb_alloc_id_o     (wb_alloc_id),
       .data_rsp_valid_i  (data_rsp_valid),
       .data_rsp_i        (data_rsp),
+      .wb_pend_i         ('0),
       .wbdata_valid_i    (wbdata_valid),
       .wbdata_i          (wbdata),
       .wb_release_valid_i(wb_release_valid),

@@ -42,6 +42,7 @@ module tb_tagpipe;
   logic                         data_rd_valid;
   data_rd_t                     data_rd;
   logic          [   BANKS-1:0] data_wr_wait;
+  data_room_t                   data_rd_free;
   logic          [      WB_W:0] wb_free;
   logic                         wb_alloc_valid;
   mem_wb_alloc_t                wb_alloc;
@@ -85,6 +86,7 @@ module tb_tagpipe;
       .data_rd_valid_o (data_rd_valid),
       .data_rd_o       (data_rd),
       .data_wr_wait_i  (data_wr_wait),
+      .data_rd_free_i  (data_rd_free),
       .wb_free_i       (wb_free),
       .wb_alloc_valid_o(wb_alloc_valid),
       .wb_alloc_o      (wb_alloc),
@@ -404,6 +406,9 @@ module tb_tagpipe;
   logic [BANKS-1:0] wait_next;
   cfg_t cfg_next;
   int wait_left[BANKS];
+  int data_queued;
+  int data_started_at;
+  int unsigned data_drain_percent;
 
   always @(posedge clk) begin
     op_valid     <= op_valid_next;
@@ -413,6 +418,7 @@ module tb_tagpipe;
     data_wr_wait <= wait_next;
     cfg          <= cfg_next;
     wb_free      <= (WB_W + 1)'(wb_count_free());
+    data_rd_free <= (DATA_QUEUE_W + 1)'(DATA_QUEUE - data_queued);
     wb_alloc_id  <= wb_id_t'(wb_first_free());
     for (int t = 0; t < TRACKERS; t++) begin
       cam_busy_q[t]      <= trk[t].state != T_FREE;
@@ -444,12 +450,12 @@ module tb_tagpipe;
     end
     if (issued[5].valid && issued[5].dset[BANK_W-1:0] == bank) return 1'b0;
     if (read) begin
-      if (issued[1].valid && issued[1].read) return 1'b0;  // one TP_READ per two cycles
       if (data_wr_wait[bank]) return 1'b0;
       for (int k = 1; k <= 5; k++) begin
         if (issued[k].valid && issued[k].read) reserved++;
       end
       if (int'(wb_free) <= reserved) return 1'b0;
+      if (int'(data_rd_free) <= reserved) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -505,7 +511,6 @@ module tb_tagpipe;
   bit            alloc_seen;
   mem_wb_alloc_t alloc_last;
   wb_id_t        alloc_id_last;
-  int            data_rd_at    [BANKS];
   tp_op_t        granted_op    [int];
 
   function automatic bit possibly_locked_llc(set_t set, int w, int since);
@@ -1201,11 +1206,14 @@ module tb_tagpipe;
       end
     end
 
-    // data read spacing
+    // data array read queue, one read started every two cycles at most and often fewer
     if (data_rd_valid) begin
-      automatic int bank = int'(data_rd.set[BANK_W-1:0]);
-      check(int'(cycle) - data_rd_at[bank] >= 2, "data reads to one bank too close");
-      data_rd_at[bank] = cycle;
+      data_queued++;
+      check(data_queued <= DATA_QUEUE, $sformatf("data read queue over %0d", DATA_QUEUE));
+    end
+    if (data_queued > 0 && int'(cycle) - data_started_at >= 2 && chance(data_drain_percent)) begin
+      data_queued--;
+      data_started_at = cycle;
     end
 
     // result of the operation granted six cycles ago
@@ -1294,10 +1302,9 @@ module tb_tagpipe;
     for (int i = 0; i < WB_ENTRIES; i++) wb_busy[i] = 1'b0;
     for (int k = 0; k < 8; k++) grant_hist[k] = -1;
     for (int k = 1; k <= 5; k++) issued[k] = '{default: '0};
-    for (int b = 0; b < BANKS; b++) begin
-      data_rd_at[b] = -10;
-      wait_left[b]  = 0;
-    end
+    for (int b = 0; b < BANKS; b++) wait_left[b] = 0;
+    data_queued     = 0;
+    data_started_at = -10;
     op_valid_next      = '0;
     loc_next           = '0;
     wait_next          = '0;
@@ -1696,14 +1703,14 @@ module tb_tagpipe;
     traffic_on       = 1'b0;
     request_percent  = 60;
     notice_delay_max = 40;
+    data_drain_percent = 60;
     spurious_percent = 3;
     cancel_prev      = 1'b0;
     for (int k = 0; k < 8; k++) grant_hist[k] = -1;
     for (int t = 0; t < TRACKERS; t++) trk[t] = idle_tracker();
-    for (int b = 0; b < BANKS; b++) begin
-      data_rd_at[b] = -10;
-      wait_left[b]  = 0;
-    end
+    for (int b = 0; b < BANKS; b++) wait_left[b] = 0;
+    data_queued     = 0;
+    data_started_at = -10;
     for (int s = 0; s < LLC_SETS; s++) begin
       for (int w = 0; w < LLC_WAYS; w++) llc_locked_at[s][w] = -1000;
     end
