@@ -19,8 +19,8 @@ Features not built
      - Refused at commit. LLC-absent entries are never created.
    * - maintenance walkers (``sol_maint``)
      - Only commands by physical address are built. There are no commands by set and way or of the whole cache, no way-retirement walk, no exit walk from the non-inclusive policy and no change of the active slice count. MAINT_CMD refuses those scopes with PSLVERR, and MAINT_TARGET answers with PSLVERR. A commit that changes the slice count is refused. Retired ways are excluded from allocation after a commit, but lines already in them stay.
-   * - maintenance of relocated lines and LLC-absent entries
-     - Specified in the chapter on maintenance but not built. A command by address on a relocated line completes with the error flag and leaves the line as it is, so a clean of a relocated dirty line does not reach memory. LLC-absent entries do not exist because the non-inclusive policy is not built. A command by address in a marked directory set is built but no test reaches it.
+   * - maintenance of LLC-absent entries
+     - Specified in the chapter on maintenance but not built, because LLC-absent entries do not exist until the non-inclusive policy is built. A command by address in a marked directory set is built but no test reaches it.
    * - full quiesce
      - The ingress has no input to hold requests and no idle output, which the slice-count change needs.
    * - quarantine release

@@ -13,7 +13,7 @@ Built in this release
 
    * - function
      - status
-   * - clean, invalidate and clean-and-invalidate by physical address
+   * - clean, invalidate and clean-and-invalidate by physical address, relocated lines included
      - built and tested
    * - commands by slice, set and way, and of the whole cache
      - specified below, not built. Their command encodings complete with PSLVERR.
@@ -24,7 +24,7 @@ Built in this release
    * - full quiesce and change of the active slice count
      - specified below, not built. A commit that changes the slice count is refused.
 
-LLC-absent entries do not exist in this release, because the non-inclusive policy is not built. Relocated lines exist once the relocating policy has been committed, but commands by address do not follow the directory pointer yet. A command whose line is relocated leaves the line, the holders and the directory entry as they are and completes with the error flag of MAINT_STATUS set. The rules for relocated lines and LLC-absent entries below are part of the design that the controller and the tracker must follow once this is built.
+LLC-absent entries do not exist in this release, because the non-inclusive policy is not built. The rules for them below are part of the design that the controller and the tracker must follow once that policy is built. Commands by address follow the directory pointer of a relocated line as described below.
 
 Commands by address
 -------------------
@@ -69,7 +69,27 @@ The tracker holds its line from allocation until it frees, so no request sees th
 Relocated lines
 ~~~~~~~~~~~~~~~
 
-A relocated line is found through the pointer (set, way) of its directory entry in its home directory set. The command acts on the line at the pointer as it would at home: clean writes it back when the entry's relocated-dirty bit is set and clears that bit, and invalidate and clean-and-invalidate free the way the pointer names and the directory entry. The second operation of step 3 runs on the pointed set, in the same way as a core request reaches a relocated victim through one more operation. A line that a relocation slot holds while it moves is locked by that slot, and the internal request waits on the lock like a core request. When a return-home or write-back is due because the command removed the last holder, it is left to the relocation unit as for an Evict. Clean leaves the holders in place, so it never starts one.
+A relocated line is found through the pointer (set, way) of its directory entry in its home directory set. The command acts on the line at the pointer as it would at home. Both ``TP_MAINT`` passes run on the home row and return the pointer as their location (``data_set``, ``way``), so the tracker's location record locks the relocated way from the first result on, as for a pointer hit, and a dirty snoop answer is written there before the final pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - final pass on the home row
+     - then
+   * - clean
+     - entry state shared, ``reloc_dirty`` cleared, a dirty line read from the relocated way into a writeback entry
+     - nothing
+   * - invalidate
+     - entry freed, ``ret_valid`` with the relocated way
+     - ``TP_MOVE_TAKE`` on the relocated set, which invalidates the way
+   * - clean-and-invalidate
+     - entry freed, a dirty line read from the relocated way into a writeback entry, ``ret_valid``
+     - the same take
+
+A line counts as dirty when ``reloc_dirty`` is set or a snoop answer was dirty. A take whose ``op.maint`` is not ``MAINT_NONE`` comes from an internal request. It invalidates the way and hands nothing to a slot. Only the tracker of an internal request sends a maintenance code, because every other tracker carries ``MAINT_NONE``. The writeback read of ``TP_MAINT`` uses the result's ``data_set`` as its set, which is the pointer set for a relocated line, and gives way to a waiting write on that sub-bank as a pointer hit does.
+
+A line that a relocation slot holds while it moves is locked by that slot, and the internal request waits on the lock like a core request. Clean leaves the holders in place, and invalidate removes the line with its holders, so neither leaves a return-home or write-back for the relocation unit to do.
 
 LLC-absent entries, quarantine and marked sets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -19,7 +19,8 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             maint_clean.1 maint_invalidate.1 maint_clean_invalidate.1 maint_random.1 maint_random.2 \
             maint_random.3 \
             uc1_relocating.1 uc1_relocating.2 uc1_classic.1 uc1_classic.2 reloc_pointer_hit.1 reloc_return.1 \
-            reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1
+            reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1 \
+            maint_reloc.1
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := r10_dirty_stream.1 r12_stream.1

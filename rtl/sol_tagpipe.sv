@@ -409,7 +409,8 @@ module sol_tagpipe
   // a hit or a take from the set in the result, which differs for a relocated line.
   assign data_rd_valid_o = commit && (chk_q.decision.res.data_read || victim_read ||
                                       chk_q.decision.reloc_read);
-  assign data_rd_o.set = victim_read ? line_set(row_line(chk_q.op)) : chk_q.decision.res.data_set;
+  assign data_rd_o.set = victim_read && chk_q.op.op != TP_MAINT ? line_set(row_line(chk_q.op)) :
+      chk_q.decision.res.data_set;
   assign data_rd_o.way = chk_q.decision.res.way;
   always_comb begin
     if (victim_read) begin

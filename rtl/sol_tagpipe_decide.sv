@@ -65,7 +65,7 @@ module sol_tagpipe_decide
   // maintenance snoops every holder, or for clean only an exclusive one
   assign exclusive    = lost || (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE);
   assign maint_snoops = op_i.maint == MAINT_CLEAN && !exclusive ? '0 : holders;
-  assign maint_dirty  = tag_i.hit && (hit_entry.dirty || op_i.dirty);
+  assign maint_dirty  = found && (found_dirty || op_i.dirty);
 
   // the miss victim and its directory entry in the same row
   assign victim_tag   = tag_i.entries[tag_i.victim_way].tag;
@@ -510,7 +510,10 @@ module sol_tagpipe_decide
 
       // a relocated line whose last holder left is taken out of its way into a slot
       TP_MOVE_TAKE: begin
-        if (slot_any) begin
+        if (op_i.maint != MAINT_NONE) begin
+          d.tag_entries[op_i.way] = '0;
+          d.res.way               = op_i.way;
+        end else if (slot_any) begin
           d.tag_entries[op_i.way] = '0;
           d.take_valid            = 1'b1;
           d.take.slot             = slot_pick;
@@ -530,22 +533,20 @@ module sol_tagpipe_decide
 
       // maintenance by address, first the snoops, then the final rows and the writeback
       TP_MAINT: begin
-        d.res.way       = tag_i.hit_way;
-        d.res.way_valid = tag_i.hit;
+        d.res.way       = found_way;
+        d.res.way_valid = found;
+        d.res.data_set  = found_set;
         d.res.dir_way   = dir_i.hit_way;
         d.res.dir_valid = dir_i.hit;
 
-        // A relocated line is reached only through its pointer, which this operation does
-        // not follow. The command ends with an error and leaves the line alone.
-        if (dir_i.hit && dir_entry.ptr_valid) begin
-          d.res.poison_err = 1'b1;
-        end else if (!op_i.snooped && maint_snoops != '0) begin
+        if (!op_i.snooped && maint_snoops != '0) begin
           d.res.snp_targets = maint_snoops;
           d.res.snp_op      = op_i.maint == MAINT_CLEAN ? SNP_DOWNGRADE : SNP_INVALIDATE;
         end else begin
           if (op_i.maint == MAINT_CLEAN) begin
             if (dir_i.hit) begin
-              d.dir_entries[dir_i.hit_way].state = DIR_SHARED;
+              d.dir_entries[dir_i.hit_way].state       = DIR_SHARED;
+              d.dir_entries[dir_i.hit_way].reloc_dirty = 1'b0;
             end
             if (tag_i.hit) begin
               d.tag_entries[tag_i.hit_way].dirty = 1'b0;
@@ -557,12 +558,18 @@ module sol_tagpipe_decide
             if (tag_i.hit) begin
               d.tag_entries[tag_i.hit_way] = '0;
             end
+
+            // the relocated way is invalidated by the tracker's take on its own row
+            if (ptr_hit) begin
+              d.res.ret_valid = 1'b1;
+            end
           end
           if (op_i.maint != MAINT_INVALIDATE && maint_dirty) begin
             d.victim_line    = op_i.line;
             d.victim_read    = 1'b1;
             d.victim_release = 1'b1;
             d.res.mem_write  = 1'b1;
+            d.ptr_read       = ptr_hit;
           end
         end
       end

@@ -549,7 +549,7 @@ module sol_tracker_entry
     op_o.dir_way     = entry_q.op_kind == TP_DIR_RELEASE ? entry_q.dvic_way : entry_q.dir_way;
     op_o.way_valid   = entry_q.way_valid;
     op_o.dir_created = entry_q.dir_created;
-    op_o.maint       = entry_q.maint_op;
+    op_o.maint       = entry_q.maint ? entry_q.maint_op : MAINT_NONE;
     op_o.snooped     = entry_q.maint_snooped;
   end
 
@@ -641,6 +641,8 @@ module sol_tracker_entry
   `SOL_ASSERT(loc_only_when_busy, !busy |-> !entry_q.loc.llc_valid && !entry_q.loc.dir_valid,
               clk_i, rst_ni)
   `SOL_ASSERT(free_without_secondary, entry_q.state == ENTRY_FREE |-> !entry_q.sec_valid, clk_i,
+              rst_ni)
+  `SOL_ASSERT(maint_code_only_internal, op_valid_o && op_o.maint != MAINT_NONE |-> entry_q.maint, clk_i,
               rst_ni)
   `SOL_ASSERT(maint_snoops_once, result && entry_q.maint_snooped |-> res_i.snp_targets == '0,
               clk_i, rst_ni)

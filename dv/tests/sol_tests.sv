@@ -2233,6 +2233,64 @@ package sol_tests_pkg;
       victims_explained(1'b1);
     endtask
 
+    // commands by address on relocated lines, reached through the directory pointer
+    task test_maint_reloc();
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      loc_t loc;
+      line_data_t mem_before;
+      bit is_moved;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+
+      // clean of a relocated dirty line held shared
+      reloc_prepare(2, 3, 40, 0, 1'b1, 1'b1, pair, third);
+      reloc_trigger(pair, third, 0, moved, kept, ok);
+      if (!ok) return;
+      maint_run(MAINT_CLEAN, moved);
+      check(mem_image.read_data(moved) == ref_model.latest(moved),
+            $sformatf("clean of relocated %s: memory holds its data", hex_line(moved)));
+      snapshot(1'b0);
+      check(arrays.find_anywhere(moved, loc, is_moved) && is_moved,
+            $sformatf("relocated %s stays in place after clean", hex_line(moved)));
+      maint_irq_clear();
+      quiesce_check("clean of a relocated line", 1'b1);
+
+      // invalidate of the same line, its holders and its way
+      mem_before = mem_image.read_data(moved);
+      maint_run(MAINT_INVALIDATE, moved);
+      for (int unsigned c = 0; c < NUM_CORES; c++) expect_state(c, moved, MESI_I, "holder after invalidate");
+      snapshot(1'b0);
+      check(!arrays.find_anywhere(moved, loc, is_moved),
+            $sformatf("relocated %s left the LLC after invalidate", hex_line(moved)));
+      check(mem_image.read_data(moved) == mem_before, "invalidate of a relocated line leaves memory unchanged");
+      maint_irq_clear();
+      quiesce_check("invalidate of a relocated line", 1'b1);
+      flush_all();
+
+      // clean-and-invalidate of a relocated line that a core modified through the pointer
+      reloc_prepare(5, 6, 41, 0, 1'b0, 1'b0, pair, third);
+      reloc_trigger(pair, third, 0, moved, kept, ok);
+      if (!ok) return;
+      do_cmd(9, CMD_STORE, moved);
+      expect_owned(9, moved, "store to a relocated line");
+      maint_run(MAINT_CLEAN_INVALIDATE, moved);
+      expect_state(9, moved, MESI_I, "owner after clean-and-invalidate");
+      check(mem_image.read_data(moved) == ref_model.latest(moved),
+            $sformatf("clean-and-invalidate of relocated %s: memory holds the owner's data", hex_line(moved)));
+      snapshot(1'b0);
+      check(!arrays.find_anywhere(moved, loc, is_moved),
+            $sformatf("relocated %s left the LLC after clean-and-invalidate", hex_line(moved)));
+      maint_irq_clear();
+      quiesce_check("clean-and-invalidate of a relocated line", 1'b1);
+      flush_all();
+      quiesce_check("relocated lines, flushed", 1'b1);
+    endtask
+
     // use case 1: random sharing in four partitions of four ways, relocating or classic
     task uc1(int unsigned incl);
       longint unsigned cycles;
@@ -2343,6 +2401,7 @@ package sol_tests_pkg;
         "reloc_data_error": test_reloc_data_error();
         "reloc_partition_full": test_reloc_partition_full();
         "reloc_target_in_flight": test_reloc_target_in_flight();
+        "maint_reloc": test_maint_reloc();
         default: begin
           fail($sformatf("unknown test %s", name));
           return;
