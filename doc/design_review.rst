@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the maintenance walker (rows W1 to W18) before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -78,8 +78,8 @@ Findings
    * - R13
      - Lines re-enter retired ways through return-home or a move locked before the commit.
      - minor
-     - Return-home obeys the retirement mask, and the walk revisits ways that were locked.
-     - not built yet (retirement walk)
+     - Return-home obeys the retirement mask, and the walk reads each retired way again after every evacuation and moves on only when it reads invalid.
+     - top-level test ``retire_walk`` (seeds 1 and 2)
    * - R14
      - A clean exclusive owner of an LLC-absent line answers without data.
      - minor
@@ -93,13 +93,13 @@ Findings
    * - R16
      - A retirement walk's share of the pipeline leaks through the line requests and moves it causes.
      - minor
-     - Every operation, writeback entry and move a walk causes counts against its share.
-     - not built yet (retirement walk)
+     - Every operation, writeback entry and move a walk causes counts against its share (``walk_spend_o`` of the tag pipeline).
+     - ``make dv-retire-rate``
    * - R17
      - Retirement throughput measured at 16 sets per slice is noise.
      - minor
-     - It is measured at 1,024 sets per slice with two active slices.
-     - not built yet (retirement walk)
+     - It is measured at 1,024 sets per slice. This release cannot change the active slice count, so all eight slices are active.
+     - ``make dv-retire-rate`` (test ``r17_retire_rate``)
    * - R18
      - An AXI read error on an LLC-absent line deletes its sharers' directory entry.
      - minor
@@ -193,8 +193,8 @@ Findings
    * - M2
      - Walkers with several internal requests in flight would either keep the credits of every tracker they use or take trackers whose credits the ingress holds.
      - serious once walkers exist
-     - This release runs at most one internal request per slice. The budget of internal trackers must be specified with the walkers.
-     - not built yet (walkers)
+     - This release runs at most one internal request per slice. The controller and the slice's walker take turns on that tracker. More internal trackers are needed for the whole-cache commands.
+     - top-level tests ``maint_set_way`` and ``retire_walk``
    * - M3
      - The completion bound of a command by address does not count the requests ahead of it on its line, the wait for an allocation cycle or its own write response.
      - minor
@@ -205,3 +205,93 @@ Findings
      - minor
      - Open, listed as a known issue.
      - none
+   * - W1
+     - Releasing a quarantined way can leave a live pointer to it. A relocated line V at (R, t) whose tag is quarantined is released, a miss fills line W there, and V's pointer then reaches W's data.
+     - serious
+     - Before the release, the walker reads every directory row in pointer mode and runs the command by address on every line whose pointer names the way. Its take invalidates the way and clears the mark. The release follows.
+     - top-level test ``maint_quarantine`` for the release without a pointer. No test places a relocated line in a quarantined way.
+   * - W2
+     - Releasing a quarantined way at home can leave a held line with neither an LLC copy nor ``llc_absent``, and a later read may be served from stale memory.
+     - serious
+     - The release is refused with the error flag, and the way stays quarantined, while the set's directory row holds an entry of that set at home that matches no tag. The reviewer's alternative, invalidating those holders first, is not built.
+     - no test (the quarantine test has no holders in the set)
+   * - W3
+     - The take of an evacuation would drop a relocated line under the rule that an internal request's take invalidates.
+     - serious
+     - ``tp_op_t.evacuate`` marks the evacuation. Its take hands the line to a slot that may relocate (never the last slot) with entry e and the dirty bit, and the home pass clears the pointer first so that the slot's pointer operation finds e without one.
+     - top-level test ``retire_walk`` (relocating seeds)
+   * - W4
+     - A line whose entry is quarantined or lost cannot be reached by address, so the walk repeats it for ever or the internal tracker replays for ever.
+     - serious
+     - A held line without an entry is back-invalidated to every core in every policy. A line read again right after its own evacuation is left in place and the walk moves on, so the walk always ends. Such a line stays in the retired way, which the chapter on maintenance states.
+     - no test
+   * - W5
+     - More than seven retired ways in the relocating policy can leave a slot's search without a target, so the walk and every relocating miss wait.
+     - serious
+     - Open. The commit is not refused yet, and the known issue stands.
+     - none
+   * - W6
+     - A retired mask that covers a partition's whole mask leaves that partition's misses replaying without bound.
+     - serious
+     - Open. The commit is not refused yet. It is listed as a known issue.
+     - none
+   * - W7
+     - Evacuation in the non-inclusive policy is not specified.
+     - minor
+     - The non-inclusive policy cannot be committed in this release. Its evacuation is to drop a held line to an LLC-absent entry, as the policy chapter does for victims.
+     - none
+   * - W8
+     - An evacuation handed over like a relocating miss's victim would send the tracker's own line to the line compare and cancel itself.
+     - minor
+     - The hand-over sends nothing on ``cam_line_o``. The slot holds the line from the result cycle, as for a take.
+     - top-level test ``retire_walk`` (relocating seeds)
+   * - W9
+     - The budget leaks slot moves after the request completes and over-counts other moves, and the burst claim does not hold.
+     - minor
+     - Every move operation granted while a walk runs is charged, which over-counts core relocations but misses none of the walk's. The stated burst is the stored budget plus the slots of the request in flight with its replays.
+     - ``make dv-retire-rate``
+   * - W10
+     - The starvation rule masked the trackers for one cycle, in which spacing may still refuse the walker.
+     - minor
+     - ``walk_urgent`` stays set until the walker is granted, as the issue section of the tag pipeline chapter states.
+     - assertion ``walk_dropped_after_grant`` and the set/way tests
+   * - W11
+     - Completion bounds ignore the shared internal-request port, the single internal tracker and set/way commands and walks.
+     - minor
+     - A command by address is bounded by 2B, a set/way command by 2B plus 40 cycles and, on a quarantined way, one walker operation per directory row and one request per pointer. The 16-request text is marked as the whole-cache design. No walk bound is given.
+     - the set/way tests use four times the bound of a core request
+   * - W12
+     - A reset in mid-walk or in a set/way command is not specified.
+     - minor
+     - The reset section states that the walk and the command end and that no walk resumes. No test resets during a walk.
+     - none
+   * - W13
+     - The order of a set/way command against a running walk, and the retry of a refused release, are not specified.
+     - minor
+     - A set/way command takes the next turn after the walk's current step, and the walk then resumes. A release that finds its way locked is issued again at once, without a budget.
+     - none
+   * - W14
+     - Clean of a quarantined way completes without error, and clean-and-invalidate that releases one writes nothing, against what the interface promises for memory.
+     - minor
+     - Both complete with MAINT_STATUS.ERROR set, as the registers chapter states.
+     - top-level test ``maint_quarantine`` (clean)
+   * - W15
+     - Quarantined ways in retired ways are skipped, so the walk can complete with a line still in a retired way.
+     - minor
+     - Stated in the chapter on maintenance. The walk does not log it. The message model's property is not changed.
+     - none
+   * - W16
+     - Every commit restarting the walk can keep it from ever completing.
+     - minor
+     - Only a commit that adds retired ways starts the walk.
+     - none
+   * - W17
+     - A core tracker carried the last command's code, so its return take could drop a relocated line.
+     - minor
+     - A core tracker sends ``MAINT_NONE``, and an assertion requires that only the internal tracker sends a code. A maintenance take that drops its line never waits for a slot.
+     - assertion ``maint_code_only_internal``, top-level tests ``uc1_relocating`` and ``maint_reloc``
+   * - W18
+     - The registers and interface chapters lack the new fields, the sampling of MAINT_TARGET and the counters of evacuations.
+     - minor
+     - The registers chapter gives MAINT_TARGET (sampled at the write of MAINT_CMD), STATUS.RETIRE_BUSY and the error cases, and the chapter on maintenance states what a set/way command acts on and that evacuations are counted neither as relocations nor as inclusion victims. The interface chapter is not changed.
+     - unit test ``csr`` (header against the RTL)

@@ -14,17 +14,19 @@ Features not built
    * - relocating policy at reset
      - The reset policy stays classic, so software must commit the relocating policy before replacement stops back-invalidating held lines.
    * - retirement limit
-     - A commit that retires more than seven ways in the relocating policy is not refused, although a move may then find no target and wait.
+     - A commit that retires more than seven ways in the relocating policy is not refused, although a move may then find no target and wait. With the retirement walk this can hold the walk and every relocating miss (design-review row W5). A commit whose retired mask covers a partition's whole mask is not refused either, and that partition's misses then replay (row W6).
    * - non-inclusive policy
      - Refused at commit. LLC-absent entries are never created.
    * - maintenance walkers (``sol_maint``)
-     - Only commands by physical address are built. There are no commands by set and way or of the whole cache, no way-retirement walk, no exit walk from the non-inclusive policy and no change of the active slice count. MAINT_CMD refuses those scopes with PSLVERR, and MAINT_TARGET answers with PSLVERR. A commit that changes the slice count is refused. Retired ways are excluded from allocation after a commit, but lines already in them stay.
+     - Commands by address and by set and way and the way-retirement walk are built. There are no commands of the whole cache, no exit walk from the non-inclusive policy and no change of the active slice count. MAINT_CMD refuses the whole-cache scope with PSLVERR, and a commit that changes the slice count is refused. Each slice runs one internal request at a time (design-review row M2).
+   * - lines the retirement walk leaves
+     - A quarantined way, and a line whose home entry is quarantined so that no request by address reaches it, are left in a retired way when the walk completes (rows W4 and W15). The walk does not log them.
    * - maintenance of LLC-absent entries
      - Specified in the chapter on maintenance but not built, because LLC-absent entries do not exist until the non-inclusive policy is built. A command by address in a marked directory set is built but no test reaches it.
    * - full quiesce
      - The ingress has no input to hold requests and no idle output, which the slice-count change needs.
    * - quarantine release
-     - A quarantined tag entry can only be cleared by reset, because invalidation by set and way does not exist. Marked directory sets are also cleared only by reset.
+     - Invalidate and clean-and-invalidate by set and way release a quarantined tag entry, but refuse with the error flag while the set's directory row holds an entry of that set at home that matches no tag (row W2). Marked directory sets are cleared only by reset.
    * - marked directory sets
      - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3). It is kept only while the LLC copy is still marked private, which ``err_dir_marked_writeback`` covers.
    * - coverage and formal
@@ -44,6 +46,8 @@ Targets
      - 0.458, and 0.454 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``)
    * - 0.4 streaming miss lines per cycle per slice
      - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; this release measures 0.339 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). The clean figure fell from 0.346 because one tracker per slice is now kept for internal requests (design-review row M1). A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and queueing at the tag pipeline, whose read operations issue at most every other cycle, adds to the 86 memory cycles. Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
+   * - at least 60% of a slice's throughput during a retirement walk
+     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search.
 

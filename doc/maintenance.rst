@@ -15,11 +15,15 @@ Built in this release
      - status
    * - clean, invalidate and clean-and-invalidate by physical address, relocated lines included
      - built and tested
-   * - commands by slice, set and way, and of the whole cache
-     - specified below, not built. Their command encodings complete with PSLVERR.
+   * - commands by slice, set and way, with the release of a quarantined tag entry
+     - built and tested
+   * - commands of the whole cache
+     - specified below, not built. Their command encoding completes with PSLVERR.
    * - inclusion and replacement policy switch, repartition, retirement mask
      - the pipeline quiesce is built. A switch to the non-inclusive policy is refused.
-   * - way retirement walk and the walk that leaves the non-inclusive policy
+   * - way retirement walk
+     - built and tested
+   * - walk that leaves the non-inclusive policy
      - specified below, not built
    * - full quiesce and change of the active slice count
      - specified below, not built. A commit that changes the slice count is refused.
@@ -98,12 +102,79 @@ An LLC-absent directory entry has holders but no LLC copy. Clean downgrades its 
 
 A quarantined tag entry is never matched, so a command by address does not reach it. It is cleared only by invalidate or clean-and-invalidate by set and way, which write nothing to memory because its contents are unknown. A command by address in a marked directory set that finds its line private in the LLC but no entry for it snoops every core, with SnpDowngrade for clean and SnpInvalidate otherwise, because the holders are unknown. A whole-cache clean-and-invalidate clears every mark of the slices it covers.
 
-Commands by set and way, and of the whole cache
------------------------------------------------
+Commands by set and way
+-----------------------
 
-A set/way command names a slice, an LLC set and a way. The slice's walker reads that tag entry and, when it is valid, issues an internal request with the address formed from its tag and set (the home set when the entry is relocated). The request is then served as a command by address on that line, so a line that moved between the read and the request is still found. A set/way command on an invalid way completes at once.
+A set/way command names a slice, an LLC set and a way (MAINT_TARGET). The slice's walker reads that tag entry with a ``TP_WALK`` operation. When the entry is valid, the walker issues an internal request for the line, formed from the tag and the set (the home set when the entry is relocated). The request is then served as a command by address on that line, so a line that moved between the read and the request is still found, and the command acts on the line the way held when it was read. The way need not be empty at DONE. A set/way command on an invalid way completes at once. The error flag is that of the request.
 
-A whole-cache command runs at the full quiesce point, so no core request and no relocation runs beside it and no line can move behind the walker (design-review case S5). Each walker first reads every directory row and issues an internal request for every valid entry, LLC-absent entries included, and then reads every tag row and issues one for every valid line not yet covered. Walkers keep up to 16 internal requests in flight per slice. The command completes when every walker has finished and every write response has returned.
+Quarantined tag entries
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A quarantined entry is never matched, so only a set/way command reaches it. Clean cannot give memory the line's value, so it leaves the entry and completes with the error flag. Invalidate and clean-and-invalidate release the entry in three steps.
+
+1. The walker reads every directory row of the slice with ``TP_WALK`` in pointer mode. A row that holds a relocated entry pointing at the quarantined way returns that line, and the walker runs the command by address on it. Its take invalidates the way and clears the quarantine mark, because the pointer is the authority for what the way holds. The walker then reads the same row again, and moves to the next row when none is left.
+2. The walker issues ``TP_WALK`` in release mode on the way. It writes the entry invalid with the check bits of the zero entry and clears the mark. Nothing is written to memory, because the contents are unknown.
+3. The release is refused, and the entry stays quarantined, while the set's directory row holds an entry of that set that is at home (no pointer, not LLC-absent) and matches no tag of the set. Such a line may be the one the quarantined way held, and its holders must not lose their LLC copy. The command then completes with the error flag.
+
+A locked way returns ``RES_REPLAY`` and the walker issues the release again. Clean-and-invalidate of a quarantined way completes with the error flag even when the release succeeds, because memory may not hold the line's value.
+
+Walker
+~~~~~~
+
+Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. The slice keeps a single tracker for internal requests (design-review row M2), so the controller and the walker of a slice take turns on one internal-request port. The port is given to one side at a time and kept until that side's request completes. The walker runs one set/way command at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``cmd_valid_i``, ``cmd_op_i``, ``cmd_set_i``, ``cmd_way_i``
+     - in
+     - set/way command from the controller
+   * - ``done_o``, ``err_o``
+     - out
+     - completion and error flag, one cycle
+   * - ``walk_valid_o``, ``walk_o``, ``walk_grant_i``
+     - out, out, in
+     - ``TP_WALK`` operation to the slice's tag pipeline, dropped after its grant
+   * - ``walk_urgent_o``
+     - out
+     - the operation has waited 32 cycles
+   * - ``walk_res_valid_i``, ``walk_res_i``
+     - in
+     - its result, six cycles after the grant, on the pipeline's result bus
+   * - ``req_valid_o``, ``req_o``, ``req_ready_i``
+     - out, out, in
+     - internal request (operation and line)
+   * - ``req_done_i``, ``req_err_i``
+     - in
+     - completion of that request
+
+``TP_WALK`` names its tag row in ``op.set`` like the move operations, except in pointer mode, where ``op.line`` holds the directory row and ``op.set`` and ``op.way`` the target. It reads no data, reserves no writeback entry and writes both rows back, so ECC corrections still land. Its result goes to ``walk_res_valid_o`` of the slice and never to the trackers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode (``op.walk``)
+     - rows written
+     - result
+   * - ``WALK_ENTRY``
+     - unchanged
+     - ``llc_hit`` when way ``op.way`` is valid and not quarantined, its line in ``vic_line``, ``poison_err`` when it is quarantined
+   * - ``WALK_POINTER``
+     - unchanged
+     - ``llc_hit`` when an entry of the row points at (``op.set``, ``op.way``), its line in ``vic_line``
+   * - ``WALK_RELEASE``
+     - the quarantined way invalid and unmarked
+     - ``poison_err`` when refused, ``RES_REPLAY`` when the way is locked
+
+``way_valid`` and ``dir_valid`` stay clear in every walker result, so the write register claims nothing for it. The walker is granted in a cycle in which no move operation and no tracker operation is eligible, under the same row, bank and data spacing rules as any operation. After 32 cycles without a grant it raises ``walk_urgent_o``, which masks the tracker grant until the walker is granted, because the spacing rules can keep it from issuing in any single cycle.
+
+Whole-cache commands
+--------------------
+
+A whole-cache command runs at the full quiesce point, so no core request and no relocation runs beside it and no line can move behind the walker (design-review case S5). Each walker first reads every directory row and issues an internal request for every valid entry, LLC-absent entries included, and then reads every tag row and issues one for every valid line not yet covered. Walkers are to keep up to 16 internal requests in flight per slice, which needs more internal trackers than the single one of this release (design-review row M2). The command completes when every walker has finished and every write response has returned.
 
 Reconfiguration
 ---------------
@@ -116,12 +187,45 @@ The replacement policy, the 16 partition way masks, the retired ways and the inc
 Background walks
 ~~~~~~~~~~~~~~~~
 
-Two walks follow a commit and run under traffic. STATUS reports them busy until they complete.
+Two walks follow a commit and run under traffic. STATUS.RETIRE_BUSY reports the retirement walk busy until it completes. The walk that leaves the non-inclusive policy is specified here but not built, because that policy is not built.
 
-* Way retirement. The walker visits every set and, for every line in a newly retired way, issues an internal request that evacuates it: a line without holders is evicted (written back when dirty), and a line with holders is relocated (relocating policy), back-invalidated (classic) or evicted with its entry made LLC-absent (non-inclusive). A way that was locked when the walker passed is visited again, so no line is left in a retired way when the walk reports completion.
-* Leaving the non-inclusive policy. The walker visits every directory row and back-invalidates the holders of every LLC-absent entry, writing dirty answers to memory.
+Way retirement
+^^^^^^^^^^^^^^
 
-A walk takes at most a quarter of the tag pipeline's issue slots, counting every operation, writeback entry and move it causes, so a slice keeps at least 60% of its steady throughput.
+A commit that adds ways to the active retired mask starts the walk on every walker, one cycle after the load. A commit that adds none leaves a running walk alone, because an evacuated line cannot return to a retired way. A commit that adds ways while a walk runs starts it again from set 0 with the new mask. Each walker visits its sets in order and, in each set, the retired ways from the lowest. For each way it issues ``TP_WALK`` in entry mode. A valid line is evacuated by an internal request on its line, and the walker then reads the same way again. It moves on when the way reads invalid or quarantined, so a line that was locked, or that moved into the way, when the walker passed is taken on the next read (design-review row R13).
+
+The evacuation is a clean-and-invalidate by address with ``evacuate`` set in ``maint_req_t`` and ``tp_op_t``. It is served by address, so a line that moved after the read is found through its home set and pointer. It acts only while the line is in a retired way (at home or at its pointer) and otherwise completes without change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - relocating policy
+     - classic policy
+   * - without holders
+     - invalidated, written back when dirty
+     - the same
+   * - held, at home
+     - handed to a relocation slot in the decision, like a relocating miss's victim, with its entry kept and claimed. The line is not sent on the line compare, because it is the tracker's own line (row W8). No free slot that may relocate: ``RES_REPLAY``.
+     - back-invalidated (SnpInvalidate to every holder), written back when dirty
+   * - held, relocated into a retired way
+     - the home pass clears the pointer and ``reloc_dirty`` and returns ``ret_valid`` with ``stale`` set. The tracker's take then hands the line at the pointer to a slot that may relocate, with entry e and the dirty bit. The slot places it and writes a new pointer.
+     - back-invalidated, the take invalidates the way
+   * - held, entry lost in a marked set
+     - back-invalidated to every core (row W4)
+     - the same
+
+A take of an internal request without ``evacuate`` (or whose home pass returned ``ret_valid`` without ``stale``) invalidates the way and hands nothing to a slot. Evacuations count neither as relocations nor as inclusion victims. A line found again right after its own evacuation cannot be reached by address (its home entry is quarantined), and the walker leaves it and moves on rather than stop. Quarantined ways are skipped as well. Both cases can leave a line in a retired way when the walk completes.
+
+Share of the issue slots
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each walker keeps a budget. It gains one slot per cycle up to 16 and pays 4 for every slot the walk may cause, which ``sol_tagpipe`` reports on ``walk_spend_o``: a granted ``TP_WALK``, ``TP_MAINT`` or take of an internal request, every granted move operation, and every writeback entry allocated by ``TP_MAINT`` (design-review row R16). Moves of core relocations during the walk are charged too, which errs on the safe side. The walker starts a read or an evacuation only while the budget is not negative. Over any window the walk therefore holds at most a quarter of the issue slots, plus 4 from the stored budget and the slots of the one request in flight with its replays. A set/way command is not charged and takes the next turn after the walk's current step, after which the walk resumes where it stopped. The target is that a slice keeps at least 60% of its throughput during the walk (row R17).
+
+Leaving the non-inclusive policy
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The walker visits every directory row and back-invalidates the holders of every LLC-absent entry, writing dirty answers to memory.
 
 Full quiesce and slice count change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -137,9 +241,9 @@ A change of the active slice count commits at the full quiesce point.
 Completion bounds
 -----------------
 
-The interface specification states the bound B of a transaction in normal operation (section Completion bound). Maintenance and reconfiguration lengthen it as the interface specification lists there. A command by address itself completes within the same bound B as a core request, counted from the write of MAINT_CMD.
+The interface specification states the bound B of a transaction in normal operation (section Completion bound). Maintenance and reconfiguration lengthen it as the interface specification lists there. A command by address itself completes within 2B of the write of MAINT_CMD, because it can wait for one walker request on its slice's internal-request port before its own. A set/way command takes one ``TP_WALK`` and at most one internal request, so it completes within 2B plus 40 cycles. On a quarantined way it adds one ``TP_WALK`` per directory row of the slice, at most 33 cycles each, and one internal request per pointer found.
 
 Reset
 -----
 
-A reset in mid-command discards the command with the rest of the cache. STATUS reads not busy and not done after reset, and IRQ_STATUS.MAINT_DONE is clear. A write of the command that the AXI master had already sent may still reach memory, which is reset at the same time as the block. A command written before initialization has ended starts after it.
+A reset in mid-command discards the command, set/way commands included, with the rest of the cache. It also ends a retirement walk, and ACTIVE_RETIRE returns to its reset value, so no walk resumes. MAINT_STATUS reads not busy and not done after reset, STATUS.RETIRE_BUSY is clear, and IRQ_STATUS.MAINT_DONE is clear. A write of the command that the AXI master had already sent may still reach memory, which is reset at the same time as the block. A command written before initialization has ended starts after it.

@@ -169,9 +169,9 @@ Register map
      - physical address [47:32] of the line of a command by address
    * - 0x20C
      - MAINT_TARGET
-     - reserved
-     -
-     - slice, set and way of a set/way command, not built in this release
+     - RW
+     - 0x00000000
+     - slice, set and way of a set/way command
    * - 0x210
      - MAINT_STATUS
      - RO
@@ -188,7 +188,7 @@ Register map
      - 0x00000000
      - event counter c of slice s
 
-Every other offset is undefined. This includes MAINT_TARGET, 0x214 to 0x21C, and 0x418 + 0x20s and 0x41C + 0x20s in the counter window.
+Every other offset is undefined. This includes 0x214 to 0x21C and 0x418 + 0x20s and 0x41C + 0x20s in the counter window.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -232,6 +232,10 @@ Register fields
      - 2
      - COMMIT_REFUSED
      - the last commit was refused
+   * - STATUS
+     - 3
+     - RETIRE_BUSY
+     - a way-retirement walk runs, from the cycle after the load of a commit that added retired ways
    * - CFG, ACTIVE_CFG
      - 1:0
      - INCL
@@ -304,6 +308,18 @@ Register fields
      - 15:0
      - ADDR
      - physical address [47:32]
+   * - MAINT_TARGET
+     - 11:0
+     - SET
+     - LLC set (bits above the build's set count read as 0 and ignore writes)
+   * - MAINT_TARGET
+     - 19:16
+     - WAY
+     - way
+   * - MAINT_TARGET
+     - 26:24
+     - SLICE
+     - slice
    * - MAINT_STATUS
      - 0
      - BUSY
@@ -315,7 +331,7 @@ Register fields
    * - MAINT_STATUS
      - 2
      - ERROR
-     - the memory write of the last command was answered with SLVERR or DECERR
+     - the memory write of the last command was answered with SLVERR or DECERR, or a set/way command found its way quarantined (except an invalidate that released it)
    * - ERR_STATUS
      - 0
      - VALID
@@ -382,7 +398,7 @@ A commit runs as follows.
 
 1. Software writes COMMIT with START set. From the next cycle STATUS.COMMIT_BUSY is set and the slices are told to quiesce (``quiesce_i``). Each slice stops issuing to its tag pipeline and reports idle (``idle_o``) once the pipeline is empty.
 2. The register block ignores the idle reports in the first quiesce cycle, because a slice may still issue in it. From the second quiesce cycle on, it waits for a cycle in which every slice reports idle and loads every active copy from its shadow at the end of that cycle.
-3. From the next cycle the slices see the new values, the quiesce request is withdrawn, COMMIT_BUSY is clear and IRQ_STATUS.COMMIT_DONE is set.
+3. From the next cycle the slices see the new values, the quiesce request is withdrawn, COMMIT_BUSY is clear and IRQ_STATUS.COMMIT_DONE is set. When the load added ways to ACTIVE_RETIRE, STATUS.RETIRE_BUSY is set in the same cycle and stays set until every slice's walker has evacuated its retired ways (chapter on maintenance, section Background walks).
 
 With idle slices the quiesce request therefore lasts exactly two cycles. A load takes the shadow values present in the load cycle, so a shadow write that completes before it is included. Software should wait until COMMIT_BUSY is clear before it writes the shadows for the next commit. A write to COMMIT while COMMIT_BUSY is set has no effect and completes without error.
 
@@ -502,11 +518,11 @@ CORRECTED can grow by more than one in a cycle when several units of the slice r
 Maintenance
 ~~~~~~~~~~~
 
-A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. The address is taken in the cycle of the write, so the address registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice reports completion, BUSY is cleared, DONE is set, ERROR is set if the command's memory write failed, and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
+A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. SCOPE 1 starts a command by set and way on the way in MAINT_TARGET. The address and the target are taken in the cycle of the write, so these registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice or the target slice's walker reports completion, BUSY is cleared, DONE is set, ERROR is set as the field table gives, and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
 
-A write to MAINT_CMD is refused, with PSLVERR and no effect, while BUSY is set, when OP is 0, and when SCOPE is not 0, because commands by set and way and of the whole cache are not built in this release. A command written before STATUS.INIT_DONE is set starts its request once initialization has ended.
+A write to MAINT_CMD is refused, with PSLVERR and no effect, while BUSY is set, when OP is 0, when SCOPE is 2 (whole cache, not built in this release) or 3, and for SCOPE 1 when MAINT_TARGET.SLICE is not an active slice. A command written before STATUS.INIT_DONE is set starts its request once initialization has ended.
 
 Functions built later
 ~~~~~~~~~~~~~~~~~~~~~
 
-MAINT_TARGET and the offsets 0x214 to 0x21C are reserved, and every access to them completes with PSLVERR. Commits of the non-inclusive policy and commits that change the active slice count are refused as described above.
+The offsets 0x214 to 0x21C are reserved, and every access to them completes with PSLVERR. Commits of the non-inclusive policy and commits that change the active slice count are refused as described above.

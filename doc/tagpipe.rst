@@ -142,7 +142,7 @@ Every operation works on the row of its line's set, except ``TP_MOVE_PLACE`` and
 
 A ``TP_READ`` or ``TP_MOVE_PLACE`` reserves a writeback entry at issue, because it may need one for its victim. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
 
-The maintenance walker will be granted after the trackers, by masking the tracker grant in ``sol_tagpipe_issue``.
+The maintenance walker's ``TP_WALK`` obeys the same rules and is granted only in a cycle in which no move or tracker operation is eligible. Once ``walk_urgent_i`` is set (the walker has waited 32 cycles), it masks the tracker grant until the walker is granted. The chapter on maintenance describes the operation.
 
 Forwarding
 ~~~~~~~~~~

@@ -20,7 +20,7 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             maint_random.3 \
             uc1_relocating.1 uc1_relocating.2 uc1_classic.1 uc1_classic.2 reloc_pointer_hit.1 reloc_return.1 \
             reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1 \
-            maint_reloc.1
+            maint_reloc.1 maint_set_way.1 maint_quarantine.1 retire_walk.1 retire_walk.2
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := r10_dirty_stream.1 r12_stream.1
@@ -65,6 +65,30 @@ $(DV_BUILD)/run/%.pass: $(DV_TB)
 	  +verilator+error+limit+100000 > $(DV_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_BUILD)/run/$*.log | head -20 | sed 's/^/$*: /'; \
 	test $$rc -eq 0 && touch $@
+
+# Slice throughput before and during a retirement walk, in a build of 1,024 sets per slice so
+# that the walk spans thousands of cycles. The test fails below 60% of the throughput before.
+# The C++ is compiled without optimization, which halves the build time, because the figures
+# are counted in cycles.
+DV_RATE_BUILD := $(BUILD)/dv_rate
+DV_RATE_TB    := $(DV_RATE_BUILD)/obj/tb
+
+.PHONY: dv-retire-rate
+$(DV_RATE_TB): $(DV_DEPS)
+	@mkdir -p $(DV_RATE_BUILD)
+	@$(VERILATOR) --cc --exe --main --timing --assert --verilate-jobs $(DV_JOBS) --output-groups 0 \
+	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps +define+SOL_LLC_SET_BITS=10 -f rtl/sol_llc_sim.f \
+	  -Idv/tb $(DV_SRCS) $(CURDIR)/dv/tb/sol_tb_dpi.cpp \
+	  --top-module tb_top --Mdir $(DV_RATE_BUILD)/obj -o tb > $(DV_RATE_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(DV_RATE_BUILD)/build.log; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(DV_RATE_BUILD)/obj -f Vtb_top.mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS)) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+	  >> $(DV_RATE_BUILD)/build.log 2>&1 || { tail -40 $(DV_RATE_BUILD)/build.log; exit 1; }
+
+dv-retire-rate: $(DV_RATE_TB)
+	@$(DV_RATE_TB) +TEST=r17_retire_rate +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	  +verilator+error+limit+100000 > $(DV_RATE_BUILD)/r17_retire_rate.log 2>&1; rc=$$?; \
+	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_RATE_BUILD)/r17_retire_rate.log | head -20; \
+	test $$rc -eq 0
 
 dv-lint:
 	$(VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps --top-module tb_top -f $(SMALL_F) $(VLT) \

@@ -30,8 +30,12 @@ module sol_csr
     // maintenance
     output logic       maint_cmd_valid_o,
     output maint_req_t maint_cmd_o,
+    output logic          maint_by_way_o,
+    output maint_target_t maint_target_o,
     input  logic       maint_done_i,
     input  logic       maint_err_i,
+    output logic       retire_start_o,
+    input  logic       retire_busy_i,
 
     // events and errors
     input slc_event_t [NUM_SLICES-1:0] slice_event_i,
@@ -62,6 +66,7 @@ module sol_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_CMD = 12'h200;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_LO = 12'h204;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_HI = 12'h208;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_TARGET = 12'h20C;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_STATUS = 12'h210;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_CTRL = 12'h300;
 
@@ -102,6 +107,7 @@ module sol_csr
   localparam int unsigned STATUS_INIT_DONE = 0;
   localparam int unsigned STATUS_COMMIT_BUSY = 1;
   localparam int unsigned STATUS_COMMIT_REFUSED = 2;
+  localparam int unsigned STATUS_RETIRE_BUSY = 3;
   localparam int unsigned CFG_INCL_LSB = 0;
   localparam int unsigned CFG_REPL_LSB = 2;
   localparam int unsigned CFG_SLICES_LSB = 4;
@@ -125,6 +131,11 @@ module sol_csr
   localparam int unsigned MAINT_CMD_SCOPE_LSB = 4;
   localparam int unsigned MAINT_CMD_OP_W = $bits(maint_op_e);
   localparam int unsigned MAINT_CMD_SCOPE_W = 2;
+  localparam int unsigned MAINT_SCOPE_ADDRESS = 0;
+  localparam int unsigned MAINT_SCOPE_SET_WAY = 1;
+  localparam int unsigned MAINT_TARGET_SET_LSB = 0;
+  localparam int unsigned MAINT_TARGET_WAY_LSB = 16;
+  localparam int unsigned MAINT_TARGET_SLICE_LSB = 24;
   localparam int unsigned MAINT_STATUS_BUSY = 0;
   localparam int unsigned MAINT_STATUS_DONE = 1;
   localparam int unsigned MAINT_STATUS_ERROR = 2;
@@ -197,6 +208,11 @@ module sol_csr
 
   // maintenance
   logic maint_refused;
+  logic retire_start_q;
+  logic write_maint_target;
+  logic maint_scope_way;
+  logic maint_target_active;
+  maint_target_t maint_target_q;
   logic maint_start;
   line_t maint_line_d;
   line_t maint_line_q;
@@ -347,6 +363,7 @@ module sol_csr
           reg_value[STATUS_INIT_DONE] = &slice_init_done_i;
           reg_value[STATUS_COMMIT_BUSY] = commit_busy_q;
           reg_value[STATUS_COMMIT_REFUSED] = commit_refused_q;
+          reg_value[STATUS_RETIRE_BUSY] = retire_busy_i;
         end
         ADDR_CFG: begin
           reg_writable = 1'b1;
@@ -407,6 +424,12 @@ module sol_csr
           reg_writable = 1'b1;
           reg_value[ADDR_HI_LINE_W-1:0] = maint_line_q[LINE_W-1:ADDR_LO_LINE_W];
         end
+        ADDR_MAINT_TARGET: begin
+          reg_writable = 1'b1;
+          reg_value[MAINT_TARGET_SET_LSB+:LLC_SET_BITS] = maint_target_q.set;
+          reg_value[MAINT_TARGET_WAY_LSB+:WAY_W] = maint_target_q.way;
+          reg_value[MAINT_TARGET_SLICE_LSB+:SLICE_W] = maint_target_q.slice;
+        end
         ADDR_MAINT_STATUS: begin
           reg_value[MAINT_STATUS_BUSY]  = maint_busy_q;
           reg_value[MAINT_STATUS_DONE]  = maint_done_q;
@@ -452,13 +475,26 @@ module sol_csr
   assign write_counter_ctrl = write_ok && apb_paddr_i == ADDR_COUNTER_CTRL;
   assign write_maint_addr_lo = write_ok && apb_paddr_i == ADDR_MAINT_ADDR_LO;
   assign write_maint_addr_hi = write_ok && apb_paddr_i == ADDR_MAINT_ADDR_HI;
+  assign write_maint_target = write_ok && apb_paddr_i == ADDR_MAINT_TARGET;
 
   // maintenance command
-  // Only commands by address are built. The refusal is taken in the setup phase and kept in
+  // Whole-cache commands are not built. The refusal is taken in the setup phase and kept in
   // slverr_q, so a command that completes between the two phases cannot start a refused write.
+  assign maint_scope_way = apb_pwdata_i[MAINT_CMD_SCOPE_LSB+:MAINT_CMD_SCOPE_W] ==
+      MAINT_CMD_SCOPE_W'(MAINT_SCOPE_SET_WAY);
+
+  always_comb begin
+    unique case (active_slices_q)
+      SLICES_4: maint_target_active = maint_target_q.slice < SLICE_W'(4);
+      SLICES_2: maint_target_active = maint_target_q.slice < SLICE_W'(2);
+      default:  maint_target_active = 1'b1;
+    endcase
+  end
+
   assign maint_refused = maint_busy_q ||
       apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W] == MAINT_CMD_OP_W'(MAINT_NONE) ||
-      apb_pwdata_i[MAINT_CMD_SCOPE_LSB+:MAINT_CMD_SCOPE_W] != '0;
+      !(apb_pwdata_i[MAINT_CMD_SCOPE_LSB+:MAINT_CMD_SCOPE_W] == MAINT_CMD_SCOPE_W'(MAINT_SCOPE_ADDRESS) ||
+        (maint_scope_way && maint_target_active));
   assign maint_start = write_ok && apb_paddr_i == ADDR_MAINT_CMD && !slverr_q;
 
   always_comb begin
@@ -501,6 +537,19 @@ module sol_csr
   assign maint_cmd_valid_o = maint_start;
   assign maint_cmd_o.op = maint_op_e'(apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W]);
   assign maint_cmd_o.line = maint_line_q;
+  assign maint_cmd_o.evacuate = 1'b0;
+  assign maint_by_way_o = maint_scope_way;
+  assign maint_target_o = maint_target_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_target_q <= '0;
+    end else if (write_maint_target) begin
+      maint_target_q.set   <= apb_pwdata_i[MAINT_TARGET_SET_LSB+:LLC_SET_BITS];
+      maint_target_q.way   <= apb_pwdata_i[MAINT_TARGET_WAY_LSB+:WAY_W];
+      maint_target_q.slice <= apb_pwdata_i[MAINT_TARGET_SLICE_LSB+:SLICE_W];
+    end
+  end
 
   // commit sequence
   // slice idle is ignored in the first quiesce cycle, because a slice may still issue in the
@@ -604,6 +653,17 @@ module sol_csr
   end
 
   assign quiesce_o = commit_busy_q;
+
+  // the walk starts once the slices see the new mask, and only when ways were added to it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_start_q <= 1'b0;
+    end else begin
+      retire_start_q <= commit_load && commit_allowed && |(shadow_retired_q & ~active_retired_q);
+    end
+  end
+
+  assign retire_start_o = retire_start_q;
 
   always_comb begin
     cfg_o = '0;

@@ -92,13 +92,24 @@ module sol_llc
 
   logic                                          maint_cmd_valid;
   maint_req_t                                    maint_cmd;
+  logic                                          maint_by_way;
+  maint_target_t                                 maint_target;
   logic                                          maint_done;
   logic                                          maint_err;
   logic        [NUM_SLICES-1:0]                  slc_maint_valid;
-  maint_req_t                                    slc_maint;
+  maint_req_t  [NUM_SLICES-1:0]                  slc_maint;
   logic        [NUM_SLICES-1:0]                  slc_maint_ready;
   logic        [NUM_SLICES-1:0]                  slc_maint_done;
   logic        [NUM_SLICES-1:0]                  slc_maint_err;
+  logic        [NUM_SLICES-1:0]                  slc_walk_valid;
+  tp_op_t      [NUM_SLICES-1:0]                  slc_walk;
+  logic        [NUM_SLICES-1:0]                  slc_walk_urgent;
+  logic        [NUM_SLICES-1:0]                  slc_walk_grant;
+  logic        [NUM_SLICES-1:0]                  slc_walk_res_valid;
+  tp_res_t     [NUM_SLICES-1:0]                  slc_walk_res;
+  logic        [NUM_SLICES-1:0][1:0]             slc_walk_spend;
+  logic                                          retire_start;
+  logic                                          retire_busy;
 
   // reset
   sol_rst_sync u_rst_sync (
@@ -174,10 +185,17 @@ module sol_llc
         .snprsp_i       (slc_snprsp[s]),
         .deliver_i      (slc_deliver[s]),
         .maint_valid_i  (slc_maint_valid[s]),
-        .maint_i        (slc_maint),
+        .maint_i        (slc_maint[s]),
         .maint_ready_o  (slc_maint_ready[s]),
         .maint_done_o   (slc_maint_done[s]),
         .maint_err_o    (slc_maint_err[s]),
+        .walk_valid_i   (slc_walk_valid[s]),
+        .walk_i         (slc_walk[s]),
+        .walk_urgent_i  (slc_walk_urgent[s]),
+        .walk_grant_o   (slc_walk_grant[s]),
+        .walk_res_valid_o(slc_walk_res_valid[s]),
+        .walk_res_o     (slc_walk_res[s]),
+        .walk_spend_o   (slc_walk_spend[s]),
         .rdata_offer_o  (slc_rdata_offer[s]),
         .rdata_grant_i  (slc_rdata_grant[s]),
         .rdata_valid_o  (slc_rdata_valid[s]),
@@ -217,13 +235,25 @@ module sol_llc
       .slices_i   (cfg.slices),
       .cmd_valid_i(maint_cmd_valid),
       .cmd_i      (maint_cmd),
+      .cmd_by_way_i(maint_by_way),
+      .cmd_target_i(maint_target),
       .done_o     (maint_done),
       .err_o      (maint_err),
       .req_valid_o(slc_maint_valid),
       .req_o      (slc_maint),
       .req_ready_i(slc_maint_ready),
       .done_i     (slc_maint_done),
-      .err_i      (slc_maint_err)
+      .err_i      (slc_maint_err),
+      .walk_valid_o(slc_walk_valid),
+      .walk_o     (slc_walk),
+      .walk_urgent_o(slc_walk_urgent),
+      .walk_grant_i(slc_walk_grant),
+      .walk_res_valid_i(slc_walk_res_valid),
+      .walk_res_i (slc_walk_res),
+      .walk_spend_i(slc_walk_spend),
+      .retire_start_i(retire_start),
+      .retired_i  (cfg.retired),
+      .retire_busy_o(retire_busy)
   );
 
   // registers
@@ -246,8 +276,12 @@ module sol_llc
       .slice_init_done_i(slice_init_done),
       .maint_cmd_valid_o(maint_cmd_valid),
       .maint_cmd_o      (maint_cmd),
+      .maint_by_way_o   (maint_by_way),
+      .maint_target_o   (maint_target),
       .maint_done_i     (maint_done),
       .maint_err_i      (maint_err),
+      .retire_start_o   (retire_start),
+      .retire_busy_i    (retire_busy),
       .slice_event_i    (slice_event),
       .slice_err_i      (slice_err),
       .irq_o            (irq_o)

@@ -9,37 +9,77 @@ module sol_maint
     input slice_count_e slices_i,
 
     // command from the register block
-    input  logic       cmd_valid_i,
-    input  maint_req_t cmd_i,
-    output logic       done_o,
-    output logic       err_o,
+    input  logic          cmd_valid_i,
+    input  maint_req_t    cmd_i,
+    input  logic          cmd_by_way_i,
+    input  maint_target_t cmd_target_i,
+    output logic          done_o,
+    output logic          err_o,
+
+    // retirement walk
+    input  logic     retire_start_i,
+    input  way_vec_t retired_i,
+    output logic     retire_busy_o,
 
     // internal requests to the slices
     output logic       [NUM_SLICES-1:0] req_valid_o,
-    output maint_req_t                  req_o,
+    output maint_req_t [NUM_SLICES-1:0] req_o,
     input  logic       [NUM_SLICES-1:0] req_ready_i,
     input  logic       [NUM_SLICES-1:0] done_i,
-    input  logic       [NUM_SLICES-1:0] err_i
+    input  logic       [NUM_SLICES-1:0] err_i,
+
+    // walker operations in the tag pipelines
+    output logic    [NUM_SLICES-1:0] walk_valid_o,
+    output tp_op_t  [NUM_SLICES-1:0] walk_o,
+    output logic    [NUM_SLICES-1:0] walk_urgent_o,
+    input  logic    [NUM_SLICES-1:0] walk_grant_i,
+    input  logic    [NUM_SLICES-1:0] walk_res_valid_i,
+    input  tp_res_t [NUM_SLICES-1:0] walk_res_i,
+    input  logic    [NUM_SLICES-1:0][1:0] walk_spend_i
 );
 
   typedef enum logic [1:0] {
     MAINT_IDLE = 2'd0,
     MAINT_SEND = 2'd1,
-    MAINT_WAIT = 2'd2
+    MAINT_WAIT = 2'd2,
+    MAINT_WAY  = 2'd3
   } maint_state_e;
 
-  maint_state_e state_q;
-  maint_state_e state_d;
-  maint_req_t   req_q;
-  slice_id_t    slice_q;
+  // owner of a slice's internal-request port
+  typedef enum logic [1:0] {
+    PORT_FREE   = 2'd0,
+    PORT_OFFER  = 2'd1,
+    PORT_FLIGHT = 2'd2
+  } port_state_e;
 
-  // one command by address at a time, sent to the home slice of its line
+  maint_state_e                  state_q;
+  maint_state_e                  state_d;
+  maint_req_t                    req_q;
+  slice_id_t                     slice_q;
+
+  port_state_e  [NUM_SLICES-1:0] port_q;
+  logic         [NUM_SLICES-1:0] port_walker_q;
+  logic         [NUM_SLICES-1:0] ctrl_req;
+  logic         [NUM_SLICES-1:0] ctrl_ready;
+  logic         [NUM_SLICES-1:0] ctrl_done;
+
+  logic         [NUM_SLICES-1:0] walker_cmd;
+  logic         [NUM_SLICES-1:0] walker_done;
+  logic         [NUM_SLICES-1:0] walker_err;
+  logic         [NUM_SLICES-1:0] walker_req;
+  maint_req_t   [NUM_SLICES-1:0] walker_req_line;
+  logic         [NUM_SLICES-1:0] walker_ready;
+  logic         [NUM_SLICES-1:0] walker_req_done;
+  logic         [NUM_SLICES-1:0] walker_busy;
+
+  // one command at a time, by address to the home slice or by set and way to a walker
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      MAINT_IDLE: if (cmd_valid_i) state_d = MAINT_SEND;
-      MAINT_SEND: if (req_ready_i[slice_q]) state_d = MAINT_WAIT;
-      MAINT_WAIT: if (done_i[slice_q]) state_d = MAINT_IDLE;
+      MAINT_IDLE: if (cmd_valid_i) state_d = cmd_by_way_i ? MAINT_WAY : MAINT_SEND;
+      MAINT_SEND: if (ctrl_ready[slice_q]) state_d = MAINT_WAIT;
+      MAINT_WAIT: if (ctrl_done[slice_q]) state_d = MAINT_IDLE;
+      MAINT_WAY: if (walker_done[slice_q]) state_d = MAINT_IDLE;
       default: state_d = MAINT_IDLE;
     endcase
   end
@@ -53,25 +93,88 @@ module sol_maint
       state_q <= state_d;
       if (state_q == MAINT_IDLE && cmd_valid_i) begin
         req_q   <= cmd_i;
-        slice_q <= slice_hash(cmd_i.line, slices_i);
+        slice_q <= cmd_by_way_i ? cmd_target_i.slice : slice_hash(cmd_i.line, slices_i);
       end
     end
   end
 
   always_comb begin
-    req_valid_o = '0;
-    req_valid_o[slice_q] = state_q == MAINT_SEND;
+    ctrl_req = '0;
+    ctrl_req[slice_q] = state_q == MAINT_SEND;
+    walker_cmd = '0;
+    walker_cmd[cmd_target_i.slice] = state_q == MAINT_IDLE && cmd_valid_i && cmd_by_way_i;
   end
 
-  assign req_o  = req_q;
-  assign done_o = state_q == MAINT_WAIT && done_i[slice_q];
-  assign err_o  = err_i[slice_q];
+  assign retire_busy_o = retire_start_i || |walker_busy;
+
+  assign done_o = (state_q == MAINT_WAIT && ctrl_done[slice_q]) ||
+                  (state_q == MAINT_WAY && walker_done[slice_q]);
+  assign err_o  = state_q == MAINT_WAY ? walker_err[slice_q] : err_i[slice_q];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
+
+    // The port is handed to one side and held until its request completes, so the request on
+    // it stays stable while it waits for the tracker.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_q[s]        <= PORT_FREE;
+        port_walker_q[s] <= 1'b0;
+      end else begin
+        unique case (port_q[s])
+          PORT_FREE: begin
+            if (walker_req[s] || ctrl_req[s]) begin
+              port_q[s]        <= PORT_OFFER;
+              port_walker_q[s] <= walker_req[s];
+            end
+          end
+          PORT_OFFER: if (req_ready_i[s]) port_q[s] <= PORT_FLIGHT;
+          PORT_FLIGHT: if (done_i[s]) port_q[s] <= PORT_FREE;
+          default: port_q[s] <= PORT_FREE;
+        endcase
+      end
+    end
+
+    assign req_valid_o[s]     = port_q[s] == PORT_OFFER;
+    assign req_o[s]           = port_walker_q[s] ? walker_req_line[s] : req_q;
+    assign ctrl_ready[s]      = req_ready_i[s] && !port_walker_q[s];
+    assign walker_ready[s]    = req_ready_i[s] && port_walker_q[s];
+    assign ctrl_done[s]       = done_i[s] && port_q[s] == PORT_FLIGHT && !port_walker_q[s];
+    assign walker_req_done[s] = done_i[s] && port_q[s] == PORT_FLIGHT && port_walker_q[s];
+
+    sol_maint_walk u_walk (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cmd_valid_i     (walker_cmd[s]),
+        .cmd_op_i        (cmd_i.op),
+        .cmd_set_i       (cmd_target_i.set),
+        .cmd_way_i       (cmd_target_i.way),
+        .done_o          (walker_done[s]),
+        .err_o           (walker_err[s]),
+        .retire_start_i  (retire_start_i),
+        .retired_i       (retired_i),
+        .spend_i         (walk_spend_i[s]),
+        .busy_o          (walker_busy[s]),
+        .walk_valid_o    (walk_valid_o[s]),
+        .walk_o          (walk_o[s]),
+        .walk_urgent_o   (walk_urgent_o[s]),
+        .walk_grant_i    (walk_grant_i[s]),
+        .walk_res_valid_i(walk_res_valid_i[s]),
+        .walk_res_i      (walk_res_i[s]),
+        .req_valid_o     (walker_req[s]),
+        .req_o           (walker_req_line[s]),
+        .req_ready_i     (walker_ready[s]),
+        .req_done_i      (walker_req_done[s]),
+        .req_err_i       (err_i[s])
+    );
+
+    `SOL_ASSERT(done_only_in_flight, done_i[s] |-> port_q[s] == PORT_FLIGHT, clk_i, rst_ni)
+    `SOL_ASSERT(request_held, req_valid_o[s] && !req_ready_i[s] |=> req_valid_o[s] && $stable(req_o[s]),
+                clk_i, rst_ni)
+  end
 
   `SOL_ASSERT(command_when_idle, cmd_valid_i |-> state_q == MAINT_IDLE, clk_i, rst_ni)
   `SOL_ASSERT(command_known, cmd_valid_i |-> cmd_i.op != MAINT_NONE, clk_i, rst_ni)
   `SOL_ASSERT(ready_when_sent, (req_ready_i & ~req_valid_o) == '0, clk_i, rst_ni)
-  `SOL_ASSERT(done_only_when_waiting, state_q != MAINT_WAIT |-> done_i == '0, clk_i, rst_ni)
-  `SOL_ASSERT(done_from_home_slice, (done_i & ~(NUM_SLICES'(1) << slice_q)) == '0, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
 
 endmodule

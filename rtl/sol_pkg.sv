@@ -314,7 +314,8 @@ package sol_pkg;
     TP_MOVE_PLACE   = 4'd5,
     TP_MOVE_POINTER = 4'd6,
     TP_MOVE_TAKE    = 4'd7,
-    TP_MAINT        = 4'd8
+    TP_MAINT        = 4'd8,
+    TP_WALK         = 4'd9
   } tp_op_e;
 
   // maintenance command, encoded as in MAINT_CMD.OP
@@ -325,10 +326,26 @@ package sol_pkg;
     MAINT_CLEAN_INVALIDATE = 2'd3
   } maint_op_e;
 
+  // an evacuation moves a line out of a retired way, op is then MAINT_CLEAN_INVALIDATE
   typedef struct packed {
     maint_op_e op;
+    logic      evacuate;
     line_t     line;
   } maint_req_t;
+
+  // target of a command by set and way
+  typedef struct packed {
+    slice_id_t slice;
+    set_t      set;
+    way_t      way;
+  } maint_target_t;
+
+  // what a walker operation reads, see TP_WALK
+  typedef enum logic [1:0] {
+    WALK_ENTRY   = 2'd0,
+    WALK_RELEASE = 2'd1,
+    WALK_POINTER = 2'd2
+  } walk_mode_e;
 
   // operations come from trackers or relocation slots, results go back by source and index
   typedef enum logic {
@@ -361,6 +378,8 @@ package sol_pkg;
     place_mode_e place;
     maint_op_e   maint;
     logic        snooped;
+    walk_mode_e  walk;
+    logic        evacuate;
   } tp_op_t;
 
   typedef enum logic [1:0] {

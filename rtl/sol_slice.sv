@@ -30,6 +30,15 @@ module sol_slice
     output logic       maint_done_o,
     output logic       maint_err_o,
 
+    // maintenance walker
+    input  logic    walk_valid_i,
+    input  tp_op_t  walk_i,
+    input  logic    walk_urgent_i,
+    output logic    walk_grant_o,
+    output logic    walk_res_valid_o,
+    output tp_res_t walk_res_o,
+    output logic [1:0] walk_spend_o,
+
     // to the ingress
     output core_vec_t  rdata_offer_o,
     input  slc_grant_t rdata_grant_i,
@@ -221,6 +230,8 @@ module sol_slice
       .snp_done_dirty_i  (snp_done_dirty)
   );
 
+  assign walk_res_o = res;
+
   sol_tagpipe u_tagpipe (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -244,6 +255,12 @@ module sol_slice
       .bit_valid_o     (bit_valid),
       .bit_set_o       (bit_set),
       .bit_value_o     (bit_value),
+      .walk_valid_i    (walk_valid_i),
+      .walk_i          (walk_i),
+      .walk_urgent_i   (walk_urgent_i),
+      .walk_grant_o    (walk_grant_o),
+      .walk_res_valid_o(walk_res_valid_o),
+      .walk_spend_o    (walk_spend_o),
       .cam_valid_o     (cam_valid),
       .cam_line_o      (cam_line),
       .cam_line_valid_o(cam_line_valid),

@@ -33,6 +33,14 @@ module sol_tagpipe
     output set_t                          bit_set_o,
     output logic                          bit_value_o,
 
+    // maintenance walker, its result on res_o
+    input  logic   walk_valid_i,
+    input  tp_op_t walk_i,
+    input  logic   walk_urgent_i,
+    output logic   walk_grant_o,
+    output logic   walk_res_valid_o,
+    output logic [1:0] walk_spend_o,
+
     // victim line compare
     output logic        cam_valid_o,
     output line_t [1:0] cam_line_o,
@@ -98,7 +106,11 @@ module sol_tagpipe
       .op_i          (op_i),
       .data_wr_wait_i(data_wr_wait_i),
       .wb_free_i     (wb_free_i),
+      .walk_valid_i  (walk_valid_i),
+      .walk_i        (walk_i),
+      .walk_urgent_i (walk_urgent_i),
       .grant_o       (op_grant_o),
+      .walk_grant_o  (walk_grant_o),
       .grant_valid_o (grant_valid),
       .grant_op_o    (grant_op)
   );
@@ -364,6 +376,7 @@ module sol_tagpipe
       .dir_i     (dec_q.dir),
       .repl_i    (cfg_i.repl),
       .incl_i    (cfg_i.incl),
+      .retired_i (cfg_i.retired),
       .slot_free_i(slot_view),
       .decision_o(decision)
   );
@@ -371,6 +384,18 @@ module sol_tagpipe
   always_ff @(posedge clk_i) begin
     chk_q.op       <= dec_q.op;
     chk_q.decision <= decision;
+  end
+
+  // Slots that a walk may cause: walker and internal-request operations, moves, and writeback
+  // entries of internal requests. The walker charges them while a walk runs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_spend_o <= '0;
+    end else begin
+      walk_spend_o <= 2'(grant_valid && (grant_op.op inside {TP_WALK, TP_MAINT, TP_MOVE_PLACE, TP_MOVE_POINTER} ||
+                                         (grant_op.op == TP_MOVE_TAKE && grant_op.maint != MAINT_NONE))) +
+                      2'(wb_alloc_valid_o && chk_q.op.op == TP_MAINT);
+    end
   end
 
   // victim line compare, cancel on a match
@@ -447,9 +472,11 @@ module sol_tagpipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_valid_o <= 1'b0;
+      res_valid_o      <= 1'b0;
+      walk_res_valid_o <= 1'b0;
     end else begin
-      res_valid_o <= chk_valid_q;
+      res_valid_o      <= chk_valid_q && chk_q.op.op != TP_WALK;
+      walk_res_valid_o <= chk_valid_q && chk_q.op.op == TP_WALK;
     end
   end
 
@@ -557,7 +584,7 @@ module sol_tagpipe
 
   assign idle_o = init_done_o &&
                   !(read_valid_q || out_valid_q || cmp_valid_q || dec_valid_q || chk_valid_q ||
-                    res_valid_o);
+                    res_valid_o || walk_res_valid_o);
 
   // configuration fields that belong to other units
   logic unused_cfg;

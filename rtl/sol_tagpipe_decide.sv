@@ -13,6 +13,7 @@ module sol_tagpipe_decide
     input  dir_look_t    dir_i,
     input  repl_policy_e repl_i,
     input  incl_policy_e incl_i,
+    input  way_vec_t     retired_i,
     input  logic [RELOC_SLOTS-1:0] slot_free_i,
     output decision_t    decision_o
 );
@@ -48,11 +49,18 @@ module sol_tagpipe_decide
   logic                         exclusive;
   core_vec_t                    maint_snoops;
   logic                         maint_dirty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_entry_t                   walk_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dir_way_vec_t                 pointer_hit;
+  dir_way_t                     pointer_way;
+  dir_way_vec_t                 orphan;
 
   assign set          = line_set(row_line(op_i));
   assign dir_set      = line_dir_set(row_line(op_i));
   assign requester    = core_vec_t'(1) << op_i.core;
   assign hit_entry    = tag_i.entries[tag_i.hit_way];
+  assign walk_entry   = tag_i.entries[op_i.way];
   assign dir_entry    = dir_i.entries[dir_i.hit_way];
 
   // Holders of the line. In a marked set an LLC line that is still private but has no
@@ -108,6 +116,27 @@ module sol_tagpipe_decide
   end
 
   assign victim_dir_way = first_way(victim_dir_hit);
+
+  // walker checks on the directory row: entries that point at the op's way, and entries of this
+  // set that are at home but match no tag
+  always_comb begin
+    for (int e = 0; e < DIR_WAYS; e++) begin
+      line_t     entry_line;
+      logic      tag_match;
+      entry_line = {dir_i.entries[e].tag, dir_set};
+      tag_match  = 1'b0;
+      for (int w = 0; w < LLC_WAYS; w++) begin
+        tag_match |= tag_i.entries[w].valid && !tag_i.quarantine[w] && !tag_i.entries[w].relocated &&
+                     tag_i.entries[w].tag == line_llc_tag(entry_line);
+      end
+      pointer_hit[e] = dir_i.entries[e].valid && !dir_i.quarantine[e] && dir_i.entries[e].ptr_valid &&
+                       dir_i.entries[e].ptr_set == op_i.set && dir_i.entries[e].ptr_way == op_i.way;
+      orphan[e] = dir_i.entries[e].valid && !dir_i.quarantine[e] && !dir_i.entries[e].ptr_valid &&
+                  !dir_i.entries[e].llc_absent && line_set(entry_line) == set && !tag_match;
+    end
+  end
+
+  assign pointer_way = first_way(pointer_hit);
 
   // decision
   always_comb begin
@@ -510,9 +539,29 @@ module sol_tagpipe_decide
 
       // a relocated line whose last holder left is taken out of its way into a slot
       TP_MOVE_TAKE: begin
-        if (op_i.maint != MAINT_NONE) begin
-          d.tag_entries[op_i.way] = '0;
-          d.res.way               = op_i.way;
+        // A take of an evacuation moves the line to a slot that may relocate, keeping its entry.
+        // Any other take of an internal request drops the line.
+        if (op_i.maint != MAINT_NONE && op_i.evacuate) begin
+          if (reloc_slot_any) begin
+            d.tag_entries[op_i.way] = '0;
+            d.take_valid            = 1'b1;
+            d.take.slot             = reloc_slot_pick;
+            d.take.kind             = MOVE_RELOCATE;
+            d.take.line             = op_i.line;
+            d.take.part             = tag_i.entries[op_i.way].part;
+            d.take.dirty            = op_i.dirty;
+            d.take.dir_way          = op_i.dir_way;
+            d.reloc_read            = 1'b1;
+            d.res.way               = op_i.way;
+            d.res.rel_valid         = 1'b1;
+            d.res.vic_line          = op_i.line;
+          end else begin
+            d.res.status = RES_REPLAY;
+          end
+        end else if (op_i.maint != MAINT_NONE) begin
+          d.tag_entries[op_i.way]    = '0;
+          d.tag_quarantine[op_i.way] = 1'b0;
+          d.res.way                  = op_i.way;
         end else if (slot_any) begin
           d.tag_entries[op_i.way] = '0;
           d.take_valid            = 1'b1;
@@ -539,7 +588,38 @@ module sol_tagpipe_decide
         d.res.dir_way   = dir_i.hit_way;
         d.res.dir_valid = dir_i.hit;
 
-        if (!op_i.snooped && maint_snoops != '0) begin
+        // An evacuation whose line has already left the retired ways does nothing. In the
+        // relocating policy a held line with an entry moves instead of being back-invalidated.
+        if (op_i.evacuate && !(found && retired_i[found_way])) begin
+          d.res.way_valid = 1'b0;
+        end else if (op_i.evacuate && !op_i.snooped && incl_i == POLICY_RELOCATING && dir_i.hit &&
+                     holders != '0) begin
+          if (ptr_hit) begin
+            d.dir_entries[dir_i.hit_way].ptr_valid   = 1'b0;
+            d.dir_entries[dir_i.hit_way].ptr_set     = '0;
+            d.dir_entries[dir_i.hit_way].ptr_way     = '0;
+            d.dir_entries[dir_i.hit_way].reloc_dirty = 1'b0;
+            d.res.ret_valid                          = 1'b1;
+            d.res.ret_dirty                          = dir_entry.reloc_dirty;
+            d.res.stale                              = 1'b1;
+          end else if (reloc_slot_any) begin
+            d.tag_entries[tag_i.hit_way] = '0;
+            d.take_valid                 = 1'b1;
+            d.take.slot                  = reloc_slot_pick;
+            d.take.kind                  = MOVE_RELOCATE;
+            d.take.line                  = op_i.line;
+            d.take.part                  = hit_entry.part;
+            d.take.dirty                 = hit_entry.dirty;
+            d.take.dir_way               = dir_i.hit_way;
+            d.reloc_read                 = 1'b1;
+            d.res.rel_valid              = 1'b1;
+            d.res.vic_line               = op_i.line;
+            d.hold_dir_valid             = 1'b1;
+            d.hold_dir_way               = dir_i.hit_way;
+          end else begin
+            d.res.status = RES_REPLAY;
+          end
+        end else if (!op_i.snooped && maint_snoops != '0) begin
           d.res.snp_targets = maint_snoops;
           d.res.snp_op      = op_i.maint == MAINT_CLEAN ? SNP_DOWNGRADE : SNP_INVALIDATE;
         end else begin
@@ -572,6 +652,40 @@ module sol_tagpipe_decide
             d.ptr_read       = ptr_hit;
           end
         end
+      end
+
+      // Walker operations. A found line comes back in vic_line with llc_hit, and way_valid stays
+      // clear so that the write register claims no way for it.
+      TP_WALK: begin
+        d.res.way = op_i.way;
+        unique case (op_i.walk)
+          WALK_POINTER: begin
+            d.res.llc_hit  = |pointer_hit;
+            d.res.dir_way  = pointer_way;
+            d.res.vic_line = {dir_i.entries[pointer_way].tag, dir_set};
+          end
+
+          // The release writes nothing to memory. It is refused with poison_err while the row
+          // holds an entry of this set that lost its tag, because that line may be the one here.
+          WALK_RELEASE: begin
+            if (tag_i.quarantine[op_i.way]) begin
+              if (tag_i.lock[op_i.way]) begin
+                d.res.status = RES_REPLAY;
+              end else if (|orphan) begin
+                d.res.poison_err = 1'b1;
+              end else begin
+                d.tag_entries[op_i.way]    = '0;
+                d.tag_quarantine[op_i.way] = 1'b0;
+              end
+            end
+          end
+
+          default: begin
+            d.res.llc_hit    = walk_entry.valid && !tag_i.quarantine[op_i.way];
+            d.res.vic_line   = {walk_entry.tag, walk_entry.relocated ? walk_entry.home : set};
+            d.res.poison_err = tag_i.quarantine[op_i.way];
+          end
+        endcase
       end
 
       default: begin
@@ -661,7 +775,7 @@ module sol_tagpipe_decide
       clk_i, rst_ni)
   `SOL_ASSERT(op_known,
               valid_i |-> op_i.op inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_DIR_RELEASE, TP_UNDO,
-              TP_MOVE_PLACE, TP_MOVE_POINTER, TP_MOVE_TAKE, TP_MAINT}, clk_i, rst_ni)
+              TP_MOVE_PLACE, TP_MOVE_POINTER, TP_MOVE_TAKE, TP_MAINT, TP_WALK}, clk_i, rst_ni)
   `SOL_ASSERT(maint_command_known, valid_i && op_i.op == TP_MAINT |-> op_i.maint != MAINT_NONE,
               clk_i, rst_ni)
 

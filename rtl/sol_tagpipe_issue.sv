@@ -14,9 +14,13 @@ module sol_tagpipe_issue
     input tp_op_t [   TRACKERS-1:0] op_i,
     input logic   [   BANKS-1:0] data_wr_wait_i,
     input logic   [      WB_W:0] wb_free_i,
+    input logic                   walk_valid_i,
+    input tp_op_t                 walk_i,
+    input logic                   walk_urgent_i,
 
     output logic   [RELOC_SLOTS-1:0] move_grant_o,
     output logic   [TRACKERS-1:0] grant_o,
+    output logic                  walk_grant_o,
     output logic                  grant_valid_o,
     output tp_op_t                grant_op_o
 );
@@ -39,6 +43,8 @@ module sol_tagpipe_issue
   logic [TRACKERS-1:0] grant;
   logic [RELOC_SLOTS-1:0] move_eligible;
   logic [RELOC_SLOTS-1:0] move_grant;
+  logic walk_eligible;
+  logic walk_grant;
   logic [RESERVE_W-1:0] reserved;
   logic wb_room;
 
@@ -134,10 +140,11 @@ module sol_tagpipe_issue
       move_eligible[s] = enable_i && move_valid_i[s] &&
                          may_issue(move_i[s], issued_q, data_wr_wait_i, wb_room);
     end
+    walk_eligible = enable_i && walk_valid_i && may_issue(walk_i, issued_q, data_wr_wait_i, wb_room);
   end
 
-  // Move operations go ahead of every tracker, the lowest slot first. The maintenance
-  // walker will be granted after the trackers by masking their vector.
+  // Move operations go ahead of every tracker, the lowest slot first. The walker goes after the
+  // trackers, except when it reports itself urgent, and then masks their vector.
   always_comb begin
     move_grant = '0;
     for (int s = RELOC_SLOTS - 1; s >= 0; s--) begin
@@ -146,8 +153,9 @@ module sol_tagpipe_issue
         move_grant[s] = 1'b1;
       end
     end
+    walk_grant = walk_eligible && !(|move_eligible) && (walk_urgent_i || !(|eligible));
     for (int t = 0; t < TRACKERS; t++) begin
-      grant[t] = eligible[t] && !(|(eligible & elders[t])) && !(|move_eligible);
+      grant[t] = eligible[t] && !(|(eligible & elders[t])) && !(|move_eligible) && !walk_grant;
     end
   end
 
@@ -163,11 +171,15 @@ module sol_tagpipe_issue
         grant_op_o |= op_i[t];
       end
     end
+    if (walk_grant) begin
+      grant_op_o |= walk_i;
+    end
   end
 
   assign move_grant_o  = move_grant;
   assign grant_o       = grant;
-  assign grant_valid_o = |grant || |move_grant;
+  assign walk_grant_o  = walk_grant;
+  assign grant_valid_o = |grant || |move_grant || walk_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,11 +195,11 @@ module sol_tagpipe_issue
     end
   end
 
-  `SOL_ASSERT(grant_onehot, $onehot0({move_grant_o, grant_o}), clk_i, rst_ni)
+  `SOL_ASSERT(grant_onehot, $onehot0({move_grant_o, grant_o, walk_grant_o}), clk_i, rst_ni)
   `SOL_ASSERT(grant_only_eligible, (grant_o & ~eligible) == '0 && (move_grant_o & ~move_eligible) == '0,
               clk_i, rst_ni)
-  `SOL_ASSERT(grant_when_any_eligible, (|eligible || |move_eligible) == grant_valid_o, clk_i,
-              rst_ni)
+  `SOL_ASSERT(grant_when_any_eligible, (|eligible || |move_eligible || walk_eligible) == grant_valid_o,
+              clk_i, rst_ni)
   `SOL_ASSERT(moves_first, |move_eligible |-> grant_o == '0, clk_i, rst_ni)
   `SOL_ASSERT(row_spacing,
               grant_valid_o |-> !(issued_q[1].valid && issued_q[1].dir_set == line_dir_set(
@@ -207,8 +219,10 @@ module sol_tagpipe_issue
       no_read_to_waiting_bank,
       grant_valid_o && reads_data(grant_op_o) |-> !data_wr_wait_i[row_line(grant_op_o) [BANK_W-1:0]],
       clk_i, rst_ni)
-  `SOL_ASSERT(no_grant_when_disabled, !enable_i |-> grant_o == '0 && move_grant_o == '0, clk_i,
-              rst_ni)
+  `SOL_ASSERT(no_grant_when_disabled, !enable_i |-> grant_o == '0 && move_grant_o == '0 && !walk_grant_o,
+              clk_i, rst_ni)
+  `SOL_ASSERT(walk_dropped_after_grant, walk_grant_o |=> !walk_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT(walk_is_walk, walk_valid_i |-> walk_i.op == TP_WALK, clk_i, rst_ni)
 
   for (genvar s = 0; s < RELOC_SLOTS; s++) begin : gen_move_handshake
     `SOL_ASSERT(move_dropped_after_grant, move_grant_o[s] |=> !move_valid_i[s], clk_i, rst_ni)

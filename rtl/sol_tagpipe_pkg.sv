@@ -106,11 +106,11 @@ package sol_tagpipe_pkg;
 
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Move operations name their tag row in op.set, every other operation works on its line's
-  // set. The row line keeps the tag and carries the row's set, so the set and directory set
+  // Move and walk operations name their tag row in op.set, every other operation works on its
+  // line's set. A pointer walk names its directory row in op.line and keeps op.set for the target. The row line keeps the tag and carries the row's set, so the set and directory set
   // of every stage come from it.
   function automatic logic row_from_set(tp_op_t op);
-    return op.op inside {TP_MOVE_PLACE, TP_MOVE_TAKE};
+    return op.op inside {TP_MOVE_PLACE, TP_MOVE_TAKE} || (op.op == TP_WALK && op.walk != WALK_POINTER);
   endfunction
 
   function automatic line_t row_line(tp_op_t op);

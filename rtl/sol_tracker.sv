@@ -96,6 +96,7 @@ module sol_tracker
   trk_vec_t                                    start;
   logic                                        alloc_maint_q;
   maint_op_e                                   alloc_maint_op_q;
+  logic                                        alloc_evacuate_q;
   logic                                        maint_take;
   trk_vec_t                                    maint_free;
   trk_vec_t                                    maint_err;
@@ -202,10 +203,12 @@ module sol_tracker
       alloc_req_q      <= '0;
       alloc_maint_q    <= 1'b0;
       alloc_maint_op_q <= MAINT_NONE;
+      alloc_evacuate_q <= 1'b0;
     end else begin
       alloc_valid_q    <= req_valid_i || maint_take;
       alloc_maint_q    <= maint_take;
       alloc_maint_op_q <= maint_i.op;
+      alloc_evacuate_q <= maint_i.evacuate;
       if (req_valid_i) begin
         alloc_req_q <= req_i;
       end else if (maint_take) begin
@@ -337,6 +340,7 @@ module sol_tracker
         .alloc_req_i(alloc_req_q),
         .alloc_maint_i(alloc_maint_q),
         .alloc_maint_op_i(alloc_maint_op_q),
+        .alloc_evacuate_i(alloc_evacuate_q),
         .start_i(start[t]),
         .busy_o(busy[t]),
         .waiting_o(waiting[t]),

@@ -14,6 +14,7 @@ module sol_tracker_entry
     input  slc_req_t  alloc_req_i,
     input  logic      alloc_maint_i,
     input  maint_op_e alloc_maint_op_i,
+    input  logic      alloc_evacuate_i,
     input  logic      start_i,
     output logic      busy_o,
     output logic      waiting_o,
@@ -270,6 +271,10 @@ module sol_tracker_entry
         end
         TP_MAINT: begin
           entry_d.out = OUT_DELIVERED;
+          // an evacuation whose pointed line is not moved takes it out like an invalidate
+          if (res_i.ret_valid && !res_i.stale) begin
+            entry_d.evacuate = 1'b0;
+          end
           if (res_i.poison_err) begin
             entry_d.err = 1'b1;
           end
@@ -503,6 +508,7 @@ module sol_tracker_entry
       entry_d.op_kind  = alloc_maint_i ? TP_MAINT : tp_op_of(alloc_req_i.op);
       entry_d.maint    = alloc_maint_i;
       entry_d.maint_op = alloc_maint_op_i;
+      entry_d.evacuate = alloc_maint_i && alloc_evacuate_i;
       lbuf_clear_o     = 1'b1;
     end
   end
@@ -551,6 +557,7 @@ module sol_tracker_entry
     op_o.dir_created = entry_q.dir_created;
     op_o.maint       = entry_q.maint ? entry_q.maint_op : MAINT_NONE;
     op_o.snooped     = entry_q.maint_snooped;
+    op_o.evacuate    = entry_q.evacuate;
   end
 
   // memory side
@@ -601,7 +608,7 @@ module sol_tracker_entry
               res_valid_i |-> res_i.tracker == trk_id_t'(INDEX) && res_i.src == SRC_TRACKER, clk_i,
               rst_ni)
   `SOL_ASSERT(hand_over_from_read_or_take,
-              result && res_i.rel_valid |-> entry_q.op_kind inside {TP_READ, TP_MOVE_TAKE}, clk_i,
+              result && res_i.rel_valid |-> entry_q.op_kind inside {TP_READ, TP_MOVE_TAKE, TP_MAINT}, clk_i,
               rst_ni)
   `SOL_ASSERT(result_when_busy, res_valid_i |-> entry_q.op_busy, clk_i, rst_ni)
   `SOL_ASSERT(take_after_entry_freed, take_ready |-> entry_q.state inside {ENTRY_SERVE, ENTRY_DIR_VICTIM},

@@ -108,6 +108,7 @@ package sol_tracker_pkg;
     // internal request
     logic      maint;
     maint_op_e maint_op;
+    logic      evacuate;
     logic      maint_again;
     logic      maint_snooped;
     logic      maint_dirty;

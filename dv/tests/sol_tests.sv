@@ -31,6 +31,7 @@ package sol_tests_pkg;
   localparam logic [11:0] REG_MAINT_CMD = 12'h200;
   localparam logic [11:0] REG_MAINT_ADDR_LO = 12'h204;
   localparam logic [11:0] REG_MAINT_ADDR_HI = 12'h208;
+  localparam logic [11:0] REG_MAINT_TARGET = 12'h20C;
   localparam logic [11:0] REG_MAINT_STATUS = 12'h210;
   localparam logic [11:0] REG_COUNTER_CTRL = 12'h300;
   localparam logic [11:0] REG_COUNTER = 12'h400;
@@ -923,7 +924,7 @@ package sol_tests_pkg;
       // undefined and reserved addresses
       undefined = '{12'h00C, 12'h014, 12'h018, 12'h034, 12'h03C, 12'h108, 12'h10C, 12'h128, 12'h1FC, 12'h220,
                     12'h2FC, 12'h304, 12'h3FC, 12'h418, 12'h41C, 12'h4F8, 12'h500, 12'h7FC, 12'hFFC};
-      for (int unsigned a = 32'h20C; a <= 32'h21C; a += 4) if (a != 32'h210) undefined.push_back(12'(a));
+      for (int unsigned a = 32'h214; a <= 32'h21C; a += 4) undefined.push_back(12'(a));
       undefined.push_back(12'h001);
       undefined.push_back(12'h022);
       undefined.push_back(12'h403);
@@ -2233,6 +2234,273 @@ package sol_tests_pkg;
       victims_explained(1'b1);
     endtask
 
+    // commands by set and way
+
+    // one command on a way, with the reference model told about the line the way holds
+    task maint_way_run(maint_op_e op, int unsigned slice, int unsigned set, int unsigned way, line_t line,
+                       bit has_line, bit expect_error = 1'b0);
+      logic [31:0] status;
+      longint unsigned start;
+      reg_write(REG_MAINT_TARGET, (32'(slice) << 24) | (32'(way) << 16) | 32'(set));
+      if (has_line) ref_model.maint_issue(line, op);
+      reg_write(REG_MAINT_CMD, 32'(op) | (32'h1 << 4));
+      start = cycle;
+      status = '1;
+      while (status[0]) begin
+        reg_read(REG_MAINT_STATUS, status);
+        if (cycle - start > 4 * completion_bound()) begin
+          fail($sformatf("%s of slice %0d set %0d way %0d not done", op.name(), slice, set, way));
+          return;
+        end
+      end
+      check(status[2:1] == {expect_error, 1'b1}, $sformatf("%s of slice %0d set %0d way %0d ends with MAINT_STATUS 0x%0h",
+                                                          op.name(), slice, set, way, status));
+      if (has_line) ref_model.maint_done(line, op, mem_image.read_data(line));
+      irq_expect(IRQ_MAINT, "maintenance done");
+      reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_MAINT);
+    endtask
+
+    // each command on a clean, a dirty, a held and an invalid way
+    task test_maint_set_way();
+      maint_op_e ops[3] = '{MAINT_CLEAN, MAINT_INVALIDATE, MAINT_CLEAN_INVALIDATE};
+      line_t l;
+      loc_t loc;
+      int way;
+      int dir_way;
+      int free_way;
+      bit is_moved;
+      line_data_t mem_before;
+      longint unsigned writes;
+      quiet_settings();
+      foreach (ops[k]) begin
+        for (int unsigned kind = 0; kind < 3; kind++) begin
+          l = case_line(42);
+          case (kind)
+            0: park_line(l, 1'b0, k);
+            1: park_line(l, 1'b1, k);
+            default: do_cmd(3 + k, CMD_STORE, l);
+          endcase
+          locate(l, way, dir_way);
+          if (way < 0) begin
+            fail($sformatf("%s not in the LLC before the set/way command", hex_line(l)));
+            continue;
+          end
+          mem_before = mem_image.read_data(l);
+          maint_way_run(ops[k], home_slice(l), int'(line_set(l)), way, l, 1'b1);
+          snapshot(1'b0);
+          if (ops[k] == MAINT_CLEAN) begin
+            check(arrays.find_anywhere(l, loc, is_moved), $sformatf("clean by way keeps %s (kind %0d)", hex_line(l), kind));
+            check(mem_image.read_data(l) == ref_model.latest(l),
+                  $sformatf("clean by way of %s (kind %0d): memory holds its data", hex_line(l), kind));
+            if (kind == 2) expect_state(3 + k, l, MESI_S, "owner after clean by way");
+          end else begin
+            check(!arrays.find_anywhere(l, loc, is_moved), $sformatf("%s by way removes %s (kind %0d)", ops[k].name(),
+                                                                    hex_line(l), kind));
+            if (kind == 2) expect_state(3 + k, l, MESI_I, "owner after a command by way");
+            if (ops[k] == MAINT_INVALIDATE)
+              check(mem_image.read_data(l) == mem_before, $sformatf("invalidate by way of %s leaves memory", hex_line(l)));
+            else
+              check(mem_image.read_data(l) == ref_model.latest(l),
+                    $sformatf("clean-and-invalidate by way of %s (kind %0d): memory holds its data", hex_line(l), kind));
+          end
+          quiesce_check($sformatf("%s by way, kind %0d", ops[k].name(), kind), 1'b1);
+        end
+
+        // an invalid way completes at once and touches nothing
+        l = case_line(42);
+        snapshot(1'b0);
+        free_way = -1;
+        for (int unsigned w = 0; w < LLC_WAYS; w++)
+          if (free_way < 0 && !arrays.tag_entry(home_slice(l), int'(line_set(l)), w).valid) free_way = int'(w);
+        if (free_way < 0) begin
+          fail("no invalid way for the set/way command");
+          continue;
+        end
+        writes = mem_ctl.writes;
+        maint_way_run(ops[k], home_slice(l), int'(line_set(l)), free_way, l, 1'b0);
+        check(mem_ctl.writes == writes, $sformatf("%s of an invalid way writes nothing", ops[k].name()));
+      end
+      flush_all();
+      quiesce_check("set/way commands, flushed", 1'b1);
+    endtask
+
+    // invalidate by set and way releases a quarantined tag entry, which then takes a line again
+    task test_maint_quarantine();
+      line_t l;
+      line_t fill[LLC_WAYS];
+      int way;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned found;
+      logic [31:0] info;
+      logic [31:0] logged_set;
+      line_t logged;
+      longint unsigned writes;
+      quiet_settings();
+      l = case_line(43);
+      slice = home_slice(l);
+      set = int'(line_set(l));
+      park_line(l, 1'b0, 0);
+      clear_error_log();
+      flip_tag(l, tag_field_bit(0), tag_field_bit(0) + 1, way);
+      arrays.skip_tag[loc_key(slice, set, way)] = 1'b1;
+      writes = mem_ctl.writes;
+      maint_way_run(MAINT_CLEAN, slice, set, way, l, 1'b0, 1'b1);
+      log_expect(ERR_TAG_UE, slice, "tag double-bit error found by a set/way read", info, logged_set, logged);
+      irq_expect(IRQ_UE, "tag double-bit error found by a set/way read");
+      maint_way_run(MAINT_INVALIDATE, slice, set, way, l, 1'b0);
+      check(mem_ctl.writes == writes, "the release of a quarantined way writes nothing to memory");
+      arrays.skip_tag.delete(loc_key(slice, set, way));
+      quiesce_check("quarantined way released", 1'b1);
+
+      // every way of the set takes a line again
+      for (int unsigned i = 0; i < LLC_WAYS; i++) begin
+        fill[i] = make_line(slice, set, i, 44);
+        park_line(fill[i], 1'b0, i % NUM_CORES);
+      end
+      snapshot(1'b0);
+      found = 0;
+      for (int unsigned i = 0; i < LLC_WAYS; i++) if (arrays.find_way(fill[i]) >= 0) found++;
+      check(found == LLC_WAYS, $sformatf("%0d of %0d lines fit the set after the release", found, LLC_WAYS));
+      flush_all();
+      quiesce_check("quarantine release, flushed", 1'b1);
+    endtask
+
+    // way retirement walk
+
+    localparam logic [15:0] RETIRE_WAYS = 16'h0204;
+
+    // lines left in the retired ways by the last snapshot, quarantined ways not counted
+    function int unsigned lines_in_retired(logic [15:0] ways);
+      int unsigned count;
+      tag_entry_t entry;
+      count = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned w = 0; w < LLC_WAYS; w++) begin
+            if (!ways[w] || arrays.skip_tag.exists(loc_key(s, set, w))) continue;
+            entry = arrays.tag_entry(s, set, w);
+            if (entry.valid) count++;
+          end
+      return count;
+    endfunction
+
+    // retires two ways and waits for the walk, true when it ended within the limit
+    task retire_ways(logic [15:0] ways, longint unsigned limit, output longint unsigned took, output bit ended);
+      logic [31:0] cfg;
+      logic [31:0] status;
+      longint unsigned start;
+      bit refused;
+      reg_write(REG_RETIRE, 32'(ways));
+      reg_read(REG_ACTIVE_CFG, cfg);
+      start = cycle;
+      commit_cfg(cfg, refused);
+      check(!refused, "retirement commit refused");
+      status = '1;
+      while (status[3] && cycle - start < limit) reg_read(REG_STATUS, status);
+      took = cycle - start;
+      ended = !status[3];
+      check(ended, $sformatf("retirement walk still busy after %0d cycles", took));
+    endtask
+
+    // two ways retired under random traffic on every core, odd seeds classic, even seeds relocating
+    task test_retire_walk();
+      int unsigned seed;
+      int unsigned incl;
+      int unsigned found_before;
+      int unsigned left;
+      longint unsigned took;
+      longint unsigned relocations;
+      bit ended;
+      bit ok;
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      incl = seed % 2 == 1 ? INCL_CLASSIC : INCL_RELOCATING;
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      for (int unsigned p = 0; p < 4; p++) set_part_mask(1 + p, 16'h000F << (4 * p));
+      set_policy(incl, ok);
+      if (!ok) return;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].part = part_t'(1 + c % 4);
+        set_footprint(c, line_t'(42'h7_0000_0000), 3072, 64, 8);
+      end
+      set_random(1'b1);
+      wait_cycles(6000);
+      set_random(1'b0);
+      quiesce_check("before retirement", 1'b1);
+      found_before = lines_in_retired(RETIRE_WAYS);
+      require(found_before > 0, "lines in the ways to be retired");
+      set_random(1'b1);
+      wait_cycles(500);
+      retire_ways(RETIRE_WAYS, 200000, took, ended);
+      $display("COVER retire_walk policy %0d lines before %0d walk cycles %0d", incl, found_before, took);
+      wait_cycles(2000);
+      set_random(1'b0);
+      quiesce_check("after the retirement walk", 1'b1);
+      left = lines_in_retired(RETIRE_WAYS);
+      check(left == 0, $sformatf("%0d valid lines left in retired ways after the walk", left));
+      counter_sum(CNT_RELOCATIONS, relocations);
+      $display("COVER retire_walk relocations %0d", relocations);
+      flush_all();
+      quiesce_check("retirement walk, flushed", 1'b1);
+      require(ref_model.grants_checked > 1000, "random traffic produced grants");
+      if (incl == INCL_RELOCATING) victims_explained(1'b1);
+    endtask
+
+    // Slice throughput before and during a retirement walk, in lines per cycle per slice. Run in
+    // a build with enough sets that the walk lasts thousands of cycles (make dv-retire-rate).
+    task test_r17_retire_rate();
+      longint unsigned start_lines;
+      longint unsigned start_cycle;
+      longint unsigned lines;
+      longint unsigned took;
+      real rate_before;
+      real during;
+      logic [31:0] cfg;
+      logic [31:0] status;
+      bit refused;
+      quiet_settings();
+      set_mix(100, 0, 0, 100, 24);
+      for (int unsigned c = 0; c < NUM_CORES; c++)
+        set_footprint(c, line_t'(42'h9_0000_0000) + line_t'(c * 4 * LLC_SETS * NUM_SLICES / NUM_CORES),
+                      4 * LLC_SETS * NUM_SLICES / NUM_CORES, 0, 8);
+      set_random(1'b1);
+      wait_cycles(16 * LLC_SETS);
+
+      lines = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      start_lines = lines;
+      start_cycle = cycle;
+      wait_cycles(4000);
+      lines = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      rate_before = real'(lines - start_lines) / real'(cycle - start_cycle) / real'(NUM_SLICES);
+
+      reg_write(REG_RETIRE, 32'(RETIRE_WAYS));
+      reg_read(REG_ACTIVE_CFG, cfg);
+      commit_cfg(cfg, refused);
+      check(!refused, "retirement commit refused");
+      start_lines = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) start_lines += core_ctl[c].lines_received;
+      start_cycle = cycle;
+      status = '1;
+      while (status[3] && cycle - start_cycle < 400000) reg_read(REG_STATUS, status);
+      took = cycle - start_cycle;
+      lines = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      during = real'(lines - start_lines) / real'(took) / real'(NUM_SLICES);
+      set_random(1'b0);
+      check(!status[3], "retirement walk still busy");
+      $display("MEASURED retire_walk_cycles %0d sets_per_slice %0d", took, LLC_SETS);
+      $display("MEASURED slice_lines_per_cycle_before_walk %0.3f", rate_before);
+      $display("MEASURED slice_lines_per_cycle_during_walk %0.3f", during);
+      measured("throughput_during_walk_over_before", during / rate_before, 0.6, 1'b0);
+      require(took >= 2000, $sformatf("the walk took %0d cycles, too few to measure", took));
+      quiesce_check("throughput during the walk", 1'b1);
+      check(lines_in_retired(RETIRE_WAYS) == 0, "valid lines left in retired ways after the walk");
+    endtask
+
     // commands by address on relocated lines, reached through the directory pointer
     task test_maint_reloc();
       line_t pair[2];
@@ -2402,6 +2670,10 @@ package sol_tests_pkg;
         "reloc_partition_full": test_reloc_partition_full();
         "reloc_target_in_flight": test_reloc_target_in_flight();
         "maint_reloc": test_maint_reloc();
+        "maint_set_way": test_maint_set_way();
+        "maint_quarantine": test_maint_quarantine();
+        "retire_walk": test_retire_walk();
+        "r17_retire_rate": test_r17_retire_rate();
         default: begin
           fail($sformatf("unknown test %s", name));
           return;

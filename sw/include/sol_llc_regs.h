@@ -41,6 +41,8 @@
 #define SOL_LLC_STATUS_COMMIT_BUSY_MASK 0x00000002u
 #define SOL_LLC_STATUS_COMMIT_REFUSED_SHIFT 2
 #define SOL_LLC_STATUS_COMMIT_REFUSED_MASK 0x00000004u
+#define SOL_LLC_STATUS_RETIRE_BUSY_SHIFT 3
+#define SOL_LLC_STATUS_RETIRE_BUSY_MASK 0x00000008u
 
 /* configuration, read-write shadow, takes effect at the next commit */
 #define SOL_LLC_CFG_OFFSET 0x020u
@@ -177,8 +179,9 @@
 #define SOL_LLC_ERR_ADDR_HI_ADDR_MASK 0x0000FFFFu
 
 /*
- * maintenance command, write only, reads 0. A write starts a command by address; it is refused
- * with PSLVERR while MAINT_STATUS.BUSY is set, when OP is 0 and when SCOPE is not ADDRESS.
+ * maintenance command, write only, reads 0. A write starts a command by address or by set and
+ * way. It is refused with PSLVERR while MAINT_STATUS.BUSY is set, when OP is 0, when SCOPE is
+ * ALL or 3, and for SET_WAY when MAINT_TARGET.SLICE is not an active slice.
  */
 #define SOL_LLC_MAINT_CMD_OFFSET 0x200u
 #define SOL_LLC_MAINT_CMD_OP_SHIFT 0
@@ -202,8 +205,15 @@
 #define SOL_LLC_MAINT_ADDR_HI_ADDR_SHIFT 0
 #define SOL_LLC_MAINT_ADDR_HI_ADDR_MASK 0x0000FFFFu
 
-/* slice, set and way of a set/way command, reserved, every access completes with PSLVERR */
+/* slice, set and way of a set/way command, read-write, sampled at the write of MAINT_CMD */
 #define SOL_LLC_MAINT_TARGET_OFFSET 0x20Cu
+#define SOL_LLC_MAINT_TARGET_RESET 0x00000000u
+#define SOL_LLC_MAINT_TARGET_SET_SHIFT 0
+#define SOL_LLC_MAINT_TARGET_SET_MASK 0x00000FFFu
+#define SOL_LLC_MAINT_TARGET_WAY_SHIFT 16
+#define SOL_LLC_MAINT_TARGET_WAY_MASK 0x000F0000u
+#define SOL_LLC_MAINT_TARGET_SLICE_SHIFT 24
+#define SOL_LLC_MAINT_TARGET_SLICE_MASK 0x07000000u
 
 /* maintenance status, read only */
 #define SOL_LLC_MAINT_STATUS_OFFSET 0x210u

@@ -53,6 +53,9 @@ module tb_csr;
   logic                                           irq;
   logic                                           maint_cmd_valid;
   maint_req_t                                     maint_cmd;
+  logic                                           maint_by_way;
+  logic                                           retire_start;
+  maint_target_t                                  maint_target;
   logic                                           maint_done;
   logic                                           maint_err;
 
@@ -75,8 +78,12 @@ module tb_csr;
       .slice_init_done_i(slice_init_done),
       .maint_cmd_valid_o(maint_cmd_valid),
       .maint_cmd_o      (maint_cmd),
+      .maint_by_way_o   (maint_by_way),
+      .maint_target_o   (maint_target),
       .maint_done_i     (maint_done),
       .maint_err_i      (maint_err),
+      .retire_start_o   (retire_start),
+      .retire_busy_i    (1'b0),
       .slice_event_i    (slice_event),
       .slice_err_i      (slice_err),
       .irq_o            (irq)
@@ -266,15 +273,28 @@ module tb_csr;
 
   // maintenance commands handed to the controller
   int         maint_cmds;
+  /* verilator lint_off UNUSEDSIGNAL */
   maint_req_t maint_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic maint_last_by_way;
+  maint_target_t maint_last_target;
+
+  // walk starts after commits that add retired ways
+  int retire_starts;
 
   initial begin
     maint_cmds = 0;
+    retire_starts = 0;
     forever begin
       @(posedge clk);
+      if (rst_n && retire_start) begin
+        retire_starts++;
+      end
       if (rst_n && maint_cmd_valid) begin
         maint_cmds++;
         maint_last = maint_cmd;
+        maint_last_by_way = maint_by_way;
+        maint_last_target = maint_target;
       end
     end
   end
@@ -606,12 +626,12 @@ module tb_csr;
       end
     end
 
-    // set/way target and the rest of the maintenance window are reserved
+    // the maintenance window past MAINT_STATUS is reserved
     maint_base = addr_t'(hdr("SOL_LLC_MAINT_TARGET_OFFSET"));
     maint_size = int'(hdr("SOL_LLC_MAINT_STATUS_OFFSET")) - int'(maint_base);
     check(maint_size == 4, "MAINT_TARGET lies just below MAINT_STATUS");
-    for (int addr = 'h20C; addr < 'h220; addr += 4) begin
-      if (addr != int'(hdr("SOL_LLC_MAINT_STATUS_OFFSET"))) begin
+    for (int addr = 'h214; addr < 'h220; addr += 4) begin
+      begin
         expect_error(1'b0, addr_t'(addr), '0, '0, "read of a reserved maintenance register");
         expect_error(1'b1, addr_t'(addr), '1, '1, "write to a reserved maintenance register");
       end
@@ -637,6 +657,8 @@ module tb_csr;
     data_t      scope_shift;
     logic [47:0] pa;
     int         cmds_before;
+    addr_t      a_target;
+    data_t      target;
 
     a_cmd = addr_t'(hdr("SOL_LLC_MAINT_CMD_OFFSET"));
     a_lo = addr_t'(hdr("SOL_LLC_MAINT_ADDR_LO_OFFSET"));
@@ -668,7 +690,7 @@ module tb_csr;
 
     // refusals while busy and for commands not built
     expect_error(1'b1, a_cmd, op_clean, '1, "MAINT_CMD while busy");
-    for (int scope = 1; scope < 4; scope++) begin
+    for (int scope = 2; scope < 4; scope++) begin
       expect_error(1'b1, a_cmd, op_clean | data_t'(scope) << scope_shift, '1,
                    $sformatf("MAINT_CMD of scope %0d", scope));
     end
@@ -700,6 +722,27 @@ module tb_csr;
     expect_read(a_st, done, "MAINT_STATUS done without error");
     reg_write(a_irq_status, irq_bit, "IRQ_STATUS clear");
     reg_write(a_hi, '0, "MAINT_ADDR_HI restored");
+
+    // a command by set and way takes the target of its own write
+    a_target = addr_t'(hdr("SOL_LLC_MAINT_TARGET_OFFSET"));
+    target = (32'h123 << hdr("SOL_LLC_MAINT_TARGET_SET_SHIFT")) |
+             (32'h5 << hdr("SOL_LLC_MAINT_TARGET_WAY_SHIFT")) |
+             (32'h6 << hdr("SOL_LLC_MAINT_TARGET_SLICE_SHIFT"));
+    reg_write(a_target, target | 32'hF8F0_F000, "MAINT_TARGET");
+    expect_read(a_target, target, "MAINT_TARGET keeps its fields");
+    reg_write(a_cmd, op_clean | hdr("SOL_LLC_MAINT_CMD_SCOPE_SET_WAY") << scope_shift,
+              "MAINT_CMD clean by set and way");
+    idle_cycles(1);
+    check(maint_cmds == cmds_before + 3 && maint_last_by_way && maint_last.op == MAINT_CLEAN &&
+          maint_last_target.slice == 3'h6 && maint_last_target.set == 12'h123 &&
+          maint_last_target.way == 4'h5, "set/way command carries its target");
+    reg_write(a_target, '0, "MAINT_TARGET changed while busy");
+    @(negedge clk);
+    maint_done = 1'b1;
+    @(negedge clk);
+    maint_done = 1'b0;
+    expect_read(a_st, done, "set/way command done");
+    reg_write(a_irq_status, irq_bit, "IRQ_STATUS clear");
   endtask
 
   task automatic test_back_to_back();
@@ -806,6 +849,7 @@ module tb_csr;
     idle_cycles(4);
     check(!quiesce, "the write during busy started no second commit");
     check(loads_seen == loads_before + 1, "exactly one load");
+    check(retire_starts == 1, "one walk start after the commit that retired ways");
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
     expect_read(a_irq_status, '0, "commit done cleared");
 
@@ -820,6 +864,8 @@ module tb_csr;
     end
     check(cycles == 2, $sformatf("quiesce lasts two cycles when idle (saw %0d)", cycles));
     check(cfg.retired == 16'h8000, "second commit loaded");
+    idle_cycles(1);
+    check(retire_starts == 2, "a commit that adds a retired way starts the walk again");
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
 
     // refused commits

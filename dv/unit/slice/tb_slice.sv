@@ -64,6 +64,13 @@ module tb_slice;
   logic                          maint_ready;
   logic                          maint_done;
   logic                          maint_err;
+  logic                          walk_grant;
+  logic                          walk_res_valid;
+  // the walker result and the walk's share are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tp_res_t                       walk_res;
+  logic [1:0]                    walk_spend;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sol_slice dut (
       .clk_i          (clk),
@@ -86,6 +93,13 @@ module tb_slice;
       .maint_ready_o  (maint_ready),
       .maint_done_o   (maint_done),
       .maint_err_o    (maint_err),
+      .walk_valid_i   (1'b0),
+      .walk_i         ('0),
+      .walk_urgent_i  (1'b0),
+      .walk_grant_o   (walk_grant),
+      .walk_res_valid_o(walk_res_valid),
+      .walk_res_o     (walk_res),
+      .walk_spend_o   (walk_spend),
       .rdata_offer_o  (rdata_offer),
       .rdata_grant_i  (rdata_grant),
       .rdata_valid_o  (rdata_valid),
@@ -137,7 +151,7 @@ module tb_slice;
 
   // no internal request is sent here, so the maintenance outputs stay quiet
   always @(posedge clk) begin
-    if (rst_n && (maint_ready || maint_done || maint_err)) begin
+    if (rst_n && (maint_ready || maint_done || maint_err || walk_grant || walk_res_valid)) begin
       check(1'b0, "maintenance handshake or completion without an internal request");
     end
   end

@@ -53,6 +53,9 @@ module tb_tagpipe;
   logic                         bit_valid;
   set_t                         bit_set;
   logic                         bit_value;
+  logic                         walk_grant;
+  logic                         walk_res_valid;
+  logic [1:0]                   walk_spend;
   err_rec_t                     err;
 
   sol_tagpipe dut (
@@ -78,6 +81,12 @@ module tb_tagpipe;
       .bit_valid_o     (bit_valid),
       .bit_set_o       (bit_set),
       .bit_value_o     (bit_value),
+      .walk_valid_i    (1'b0),
+      .walk_i          ('0),
+      .walk_urgent_i   (1'b0),
+      .walk_grant_o    (walk_grant),
+      .walk_res_valid_o(walk_res_valid),
+      .walk_spend_o    (walk_spend),
       .cam_valid_o     (cam_valid),
       .cam_line_o      (cam_line),
       .cam_line_valid_o(cam_line_valid),

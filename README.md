@@ -23,7 +23,7 @@ Solsona-LLC is a shared, inclusive last-level cache for 16 cores with MESI priva
                sol_data (4 sub-banks, SECDED, poison)    sol_mem (AXI4, writeback buffer, write table)
 
    APB4 --> sol_csr: configuration, commit, error log, counters --> irq_o
-            sol_maint: maintenance commands by address --> home slice
+            sol_maint: maintenance commands, one walker per slice --> slices
 ```
 
 ## Features
@@ -33,12 +33,13 @@ What is built and tested today:
 - 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice for reads and one eviction queue per core, per-slice credits with four reserved for evictions, the one-uncredited-WriteBack rule, and a request-grant-accept return matcher that runs every cycle.
 - Per slice: 48 trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
 - The relocating inclusion policy: a victim that cores hold is moved by a relocation slot to a set found in a two-level bitmap, its directory entry points to the new place, and it returns home or is written back when its last holder leaves. Lines reached through a pointer are read at the latency of any hit. The classic back-invalidating policy is the reset policy, and either is selected by a commit.
-- Maintenance by physical address, relocated lines included: clean, invalidate and clean-and-invalidate, with busy, done and error status and an interrupt. A clean completes after the write response of its dirty data.
+- Maintenance by physical address, relocated lines included, and by slice, set and way: clean, invalidate and clean-and-invalidate, with busy, done and error status and an interrupt. A clean completes after the write response of its dirty data. Invalidation by set and way releases a quarantined tag entry.
+- A maintenance walker per slice, which serves set/way commands and, after a commit that retires ways, evacuates every line of the retired ways under traffic with at most a quarter of the tag pipeline's issue slots.
 - SECDED on tag and directory entries with correction and quarantine of uncorrectable entries.
 - APB4 registers with shadow configuration committed at a pipeline quiesce point, an error log, an interrupt and per-slice counters, and a C register header checked against the RTL by a test.
 - Two rumur models, of the coherence messages (with relocation, maintenance by address, way retirement and a slice-count change) and of the tag pipeline (`make model`).
 
-Not built yet: the non-inclusive policy, maintenance by set and way and of the whole cache, the way-retirement and policy-exit walks, and slice-count changes. `doc/known_issues.rst` lists these and every failing test.
+Not built yet: the non-inclusive policy, maintenance of the whole cache, the policy-exit walk, and slice-count changes. `doc/known_issues.rst` lists these and every failing test.
 
 ## Measured results
 
