@@ -147,7 +147,7 @@ Operations that may read data issue in consecutive cycles. The data array starts
 
 These operations reserve a writeback entry at issue, because they may need one for a victim. A ``TP_WRITEBACK`` needs one only when its line is LLC-absent, which the issue stage cannot tell, so every WriteBack is treated so in the non-inclusive policy, the only one in which absent lines exist. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
 
-The maintenance walker will be granted after the trackers, by masking the tracker grant in ``sol_tagpipe_issue``.
+The maintenance walker's ``TP_WALK`` obeys the same rules and is granted only in a cycle in which no move or tracker operation is eligible. Once ``walk_urgent_i`` is set (the walker has waited 32 cycles), it masks the tracker grant until the walker is granted. The chapter on maintenance describes the operation.
 
 Forwarding
 ~~~~~~~~~~
