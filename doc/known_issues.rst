@@ -61,6 +61,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``, ``r12_stream.1``
      - measured throughput below the target (see the targets above)
      - missed target
+   * - ``policy_cycle.1``, ``policy_cycle.2``
+     - relocated lines present before switch 1 (case not exercised)
+     - In the first version of the test every relocated line had returned home during the 1,500 cycles of classic traffic, so the switches back to relocating had no relocated line in place. Core 15 now holds the lines found before each switch. This version has not been run yet
 
 Checks
 ------

@@ -102,7 +102,7 @@ It checks these rules of the LLC and of the specification:
 Memory model
 ~~~~~~~~~~~~
 
-One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests, and set per line for the writes of chosen lines), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
+One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests, and set per line for the writes of chosen lines), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. The model counts the reads of every line, so a test can tell an LLC miss of a chosen line from a hit. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
 
 It checks AxLEN 1, AxSIZE 5, INCR, line-aligned addresses, IDs below 48, AxLOCK, AxCACHE, AxPROT, AxQOS and ARUSER as specified, AWUSER against the poison of the write data, WSTRB all ones, WLAST on beat 1 only, at most 48 reads and 48 writes outstanding per port, no read of a line and no second write to it while a write to it awaits its response, and (as concurrent assertions) valid held and payload stable until ready.
 
@@ -301,6 +301,21 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``reloc_target_in_flight``
      - 1
      - every set of slice 5 other than the home set is full of dirty lines that no core holds. In 12 rounds a miss moves a line of the home set while every other set gets a store miss, so the target set of the move has a fill and a dirty victim in flight
+   * - ``uc4_partition``
+     - 1, 2
+     - use case 4: cores 0 to 3 in partition 1 (ways 0 to 3) load and store 512 lines, four per LLC set and slice, so the lines fit the four ways. The same 1,500 accesses per core run first alone and then while cores 4 to 15 stream in partition 2 (ways 4 to 15), every other one with stores. A miss is an AXI read of a protected line, and the hit rate is one less the misses over the data responses to the protected cores. The two rates must differ by at most one percentage point. Seed 1 runs the relocating policy and seed 2 the classic one
+   * - ``repartition``
+     - 1, 2
+     - the four partitions of ``uc1_relocating`` give up two of their ways to a neighbour in a commit under traffic, and take them back in a second one. Lines left outside their partition's new mask must still be in their way after the commit, and reading them must cause no memory read. After each commit the cores move to lines they never used before, and every such line in its home set must lie in a way of its partition's new mask
+   * - ``policy_cycle``
+     - 1, 2
+     - relocating, classic, relocating, classic, relocating under traffic in the partitions of ``uc1_relocating``. Before each commit the backdoor must show a relocated line, and core 15 leaves the random traffic and holds up to eight such lines, which no other core picks, so they are still relocated at the switch. After a switch to classic at most one relocation per slice may complete and inclusion victims must occur. The relocated lines are then read through their pointers, and once every holder of half of them has left, those must be back home or gone. After a switch to relocating, relocations must occur again
+   * - ``reset_mid_commit``
+     - 1, 2
+     - eight resets under traffic, 0 to 3 cycles after the write of COMMIT (inclusion policy, replacement policy and partition masks changed) or 2 to 98 cycles after the write of MAINT_CMD (clean or clean-and-invalidate of a line that core 0 has stored to). After each reset the configuration, status, interrupt and maintenance registers must hold their reset values, and traffic runs. A commit and a clean follow at the end
+   * - ``first_cycle_after_reset``
+     - 1
+     - six resets of 1 to 15 cycles after traffic, with a load or store of every core waiting at its port through initialization: all on one line, on 16 lines of one slice, or spread over the slices. Every request must transfer in the first cycle in which its port is ready. In the last three rounds MAINT_CMD (clean), CFG and COMMIT are written right after the reset, and the command must complete and the relocating policy become active
 
 Measured targets
 ----------------
@@ -338,6 +353,10 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
      - ``r10_dirty_stream``
      - at least 0.4
      - as above with every line stored and written back
+   * - ``uc4_hit_rate_change_pct``
+     - ``uc4_partition``
+     - at most 1.0
+     - difference in percentage points between the protected partition's hit rates alone and beside the stream, both also printed as ``MEASURED uc4_protected_hit_rate_alone_pct`` and ``uc4_protected_hit_rate_streaming_pct``
 
 Planned cases
 -------------
@@ -443,6 +462,35 @@ Every test of the list was run on its seeds with the binary and arguments of ``m
 
 The relocation and use case 1 tests take about 11 CPU-minutes together, of which the four use case 1 runs take 8.
 
+The partition and reconfiguration tests were run afterwards on the same RTL with the binary and arguments of ``make test``. Each run takes two to three CPU-minutes, and ``reset_mid_commit`` takes about five.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``uc4_partition`` 1 (relocating)
+     - 912,829
+     - pass, protected hit rate 100.000% alone and 100.000% beside the stream (4,500 and 4,492 data responses, no miss), no relocation
+   * - ``uc4_partition`` 2 (classic)
+     - 917,581
+     - pass, 100.000% and 100.000% (4,495 and 4,544 data responses, no miss)
+   * - ``repartition`` 1
+     - 976,887
+     - pass, 861 of 1,016 and 854 of 999 lines outside the new masks still in place and read without a miss, 1,999 and 2,001 new fills all inside the new masks
+   * - ``reset_mid_commit`` 1
+     - 1,774,676
+     - pass
+   * - ``first_cycle_after_reset`` 1
+     - 522,473
+     - pass
+   * - ``policy_cycle`` 1, first version
+     - 2,221,443 passed, 2 failed
+     - fails its own precondition at the two switches back to relocating, where no relocated line was left. Two relocated lines were present at each switch to classic, no relocation and 95 and 94 inclusion victims followed it, and 16 relocations followed each switch back
+
+The current version of ``policy_cycle`` and seed 2 of ``repartition`` and ``reset_mid_commit`` have not been run.
+
 After the port assertions of the top level, the shared RAM backdoor and the review tests S1 to S3 were added, the tests were run again, first on an intermediate build. There every directed, error and race test, ``reset_traffic`` 1, ``r2_victim_race`` 1, ``hit_latency`` (15 cycles) and ``s2_victim_reread`` passed. ``r2_victim_race`` 2 failed on the port check for reset at the first clock edge of power-up, and ``random`` 1 on an error of the first version of the cancel monitor. Both checks were corrected. The final build passes ``r2_victim_race`` 2 (40,627 checks), ``pipe_cancel_forward`` 1 and 2 (54,151 and 53,982 checks, with 2,330 and 2,248 cancels, of which 1,171 and 1,115 were followed on the same set and 1,159 and 1,132 on the paired directory set), ``s2_victim_reread`` (3 and 15 dirty victims waiting for AW behind a full write table), ``err_dir_marked_writeback`` (224 checks, the design keeps the owner's WriteBack through the private bit of the LLC copy) and ``smoke``. ``random``, ``reset_traffic`` 2, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r10_dirty_stream`` and ``r12_stream`` have not been run on this release.
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
@@ -466,8 +514,8 @@ The testbench takes the reading given here wherever the interface specification 
 Not covered
 -----------
 
-* The non-inclusive policy, retirement walks, repartitioning under traffic, slice count changes and maintenance are not built and have no test.
-* Use case 2 (reconfiguration under traffic) and use case 4 (isolation of a partition) are not tested. Commits are tested only while the block is idle, so a switch away from the relocating policy with relocated lines in place is not tested.
+* The non-inclusive policy, retirement walks and slice count changes are not built and have no test.
+* Of use case 2, ``policy_cycle`` leaves out the non-inclusive policy, which is refused at commit, and way retirement and the change from 8 to 4 to 8 slices are not tested. The per-transaction watchdog enforces B also while a commit runs, which is stricter than the B + 64 that the specification allows there.
 * Partition ids other than 0 are sent only by the use case 1 and relocation tests.
 * Of the corner cases of relocation, a slice going offline with a writeback in flight to it is not tested, because slice count changes are not built. A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
 * In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.

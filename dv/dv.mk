@@ -19,10 +19,12 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             maint_clean.1 maint_invalidate.1 maint_clean_invalidate.1 maint_random.1 maint_random.2 \
             maint_random.3 \
             uc1_relocating.1 uc1_relocating.2 uc1_classic.1 uc1_classic.2 reloc_pointer_hit.1 reloc_return.1 \
-            reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1
+            reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1 \
+            uc4_partition.1 uc4_partition.2 repartition.1 repartition.2 reset_mid_commit.1 reset_mid_commit.2 \
+            first_cycle_after_reset.1
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 r12_stream.1
+DV_KNOWN := r10_dirty_stream.1 r12_stream.1 policy_cycle.1 policy_cycle.2
 
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
 

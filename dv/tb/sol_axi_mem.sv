@@ -135,6 +135,8 @@ package sol_axi_mem_pkg;
       if (trace_on && line == trace_line)
         note($sformatf("slice %0d: AR of %s id %0d, resp %0d", slice, hex_line(line), address.id, read.resp));
       mem_ctl.reads++;
+      if (mem_ctl.line_reads.exists(line)) mem_ctl.line_reads[line]++;
+      else mem_ctl.line_reads[line] = 1;
       mem_ctl.outstanding++;
     endfunction
 

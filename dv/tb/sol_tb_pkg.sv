@@ -142,6 +142,7 @@ package sol_tb_pkg;
     logic [1:0] wr_err[line_t];
     longint unsigned reads;
     longint unsigned writes;
+    int unsigned line_reads[line_t];
     longint unsigned read_errors;
     longint unsigned write_errors;
     line_t write_error_lines[$];

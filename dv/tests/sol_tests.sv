@@ -60,6 +60,10 @@ package sol_tests_pkg;
   localparam int unsigned RELOC_PART = 1;
   localparam logic [15:0] RELOC_MASK = 16'h0003;
 
+  // protected cores of use case 4 and the accesses each makes per phase
+  localparam int unsigned UC4_CORES = 4;
+  localparam int unsigned UC4_ACCESSES = 1500;
+
 
   class sol_tests;
     virtual sol_tb_if vif;
@@ -2287,6 +2291,485 @@ package sol_tests_pkg;
       uc1(INCL_CLASSIC);
     endtask
 
+    // live reconfiguration and partitions
+
+    // four groups of four cores, partition p + 1 owning ways 4p to 4p + 3
+    task four_partitions(logic [15:0] masks[4], line_t base);
+      for (int unsigned p = 0; p < 4; p++) set_part_mask(1 + p, masks[p]);
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].part = part_t'(1 + c % 4);
+        set_footprint(c, base, 3072, 64, 8);
+      end
+    endtask
+
+    task commit_now(output bit ok);
+      logic [31:0] status;
+      int unsigned polls;
+      reg_write(REG_COMMIT, 32'h1);
+      polls = 0;
+      do begin
+        reg_read(REG_STATUS, status);
+        polls++;
+      end while (status[1] && polls < 2000);
+      ok = !status[1] && !status[2];
+      check(ok, $sformatf("commit ends with STATUS 0x%08h", status));
+    endtask
+
+    task relocated_lines(output line_t found[$]);
+      tag_entry_t entry;
+      found.delete();
+      snapshot(1'b0);
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned way = 0; way < LLC_WAYS; way++) begin
+            entry = arrays.tag_entry(s, set, way);
+            if (entry.valid && entry.relocated) found.push_back({entry.tag, entry.home});
+          end
+    endtask
+
+    // Core 15 leaves the random traffic and reads the relocated lines found under traffic, and no
+    // footprint keeps them, so they stay relocated across the next switch.
+    task wait_relocated(string where, output int unsigned count);
+      line_t found[$];
+      for (int unsigned tries = 0; tries < 40; tries++) begin
+        relocated_lines(found);
+        if (found.size() > 0) begin
+          core_ctl[15].random_on = 1'b0;
+          foreach (found[i]) if (i < 8 && ref_state(15, found[i]) == MESI_I) core_ctl[15].push(CMD_LOAD, found[i]);
+          wait_core(15);
+          for (int unsigned c = 0; c < NUM_CORES; c++)
+            for (int i = core_ctl[c].footprint.size() - 1; i >= 0; i--)
+              foreach (found[k]) if (core_ctl[c].footprint[i] == found[k]) begin
+                core_ctl[c].footprint.delete(i);
+                break;
+              end
+          relocated_lines(found);
+          if (found.size() > 0) break;
+        end
+        wait_cycles(400);
+      end
+      count = found.size();
+      require(count > 0, $sformatf("relocated lines present %s", where));
+    endtask
+
+    function longint unsigned reads_of(line_t lines[$]);
+      longint unsigned total;
+      total = 0;
+      foreach (lines[i]) if (mem_ctl.line_reads.exists(lines[i])) total += 64'(mem_ctl.line_reads[lines[i]]);
+      return total;
+    endfunction
+
+    // use case 4: cores 0 to 3 in partition 1 (ways 0 to 3), cores 4 to 15 streaming in partition 2
+    // (ways 4 to 15). Four lines per LLC set and slice fill the four ways exactly, so once loaded
+    // the protected lines can leave only if the streaming partition takes their ways. A miss is
+    // an AXI read of a protected line, a response is a data response to a protected core.
+    task test_uc4_partition();
+      line_t owned[UC4_CORES][$];
+      line_t all[$];
+      line_t pick[UC4_CORES][UC4_ACCESSES];
+      bit is_store[UC4_CORES][UC4_ACCESSES];
+      real rate[2];
+      string phase_name;
+      longint unsigned responses;
+      longint unsigned misses;
+      longint unsigned relocations;
+      longint unsigned incl;
+      int unsigned incl_policy;
+      bit ok;
+      incl_policy = seed % 2 == 1 ? INCL_RELOCATING : INCL_CLASSIC;
+      quiet_settings();
+      busy_settings();
+      set_part_mask(1, 16'h000F);
+      set_part_mask(2, 16'hFFF0);
+      set_policy(incl_policy, ok);
+      if (!ok) return;
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].part = part_t'(c < UC4_CORES ? 1 : 2);
+
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned i = 0; i < 4; i++) begin
+            owned[(set + i + s) % UC4_CORES].push_back(make_line(s, set, i, 40));
+            all.push_back(make_line(s, set, i, 40));
+          end
+      for (int unsigned c = 0; c < UC4_CORES; c++)
+        for (int unsigned k = 0; k < UC4_ACCESSES; k++) begin
+          pick[c][k] = owned[c][$urandom_range(owned[c].size() - 1)];
+          is_store[c][k] = $urandom_range(99) < 30;
+        end
+
+      // load the protected lines
+      for (int unsigned c = 0; c < UC4_CORES; c++)
+        foreach (owned[c][i]) begin
+          core_ctl[c].push(CMD_READ_SHARED, owned[c][i]);
+          core_ctl[c].push(CMD_EVICT, owned[c][i]);
+        end
+      wait_idle();
+      quiesce_check("use case 4, protected lines loaded", 1'b1);
+
+      for (int unsigned phase = 0; phase < 2; phase++) begin
+        if (phase == 1) begin
+          for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
+            core_ctl[c].stream_on = 1'b1;
+            core_ctl[c].stream_dirty = c % 2 == 1;
+            core_ctl[c].stream_step = 1;
+            core_ctl[c].stream_next = line_t'(42'h100_0000) * line_t'(c) + line_t'(42'h40_0000);
+            core_ctl[c].issue_pct = 100;
+            core_ctl[c].max_outstanding = 16;
+            core_ctl[c].random_on = 1'b1;
+          end
+          wait_cycles(1500);
+        end
+        responses = 0;
+        for (int unsigned c = 0; c < UC4_CORES; c++) responses -= core_ctl[c].lines_received;
+        misses = reads_of(all);
+        for (int unsigned c = 0; c < UC4_CORES; c++)
+          for (int unsigned k = 0; k < UC4_ACCESSES; k++) core_ctl[c].push(is_store[c][k] ? CMD_STORE : CMD_LOAD, pick[c][k]);
+        for (int unsigned c = 0; c < UC4_CORES; c++) wait_core(c);
+        for (int unsigned c = 0; c < UC4_CORES; c++) responses += core_ctl[c].lines_received;
+        misses = reads_of(all) - misses;
+        for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
+          core_ctl[c].random_on = 1'b0;
+          core_ctl[c].stream_on = 1'b0;
+        end
+        rate[phase] = responses == 0 ? 0.0 : 100.0 * (1.0 - real'(misses) / real'(responses));
+        if (phase == 0) phase_name = "alone";
+        else phase_name = "streaming";
+        $display("MEASURED uc4_protected_hit_rate_%s_pct %0.3f, %0d responses, %0d misses", phase_name, rate[phase],
+                 responses, misses);
+        require(responses > 1000, "protected partition responses");
+        flush_all();
+        quiesce_check($sformatf("use case 4, phase %0d", phase), 1'b1);
+      end
+
+      counter_sum(CNT_RELOCATIONS, relocations);
+      counter_sum(CNT_INCL_VICTIMS, incl);
+      $display("COVER uc4 policy %0d relocations %0d inclusion_victims %0d memory reads %0d", incl_policy, relocations,
+               incl, mem_ctl.reads);
+      measured("uc4_hit_rate_change_pct", rate[1] > rate[0] ? rate[1] - rate[0] : rate[0] - rate[1], 1.0, 1'b1);
+    endtask
+
+    // the four partitions swap half their ways under traffic and back again
+    task test_repartition();
+      logic [15:0] masks[2][4];
+      logic [31:0] active;
+      line_t stay[$];
+      int unsigned stay_way[$];
+      line_t kept[$];
+      line_t region[3];
+      tag_entry_t entry;
+      longint unsigned reads_before;
+      int unsigned fresh;
+      int unsigned part;
+      int unsigned reader;
+      bit ok;
+      masks[0] = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
+      masks[1] = '{16'h0033, 16'h00CC, 16'h3300, 16'hCC00};
+      region = '{line_t'(42'h7_0000_0000), line_t'(42'h7_4000_0000), line_t'(42'h7_8000_0000)};
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      four_partitions(masks[0], region[0]);
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) return;
+      random_phase(6000, 1);
+
+      for (int unsigned round = 0; round < 2; round++) begin
+        logic [15:0] target[4];
+        target = masks[(round + 1) % 2];
+
+        // lines that the new masks leave outside their partition
+        snapshot(1'b0);
+        stay.delete();
+        stay_way.delete();
+        for (int unsigned s = 0; s < NUM_SLICES; s++)
+          for (int unsigned set = 0; set < LLC_SETS; set++)
+            for (int unsigned way = 0; way < LLC_WAYS; way++) begin
+              entry = arrays.tag_entry(s, set, way);
+              if (!entry.valid || entry.relocated || entry.part < 1 || entry.part > 4) continue;
+              if (target[entry.part-1][way]) continue;
+              stay.push_back({entry.tag, set_t'(set)});
+              stay_way.push_back(way);
+            end
+
+        // commit under traffic
+        set_random(1'b1);
+        wait_cycles(300);
+        for (int unsigned p = 0; p < 4; p++) set_part_mask(1 + p, target[p]);
+        commit_now(ok);
+        for (int unsigned p = 0; p < 4; p++) begin
+          reg_read(REG_ACTIVE_PART_MASK + 12'(4 * (1 + p)), active);
+          check(active == 32'(target[p]), $sformatf("ACTIVE_PART_MASK[%0d] 0x%04h after the commit, expected 0x%04h", 1 + p,
+                                             active, target[p]));
+        end
+        wait_cycles(200);
+        set_random(1'b0);
+        quiesce_check($sformatf("repartition %0d, committed", round), 1'b1);
+
+        // lines outside the new masks stay until replaced, and are still hits
+        snapshot(1'b0);
+        kept.delete();
+        foreach (stay[i]) begin
+          int way;
+          way = arrays.find_way(stay[i]);
+          if (way == int'(stay_way[i])) kept.push_back(stay[i]);
+        end
+        $display("COVER repartition round %0d: %0d lines outside their new mask, %0d still in place", round, stay.size(),
+                 kept.size());
+        require(kept.size() > 0, "lines left outside the new partition masks");
+        while (kept.size() > 48) kept.pop_back();
+        reads_before = reads_of(kept);
+        foreach (kept[i]) begin
+          reader = 0;
+          while (reader < NUM_CORES - 1 && ref_state(reader, kept[i]) != MESI_I) reader++;
+          do_cmd(reader, CMD_LOAD, kept[i]);
+        end
+        wait_idle();
+        check(reads_of(kept) == reads_before, $sformatf("%0d memory reads for lines that stayed outside the new masks",
+                                                        reads_of(kept) - reads_before));
+
+        // new fills of each partition land in its new mask
+        for (int unsigned c = 0; c < NUM_CORES; c++) set_footprint(c, region[1 + round], 3072, 64, 8);
+        random_phase(5000, 1);
+        snapshot(1'b0);
+        fresh = 0;
+        for (int unsigned s = 0; s < NUM_SLICES; s++)
+          for (int unsigned set = 0; set < LLC_SETS; set++)
+            for (int unsigned way = 0; way < LLC_WAYS; way++) begin
+              line_t line;
+              entry = arrays.tag_entry(s, set, way);
+              if (!entry.valid || entry.relocated) continue;
+              line = {entry.tag, set_t'(set)};
+              if (line < region[1 + round] || line >= region[1 + round] + line_t'(3072)) continue;
+              fresh++;
+              part = int'(entry.part);
+              check(part >= 1 && part <= 4 && target[part-1][way],
+                    $sformatf("round %0d: %s filled into slice %0d set %0d way %0d for partition %0d outside its mask",
+                              round, hex_line(line), s, set, way, part));
+            end
+        $display("COVER repartition round %0d: %0d new fills checked against the new masks", round, fresh);
+        require(fresh > 256, "new fills after the repartition");
+      end
+
+      flush_all();
+      quiesce_check("repartition, flushed", 1'b1);
+      victims_explained(1'b1);
+    endtask
+
+    // relocating, classic, relocating, twice, each switch with relocated lines in place
+    task test_policy_cycle();
+      int unsigned cycle_policy[4];
+      line_t found[$];
+      line_t freed[$];
+      line_t line;
+      loc_t loc;
+      logic [15:0] masks[4];
+      line_t base;
+      longint unsigned relocations_before;
+      longint unsigned relocations_after;
+      longint unsigned incl_before;
+      longint unsigned incl_after;
+      int unsigned count;
+      int unsigned reader;
+      int unsigned released;
+      bit moved;
+      bit ok;
+      released = 0;
+      cycle_policy = '{INCL_CLASSIC, INCL_RELOCATING, INCL_CLASSIC, INCL_RELOCATING};
+      masks = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
+      base = line_t'(42'h7_0000_0000);
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      four_partitions(masks, base);
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) return;
+      set_random(1'b1);
+      wait_cycles(3000);
+
+      foreach (cycle_policy[turn]) begin
+        wait_relocated($sformatf("before switch %0d", turn), count);
+        set_policy(cycle_policy[turn], ok);
+        if (!ok) return;
+        counter_sum(CNT_RELOCATIONS, relocations_before);
+        counter_sum(CNT_INCL_VICTIMS, incl_before);
+        if (cycle_policy[turn] == INCL_RELOCATING) begin
+          four_partitions(masks, base);
+          set_random(1'b1);
+        end
+        wait_cycles(cycle_policy[turn] == INCL_CLASSIC ? 1500 : 4000);
+        set_random(1'b0);
+        counter_sum(CNT_RELOCATIONS, relocations_after);
+        counter_sum(CNT_INCL_VICTIMS, incl_after);
+        quiesce_check($sformatf("policy switch %0d", turn), 1'b1);
+        $display("COVER policy_cycle switch %0d to policy %0d with %0d relocated lines: relocations +%0d inclusion_victims +%0d",
+                 turn, cycle_policy[turn], count, relocations_after - relocations_before, incl_after - incl_before);
+
+        if (cycle_policy[turn] == INCL_RELOCATING) begin
+          require(relocations_after > relocations_before, "relocations after the switch back to relocating");
+          set_random(1'b1);
+          wait_cycles(1000);
+          continue;
+        end
+
+        // at most the one move per slice that was in flight at the commit completes
+        check(relocations_after - relocations_before <= 64'(NUM_SLICES),
+              $sformatf("%0d relocations after the switch to classic", relocations_after - relocations_before));
+        require(incl_after > incl_before, "inclusion victims in the classic policy");
+
+        // relocated lines stay reachable through their pointers, then return home or leave
+        relocated_lines(found);
+        $display("COVER policy_cycle switch %0d: %0d relocated lines left in the classic policy", turn, found.size());
+        freed.delete();
+        foreach (found[i]) if (i % 2 == 1 && freed.size() < 8) freed.push_back(found[i]);
+        foreach (found[i]) begin
+          reader = 0;
+          while (reader < NUM_CORES - 2 && ref_state(reader, found[i]) != MESI_I) reader++;
+          do_cmd(reader, CMD_LOAD, found[i]);
+        end
+        foreach (freed[i]) evict_all_holders(freed[i]);
+        released += freed.size();
+        snapshot(1'b0);
+        foreach (freed[i]) begin
+          line = freed[i];
+          if (arrays.find_anywhere(line, loc, moved))
+            check(!moved && loc.set == int'(line_set(line)),
+                  $sformatf("%s still relocated (set %0d) after its last holder left in the classic policy",
+                            hex_line(line), loc.set));
+          else pass();
+        end
+        quiesce_check($sformatf("policy switch %0d, relocated lines released", turn), 1'b1);
+
+        set_random(1'b1);
+        core_ctl[15].random_on = 1'b0;
+        wait_cycles(1000);
+      end
+
+      set_random(1'b0);
+      flush_all();
+      quiesce_check("policy cycle, flushed", 1'b1);
+      require(released > 0, "relocated lines released in the classic policy");
+      require(ref_model.grants_checked > 1000, "random traffic produced grants");
+      victims_explained(1'b0);
+    endtask
+
+    task expect_reset_registers(string where);
+      reg_expect(REG_STATUS, 32'h1, 32'h7, where);
+      reg_expect(REG_CFG, 32'h1, '1, where);
+      reg_expect(REG_ACTIVE_CFG, 32'h1, '1, where);
+      for (int unsigned p = 0; p < 16; p++) begin
+        reg_expect(REG_PART_MASK + 12'(4 * p), 32'hFFFF, '1, where);
+        reg_expect(REG_ACTIVE_PART_MASK + 12'(4 * p), 32'hFFFF, '1, where);
+      end
+      reg_expect(REG_IRQ_STATUS, 32'h0, '1, where);
+      reg_expect(REG_MAINT_STATUS, 32'h0, '1, where);
+    endtask
+
+    // reset in the quiesce of a commit, or while a maintenance command runs, then traffic
+    task test_reset_mid_commit();
+      line_t target;
+      logic [47:0] pa;
+      logic [31:0] cfg;
+      bit ok;
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      for (int unsigned c = 0; c < NUM_CORES; c++) set_footprint(c, line_t'(42'h7_2000_0000), 1024, 24, 8);
+
+      for (int unsigned round = 0; round < 8; round++) begin
+        set_random(1'b1);
+        wait_cycles(1500 + $urandom_range(1000));
+        if (round % 2 == 0) begin
+          for (int unsigned p = 1; p < 4; p++) set_part_mask(p, 16'h000F << (4 * p));
+          cfg = 32'(round % 4 == 0 ? INCL_RELOCATING : INCL_CLASSIC) | (round % 4 == 0 ? 32'h4 : 32'h0);
+          reg_write(REG_CFG, cfg);
+          reg_write(REG_COMMIT, 32'h1);
+        end else begin
+          target = line_t'(42'h7_2000_0000) + line_t'($urandom_range(23));
+          core_ctl[0].push(CMD_STORE, target);
+          wait_cycles(100);
+          pa = {target, 6'b0};
+          reg_write(REG_MAINT_ADDR_LO, pa[31:0]);
+          reg_write(REG_MAINT_ADDR_HI, 32'(pa[47:32]));
+          ref_model.maint_issue(target, round % 4 == 1 ? MAINT_CLEAN : MAINT_CLEAN_INVALIDATE);
+          reg_write(REG_MAINT_CMD, round % 4 == 1 ? 32'(MAINT_CLEAN) : 32'(MAINT_CLEAN_INVALIDATE));
+        end
+        if (round % 2 == 0) wait_cycles(round / 2);
+        else wait_cycles(round * round * 2);
+        set_random(1'b0);
+        reset_dut(2 + round);
+        wait_init();
+        expect_reset_registers($sformatf("after reset %0d", round));
+        random_phase(3000, 1);
+        quiesce_check($sformatf("traffic after reset %0d", round), 1'b1);
+      end
+
+      set_policy(INCL_RELOCATING, ok);
+      maint_run(MAINT_CLEAN, line_t'(42'h7_2000_0003));
+      random_phase(4000, 2);
+      flush_all();
+      quiesce_check("reset in mid-commit, flushed", 1'b1);
+    endtask
+
+    // requests waiting at the ports through reset and initialization go in their first ready cycle
+    task test_first_cycle_after_reset();
+      line_t lines[NUM_CORES];
+      line_t shared;
+      logic [31:0] status;
+      logic err;
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      for (int unsigned c = 0; c < NUM_CORES; c++) set_footprint(c, line_t'(42'h7_3000_0000), 1024, 24, 8);
+
+      for (int unsigned round = 0; round < 6; round++) begin
+        set_random(1'b1);
+        wait_cycles(1000 + $urandom_range(1000));
+        set_random(1'b0);
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].req_valid_pct = 100;
+        reset_dut(round % 3 == 0 ? 1 : 3 * round);
+        shared = make_line(round % NUM_SLICES, round, 0, 41);
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          case (round % 3)
+            0: lines[c] = shared;
+            1: lines[c] = make_line(round % NUM_SLICES, c % LLC_SETS, c, 41);
+            default: lines[c] = make_line(c % NUM_SLICES, c, round, 41);
+          endcase
+          core_ctl[c].push(round % 2 == 0 ? CMD_LOAD : CMD_STORE, lines[c]);
+        end
+        if (round >= 3) begin
+          apb.write(REG_MAINT_CMD, 32'(MAINT_CLEAN), err);
+          check(!err, "MAINT_CMD written during initialization refused");
+          reg_write(REG_CFG, 32'(INCL_RELOCATING));
+          reg_write(REG_COMMIT, 32'h1);
+        end
+        wait_init();
+        wait_idle();
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          check(core_ctl[c].req_ready_first_cycle == first_ready[c],
+                $sformatf("round %0d core %0d: first request taken in cycle %0d, port first ready in cycle %0d", round,
+                          c, core_ctl[c].req_ready_first_cycle, first_ready[c]));
+          if (round % 2 == 1 && round % 3 != 0) expect_state(c, lines[c], MESI_M, "store after reset");
+        end
+        if (round == 3) begin
+          int unsigned owners;
+          owners = 0;
+          for (int unsigned c = 0; c < NUM_CORES; c++) if (ref_state(c, shared) == MESI_M) owners++;
+          check(owners == 1, $sformatf("%0d cores hold %s in M after 16 stores to it", owners, hex_line(shared)));
+        end
+        if (round >= 3) begin
+          reg_read(REG_MAINT_STATUS, status);
+          check(status[2:0] == 3'b010, $sformatf("command written in initialization: MAINT_STATUS 0x%0h", status));
+          reg_expect(REG_ACTIVE_CFG, 32'(INCL_RELOCATING), 32'h3, "commit written in initialization");
+        end
+        quiesce_check($sformatf("first cycle after reset %0d", round), 1'b1);
+        busy_settings();
+      end
+
+      random_phase(4000, 1);
+      flush_all();
+      quiesce_check("first cycle after reset, flushed", 1'b1);
+    endtask
+
     task test_smoke();
       line_t l;
       quiet_settings();
@@ -2343,6 +2826,11 @@ package sol_tests_pkg;
         "reloc_data_error": test_reloc_data_error();
         "reloc_partition_full": test_reloc_partition_full();
         "reloc_target_in_flight": test_reloc_target_in_flight();
+        "uc4_partition": test_uc4_partition();
+        "repartition": test_repartition();
+        "policy_cycle": test_policy_cycle();
+        "reset_mid_commit": test_reset_mid_commit();
+        "first_cycle_after_reset": test_first_cycle_after_reset();
         default: begin
           fail($sformatf("unknown test %s", name));
           return;
