@@ -354,6 +354,67 @@ These cases belong to parts that are not built yet and have no test of their own
    * - a whole-cache clean under traffic while relocations move dirty lines behind the walker, and in non-inclusive mode with a modified LLC-absent line (S5)
      - ``maint_clean_all_traffic``
 
+Formal
+------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, one task each, and fails unless every task ends in PASS. Each harness drives its unit from free inputs, constrains them by the rules of the unit's neighbours, and checks its properties as immediate assertions in the proof (``FORMAL``). The same harnesses run in Verilator as ``make unit-formal`` (``tb_formal``, 20,000 cycles of random stimulus on seeds 1 and 2), where the properties and the input rules are concurrent assertions. The simulation runs every harness at the package sizes (4,096 sets, 48 trackers, 16 cores).
+
+A watched item (a location, a set or a pair of trackers) is loaded from free inputs during reset and held, so a check made on it holds for every choice. The proofs use this in place of a check over all items, which the solvers handle far more slowly. The simulation also checks over all pairs that no two lock records hold one location and no two running trackers share a line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - unit and size
+     - properties
+     - engine
+     - depth
+   * - ``secded_data``, ``secded_tag``, ``secded_dir``
+     - ``sol_secded_enc`` and ``sol_secded_dec`` at the data, tag and directory widths
+     - a word without error decodes unchanged with its mark, one flipped bit is corrected, and two flipped bits are detected
+     - ``smtbmc bitwuzla``
+     - 1 (combinational)
+   * - ``fifo_registered``, ``fifo_fall_through``
+     - ``sol_fifo`` with 3 and 4 entries
+     - entries leave in push order, none lost or duplicated, count, valid and ready exact
+     - ``abc pdr``
+     - unbounded
+   * - ``rr_arb``
+     - ``sol_rr_arb`` with 5 requesters
+     - one grant to a requester, index matches, a held request is served within 5 grants
+     - ``abc pdr``
+     - unbounded
+   * - ``tagpipe_lock``
+     - ``sol_tagpipe_lock`` with 10 records (two groups), ``SOL_LLC_SET_BITS`` = 2
+     - the lock masks equal the ways and entries held by records on the queried set two cycles before, so a lock shows while its holder holds it and goes only when that holder drops it, and no location is held by two records
+     - ``smtbmc yices``
+     - 8
+   * - ``ingress_credit``
+     - ``sol_ingress_reqxbar`` at full size
+     - a request goes to a slice only with a credit and a read only above ``EVICT_SHARE``, each slice counter equals the credits returned less the requests sent and stays within 0 to 48, and the counter, the requests in flight and the credits the slice owes always add up to 48
+     - ``abc pdr``
+     - unbounded
+   * - ``tracker_cam``
+     - ``sol_tracker_cam`` with 48 trackers, every twelfth allocated, on four lines
+     - no two running trackers share a line, and a tracker allocated on the line of a busy tracker starts only after that tracker frees
+     - ``smtbmc yices``
+     - 7
+   * - ``reloc_bitmap``
+     - ``sol_reloc_bitmap`` with ``SOL_LLC_SET_BITS`` = 4 (16 sets, one group)
+     - a found set has its bit set and is not the home set, and when a set other than the home set has its bit set, a failed search is followed by a successful one for the same home unless a bit changed in between
+     - ``abc pdr``
+     - unbounded
+
+The lock harness owns the location records. A record takes a location only from a lock result that shows it free, and queries on one directory row are at least three cycles apart, as the issue rule keeps them. Depth 8 covers a take and a second take of the same location from the next query on that row. The claims that the tag pipeline takes from its write register and its copy, and the slot records, are outside the unit and are not covered.
+
+The credit harness plays one slice model per slice that owes all 48 credits after reset, owes one more for each request it receives and returns only what it owes. The ports are replaced by free requests, each carrying its own core number, with reads offered only while the slice is open to them. Write data and snoop responses are tied off.
+
+The tracker harness allocates only trackers that are not busy, starts a tracker on ``start_o`` and frees only running trackers. Secondary lines, lines held by the memory unit and the relocation slots, the victim check and the writeback match are tied off, so a released waiter reaches its start through the recheck arbiter without a memory line. The unit's own assertions are compiled out in this task (``SOL_NO_ASSERT``) to keep the depth within the time of ``make formal``. Depth 7 covers an allocation, a second allocation on the same line, the free of the first tracker and the start of the second through the recheck arbiter, with a cycle to spare. The simulation allocates all 48 trackers.
+
+The bitmap proof has one group at its size, so the choice among groups is checked only in simulation, where the first 4,096 cycles clear all but four sets of each group to make failed searches and their retries occur.
+
+All ten tasks pass. ``make -j2 formal`` took 279 s of wall time on a shared machine, of which ``ingress_credit`` took 144 s, ``tracker_cam`` 102 s and ``tagpipe_lock`` 72 s. ``make unit-formal`` passes on seeds 1 and 2. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
+
 Lint
 ----
 

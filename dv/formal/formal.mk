@@ -1,7 +1,8 @@
 # formal: SymbiYosys proofs of the harnesses in dv/formal; each must end in PASS
 
 FORMAL_DIR   := $(BUILD)/formal
-FORMAL_TASKS := secded_data secded_tag secded_dir fifo_registered fifo_fall_through rr_arb
+FORMAL_TASKS := secded_data secded_tag secded_dir fifo_registered fifo_fall_through rr_arb \
+                tagpipe_lock ingress_credit tracker_cam reloc_bitmap
 SBY          ?= sby
 
 .PHONY: formal

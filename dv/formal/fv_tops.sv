@@ -89,3 +89,85 @@ module fv_rr_arb_5 (
       .*
   );
 endmodule
+
+module fv_tagpipe_lock_10 (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic query_valid_i,
+    input sol_pkg::set_t query_set_i,
+    input logic take_llc_i,
+    input logic take_dir_i,
+    input logic [3:0] take_record_i,
+    input sol_pkg::way_t take_way_i,
+    input sol_pkg::dir_way_t take_dir_way_i,
+    input logic [9:0] drop_llc_i,
+    input logic [9:0] drop_dir_i,
+    input sol_pkg::set_t watch_set_i,
+    input sol_pkg::way_t watch_way_i,
+    input sol_pkg::dir_way_t watch_dir_way_i
+);
+  fv_tagpipe_lock #(
+      .RECORDS(10)
+  ) u_check (
+      .*
+  );
+endmodule
+
+module fv_ingress_credit_full (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [sol_pkg::NUM_CORES-1:0][sol_pkg::NUM_SLICES-1:0] req_valid_i,
+    input sol_pkg::slc_req_t [sol_pkg::NUM_CORES-1:0][sol_pkg::NUM_SLICES-1:0] req_i,
+    input logic [sol_pkg::NUM_SLICES-1:0] credit_i
+);
+  fv_ingress_credit u_check (.*);
+endmodule
+
+module fv_tracker_cam_full (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic alloc_valid_i,
+    input sol_pkg::trk_id_t alloc_index_i,
+    input logic [1:0] alloc_line_i,
+    input sol_pkg::trk_vec_t free_i,
+    input sol_pkg::trk_id_t watch_first_i,
+    input sol_pkg::trk_id_t watch_second_i
+);
+  fv_tracker_cam #(
+      .LINE_BITS(2)
+  ) u_check (
+      .*
+  );
+endmodule
+
+module fv_reloc_bitmap_sets (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic bit_valid_i,
+    input sol_pkg::set_t bit_set_i,
+    input logic bit_value_i,
+    input logic search_valid_i,
+    input sol_pkg::slot_id_t search_slot_i,
+    input sol_pkg::set_t search_home_i,
+    input sol_pkg::set_t watch_set_i
+);
+  fv_reloc_bitmap u_check (.*);
+endmodule
+
+module fv_tracker_cam_four (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic alloc_valid_i,
+    input sol_pkg::trk_id_t alloc_index_i,
+    input logic [1:0] alloc_line_i,
+    input sol_pkg::trk_vec_t free_i,
+    input sol_pkg::trk_id_t watch_first_i,
+    input sol_pkg::trk_id_t watch_second_i
+);
+  fv_tracker_cam #(
+      .LINE_BITS(2),
+      .USED     (4)
+  ) u_check (
+      .*
+  );
+endmodule

@@ -24,6 +24,43 @@ module tb_formal;
   logic [            4:0] granted;
   logic [            4:0] served;
 
+  localparam int unsigned LOCK_RECORDS = 10;
+
+  logic                                          query_valid;
+  set_t                                          query_set;
+  set_t                                          query_last;
+  set_t                                          query_before;
+  logic                                          take_llc;
+  logic                                          take_dir;
+  logic [                   3:0]                 take_record;
+  way_t                                          take_way;
+  dir_way_t                                      take_dir_way;
+  logic [      LOCK_RECORDS-1:0]                 drop_llc;
+  logic [      LOCK_RECORDS-1:0]                 drop_dir;
+
+  logic [             NUM_CORES-1:0][NUM_SLICES-1:0] credit_req_valid;
+  slc_req_t [         NUM_CORES-1:0][NUM_SLICES-1:0] credit_req;
+  logic [            NUM_SLICES-1:0]                 credit_return;
+
+  set_t                                          lock_watch_set;
+  way_t                                          lock_watch_way;
+  dir_way_t                                      lock_watch_dir_way;
+
+  logic                                          cam_alloc;
+  trk_id_t                                       cam_alloc_index;
+  logic [                   1:0]                 cam_alloc_line;
+  trk_vec_t                                      cam_free;
+  trk_id_t                                       cam_first;
+  trk_id_t                                       cam_second;
+
+  logic                                          bit_valid;
+  set_t                                          bit_set;
+  logic                                          bit_value;
+  logic                                          search_valid;
+  slot_id_t                                      search_slot;
+  set_t                                          search_home;
+  set_t                                          bitmap_watch;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -75,6 +112,54 @@ module tb_formal;
       .advance_i(advance)
   );
 
+  fv_tagpipe_lock_10 u_tagpipe_lock (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .query_valid_i (query_valid),
+      .query_set_i   (query_set),
+      .take_llc_i    (take_llc),
+      .take_dir_i    (take_dir),
+      .take_record_i (take_record),
+      .take_way_i    (take_way),
+      .take_dir_way_i(take_dir_way),
+      .drop_llc_i    (drop_llc),
+      .drop_dir_i    (drop_dir),
+      .watch_set_i   (lock_watch_set),
+      .watch_way_i   (lock_watch_way),
+      .watch_dir_way_i(lock_watch_dir_way)
+  );
+
+  fv_ingress_credit_full u_ingress_credit (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(credit_req_valid),
+      .req_i      (credit_req),
+      .credit_i   (credit_return)
+  );
+
+  fv_tracker_cam_full u_tracker_cam (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .alloc_valid_i (cam_alloc),
+      .alloc_index_i (cam_alloc_index),
+      .alloc_line_i  (cam_alloc_line),
+      .free_i        (cam_free),
+      .watch_first_i (cam_first),
+      .watch_second_i(cam_second)
+  );
+
+  fv_reloc_bitmap_sets u_reloc_bitmap (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .bit_valid_i   (bit_valid),
+      .bit_set_i     (bit_set),
+      .bit_value_i   (bit_value),
+      .search_valid_i(search_valid),
+      .search_slot_i (search_slot),
+      .search_home_i (search_home),
+      .watch_set_i   (bitmap_watch)
+  );
+
   assign granted = u_rr_arb.u_check.grant;
 
   function automatic logic [127:0] random_wide();
@@ -95,6 +180,75 @@ module tb_formal;
     end
     return pattern;
   endfunction
+
+  // A few sets, two to each directory row, so that takes meet locks often. A query avoids
+  // the directory rows of the two queries before it.
+  task automatic drive_lock();
+    logic idle;
+    do begin
+      query_set = set_t'($urandom_range(3)) | (set_t'($urandom_range(1)) << DIR_SET_BITS);
+    end while (line_dir_set(line_t'(query_set)) == line_dir_set(line_t'(query_last)) ||
+               line_dir_set(line_t'(query_set)) == line_dir_set(line_t'(query_before)));
+    query_valid = $urandom_range(7) != 0;
+    take_record = 4'($urandom_range(LOCK_RECORDS - 1));
+    take_way = way_t'($urandom());
+    take_dir_way = dir_way_t'($urandom_range(3));
+    idle = !u_tagpipe_lock.u_check.records_q[take_record].llc_valid &&
+        !u_tagpipe_lock.u_check.records_q[take_record].dir_valid;
+    take_llc = idle && $urandom_range(1) == 0 && !u_tagpipe_lock.u_check.llc_lock[take_way];
+    take_dir = idle && $urandom_range(1) == 0 && !u_tagpipe_lock.u_check.dir_lock[take_dir_way];
+    for (int r = 0; r < LOCK_RECORDS; r++) begin
+      drop_llc[r] = $urandom_range(15) == 0;
+      drop_dir[r] = $urandom_range(15) == 0;
+    end
+  endtask
+
+  // reads only while the slice is open to them, credits only while the slice owes them
+  task automatic drive_credit();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        credit_req[c][s] = slc_req_t'({$urandom(), $urandom(), $urandom()});
+        credit_req[c][s].core = core_id_t'(c);
+        credit_req_valid[c][s] = $urandom_range(7) == 0;
+        if (!(credit_req[c][s].op inside {REQ_EVICT, REQ_WRITEBACK}) &&
+            !u_ingress_credit.u_check.read_open[s]) begin
+          credit_req_valid[c][s] = 1'b0;
+        end
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      credit_return[s] = u_ingress_credit.u_check.owed_q[s] != '0 && $urandom_range(2) == 0;
+    end
+  endtask
+
+  // allocation into a tracker that is not busy, frees only of running trackers
+  task automatic drive_cam();
+    cam_alloc_index = trk_id_t'($urandom_range(TRACKERS - 1));
+    cam_alloc_line = 2'($urandom());
+    cam_alloc = $urandom_range(1) == 0 && !u_tracker_cam.u_check.busy_q[cam_alloc_index];
+    for (int t = 0; t < TRACKERS; t++) begin
+      cam_free[t] = u_tracker_cam.u_check.running_q[t] && $urandom_range(3) == 0;
+    end
+  endtask
+
+  // The first pass clears every set but the low four of each group. Later updates touch
+  // only those, and quiet stretches let failed searches retry on a stable bitmap.
+  task automatic drive_bitmap(int unsigned cycle);
+    logic quiet;
+    quiet = (cycle / 64) % 2 == 1;
+    if (cycle < LLC_SETS) begin
+      bit_valid = 1'b1;
+      bit_set = set_t'(cycle);
+      bit_value = cycle % 64 < 4 && $urandom_range(3) == 0;
+    end else begin
+      bit_valid = !quiet && $urandom_range(1) == 0;
+      bit_set = set_t'($urandom_range(3)) | (set_t'($urandom()) << 6);
+      bit_value = $urandom_range(3) == 0;
+    end
+    search_valid = $urandom_range(2) == 0;
+    search_slot = slot_id_t'($urandom());
+    search_home = set_t'($urandom_range(3)) | (set_t'($urandom_range(1)) << 6);
+  endtask
 
   // inputs change away from the sampling edge
   task automatic drive();
@@ -119,15 +273,33 @@ module tb_formal;
     rst_n = 1'b0;
     requests = '0;
     served = '0;
+    query_last = '0;
+    query_before = '0;
     drive();
+    drive_lock();
+    drive_credit();
+    cam_first = trk_id_t'($urandom_range(TRACKERS - 1));
+    cam_second = trk_id_t'($urandom_range(TRACKERS - 1));
+    bitmap_watch = set_t'($urandom_range(3)) | (set_t'($urandom()) << 6);
+    lock_watch_set = set_t'($urandom_range(3)) | (set_t'($urandom_range(1)) << DIR_SET_BITS);
+    lock_watch_way = way_t'($urandom());
+    lock_watch_dir_way = dir_way_t'($urandom_range(3));
+    drive_cam();
+    drive_bitmap(0);
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
+      query_before = query_last;
+      query_last = query_set;
       #1 drive();
+      drive_lock();
+      drive_credit();
+      drive_cam();
+      drive_bitmap(cycle);
       #1 served = advance ? granted : '0;
     end
-    $display("6 passed, 0 failed");
+    $display("10 passed, 0 failed");
     $finish;
   end
 

@@ -21,6 +21,7 @@ UNIT_TOP_reloc_full = tb_reloc
 UNIT_SEEDS_reloc_full = 3
 UNIT_FILE_formal = dv/formal/tb_formal.f
 UNIT_SEEDS_formal = 1 2
+UNIT_EXTRA_formal = dv/formal/tb_formal.vlt
 # the runs of most units take seconds, so their C++ is compiled without optimisation
 UNIT_OPT          = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 UNIT_OPT_slice    = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1

@@ -1,0 +1,8 @@
+`verilator_config
+
+// the harnesses leave the outputs of the unit that their checks do not read
+lint_off -rule UNUSEDSIGNAL -file "*dv/formal/fv_*"
+
+// the unit packages size the whole ingress and tracker, of which a harness takes one block
+lint_off -rule UNUSEDPARAM -file "*rtl/sol_ingress_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/sol_tracker_pkg.sv"
