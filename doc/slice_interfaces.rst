@@ -9,7 +9,7 @@ Ingress and slice
 Requests
 ~~~~~~~~
 
-A slice has one credit per tracker that it offers to core requests. Credits start at zero after reset. The tracker unit returns one credit per cycle at most (``credit_o``), after initialization and whenever a tracker is freed and no internal request waits for it. A tracker is freed in the cycle of its delivery report, and ``credit_o`` can follow ``deliver_i`` combinationally in the same cycle. The ingress sends a request (``req_valid_i``, ``slc_req_t``) only against a credit, so the slice never refuses one. A request is allocated to a tracker in the cycle after it arrives.
+A slice has one credit per tracker that it offers to core requests. Credits start at zero after reset. The tracker unit returns one credit per cycle at most (``credit_o``), after initialization and whenever a tracker is freed and no internal request waits for it. A tracker is freed in the cycle of its delivery report, and its credit leaves ``credit_o`` from a register one cycle later at the earliest. The ingress sends a request (``req_valid_i``, ``slc_req_t``) only against a credit, so the slice never refuses one. A request is allocated to a tracker in the cycle after it arrives.
 
 Write data
 ~~~~~~~~~~

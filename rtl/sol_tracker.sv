@@ -194,6 +194,10 @@ module sol_tracker
   logic            [  CREDIT_W-1:0]            owed_q;
   logic            [  CREDIT_W-1:0]            owed_d;
   logic            [  CREDIT_W-1:0]            free_count;
+  logic                                        init_rise;
+  logic                                        credit_d;
+  logic                                        credit_q;
+  trk_vec_t                                    core_free;
 
   // allocation in the cycle after arrival, into the lowest free tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -226,20 +230,23 @@ module sol_tracker
     alloc[alloc_index] = alloc_valid_q;
   end
 
-  // credits, one per cycle
+  // credits, one per cycle from a register
   // One tracker is never offered as a credit, because in an idle slice the ingress holds every
   // credit and no tracker frees. An internal request takes it. A waiting internal request holds
   // the credits back, so the ingress runs dry and the request finds the allocation stage free.
   assign maint_take = maint_valid_i && !req_valid_i && init_seen_q;
   assign maint_ready_o = maint_take;
+  assign core_free = free & ~maint_free;
 
   always_comb begin
     free_count = '0;
     for (int t = 0; t < TRACKERS; t++) begin
-      free_count += CREDIT_W'(free[t] && !maint_free[t]);
+      free_count += CREDIT_W'(core_free[t]);
     end
-    owed_d = owed_q + free_count - CREDIT_W'(credit_o);
-    if (init_done_i && !init_seen_q) begin
+    init_rise = init_done_i && !init_seen_q;
+    credit_d  = (owed_q != '0 || |core_free || init_rise) && !maint_valid_i;
+    owed_d    = owed_q + free_count - CREDIT_W'(credit_d);
+    if (init_rise) begin
       owed_d = owed_d + CREDIT_W'(TRACKERS - 1);
     end
   end
@@ -248,14 +255,15 @@ module sol_tracker
     if (!rst_ni) begin
       init_seen_q <= 1'b0;
       owed_q      <= '0;
+      credit_q    <= 1'b0;
     end else begin
       init_seen_q <= init_seen_q || init_done_i;
       owed_q      <= owed_d;
+      credit_q    <= credit_d;
     end
   end
 
-  // a tracker freed in this cycle is returned at once when nothing else is owed
-  assign credit_o = (owed_q != '0 || |(free & ~maint_free)) && !maint_valid_i;
+  assign credit_o = credit_q;
 
   // completion of an internal request
   assign maint_done_o = |(free & maint_free);
@@ -646,12 +654,14 @@ module sol_tracker
   end
 
   `SOL_ASSERT(request_has_credit, req_valid_i |-> outstanding_q != '0, clk_i, rst_ni)
-  `SOL_ASSERT(credits_bounded, int'(outstanding_q) + int'(owed_q) <= TRACKERS, clk_i, rst_ni)
+  `SOL_ASSERT(credits_bounded,
+              int'(outstanding_q) + int'(owed_q) + int'(credit_q) <= TRACKERS - 1, clk_i, rst_ni)
   assign reserve_idle = !alloc_maint_q && maint_free == '0;
 
   `SOL_ASSERT(credits_match_free_trackers,
               init_seen_q |-> int'(idle_count) ==
-              int'(outstanding_q) + int'(owed_q) + int'(alloc_valid_q) + int'(reserve_idle),
+              int'(outstanding_q) + int'(owed_q) + int'(credit_q) + int'(alloc_valid_q) +
+              int'(reserve_idle),
               clk_i, rst_ni)
 `endif
 
