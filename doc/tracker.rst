@@ -37,7 +37,7 @@ Tracker states
    * - ``ENTRY_FREE``
      - no request
    * - ``ENTRY_WAIT``
-     - allocated, waits behind another tracker on its line or for its line to leave ``mem_lines_i``
+     - allocated, waits for the decision of its line compare, behind another tracker on its line or for its line to leave ``mem_lines_i``
    * - ``ENTRY_LOOKUP``
      - issues ``TP_READ``, ``TP_EVICT`` or ``TP_WRITEBACK``, or waits to replay it
    * - ``ENTRY_DIR_VICTIM``
@@ -68,23 +68,51 @@ A tracker frees when it is in ``ENTRY_SERVE``, its response is delivered and not
 Allocation and credits
 ----------------------
 
-A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 47 credits, and it owes one more for every tracker that frees, except the tracker of an internal request. One tracker is thus never offered to the ingress. It sends one credit per cycle on ``credit_o`` while it owes any or a tracker frees, so a tracker freed while nothing is owed returns its credit in the cycle of its delivery report. Because the ingress sends only against credits, allocation always finds a free tracker. An internal request (maintenance by address, ``maint_valid_i``) takes that tracker. While it waits, ``credit_o`` stays low, and it is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The sequence of an internal request is given in the chapter on maintenance.
+A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 47 credits, and it owes one more for every tracker that frees, except the tracker of an internal request. One tracker is thus never offered to the ingress. A register sends one credit per cycle on ``credit_o``, set when the unit owes any or a core request's tracker frees in the cycle before. A freed tracker's credit therefore reaches the ingress one cycle after its delivery report at the earliest, and no combinational path runs from ``deliver_i`` to ``credit_o``. Because the ingress sends only against credits, allocation always finds a free tracker.
+
+An internal request (maintenance by address, ``maint_valid_i``) takes the kept tracker. While it waits, the credit register is not set, and the request is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The tracker of an internal request adds nothing to the owed count when it frees, so the kept tracker is free again. The sequence of an internal request is given in the chapter on maintenance.
 
 Line compare and wait chains
 ----------------------------
 
-In its allocation cycle a request is compared with the line and the secondary line of every busy tracker, with the secondary line that a tracker takes from the result of that cycle, and with the held lines: the 64 entries of ``mem_lines_i`` and the lines of the relocation slots (``slot_lines_i``), which the unit joins into one list. A line handed to a slot by the result of that cycle (``rel_valid``, ``vic_line``) counts as a held line too, because the slot shows it only from the next cycle.
+The line compare takes two cycles. In its allocation cycle a request is compared with the line and the secondary line of every busy tracker, with the secondary line that a tracker takes from the result of that cycle, and with the held lines: the 64 entries of ``mem_lines_i`` and the lines of the relocation slots (``slot_lines_i``), which the unit joins into one list. A line handed to a slot by the result of that cycle (``rel_valid``, ``vic_line``) counts as a held line too, because the slot shows it only from the next cycle.
+
+A request that matches nothing starts its lookup at once, and its operation is valid in the next cycle. This holds for an unloaded hit, so the extra cycle does not reach the hit latency. Any other request keeps its tracker in ``ENTRY_WAIT`` and registers the match vectors (primary, secondary, held) for the decision stage in the next cycle.
 
 * A tracker on the line makes the new tracker wait. Every line has at most one tail, the tracker that was last allocated to it or last took it as secondary line. The new tracker records the tail as its predecessor and becomes the tail itself.
-* A match in ``mem_lines_i`` alone makes the new tracker wait for the memory lines.
-* Otherwise the tracker starts its lookup, and its operation is valid in the next cycle.
+* A match in the held lines alone makes the new tracker wait for the memory lines.
+* Otherwise the tracker starts its lookup, and its operation is valid in the cycle after the decision.
+
+The decision stage reads the tail flags of its own cycle and applies the changes that happened between the two stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event between the stages
+     - handling
+   * - a request for the same line in the cycle before
+     - its tracker was busy in the compare and became the tail in its own decision stage, so it is picked as predecessor
+   * - a matched tracker frees
+     - masked with ``free`` in the allocation cycle and with ``busy`` and ``free`` in the decision cycle, since a freed index can be allocated again at once
+   * - a matched tracker gives up its secondary line
+     - masked with ``sec_drop`` in both cycles
+   * - a tracker takes the line as secondary line
+     - the result is compared in both cycles, because the tracker shows the line only from the cycle after the result
+   * - a tracker becomes a tail or stops being one
+     - the tail flags are read in the decision cycle
+   * - a result hands the line to a slot
+     - compared in both cycles, a match makes the new tracker wait for the memory lines
+   * - a writeback entry is allocated for the line
+     - the tag pipeline allocates it in the cycle of its victim check, which covered every request that had arrived, so a later request sees it in its allocation cycle
+
+A match with a tracker that frees in the allocation cycle also defers the decision. This keeps ``free`` and ``sec_drop`` off the start path at the cost of one cycle for such a request. The new tracker is made tail in its allocation cycle. Its predecessor loses the flag in the decision cycle, and no other decision falls in between.
 
 A waiter is released when its predecessor frees or, if it waits for the predecessor's secondary line, when the predecessor gives that line up. Since every waiter waits for the tracker allocated just before it on its line, waiters on one line are released oldest first. A released waiter and a waiter for memory lines compare their line with the held lines again, one tracker per cycle in round-robin order, and start when no entry matches. The released waiter is checked as well because the line it waited for can have gone to the writeback buffer as a dirty inclusion victim.
 
 Victim check
 ------------
 
-``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters, with the request in the allocation stage, with the request arriving on ``req_i``, with the lines of the relocation slots, with a line handed to a slot in the current cycle and with the secondary line taken from the result of the current cycle. That secondary line is decoded from ``res_i`` directly (a directory victim, or a done result with ``vic_valid``) rather than gathered from the trackers, which keeps the result off the path to ``cam_hit_o``. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
+``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters and the tracker in the decision stage, with the request in the allocation stage, with the request arriving on ``req_i``, with the lines of the relocation slots, with a line handed to a slot in the current cycle and with the secondary line taken from the result of the current cycle. That secondary line is decoded from ``res_i`` directly (a directory victim, or a done result with ``vic_valid``) rather than gathered from the trackers, which keeps the result off the path to ``cam_hit_o``. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
 
 Line buffers
 ------------
@@ -273,7 +301,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 Assertions
 ----------
 
-Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains, a predecessor that still holds the line, credits never above 48 and always equal to the free trackers not yet offered, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
+Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, credits (owed, in the credit register and held by the ingress) never above 48 and always equal to the free trackers, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
 
 Verification
 ------------

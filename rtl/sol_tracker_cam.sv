@@ -64,13 +64,26 @@ module sol_tracker_cam
   trk_vec_t [TRACKERS-1:0] older_q;
   trk_vec_t [TRACKERS-1:0] older_d;
 
-  trk_vec_t                prim_match;
-  trk_vec_t                sec_match;
+  // line compare of the request in the allocation stage
+  trk_vec_t                prim_hit;
+  trk_vec_t                sec_hit;
+  trk_vec_t                take_hit;
+  logic                    alloc_mem_match;
+  logic                    alloc_fast;
+
+  // decision stage, one cycle after allocation
+  logic                    decide_valid_q;
+  trk_id_t                 decide_index_q;
+  line_t                   decide_line_q;
+  trk_vec_t                prim_match_q;
+  trk_vec_t                sec_match_q;
+  logic                    mem_match_q;
+  trk_vec_t                pending;
   trk_vec_t                prim_tail;
   trk_vec_t                sec_tail;
   trk_vec_t                pred_cand;
   trk_id_t                 pred_index;
-  logic                    alloc_mem_match;
+  logic                    decide_mem_match;
   trk_vec_t                released;
 
   trk_vec_t                recheck_req;
@@ -104,18 +117,55 @@ module sol_tracker_cam
     return hit;
   endfunction
 
-  // line compare at allocation
+  // line compare in the allocation stage
+  // A request that matches nothing starts at once. Any match, even with a tracker that frees
+  // in this cycle, defers the decision to the next cycle, which keeps free_i and sec_drop_i
+  // off the start path.
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      prim_match[t] = busy_i[t] && line_i[t] == alloc_line_i;
-      sec_match[t]  = sec_valid_i[t] && sec_line_i[t] == alloc_line_i;
+      prim_hit[t] = busy_i[t] && line_i[t] == alloc_line_i;
+      sec_hit[t]  = sec_valid_i[t] && sec_line_i[t] == alloc_line_i;
     end
-    prim_tail = prim_match & tail_q & ~free_i;
-    sec_tail  = sec_match & sec_tail_q & ~sec_drop_i;
-    if (sec_set_i.valid && sec_set_i.line == alloc_line_i) begin
+    take_hit = '0;
+    take_hit[sec_set_i.tracker] = sec_set_i.valid && sec_set_i.line == alloc_line_i;
+  end
+
+  // a line handed to a slot in this cycle shows in the slot's line from the next
+  assign alloc_mem_match = mem_hit(mem_lines_i, alloc_line_i) ||
+      (hand_valid_i && hand_line_i == alloc_line_i);
+  assign alloc_fast = !(|prim_hit || |sec_hit || |take_hit || alloc_mem_match);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_valid_q <= 1'b0;
+      decide_index_q <= '0;
+      decide_line_q  <= '0;
+      prim_match_q   <= '0;
+      sec_match_q    <= '0;
+      mem_match_q    <= 1'b0;
+    end else begin
+      decide_valid_q <= alloc_valid_i && !alloc_fast;
+      decide_index_q <= alloc_index_i;
+      decide_line_q  <= alloc_line_i;
+      prim_match_q   <= prim_hit & ~free_i;
+      sec_match_q    <= sec_hit & ~sec_drop_i | take_hit;
+      mem_match_q    <= alloc_mem_match;
+    end
+  end
+
+  // predecessor pick in the decision stage
+  // A tracker allocated in the previous cycle on the same line was busy in the compare and is
+  // the tail by now. A tracker freed in the previous cycle is masked by busy_i, since its
+  // index can be allocated again.
+  always_comb begin
+    pending = '0;
+    pending[decide_index_q] = decide_valid_q;
+    prim_tail = prim_match_q & tail_q & busy_i & ~free_i;
+    sec_tail  = sec_match_q & sec_tail_q & busy_i & ~sec_drop_i;
+    if (sec_set_i.valid && sec_set_i.line == decide_line_q) begin
       sec_tail[sec_set_i.tracker] = 1'b1;
     end
-    pred_cand  = alloc_valid_i ? prim_tail | sec_tail : '0;
+    pred_cand  = decide_valid_q ? prim_tail | sec_tail : '0;
     pred_index = '0;
     for (int t = 0; t < TRACKERS; t++) begin
       if (pred_cand[t]) begin
@@ -124,9 +174,7 @@ module sol_tracker_cam
     end
   end
 
-  // a line handed to a slot in this cycle shows in the slot's line from the next
-  assign alloc_mem_match = mem_hit(mem_lines_i, alloc_line_i) ||
-      (hand_valid_i && hand_line_i == alloc_line_i);
+  assign decide_mem_match = mem_match_q || (hand_valid_i && hand_line_i == decide_line_q);
 
   // a waiter leaves its chain when the line it waits for is given up
   always_comb begin
@@ -176,19 +224,23 @@ module sol_tracker_cam
       sec_tail_d[alloc_index_i]  = 1'b0;
       wait_line_d[alloc_index_i] = 1'b0;
       wait_mem_d[alloc_index_i]  = 1'b0;
+      start_o[alloc_index_i]     = alloc_fast;
+    end
+
+    if (decide_valid_q) begin
       if (|pred_cand) begin
-        wait_line_d[alloc_index_i] = 1'b1;
-        pred_d[alloc_index_i]      = pred_index;
-        pred_sec_d[alloc_index_i]  = |sec_tail;
+        wait_line_d[decide_index_q] = 1'b1;
+        pred_d[decide_index_q]      = pred_index;
+        pred_sec_d[decide_index_q]  = |sec_tail;
         if (|sec_tail) begin
           sec_tail_d[pred_index] = 1'b0;
         end else begin
           tail_d[pred_index] = 1'b0;
         end
-      end else if (alloc_mem_match) begin
-        wait_mem_d[alloc_index_i] = 1'b1;
+      end else if (decide_mem_match) begin
+        wait_mem_d[decide_index_q] = 1'b1;
       end else begin
-        start_o[alloc_index_i] = 1'b1;
+        start_o[decide_index_q] = 1'b1;
       end
     end
   end
@@ -271,6 +323,11 @@ module sol_tracker_cam
   `SOL_ASSERT(waiters_are_busy, ((wait_line_q | wait_mem_q) & ~busy_i) == '0, clk_i, rst_ni)
   `SOL_ASSERT(wait_one_kind, (wait_line_q & wait_mem_q) == '0, clk_i, rst_ni)
   `SOL_ASSERT(writeback_beat_matched, wb_valid_i |-> $onehot(wb_match_o), clk_i, rst_ni)
+  `SOL_ASSERT(pending_is_busy, decide_valid_q |-> busy_i[decide_index_q], clk_i, rst_ni)
+  `SOL_ASSERT(pending_waits_for_nothing, (pending & (wait_line_q | wait_mem_q)) == '0, clk_i,
+              rst_ni)
+  `SOL_ASSERT(pending_not_allocated, !(alloc_valid_i && decide_valid_q &&
+                                       alloc_index_i == decide_index_q), clk_i, rst_ni)
 
   for (genvar w = 0; w < TRACKERS; w++) begin : gen_check
     `SOL_ASSERT(predecessor_holds_line,
@@ -287,7 +344,7 @@ module sol_tracker_cam
   trk_vec_t active;
   trk_vec_t line_shared;
 
-  assign active = busy_i & ~wait_line_q & ~wait_mem_q;
+  assign active = busy_i & ~wait_line_q & ~wait_mem_q & ~pending;
 
   always_comb begin
     line_shared = '0;
@@ -305,6 +362,25 @@ module sol_tracker_cam
   end
 
   `SOL_ASSERT(one_tracker_per_line, line_shared == '0, clk_i, rst_ni)
+
+  // a result that hands out a line was checked against the request before its allocation,
+  // so it never names the line of a tracker started in the previous cycle
+  logic  fast_valid_q;
+  line_t fast_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fast_valid_q <= 1'b0;
+      fast_line_q  <= '0;
+    end else begin
+      fast_valid_q <= alloc_valid_i && alloc_fast;
+      fast_line_q  <= alloc_line_i;
+    end
+  end
+
+  `SOL_ASSERT(no_take_after_fast_start,
+              fast_valid_q |-> !(sec_set_i.valid && sec_set_i.line == fast_line_q) &&
+              !(hand_valid_i && hand_line_i == fast_line_q), clk_i, rst_ni)
 `endif
 
 endmodule
