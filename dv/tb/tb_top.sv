@@ -247,9 +247,15 @@ module tb_top;
     u_if.snap_arrays = 1'b0;
     u_if.snap_data = 1'b0;
     u_if.poke = 1'b0;
+    // the flops behind the synchronized reset can show power-up values up to the first edge,
+    // so the design's assertions skip that edge
+    $assertoff(0, u_dut);
     #1;
     u_if.rst_n = 1'b0;
-    repeat (4) @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut);
+    repeat (3) @(posedge clk);
     @(negedge clk);
     u_if.rst_n = 1'b1;
     tests = new(u_if);
