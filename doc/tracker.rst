@@ -77,7 +77,7 @@ Line compare and wait chains
 
 The line compare takes two cycles. In its allocation cycle a request is compared with the line and the secondary line of every busy tracker, with the secondary line that a tracker takes from the result of that cycle, and with the held lines: the 64 entries of ``mem_lines_i`` and the lines of the relocation slots (``slot_lines_i``), which the unit joins into one list. A line handed to a slot by the result of that cycle (``rel_valid``, ``vic_line``) counts as a held line too, because the slot shows it only from the next cycle.
 
-A request that matches nothing starts its lookup at once, and its operation is valid in the next cycle. This holds for an unloaded hit, so the extra cycle does not reach the hit latency. Any other request keeps its tracker in ``ENTRY_WAIT`` and registers the match vectors (primary, secondary, held) for the decision stage in the next cycle.
+A request that matches nothing starts its lookup at once, and its operation is valid in the next cycle. This holds for an unloaded hit, so the extra cycle does not reach the hit latency. Any other request keeps its tracker in ``ENTRY_WAIT`` and registers the match vectors (primary, secondary, held) for the decision stage in the next cycle. Such a tracker is marked pending until the decision. Allocation clears its wait flags, and the release of waiters and the memory line recheck skip a pending tracker, so only the decision stage can start it or put it in a wait chain. A replay wake-up has no effect on it because it has no operation.
 
 * A tracker on the line makes the new tracker wait. Every line has at most one tail, the tracker that was last allocated to it or last took it as secondary line. The new tracker records the tail as its predecessor and becomes the tail itself.
 * A match in the held lines alone makes the new tracker wait for the memory lines.
@@ -301,7 +301,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 Assertions
 ----------
 
-Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, credits (owed, in the credit register and held by the ingress) never above 48 and always equal to the free trackers, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
+Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, credits (owed, in the credit register, held by the ingress and in the allocation stage) never above 47 and always equal to the free trackers other than the kept one, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
 
 Verification
 ------------

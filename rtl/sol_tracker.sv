@@ -94,6 +94,7 @@ module sol_tracker
   trk_id_t                                     alloc_index;
   trk_vec_t                                    alloc;
   trk_vec_t                                    start;
+  trk_vec_t                                    pending;
   logic                                        alloc_maint_q;
   maint_op_e                                   alloc_maint_op_q;
   logic                                        maint_take;
@@ -309,6 +310,7 @@ module sol_tracker
       .alloc_wb_i      (alloc_req_q.op == REQ_WRITEBACK),
       .alloc_core_i    (alloc_req_q.core),
       .start_o         (start),
+      .pending_o       (pending),
       .mem_lines_i     (held_lines),
       .slot_lines_i    (slot_lines_i),
       .hand_valid_i    (hand_valid),
@@ -655,7 +657,8 @@ module sol_tracker
 
   `SOL_ASSERT(request_has_credit, req_valid_i |-> outstanding_q != '0, clk_i, rst_ni)
   `SOL_ASSERT(credits_bounded,
-              int'(outstanding_q) + int'(owed_q) + int'(credit_q) <= TRACKERS - 1, clk_i, rst_ni)
+              int'(outstanding_q) + int'(owed_q) + int'(credit_q) +
+              int'(alloc_valid_q && !alloc_maint_q) <= TRACKERS - 1, clk_i, rst_ni)
   assign reserve_idle = !alloc_maint_q && maint_free == '0;
 
   `SOL_ASSERT(credits_match_free_trackers,
@@ -687,6 +690,7 @@ module sol_tracker
               data_rsp_valid_i && data_rsp_i.dest == DEST_TRACKER |-> busy[data_rsp_i.dest_id],
               clk_i, rst_ni)
   `SOL_ASSERT(waiters_issue_nothing, (waiting & op_valid_o) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(pending_waits, (pending & ~waiting) == '0, clk_i, rst_ni)
   `SOL_ASSERT(ar_queue_valid, ar_valid_o == (ar_count != '0), clk_i, rst_ni)
   `SOL_ASSERT(write_queue_valid, data_wr_valid_o == (wr_count != '0), clk_i, rst_ni)
   `SOL_ASSERT(write_done_to_busy, wr_done |-> busy[wr_out.tracker], clk_i, rst_ni)

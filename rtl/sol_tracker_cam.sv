@@ -26,6 +26,7 @@ module sol_tracker_cam
     input  logic     alloc_wb_i,
     input  core_id_t alloc_core_i,
     output trk_vec_t start_o,
+    output trk_vec_t pending_o,
 
     // lines on their way to memory or held by relocation slots
     input mem_line_t [HELD_LINES-1:0] mem_lines_i,
@@ -78,7 +79,9 @@ module sol_tracker_cam
   trk_vec_t                prim_match_q;
   trk_vec_t                sec_match_q;
   logic                    mem_match_q;
-  trk_vec_t                pending;
+  trk_vec_t                pending_q;
+  trk_vec_t                pending_d;
+  trk_vec_t                decided;
   trk_vec_t                prim_tail;
   trk_vec_t                sec_tail;
   trk_vec_t                pred_cand;
@@ -158,8 +161,8 @@ module sol_tracker_cam
   // the tail by now. A tracker freed in the previous cycle is masked by busy_i, since its
   // index can be allocated again.
   always_comb begin
-    pending = '0;
-    pending[decide_index_q] = decide_valid_q;
+    decided = '0;
+    decided[decide_index_q] = decide_valid_q;
     prim_tail = prim_match_q & tail_q & busy_i & ~free_i;
     sec_tail  = sec_match_q & sec_tail_q & busy_i & ~sec_drop_i;
     if (sec_set_i.valid && sec_set_i.line == decide_line_q) begin
@@ -179,12 +182,14 @@ module sol_tracker_cam
   // a waiter leaves its chain when the line it waits for is given up
   always_comb begin
     for (int w = 0; w < TRACKERS; w++) begin
-      released[w] = wait_line_q[w] && (pred_sec_q[w] ? sec_drop_i[pred_q[w]] : free_i[pred_q[w]]);
+      released[w] = wait_line_q[w] && !pending_q[w] &&
+          (pred_sec_q[w] ? sec_drop_i[pred_q[w]] : free_i[pred_q[w]]);
     end
   end
 
   // released waiters and memory waiters compare with the memory lines, one per cycle
-  assign recheck_req = wait_mem_q;
+  assign recheck_req = wait_mem_q & ~pending_q;
+  assign pending_o   = pending_q;
 
   sol_rr_arb #(
       .N(TRACKERS)
@@ -209,6 +214,7 @@ module sol_tracker_cam
     tail_d      = tail_q;
     sec_tail_d  = sec_tail_q;
     start_o     = '0;
+    pending_d   = pending_q & ~decided;
 
     if (recheck_valid && !recheck_mem_match) begin
       wait_mem_d = wait_mem_d & ~recheck_gnt;
@@ -225,6 +231,7 @@ module sol_tracker_cam
       wait_line_d[alloc_index_i] = 1'b0;
       wait_mem_d[alloc_index_i]  = 1'b0;
       start_o[alloc_index_i]     = alloc_fast;
+      pending_d[alloc_index_i]   = !alloc_fast;
     end
 
     if (decide_valid_q) begin
@@ -264,6 +271,7 @@ module sol_tracker_cam
       pred_sec_q  <= '0;
       tail_q      <= '0;
       sec_tail_q  <= '0;
+      pending_q   <= '0;
       older_q     <= '0;
     end else begin
       wait_line_q <= wait_line_d;
@@ -272,6 +280,7 @@ module sol_tracker_cam
       pred_sec_q  <= pred_sec_d;
       tail_q      <= tail_d;
       sec_tail_q  <= sec_tail_d;
+      pending_q   <= pending_d;
       older_q     <= older_d;
     end
   end
@@ -324,7 +333,8 @@ module sol_tracker_cam
   `SOL_ASSERT(wait_one_kind, (wait_line_q & wait_mem_q) == '0, clk_i, rst_ni)
   `SOL_ASSERT(writeback_beat_matched, wb_valid_i |-> $onehot(wb_match_o), clk_i, rst_ni)
   `SOL_ASSERT(pending_is_busy, decide_valid_q |-> busy_i[decide_index_q], clk_i, rst_ni)
-  `SOL_ASSERT(pending_waits_for_nothing, (pending & (wait_line_q | wait_mem_q)) == '0, clk_i,
+  `SOL_ASSERT(pending_is_decided, pending_q == decided, clk_i, rst_ni)
+  `SOL_ASSERT(pending_waits_for_nothing, (pending_q & (wait_line_q | wait_mem_q)) == '0, clk_i,
               rst_ni)
   `SOL_ASSERT(pending_not_allocated, !(alloc_valid_i && decide_valid_q &&
                                        alloc_index_i == decide_index_q), clk_i, rst_ni)
@@ -344,7 +354,7 @@ module sol_tracker_cam
   trk_vec_t active;
   trk_vec_t line_shared;
 
-  assign active = busy_i & ~wait_line_q & ~wait_mem_q & ~pending;
+  assign active = busy_i & ~wait_line_q & ~wait_mem_q & ~pending_q;
 
   always_comb begin
     line_shared = '0;

@@ -486,8 +486,6 @@ module sol_tracker_entry
     // release
     if (free) begin
       entry_d.state     = ENTRY_FREE;
-      entry_d.sec_valid = 1'b0;
-      sec_drop_o        = entry_q.sec_valid;
       entry_d.loc       = '0;
       entry_d.out       = OUT_IDLE;
       entry_d.chan      = CHAN_NONE;
@@ -641,6 +639,10 @@ module sol_tracker_entry
   `SOL_ASSERT(loc_only_when_busy, !busy |-> !entry_q.loc.llc_valid && !entry_q.loc.dir_valid,
               clk_i, rst_ni)
   `SOL_ASSERT(free_without_secondary, entry_q.state == ENTRY_FREE |-> !entry_q.sec_valid, clk_i,
+              rst_ni)
+  `SOL_ASSERT(secondary_given_up_before_free, free |-> !entry_q.sec_valid, clk_i, rst_ni)
+  `SOL_ASSERT(waiter_has_no_operation,
+              entry_q.state == ENTRY_WAIT |-> !entry_q.op_busy && !entry_q.replay_wait, clk_i,
               rst_ni)
   `SOL_ASSERT(maint_snoops_once, result && entry_q.maint_snooped |-> res_i.snp_targets == '0,
               clk_i, rst_ni)
