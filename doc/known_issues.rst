@@ -47,7 +47,7 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search.
+     - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search. The tracker's line compare has since been split into a compare and a decision stage, and its credit output comes from a register.
 
 Failing tests
 -------------
@@ -83,7 +83,6 @@ Weaknesses
 * Eight of the 2,556 double-bit error patterns of a data word decode as the poison mark, so such a word is returned poisoned but no uncorrectable error is logged. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as corrected and loses its poison. The tag and directory codes have the same property for their quarantine mark (25 of 1,596 and 12 of 2,850 double-bit patterns).
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
 * A tracker returns an Evict or WriteBack acknowledgement through the same delivery path as data, so a core that holds rsp ready low keeps the line locked longer. This costs throughput only.
-* A tracker frees itself and returns its credit in the cycle of its delivery report, so a combinational path runs from the ingress's delivery registers through the slice to the ingress credit counter.
 * One tracker per slice is kept out of the credits for internal requests (design-review row M1). A credit recall from the ingress would keep all 48 trackers for core requests. The completion bound of a command by address in the chapter on the interface does not count the requests ahead of it on its line (row M3), and the chapters on the ingress and the interface still state the credit limits of 48 offered trackers (row M4).
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * ``sol_mem`` still takes the AR ready from a signal that arrives late in the cycle.
