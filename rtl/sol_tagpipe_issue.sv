@@ -156,7 +156,8 @@ module sol_tagpipe_issue
       move_eligible[s] = enable_i && move_valid_i[s] &&
                          may_issue(move_i[s], issued_q, data_wr_wait_i, wb_room, data_room, incl_i);
     end
-    walk_eligible = enable_i && walk_valid_i && may_issue(walk_i, issued_q, data_wr_wait_i, wb_room);
+    walk_eligible = enable_i && walk_valid_i && may_issue(walk_i, issued_q, data_wr_wait_i, wb_room, data_room,
+                                                          incl_i);
   end
 
   // Move operations go ahead of every tracker, the lowest slot first. The walker goes after the
