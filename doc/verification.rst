@@ -396,7 +396,7 @@ A watched item (a location, a set or a pair of trackers) is loaded from free inp
      - unbounded
    * - ``tracker_cam``
      - ``sol_tracker_cam`` with 48 trackers, every twelfth allocated, on four lines
-     - no two running trackers share a line, and a tracker allocated on the line of a busy tracker starts only after that tracker frees
+     - no two busy trackers on one line are both tail of its chain, no two running trackers share a line, and a tracker allocated on the line of a busy tracker starts only after that tracker frees
      - ``smtbmc yices``
      - 7
    * - ``reloc_bitmap``
@@ -413,7 +413,7 @@ The tracker harness allocates only trackers that are not busy, starts a tracker 
 
 The bitmap proof has one group at its size, so the choice among groups is checked only in simulation, where the first 4,096 cycles clear all but four sets of each group to make failed searches and their retries occur.
 
-All ten tasks pass. ``make -j2 formal`` took 279 s of wall time on a shared machine, of which ``ingress_credit`` took 144 s, ``tracker_cam`` 102 s and ``tagpipe_lock`` 72 s. ``make unit-formal`` passes on seeds 1 and 2. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
+All ten tasks pass. ``make -j2 formal`` took 279 s and 342 s of wall time in two runs on a shared machine. The longest tasks are ``ingress_credit`` (144 s and 221 s), ``tracker_cam`` (102 s and 151 s) and ``tagpipe_lock`` (72 s and 65 s). ``make unit-formal`` passes on seeds 1 and 2. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
 
 Lint
 ----

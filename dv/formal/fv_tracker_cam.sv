@@ -39,6 +39,8 @@ module fv_tracker_cam
   logic                       inputs_ok;
   logic                       pair_owner_ok;
   logic                       pair_order_ok;
+  logic                       pair_tail_ok;
+  trk_vec_t                   tail;
   logic                       owner_ok;
 
   assign alloc_line = line_t'(alloc_line_i);
@@ -117,6 +119,9 @@ module fv_tracker_cam
   end
 
   // checks
+  assign tail = u_cam.tail_q;
+  assign pair_tail_ok = !(first_q != second_q && busy_q[first_q] && busy_q[second_q] &&
+                          tail[first_q] && tail[second_q] && short_q[first_q] == short_q[second_q]);
   assign pair_owner_ok = !(first_q != second_q && running_q[first_q] && running_q[second_q] &&
                            short_q[first_q] == short_q[second_q]);
   assign pair_order_ok = !(first_ahead_q && start[second_q]);
@@ -141,12 +146,14 @@ module fv_tracker_cam
       assume (inputs_ok);
       assert (pair_owner_ok);
       assert (pair_order_ok);
+      assert (pair_tail_ok);
     end
   end
 `else
   `SOL_ASSERT(fv_inputs, inputs_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_pair_owner, pair_owner_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_pair_order, pair_order_ok, clk_i, rst_ni)
+  `SOL_ASSERT(fv_pair_tail, pair_tail_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_owner, owner_ok, clk_i, rst_ni)
 `endif
 
