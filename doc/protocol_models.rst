@@ -468,12 +468,6 @@ The models were written to these rules, which the design follows.
    clears the sender's sharer bit if it is set, and frees the entry when no
    holder is left. The sender cannot hold the line while its request is
    outstanding.
-#. An Evict or WriteBack frees its tracker when its work on the line is
-   done, and its acknowledgement leaves from a queue of the slice. A later
-   request of another core for the line is served without waiting for it.
-   No snoop and no response for the line reaches the evicting core before
-   its acknowledgement, because the decision removed it from the entry and
-   the core sends no other request for the line until then.
 #. A request that needs an entry in a full directory set takes a directory
    victim first and replays its lookup. When the LLC victim is the same
    line, the replay finds it without holders and evicts it.
@@ -496,15 +490,6 @@ The models were written to these rules, which the design follows.
 #. A read of an LLC-absent line that snoops any holder fills from memory
    only after every answer is clean, and a dirty answer is the data. A read
    without snoop targets fills at once.
-#. In the non-inclusive policy a miss takes an invalid way first, then a way
-   without holders, and a held way last, as in the relocating policy.
-#. A WriteBack from the owner of an LLC-absent line frees the entry and
-   writes the line dirty and without holders into a way of its home set. The
-   way is chosen as for a non-inclusive miss, outside the partition mask if
-   need be, but never retired, locked, relocated or holding a line that an
-   agent works on. Its line leaves as a victim, written back when dirty and
-   dropped to an LLC-absent entry when held. The WriteBack waits while no
-   way qualifies.
 #. A dirty victim stays in the line compare from the moment its data leaves
    the LLC until its memory write is acknowledged, first as the tracker's
    secondary line and then in the write table. A new tracker for that line
@@ -518,8 +503,9 @@ The models were written to these rules, which the design follows.
    of a relocated line frees the entry and writes its data into the
    relocated copy at its decision, and keeps the line and the way until a
    take hands the line to the slot. The take waits while the slot is busy,
-   and the acknowledgement is queued at the take. A directory victim that is relocated goes to the slot only after
-   every holder has answered, with the dirty bit that the answers left.
+   and the acknowledgement is queued at the take. A directory victim that
+   is relocated goes to the slot only after every holder has answered, with
+   the dirty bit that the answers left.
 #. Maintenance by address is an internal request. It takes a tracker and
    waits in the line compare, behind every tracker, slot and write of its
    line, as a core request does.
@@ -550,6 +536,21 @@ The models were written to these rules, which the design follows.
    (LLC-absent entries included), takes the copy at home or through the
    pointer, frees the entry and writes the line back when dirty. The hash
    changes only after every write table has all its responses.
+#. An Evict or WriteBack frees its tracker when its work on the line is
+   done, and its acknowledgement leaves from a queue of the slice. A later
+   request of another core for the line is served without waiting for it.
+   No snoop and no response for the line reaches the evicting core before
+   its acknowledgement, because the decision removed it from the entry and
+   the core sends no other request for the line until then.
+#. In the non-inclusive policy a miss takes an invalid way first, then a way
+   without holders, and a held way last, as in the relocating policy.
+#. A WriteBack from the owner of an LLC-absent line frees the entry and
+   writes the line dirty and without holders into a way of its home set. The
+   way is chosen as for a non-inclusive miss, outside the partition mask if
+   need be, but never retired, locked, relocated or holding a line that an
+   agent works on. Its line leaves as a victim, written back when dirty and
+   dropped to an LLC-absent entry when held. The WriteBack waits while no
+   way qualifies.
 
 Relocation targets
 ~~~~~~~~~~~~~~~~~~
@@ -689,8 +690,9 @@ constant lines, and stops when a constant it names is not found. The runs
 ``sol_msg_slices_early``, ``sol_msg_take_early`` and ``sol_pipe_plan`` must
 stop with their counterexample, and every other run must end without
 error. The figures below come from rumur 2025.02.02 on an 8-thread machine
-shared with other work (load average near 22), two runs at a time. The time is the processor time of the run's one thread, so it does
-not depend on the load.
+shared with other work (load average near 22), two runs at a time. The
+time is the processor time of the run's one thread, so it does not depend
+on the load.
 
 .. list-table::
    :header-rows: 1
@@ -700,57 +702,61 @@ not depend on the load.
      - Time
      - Result
    * - ``sol_msg``
-     - 1,342,980
-     - 168 s
+     - 1,384,381
+     - 218 s
      - no error
    * - ``sol_msg_three_lines``
-     - 1,475,087
-     - 175 s
+     - 1,525,400
+     - 236 s
      - no error
    * - ``sol_msg_three_lines_classic``
-     - 988,946
-     - 118 s
+     - 1,033,394
+     - 163 s
      - no error
    * - ``sol_msg_three_lines_noninclusive``
-     - 978,926
-     - 135 s
+     - 1,024,119
+     - 163 s
      - no error
    * - ``sol_msg_maintenance``
-     - 427,309
-     - 58 s
+     - 1,500,303
+     - 236 s
      - no error
    * - ``sol_msg_maintenance_classic``
-     - 36,090
-     - 4 s
+     - 149,679
+     - 20 s
      - no error
    * - ``sol_msg_maintenance_noninclusive``
-     - 308,954
-     - 34 s
+     - 995,643
+     - 128 s
      - no error
    * - ``sol_msg_two_ways``
-     - 352,011
-     - 76 s
+     - 496,029
+     - 114 s
      - no error
    * - ``sol_msg_two_ways_classic``
-     - 33,390
-     - 5 s
+     - 44,532
+     - 7 s
      - no error
    * - ``sol_msg_two_ways_noninclusive``
-     - 331,471
-     - 54 s
+     - 609,995
+     - 107 s
      - no error
    * - ``sol_msg_slices``
-     - 737,607
-     - 95 s
+     - 754,791
+     - 119 s
      - no error
    * - ``sol_msg_slices_noninclusive``
-     - 684,924
-     - 71 s
+     - 607,017
+     - 83 s
      - no error
    * - ``sol_msg_slices_early``
-     - 29,241
+     - 30,041
      - 3 s
      - ``race_slice_change_write_in_flight``
+   * - ``sol_msg_take_early``
+     - 798
+     - under 1 s
+     - ``race_writeback_relocated_take``
    * - ``sol_pipe``
      - 1,974,686
      - 146 s
@@ -760,8 +766,11 @@ not depend on the load.
      - under 1 s
      - ``race_directory_row_back_to_back``
 
-The other counterexamples are found with the constants named in each
-finding, in fewer than 60,000 states and a few seconds.
+The pipeline model did not change, and the figures of ``sol_pipe`` come
+from the run before the message model changed. The other counterexamples
+are found with the constants named in each finding, in fewer than 60,000
+states and a few seconds. Those of the message model were not run again
+after the acknowledgement queue and the WriteBack re-allocation were added.
 
 Rumur's symmetry reduction is heuristic, so a state count depends on how
 the state is encoded. The wider request type of the maintenance requests
