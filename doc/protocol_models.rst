@@ -769,8 +769,10 @@ on the load.
 The pipeline model did not change, and the figures of ``sol_pipe`` come
 from the run before the message model changed. The other counterexamples
 are found with the constants named in each finding, in fewer than 60,000
-states and a few seconds. Those of the message model were not run again
-after the acknowledgement queue and the WriteBack re-allocation were added.
+states and a few seconds. After the acknowledgement queue and the
+WriteBack re-allocation were added, ``race_writeback_second_snoop`` and
+``race_fill_behind_writeback`` were found again from ``sol_msg`` with the
+queue, in 21,746 and 16,434 states.
 
 Rumur's symmetry reduction is heuristic, so a state count depends on how
 the state is encoded. The wider request type of the maintenance requests
