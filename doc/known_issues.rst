@@ -88,5 +88,6 @@ Weaknesses
 * A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
+* Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. ``uc4_partition`` does not reach this case.
 * The partition rule of a placement (one way of every partition's mask kept free of relocated lines) sits in the lookup stage, and the lookup and decision stages with the move operations added have not been synthesized and timed.
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.

@@ -476,11 +476,11 @@ The partition and reconfiguration tests were run afterwards on the same RTL with
    * - ``uc4_partition`` 2 (classic)
      - 917,581
      - pass, 100.000% and 100.000% (4,495 and 4,544 data responses, no miss)
-   * - ``repartition`` 1
-     - 976,887
-     - pass, 861 of 1,016 and 854 of 999 lines outside the new masks still in place and read without a miss, 1,999 and 2,001 new fills all inside the new masks
-   * - ``reset_mid_commit`` 1
-     - 1,774,676
+   * - ``repartition`` 1, 2
+     - 976,887, 980,365
+     - pass, of the lines outside the new masks 861 of 1,016 and 854 of 999 (seed 2: 853 of 1,020 and 852 of 1,001) still in place and read without a miss, about 2,000 new fills per commit all inside the new masks
+   * - ``reset_mid_commit`` 1, 2
+     - 1,774,676, 1,829,818
      - pass
    * - ``first_cycle_after_reset`` 1
      - 522,473
@@ -489,7 +489,7 @@ The partition and reconfiguration tests were run afterwards on the same RTL with
      - 2,221,443 passed, 2 failed
      - fails its own precondition at the two switches back to relocating, where no relocated line was left. Two relocated lines were present at each switch to classic, no relocation and 95 and 94 inclusion victims followed it, and 16 relocations followed each switch back
 
-The current version of ``policy_cycle`` and seed 2 of ``repartition`` and ``reset_mid_commit`` have not been run.
+The current version of ``policy_cycle``, in which core 15 holds the relocated lines, has not been run.
 
 After the port assertions of the top level, the shared RAM backdoor and the review tests S1 to S3 were added, the tests were run again, first on an intermediate build. There every directed, error and race test, ``reset_traffic`` 1, ``r2_victim_race`` 1, ``hit_latency`` (15 cycles) and ``s2_victim_reread`` passed. ``r2_victim_race`` 2 failed on the port check for reset at the first clock edge of power-up, and ``random`` 1 on an error of the first version of the cancel monitor. Both checks were corrected. The final build passes ``r2_victim_race`` 2 (40,627 checks), ``pipe_cancel_forward`` 1 and 2 (54,151 and 53,982 checks, with 2,330 and 2,248 cancels, of which 1,171 and 1,115 were followed on the same set and 1,159 and 1,132 on the paired directory set), ``s2_victim_reread`` (3 and 15 dirty victims waiting for AW behind a full write table), ``err_dir_marked_writeback`` (224 checks, the design keeps the owner's WriteBack through the private bit of the LLC copy) and ``smoke``. ``random``, ``reset_traffic`` 2, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r10_dirty_stream`` and ``r12_stream`` have not been run on this release.
 
@@ -515,8 +515,9 @@ Not covered
 -----------
 
 * The non-inclusive policy, retirement walks and slice count changes are not built and have no test.
+* In ``uc4_partition`` the protected lines fill their four ways exactly, so no protected miss is expected in either phase and the test fails only when the stream takes a protected way. The streaming partition has twelve ways, so no relocation occurs, and a relocation that leaves its mask after RELOC_LIMIT failed placements is not exercised there.
 * Of use case 2, ``policy_cycle`` leaves out the non-inclusive policy, which is refused at commit, and way retirement and the change from 8 to 4 to 8 slices are not tested. The per-transaction watchdog enforces B also while a commit runs, which is stricter than the B + 64 that the specification allows there.
-* Partition ids other than 0 are sent only by the use case 1 and relocation tests.
+* Partition ids other than 0 are sent only by the use case 1, use case 4, reconfiguration and relocation tests.
 * Of the corner cases of relocation, a slice going offline with a writeback in flight to it is not tested, because slice count changes are not built. A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
 * In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.
 * A directory set marked after an uncorrectable error is tested with one ReadShared and with a WriteBack of the owner only.
