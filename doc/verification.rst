@@ -464,6 +464,36 @@ Every test of the list was run on its seeds with the binary and arguments of ``m
 
 The relocation and use case 1 tests take about 11 CPU-minutes together, of which the four use case 1 runs take 8.
 
+The non-inclusive policy was tested on a build whose issue stage still made every ``TP_WRITEBACK`` reserve a writeback entry and obey the data-read spacing in every policy. The final RTL does so only in the non-inclusive policy, which restores the issue timing of the other policies, and the tag pipeline unit test then gives exactly the check counts of the release before. The top-level tests were not run again on the final RTL. The CSR unit test (seeds 1 and 9) and the tag pipeline unit test (seeds 1 and 2) pass on the final RTL. The slice unit test was not run on this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``noninc_drop`` 1, ``noninc_read_absent`` 1, ``noninc_writeback`` 1
+     - 2,728, 3,844, 1,953
+     - pass
+   * - ``noninc_dir_victim`` 1, ``noninc_axi_read_error`` 1, ``noninc_maint`` 1
+     - 3,725, 886, 2,378
+     - pass
+   * - ``uc1_noninclusive`` 1
+     - 1,033,655
+     - pass, 16 directory victims, no inclusion victim, no relocation
+   * - ``uc1_classic`` 1
+     - 1,039,704
+     - pass, 1,255 inclusion victims
+   * - ``uc1_relocating`` 1
+     - 1,038,440
+     - pass, 109 relocations, 18 directory victims, no inclusion victim
+   * - ``smoke`` 1, ``maint_random`` 1
+     - 136, 451,997
+     - pass
+   * - ``random`` 1, 2, 3
+     - 1,035,563, 1,032,665, 1,034,542
+     - pass
+
 After the port assertions of the top level, the shared RAM backdoor and the review tests S1 to S3 were added, the tests were run again, first on an intermediate build. There every directed, error and race test, ``reset_traffic`` 1, ``r2_victim_race`` 1, ``hit_latency`` (15 cycles) and ``s2_victim_reread`` passed. ``r2_victim_race`` 2 failed on the port check for reset at the first clock edge of power-up, and ``random`` 1 on an error of the first version of the cancel monitor. Both checks were corrected. The final build passes ``r2_victim_race`` 2 (40,627 checks), ``pipe_cancel_forward`` 1 and 2 (54,151 and 53,982 checks, with 2,330 and 2,248 cancels, of which 1,171 and 1,115 were followed on the same set and 1,159 and 1,132 on the paired directory set), ``s2_victim_reread`` (3 and 15 dirty victims waiting for AW behind a full write table), ``err_dir_marked_writeback`` (224 checks, the design keeps the owner's WriteBack through the private bit of the LLC copy) and ``smoke``. ``random``, ``reset_traffic`` 2, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r10_dirty_stream`` and ``r12_stream`` have not been run on this release.
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
