@@ -549,6 +549,8 @@ The relocation and use case 1 tests take about 11 CPU-minutes together, of which
 
 The partition and reconfiguration tests were run afterwards on the same RTL with the binary and arguments of ``make test``. Each run takes two to three CPU-minutes, and ``reset_mid_commit`` takes about five.
 
+The non-inclusive policy was tested on a build whose issue stage still made every ``TP_WRITEBACK`` reserve a writeback entry and obey the data-read spacing in every policy. The final RTL does so only in the non-inclusive policy, which restores the issue timing of the other policies, and the tag pipeline unit test then gives exactly the check counts of the release before. The top-level tests were not run again on the final RTL. The CSR unit test (seeds 1 and 9) and the tag pipeline unit test (seeds 1 and 2) pass on the final RTL. The slice unit test was not run on this release.
+
 .. list-table::
    :header-rows: 1
 
@@ -573,6 +575,27 @@ The partition and reconfiguration tests were run afterwards on the same RTL with
    * - ``policy_cycle`` 1, first version
      - 2,221,443 passed, 2 failed
      - fails its own precondition at the two switches back to relocating, where no relocated line was left. Two relocated lines were present at each switch to classic, no relocation and 95 and 94 inclusion victims followed it, and 16 relocations followed each switch back
+   * - ``noninc_drop`` 1, ``noninc_read_absent`` 1, ``noninc_writeback`` 1
+     - 2,728, 3,844, 1,953
+     - pass
+   * - ``noninc_dir_victim`` 1, ``noninc_axi_read_error`` 1, ``noninc_maint`` 1
+     - 3,725, 886, 2,378
+     - pass
+   * - ``uc1_noninclusive`` 1
+     - 1,033,655
+     - pass, 16 directory victims, no inclusion victim, no relocation
+   * - ``uc1_classic`` 1
+     - 1,039,704
+     - pass, 1,255 inclusion victims
+   * - ``uc1_relocating`` 1
+     - 1,038,440
+     - pass, 109 relocations, 18 directory victims, no inclusion victim
+   * - ``smoke`` 1, ``maint_random`` 1
+     - 136, 451,997
+     - pass
+   * - ``random`` 1, 2, 3
+     - 1,035,563, 1,032,665, 1,034,542
+     - pass
 
 The current version of ``policy_cycle``, in which core 15 holds the relocated lines, has not been run.
 
