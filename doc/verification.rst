@@ -485,8 +485,8 @@ The partition and reconfiguration tests were run afterwards on the same RTL with
    * - ``first_cycle_after_reset`` 1
      - 522,473
      - pass
-   * - ``policy_cycle`` 1, first version
-     - 2,221,443 passed, 2 failed
+   * - ``policy_cycle`` 1, 2, first version
+     - 2,221,443 and 2,238,268 passed, 2 failed each
      - fails its own precondition at the two switches back to relocating, where no relocated line was left. Two relocated lines were present at each switch to classic, no relocation and 95 and 94 inclusion victims followed it, and 16 relocations followed each switch back
 
 The current version of ``policy_cycle``, in which core 15 holds the relocated lines, has not been run.
