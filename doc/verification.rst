@@ -487,7 +487,7 @@ The partition and reconfiguration tests were run afterwards on the same RTL with
      - pass
    * - ``policy_cycle`` 1, 2, first version
      - 2,221,443 and 2,238,268 passed, 2 failed each
-     - fails its own precondition at the two switches back to relocating, where no relocated line was left. Two relocated lines were present at each switch to classic, no relocation and 95 and 94 inclusion victims followed it, and 16 relocations followed each switch back
+     - fails its own precondition at the two switches back to relocating, where no relocated line was left. One or two relocated lines were present at each switch to classic, which was followed by no relocation and by 89 to 107 inclusion victims, and 14 to 19 relocations followed each switch back
 
 The current version of ``policy_cycle``, in which core 15 holds the relocated lines, has not been run.
 
