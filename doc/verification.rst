@@ -572,9 +572,9 @@ The non-inclusive policy was tested on a build whose issue stage still made ever
    * - ``first_cycle_after_reset`` 1
      - 522,473
      - pass
-   * - ``policy_cycle`` 1, first version
-     - 2,221,443 passed, 2 failed
-     - fails its own precondition at the two switches back to relocating, where no relocated line was left. Two relocated lines were present at each switch to classic, no relocation and 95 and 94 inclusion victims followed it, and 16 relocations followed each switch back
+   * - ``policy_cycle`` 1, 2, first version
+     - 2,221,443 and 2,238,268 passed, 2 failed each
+     - fails its own precondition at the two switches back to relocating, where no relocated line was left. One or two relocated lines were present at each switch to classic, which was followed by no relocation and by 89 to 107 inclusion victims, and 14 to 19 relocations followed each switch back
    * - ``noninc_drop`` 1, ``noninc_read_absent`` 1, ``noninc_writeback`` 1
      - 2,728, 3,844, 1,953
      - pass
