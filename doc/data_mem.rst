@@ -279,4 +279,4 @@ Two self-checking Verilator testbenches are kept in ``dv/unit/mem``. Both print 
      - reduced (``SOL_LLC_SET_BITS`` = 4)
      - random reads in any cycle while the queue has room and held writes with poison on 48 beats, single- and double-bit errors injected through the backdoor and judged against the stored code in the cycle in which each read is on the macro pins. A reference scheduler written from the read and write rules above predicts the start of every read and the ready of every write. It checks response timing and destination, ``rsp_next_valid_o``, ``rd_free_o``, ``wb_pend_o``, data, poison, error records, ``wr_ready_o``, ``wr_wait_o``, that every macro write is a tracker write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, and a reset in mid-traffic with a read and a write presented in the first cycle after it, where the read is served and the write is accepted one cycle later.
 
-With the distribution stage, ``tb_sol_mem`` passed on seeds 1 and 2 and ``tb_sol_data`` on seeds 1 and 6. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. With the read queue, ``tb_sol_data`` passed on seeds 1 and 6, with 7,920 and 7,903 reads started, the queue full at times, no queued read passing an older one and about 5,000 writes held for a queued read of their line. ``tb_sol_mem`` passed before the wait for queued array beats was added and holds ``wb_pend_i`` low. Synthesis and timing of the two units have not been run, so the start decision behind the write ready has not been timed.
+With the distribution stage, ``tb_sol_mem`` passed on seeds 1 and 2 and ``tb_sol_data`` on seeds 1 and 6. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. With the read queue, ``tb_sol_data`` passed on seeds 1 and 6, with 7,920 and 7,903 reads started, the queue full at times, no queued read passing an older one and about 5,000 writes held for a queued read of their line. ``tb_sol_mem`` passed on seeds 1 and 2 with the wait for queued array beats added, but it holds ``wb_pend_i`` low, so that wait is exercised only above the unit. Synthesis and timing of the two units have not been run, so the start decision behind the write ready has not been timed.

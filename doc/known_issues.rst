@@ -41,9 +41,9 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.458, and 0.454 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``)
+     - 0.453, and 0.454 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``). The release before the read queue measured 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; this release measures 0.339 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). The clean figure fell from 0.346 because one tracker per slice is now kept for internal requests (design-review row M1). A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and queueing at the tag pipeline, whose read operations issue at most every other cycle, adds to the 86 memory cycles. Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
+     - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; the release before the read queue measured 0.339 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). The clean figure fell from 0.346 because one tracker per slice is now kept for internal requests (design-review row M1). With read lookups in every cycle and the read queue in the data array the figures are 0.336 and 0.225, so the issue spacing was not what held them back. A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and dirty victims are also limited by the data array's single write port (see the weaknesses). Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search.
 
@@ -69,6 +69,7 @@ Checks
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
 * Verilator line and branch coverage of the RTL has not been collected.
+* The read queue of the data array ran at the top level in ``hit_latency``, ``smoke``, ``r12_stream``, ``r10_dirty_stream``, ``r8_hit_rate``, ``r9_hit_rate_stall`` and ``reloc_pointer_hit`` (seed 1 each), on a build whose queue could also start a younger queued read, which the start rule of the data array chapter shows never happens. The other top-level tests have not run on it.
 
 * The message model follows the relocation scheme of the plan in two points where the RTL differs: a WriteBack from the last holder of a relocated line hands the line to the slot in the same operation that writes its data (the RTL writes the data first and then issues a take), and invalidation by address of a relocated line invalidates the relocated copy (the RTL ends such a command with an error). The pipeline model has no move operations.
 

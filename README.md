@@ -46,10 +46,10 @@ Not built yet: the non-inclusive policy, maintenance by set and way and of the w
 |---|---|---|---|
 | read hit, acceptance to first beat | at most 16 cycles | 15 cycles | `make test` (`hit_latency`) |
 | read hit through a relocation pointer | at most 16 cycles | 15 cycles | `make test` (`reloc_pointer_hit`) |
-| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.458 | `make test` (`r8_hit_rate`) |
+| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.453 | `make test` (`r8_hit_rate`) |
 | hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
-| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.339, missed | `make test` (`r12_stream`, known issue) |
-| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.216, missed | `make test` (`r10_dirty_stream`, known issue) |
+| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.336, missed | `make test` (`r12_stream`, known issue) |
+| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.225, missed | `make test` (`r10_dirty_stream`, known issue) |
 | inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 89 and 102 relocations | `make test` (`uc1_relocating`, seeds 1 and 2) |
 | the same seeds in the classic policy | back-invalidations seen | 1,253 and 1,273 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2) |
 | 575 MHz on ASAP7 | no negative slack | not met, -404.5 ps on the RTL before relocation and maintenance (see `doc/timing.rst`) | `make synth` |
