@@ -45,7 +45,7 @@ Targets
    * - 0.4 streaming miss lines per cycle per slice
      - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; this release measures 0.339 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). The clean figure fell from 0.346 because one tracker per slice is now kept for internal requests (design-review row M1). A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and queueing at the tag pipeline, whose read operations issue at most every other cycle, adds to the 86 memory cycles. Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search. The tracker's line compare has since been split into a compare and a decision stage, and its credit output comes from a register.
+     - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search. The tracker's line compare has since been split into a compare and a decision stage, and its credit output comes from a register. The acknowledgement queue, whose per-core picks are registered ahead of the grant, and the AR queue of ``sol_mem`` have not been synthesized.
 
 Failing tests
 -------------
@@ -77,10 +77,10 @@ Weaknesses
 
 * Eight of the 2,556 double-bit error patterns of a data word decode as the poison mark, so such a word is returned poisoned but no uncorrectable error is logged. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as corrected and loses its poison. The tag and directory codes have the same property for their quarantine mark (25 of 1,596 and 12 of 2,850 double-bit patterns).
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
-* A tracker returns an Evict or WriteBack acknowledgement through the same delivery path as data, so a core that holds rsp ready low keeps the line locked longer. This costs throughput only.
+* A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 47 credits of a slice and stop the requests of every core there until it accepts. A limit per core would need the ingress to keep that core's evictions in its own queue.
 * One tracker per slice is kept out of the credits for internal requests (design-review row M1). A credit recall from the ingress would keep all 48 trackers for core requests. The completion bound of a command by address in the chapter on the interface does not count the requests ahead of it on its line (row M3), and the chapters on the ingress and the interface still state the credit limits of 48 offered trackers (row M4).
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
-* ``sol_data`` and ``sol_mem`` still take the data array's write ready and the AR ready from signals that arrive late in the cycle.
+* ``sol_data`` still takes the data array's write ready from signals that arrive late in the cycle.
 * A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.

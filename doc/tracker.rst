@@ -1,7 +1,7 @@
 Tracker and snoop unit
 ======================
 
-Each slice has 48 trackers in ``sol_tracker``. A tracker carries one core request from allocation to release. It waits while another tracker works on its line, issues the request's operations to the tag pipeline, gathers the line in its own line buffer, has ``sol_snoop`` send the snoops the result asks for, writes data into the array, requests fills and releases writeback entries in ``sol_mem``, and offers the response to the ingress. It frees itself once the core has accepted the response and every step it started has finished. The signals between these units are specified in the chapter on slice interfaces. This chapter describes the implementation and fixes the points that chapter leaves open.
+Each slice has 48 trackers in ``sol_tracker``. A tracker carries one core request from allocation to release. It waits while another tracker works on its line, issues the request's operations to the tag pipeline, gathers the line in its own line buffer, has ``sol_snoop`` send the snoops the result asks for, writes data into the array, requests fills and releases writeback entries in ``sol_mem``, and offers the response to the ingress. It frees itself once the core has accepted the response and every step it started has finished. An Evict or WriteBack does not wait for the core. Its acknowledgement moves to a queue when the tracker frees. The signals between these units are specified in the chapter on slice interfaces. This chapter describes the implementation and fixes the points that chapter leaves open.
 
 Files
 -----
@@ -22,7 +22,7 @@ Files
    * - ``sol_tracker_lbuf.sv``
      - the 48 line buffers in flops, their write sources and two read ports
    * - ``sol_tracker_out.sv``
-     - per-core selection, data and dataless response offers, beat sequencing
+     - per-core selection, data and dataless response offers, beat sequencing, acknowledgement queue
    * - ``sol_snoop.sv``
      - snoop records per tracker, per-core offers, response and data collection, completion report, timeout
 
@@ -63,12 +63,30 @@ Work in ``ENTRY_SERVE`` is kept in flags that run in parallel: a pending operati
    * - ``OUT_DELIVERED``
      - the core has accepted the response
 
-A tracker frees when it is in ``ENTRY_SERVE``, its response is delivered and nothing it started is outstanding: no operation, snoop, AR, fill beat, array beat, array write, writeback release or WriteBack beat. An array write counts as outstanding until ``sol_data`` has accepted it. A tracker whose work is done when ``deliver_i`` arrives frees in that cycle.
+A tracker frees when it is in ``ENTRY_SERVE``, its response is delivered and nothing it started is outstanding: no operation, snoop, AR, fill beat, array beat, array write, writeback release, relocated-line return or WriteBack beat. An array write counts as outstanding until ``sol_data`` has accepted it. A tracker whose work is done when ``deliver_i`` arrives frees in that cycle.
+
+The acknowledgement of an Evict or WriteBack (channel ``CHAN_ACK``) is not offered by its tracker. Once nothing the tracker started is outstanding, it requests a push into the acknowledgement queue, and it frees in the cycle in which the push is granted. One push is granted per cycle, in round-robin order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - tracker frees
+   * - Evict
+     - at the push after its ``TP_EVICT`` result, normally one cycle after the result
+   * - Evict of a relocated line (``ret_valid``)
+     - at the push after the ``RES_DONE`` of its ``TP_MOVE_TAKE``
+   * - WriteBack from the owner
+     - at the push after both beats are accepted by ``sol_data`` (and after ``TP_MOVE_TAKE`` with ``ret_valid``)
+   * - stale WriteBack
+     - at the push after both beats have arrived and been dropped
 
 Allocation and credits
 ----------------------
 
 A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 47 credits, and it owes one more for every tracker that frees, except the tracker of an internal request. One tracker is thus never offered to the ingress. A register sends one credit per cycle on ``credit_o``, set when the unit owes any or a core request's tracker frees in the cycle before. A freed tracker's credit therefore reaches the ingress one cycle after its delivery report at the earliest, and no combinational path runs from ``deliver_i`` to ``credit_o``. Because the ingress sends only against credits, allocation always finds a free tracker.
+
+The credit of an Evict or WriteBack depends on the queue. When fewer than 16 acknowledgements (``ACK_EARLY``) are queued at its push, the credit is owed at the free like any other. Otherwise the acknowledgement keeps the credit and it is owed when the acknowledgement is sent. Because the ingress also stops reads while four or fewer offered trackers are free, the credit time of one streamed line (the read's and the eviction's together) must stay within 117 cycles for 0.4 lines per cycle per slice.
 
 An internal request (maintenance by address, ``maint_valid_i``) takes the kept tracker. While it waits, the credit register is not set, and the request is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The tracker of an internal request adds nothing to the owed count when it frees, so the kept tracker is free again. The sequence of an internal request is given in the chapter on maintenance.
 
@@ -175,8 +193,8 @@ Directory victim
    6. The record and the secondary line are dropped and ``TP_READ`` is issued again.
 
 Evict
-   1. ``TP_EVICT`` returns ``RES_DONE``, stale or not.
-   2. ``RSP_EVICT_ACK`` is offered at once. With ``ret_valid`` the return follows.
+   1. ``TP_EVICT`` returns ``RES_DONE``, stale or not. Its rows were written after the victim check, so the line no longer needs the tracker.
+   2. Without ``ret_valid`` the tracker pushes ``RSP_EVICT_ACK`` into the acknowledgement queue in the next cycle and frees. With ``ret_valid`` the return follows first.
 
 Return of a relocated line
    1. A ``TP_EVICT``, ``TP_WRITEBACK`` or ``TP_DIR_RELEASE`` result with ``ret_valid`` gives the line's way in ``data_set`` and ``way``. The location record takes that way, and the dirty bit (``ret_dirty``) is kept.
@@ -186,7 +204,7 @@ Return of a relocated line
 WriteBack
    1. ``TP_WRITEBACK`` is issued without waiting for the data. The beats are collected whenever they come.
    2. When the requester was the owner (not ``stale``, ``way_valid``), both beats are written at (``data_set``, ``way``) once present. A stale WriteBack's beats are dropped.
-   3. ``RSP_WB_ACK`` is offered after the result. The tracker keeps the line until both beats have arrived and, for the owner, are written.
+   3. Once both beats have arrived and, for the owner, are accepted by ``sol_data``, the tracker pushes ``RSP_WB_ACK`` into the acknowledgement queue and frees.
 
 AXI read error
    1. A fill beat carries ``err``. Nothing is written into the array.
@@ -243,6 +261,20 @@ The offer of a hit without snoops is raised one cycle before beat 0 reaches the 
 
 From ``req_i`` to beat 0 on ``rdata_o`` an unloaded hit takes 12 cycles, so with the ingress timing of the table the first beat reaches the port 15 cycles after acceptance, against the 16-cycle requirement.
 
+Acknowledgement queue
+---------------------
+
+The queue in ``sol_tracker_out`` has 63 slots (``ACK_SLOTS``) of core, transaction, kind and a credit flag. A push writes the lowest free slot. For every core the slots of that core form a candidate vector, and a round-robin pick is registered one cycle ahead of the grant, leaving out the slot sent in the current cycle. ``rsp_offer_o`` for a core is set when its tracker pick or its queue pick is valid. A grant sends the queued acknowledgement or the tracker's dataless response, and the two take turns when both wait. A queued acknowledgement is offered two cycles after its push.
+
+A core that holds its rsp ready low does not hold back another core's acknowledgements, because each core has its own pick. Nothing in the pipeline or the trackers waits for the queue.
+
+The queue cannot overflow. A slot without the credit flag is written only while fewer than 16 slots are valid, so at most 16 slots lack the flag. Every slot with the flag holds one of the 47 offered credits. Hence at most 63 slots are valid.
+
+Order against later requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After an Evict or WriteBack frees, a later request for the line is allocated and served without waiting for the acknowledgement. A request of another core can therefore be granted, snooped or filled before the evicting core receives its acknowledgement. The evicting core itself sees no change of order on the line. It has no other request for the line outstanding, so no response for the line can reach it first. Its ``TP_EVICT`` or ``TP_WRITEBACK`` removed it from the directory, so no snoop for the line is sent to it, except in a directory set marked after an uncorrectable error, where every core is snooped. It then answers as for an eviction in flight.
+
 Location records
 ----------------
 
@@ -292,7 +324,8 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 * The victim check includes the request arriving on ``req_i``. ``mem_lines_i`` must then show a writeback entry's line from the cycle after its ``wb_alloc_valid_o``.
 * A response waits for every snoop of its request, so an E grant is sent only after every other holder has answered.
 * Fill data is written into the array only when both beats have arrived without error.
-* The WriteBack acknowledgement does not wait for the data. The line stays held until the data is written.
+* The WriteBack acknowledgement waits for the data, because it leaves only when its tracker frees. The core sends WriteBack data without waiting for any response, so this costs latency only.
+* An acknowledgement from the queue carries tracker index 48, for which the ingress reports no delivery.
 * The inclusion victim's secondary line is held until its writeback entry is released, not until the tracker frees.
 * ``snp_done_held_i`` is only checked against the targets. No directory entry is rebuilt from it.
 * ``done_valid_o`` comes at least one cycle after the last snoop data beat of the tracker.
@@ -301,14 +334,14 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 Assertions
 ----------
 
-Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, credits (owed, in the credit register, held by the ingress and in the allocation stage) never above 47 and always equal to the free trackers other than the kept one, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
+Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free trackers other than the kept one, a free slot for every push, at most 16 queued acknowledgements without a credit, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
 
 Verification
 ------------
 
 The slice test (``dv/unit/slice``) runs the reduced build of one whole slice, with the real tag pipeline, data array, memory interface, snoop unit and tracker. Models stand in for the rest. An ingress model sends requests against credits, routes WriteBack and snoop data beats after their request or answer, grants offers at random (rdata never in two cycles in a row) and reports delivery when a core accepts a response. Sixteen core models keep MESI states and answer snoops by the core rules, including a notice in flight. An AXI4 memory model answers reads out of order after 10 to 50 cycles and can return SLVERR. The lines under test sit in LLC sets 0 and 8, which share a directory set, and in set 1, so that directory victims and inclusion victims are frequent.
 
-Every data response is checked against the latest value of the line and every grant against the states of the other cores. Every dataless grant, acknowledgement and snoop is checked for legality, every error record for its kind, and the AW and W fields for their fixed values. Each run measures an unloaded hit, runs 20,000 cycles of random traffic, waits for every request to finish, reads every line once more, resets the slice, the cores and the memory in mid-traffic, runs again from the first credit after initialization and reads every line again. The seed selects one of four mixes. Seeds 1 to 4 run the classic policy, and seeds 5 to 8 run the same mixes in the relocating policy with the real ``sol_reloc``, where the test also requires the inclusion-victim count to stay at zero and, for the mixes with more lines than the three sets hold, at least one relocation.
+Every data response is checked against the latest value of the line and every grant against the states of the other cores. Every dataless grant, acknowledgement and snoop is checked for legality, every error record for its kind, and the AW and W fields for their fixed values. The ingress model grants no rsp message to core 0 for 300 of every 1,000 cycles, so acknowledgements queue while other cores work on the lines core 0 evicted. Each run measures an unloaded hit, runs 20,000 cycles of random traffic, waits for every request to finish, reads every line once more, resets the slice, the cores and the memory in mid-traffic, runs again from the first credit after initialization and reads every line again. The seed selects one of four mixes. Seeds 1 to 4 run the classic policy, and seeds 5 to 8 run the same mixes in the relocating policy with the real ``sol_reloc``, where the test also requires the inclusion-victim count to stay at zero and, for the mixes with more lines than the three sets hold, at least one relocation.
 
 .. list-table::
    :header-rows: 1

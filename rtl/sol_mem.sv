@@ -57,6 +57,10 @@ module sol_mem
   logic                     ar_valid_q;
   mem_ar_t                  ar_q;
   line_t    [ TRACKERS-1:0] read_line_q;
+  logic                     ar_room;
+  logic                     ar_head_valid;
+  mem_ar_t                  ar_head;
+  logic     [          1:0] ar_count;
 
   // fill data
   logic                     r_valid_q;
@@ -126,25 +130,42 @@ module sol_mem
   assign wr_resp_err_o  = write_error;
 
   // fill requests
+  // The requests pass a fall-through queue whose ready comes from its count alone, so the late
+  // m_axi_arready_i moves only registers of this unit and never reaches the tracker.
+  assign ar_take = ar_valid_i && ar_ready_o;
+
+  sol_fifo #(
+      .T           (mem_ar_t),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b1)
+  ) u_ar_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_valid_i && active_q),
+      .in_ready_o (ar_room),
+      .in_data_i  (ar_i),
+      .out_valid_o(ar_head_valid),
+      .out_ready_i(ar_load),
+      .out_data_o (ar_head),
+      .count_o    (ar_count)
+  );
+
+  assign ar_ready_o = active_q && ar_room;
+
   // a line still in the buffer or the table is written before it is read again
   always_comb begin
     for (int unsigned index = 0; index < MEM_LINES; index++) begin
-      line_match[index] = lines_o[index].valid && lines_o[index].line == ar_i.line;
+      line_match[index] = lines_o[index].valid && lines_o[index].line == ar_head.line;
     end
   end
 
-  assign ar_conflict = |line_match || (wb_alloc_valid_i && wb_alloc_i.line == ar_i.line);
-  assign ar_ready_o = active_q && (!ar_valid_q || m_axi_arready_i) && !ar_conflict;
-  assign ar_take = ar_valid_i && ar_ready_o;
-
-  // The request fields are loaded whenever the register is free, also for a request that is
-  // refused, so the late conflict check reaches only the valid bit.
-  assign ar_load = ar_valid_i && (!ar_valid_q || m_axi_arready_i);
+  assign ar_conflict = |line_match || (wb_alloc_valid_i && wb_alloc_i.line == ar_head.line);
+  assign ar_load = ar_head_valid && !ar_conflict && (!ar_valid_q || m_axi_arready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (ar_take) begin
+    end else if (ar_load) begin
       ar_valid_q <= 1'b1;
     end else if (m_axi_arready_i) begin
       ar_valid_q <= 1'b0;
@@ -155,13 +176,13 @@ module sol_mem
     if (!rst_ni) begin
       ar_q <= '0;
     end else if (ar_load) begin
-      ar_q <= ar_i;
+      ar_q <= ar_head;
     end
   end
 
-  // kept per tracker for the error log only, a refused request holds the same line
+  // kept per tracker for the error log only
   always_ff @(posedge clk_i) begin
-    if (ar_load) begin
+    if (ar_take) begin
       read_line_q[ar_i.tracker] <= ar_i.line;
     end
   end
@@ -275,6 +296,8 @@ module sol_mem
   `SOL_ASSERT(ar_request_held, ar_valid_i && !ar_ready_o |=> ar_valid_i && $stable(ar_i), clk_i,
               rst_ni)
   `SOL_ASSERT(ar_tracker_in_range, ar_valid_i |-> 32'(ar_i.tracker) < TRACKERS, clk_i, rst_ni)
+  `SOL_ASSERT(ar_queue_valid, ar_head_valid == (ar_count != '0 || (ar_valid_i && active_q)), clk_i,
+              rst_ni)
   for (genvar index = 0; index < MEM_LINES; index++) begin : gen_line_check
     `SOL_ASSERT(no_read_of_written_line,
                 m_axi_arvalid_o |-> !(lines_o[index].valid && lines_o[index].line == ar_q.line),

@@ -137,6 +137,18 @@ module sol_tracker
   trk_rsp_t        [  TRACKERS-1:0]            trk_rsp;
   trk_vec_t                                    sent;
 
+  // acknowledgements of Evict and WriteBack
+  trk_vec_t                                    ack_req;
+  trk_vec_t                                    ack_grant;
+  trk_id_t                                     ack_tracker;
+  logic                                        ack_push;
+  logic                                        ack_early;
+  ack_t                                        ack;
+  ack_count_t                                  ack_count;
+  logic                                        ack_credit;
+  ack_count_t                                  ack_held;
+  trk_vec_t                                    ack_late_free;
+
   // results of tracker operations, and a line handed to a slot by one of them
   logic                                        res_valid;
   logic                                        hand_valid;
@@ -237,7 +249,7 @@ module sol_tracker
   // the credits back, so the ingress runs dry and the request finds the allocation stage free.
   assign maint_take = maint_valid_i && !req_valid_i && init_seen_q;
   assign maint_ready_o = maint_take;
-  assign core_free = free & ~maint_free;
+  assign core_free = free & ~maint_free & ~ack_late_free;
 
   always_comb begin
     free_count = '0;
@@ -245,8 +257,8 @@ module sol_tracker
       free_count += CREDIT_W'(core_free[t]);
     end
     init_rise = init_done_i && !init_seen_q;
-    credit_d  = (owed_q != '0 || |core_free || init_rise) && !maint_valid_i;
-    owed_d    = owed_q + free_count - CREDIT_W'(credit_d);
+    credit_d  = (owed_q != '0 || |core_free || ack_credit || init_rise) && !maint_valid_i;
+    owed_d    = owed_q + free_count + CREDIT_W'(ack_credit) - CREDIT_W'(credit_d);
     if (init_rise) begin
       owed_d = owed_d + CREDIT_W'(TRACKERS - 1);
     end
@@ -399,7 +411,9 @@ module sol_tracker
         .snp_held_i(snp_done_held_i),
         .rsp_o(trk_rsp[t]),
         .sent_i(sent[t]),
-        .deliver_i(deliver_i[t])
+        .deliver_i(deliver_i[t]),
+        .ack_req_o(ack_req[t]),
+        .ack_grant_i(ack_grant[t])
     );
   end
 
@@ -473,8 +487,36 @@ module sol_tracker
       .rsp_grant_i  (rsp_grant_i),
       .rsp_valid_o  (rsp_valid_o),
       .rsp_o        (rsp_o),
-      .sent_o       (sent)
+      .sent_o       (sent),
+      .ack_push_i   (ack_push),
+      .ack_i        (ack),
+      .ack_count_o  (ack_count),
+      .ack_credit_o (ack_credit),
+      .ack_held_o   (ack_held)
   );
+
+  // acknowledgement pushes, one per cycle
+  // The pushed tracker frees in the same cycle. While the queue is short its credit returns at
+  // once, otherwise the acknowledgement keeps the credit until it is sent, which bounds the
+  // queue by the credits.
+  sol_rr_arb #(
+      .N(TRACKERS)
+  ) u_ack_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ack_req),
+      .advance_i  (1'b1),
+      .gnt_o      (ack_grant),
+      .gnt_idx_o  (ack_tracker),
+      .gnt_valid_o(ack_push)
+  );
+
+  assign ack_early = ack_count < ACK_COUNT_W'(ACK_EARLY);
+  assign ack_late_free = ack_early ? '0 : ack_grant;
+  assign ack.credit = !ack_early;
+  assign ack.core = trk_rsp[ack_tracker].core;
+  assign ack.txn = trk_rsp[ack_tracker].txn;
+  assign ack.kind = trk_rsp[ack_tracker].kind;
 
   // fill requests
   // A miss result goes straight into the queue when there is room, one cycle ahead of the
@@ -658,13 +700,14 @@ module sol_tracker
   `SOL_ASSERT(request_has_credit, req_valid_i |-> outstanding_q != '0, clk_i, rst_ni)
   `SOL_ASSERT(credits_bounded,
               int'(outstanding_q) + int'(owed_q) + int'(credit_q) +
-              int'(alloc_valid_q && !alloc_maint_q) <= TRACKERS - 1, clk_i, rst_ni)
+              int'(alloc_valid_q && !alloc_maint_q) + int'(ack_held) <= TRACKERS - 1, clk_i,
+              rst_ni)
   assign reserve_idle = !alloc_maint_q && maint_free == '0;
 
   `SOL_ASSERT(credits_match_free_trackers,
               init_seen_q |-> int'(idle_count) ==
               int'(outstanding_q) + int'(owed_q) + int'(credit_q) + int'(alloc_valid_q) +
-              int'(reserve_idle),
+              int'(reserve_idle) + int'(ack_held),
               clk_i, rst_ni)
 `endif
 
@@ -678,6 +721,9 @@ module sol_tracker
   `SOL_ASSERT(maint_held, maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable(maint_i),
               clk_i, rst_ni)
   `SOL_ASSERT(deliver_to_busy, (deliver_i & ~busy) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(ack_push_frees, (ack_grant & ~free) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(ack_queue_bounded, int'(ack_count) - int'(ack_held) <= int'(ACK_EARLY), clk_i,
+              rst_ni)
   `SOL_ASSERT(op_grant_onehot, $onehot0(op_grant_i), clk_i, rst_ni)
   `SOL_ASSERT(op_grant_to_valid, (op_grant_i & ~op_valid_o) == '0, clk_i, rst_ni)
   `SOL_ASSERT(op_valid_drops_after_grant, |op_grant_i |=> (op_valid_o & $past(op_grant_i)) == '0,

@@ -81,7 +81,9 @@ module sol_tracker_entry
     // response
     output trk_rsp_t rsp_o,
     input  logic     sent_i,
-    input  logic     deliver_i
+    input  logic     deliver_i,
+    output logic     ack_req_o,
+    input  logic     ack_grant_i
 );
 
   entry_t                entry_q;
@@ -158,9 +160,11 @@ module sol_tracker_entry
   assign maint_next = entry_q.maint_again && !entry_q.snp_busy && !snp_pend &&
       !entry_q.wr_need && entry_q.wr_pend == '0;
 
-  // a tracker frees in the cycle of its delivery report
-  assign free = entry_q.state == ENTRY_SERVE &&
-      (entry_q.out == OUT_DELIVERED || (entry_q.out == OUT_SENT && deliver_i)) && work_done;
+  // a tracker frees in the cycle of its delivery report, or of its acknowledgement's push
+  assign ack_req_o = entry_q.state == ENTRY_SERVE && entry_q.chan == CHAN_ACK &&
+      entry_q.out == OUT_WAIT && work_done;
+  assign free = entry_q.state == ENTRY_SERVE && work_done &&
+      (entry_q.out == OUT_DELIVERED || (entry_q.out == OUT_SENT && deliver_i) || ack_grant_i);
 
   always_comb begin
     if (entry_q.dvic_pend) begin
@@ -258,11 +262,11 @@ module sol_tracker_entry
       entry_d.grant         = res_i.grant;
       unique case (entry_q.op_kind)
         TP_EVICT: begin
-          entry_d.chan = CHAN_RSP;
+          entry_d.chan = CHAN_ACK;
           entry_d.kind = RSP_EVICT_ACK;
         end
         TP_WRITEBACK: begin
-          entry_d.chan = CHAN_RSP;
+          entry_d.chan = CHAN_ACK;
           entry_d.kind = RSP_WB_ACK;
           if (!res_i.stale && res_i.way_valid) begin
             entry_d.wr_need = 1'b1;
@@ -635,6 +639,10 @@ module sol_tracker_entry
               result && res_i.fill |-> lookup_done && entry_q.op_kind == TP_READ, clk_i, rst_ni)
   `SOL_ASSERT(write_data_present, |entry_q.wr_pend |-> present_i == '1, clk_i, rst_ni)
   `SOL_ASSERT(sent_when_offered, sent_i |-> entry_q.out == OUT_OFFER, clk_i, rst_ni)
+  `SOL_ASSERT(ack_grant_when_requested, ack_grant_i |-> ack_req_o, clk_i, rst_ni)
+  `SOL_ASSERT(ack_only_for_evictions,
+              entry_q.chan == CHAN_ACK |-> entry_q.req.op inside {REQ_EVICT, REQ_WRITEBACK}, clk_i,
+              rst_ni)
   `SOL_ASSERT(deliver_when_sent, deliver_i |-> busy && entry_q.out == OUT_SENT, clk_i, rst_ni)
   `SOL_ASSERT(loc_only_when_busy, !busy |-> !entry_q.loc.llc_valid && !entry_q.loc.dir_valid,
               clk_i, rst_ni)

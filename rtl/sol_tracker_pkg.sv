@@ -12,6 +12,27 @@ package sol_tracker_pkg;
   // lines that new requests wait for, those of the memory unit and of the relocation slots
   localparam int unsigned HELD_LINES = MEM_LINES + RELOC_SLOTS;
 
+  // acknowledgement queue
+  // An acknowledgement pushed while fewer than ACK_EARLY are queued returns its credit at the
+  // free, any other one when it is sent. Those holding a credit are at most the 47 offered
+  // trackers, so the slots cannot overflow.
+  localparam int unsigned ACK_EARLY = 16;
+  localparam int unsigned ACK_SLOTS = TRACKERS - 1 + ACK_EARLY;
+  localparam int unsigned ACK_SLOT_W = $clog2(ACK_SLOTS);
+  localparam int unsigned ACK_COUNT_W = $clog2(ACK_SLOTS + 1);
+  typedef logic [ACK_COUNT_W-1:0] ack_count_t;
+
+  // tracker index of a queued acknowledgement, outside the trackers so that no delivery is
+  // reported for it
+  localparam trk_id_t ACK_TRACKER = trk_id_t'(TRACKERS);
+
+  typedef struct packed {
+    logic      credit;
+    core_id_t  core;
+    txn_t      txn;
+    rsp_kind_e kind;
+  } ack_t;
+
   // cycles from an array read request to its beat 0 on the data response
   localparam int unsigned DATA_READ_CYCLES = 4;
   localparam int unsigned EARLY_WAIT = DATA_READ_CYCLES - 3;
@@ -34,7 +55,8 @@ package sol_tracker_pkg;
   typedef enum logic [1:0] {
     CHAN_NONE  = 2'd0,
     CHAN_RDATA = 2'd1,
-    CHAN_RSP   = 2'd2
+    CHAN_RSP   = 2'd2,
+    CHAN_ACK   = 2'd3
   } rsp_chan_e;
 
   typedef enum logic [2:0] {

@@ -479,9 +479,8 @@ module tb_sol_mem;
 
   task automatic observe_ports();
     // fill request
+    // a fill may be accepted while its line's write is open, its AR waits for the write
     if (ar_valid) begin
-      check(CHECK_FILL_ORDER, !(ar_ready && open_writes(ar.line) > 0), $sformatf(
-            "fill of line %h accepted while its write is open", ar.line));
       if (ar_ready) begin
         tracker_busy[ar.tracker]  = 1'b1;
         tracker_line[ar.tracker]  = ar.line;

@@ -584,7 +584,9 @@ module tb_slice;
 
     // grants for the offers of this cycle, never rdata in two cycles in a row
     rdata_grant <= pick_grant(rdata_offer, !rdata_grant.valid);
-    rsp_grant   <= pick_grant(rsp_offer, 1'b1);
+    // core 0 holds its rsp channel for 300 of every 1,000 cycles, so acknowledgements wait in
+    // the slice while other cores work on the lines it evicted
+    rsp_grant   <= pick_grant(rsp_offer & ~core_vec_t'(cycle % 1000 < 300), 1'b1);
     snp_grant   <= pick_grant(snp_offer, 1'b1);
 
     // the cores accept responses and snoops, delivery reports follow acceptance
@@ -596,7 +598,10 @@ module tb_slice;
         end else begin
           accept_rsp(arrivals[i]);
         end
-        delivered[arrivals[i].tracker] = 1'b1;
+        // queued acknowledgements name no tracker and get no delivery report
+        if (int'(arrivals[i].tracker) < TRACKERS) begin
+          delivered[arrivals[i].tracker] = 1'b1;
+        end
         arrivals.delete(i);
         i--;
       end
