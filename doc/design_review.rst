@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13) and the maintenance walker (rows W1 to W18) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9) and the early free of Evict and WriteBack trackers (rows E1 to E8) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -360,3 +360,113 @@ Findings
      - minor
      - The registers chapter gives MAINT_TARGET (sampled at the write of MAINT_CMD), STATUS.RETIRE_BUSY and the error cases, and the chapter on maintenance states what a set/way command acts on and that evacuations are counted neither as relocations nor as inclusion victims. The interface chapter is not changed.
      - unit test ``csr`` (header against the RTL)
+   * - T1
+     - Between the compare and the decision stage of the allocation, a new entry waits with no predecessor and looks like a waiter for a memory line, so the round-robin recheck can start it while another tracker owns its line.
+     - serious
+     - The entry carries a pending bit from the compare to the decision stage. Release, recheck and replay wake-ups skip it, and assertions tie it to the decision stage and to a wait state without wait flags.
+     - formal proof ``tracker_cam`` (bounded, depth 7); top-level tests ``race_evict``, ``r2_victim_race``, ``random``
+   * - T2
+     - The extra allocation stage and the registered credit add two cycles to every tracker hold, which lowers the streaming figure.
+     - minor
+     - A request that matches nothing in the compare stage starts directly from it. The streaming figures are re-measured in the chapter on performance.
+     - top-level tests ``r12_stream`` and ``r10_dirty_stream`` (known failures)
+   * - T3
+     - With the extra stage the unloaded hit reaches 16 of the 16 allowed cycles.
+     - minor
+     - The direct start keeps the unloaded hit at 15 cycles.
+     - top-level test ``hit_latency``
+   * - T4
+     - The credit invariant leaves out the request on ``req_i`` and the credit register.
+     - minor
+     - The tracker counts outstanding credits and asserts that idle trackers equal outstanding credits, owed credits, the credit register and the allocation stage, within 47.
+     - assertions in ``sol_tracker``, every test
+   * - T5
+     - A tracker freed and taken by an internal request in the next cycle would still return its credit to the ingress.
+     - minor
+     - A freed internal tracker is left out of the credit count.
+     - top-level tests ``maint_random`` (seeds 1 to 3)
+   * - Q1
+     - A writeback entry can be written out and freed while its array read still waits in the read queue, so the late beats land in a reused entry and one line's data is written to another line's address.
+     - serious
+     - Every entry with array beats still to come is marked pending (``wb_pend_o``). A pending entry is neither written out nor freed, and ``sol_slice`` asserts that no array beat reaches an entry allocated after its read was queued.
+     - data array unit test; slice unit test; top-level tests ``r10_dirty_stream`` and ``incl_victims``
+   * - Q2
+     - A scrub write and a queued read started in the same cycle on one sub-bank both take its pins in the next cycle.
+     - minor
+     - The scrub write is decided after the read start and goes only to a sub-bank without a starting or following read.
+     - data array unit test (reference scheduler)
+   * - Q3
+     - Writes first with a strict queue head idle the response bus and can cost more hit throughput than the margin of 0.008.
+     - minor
+     - Answered differently. The queue head takes priority over writes on its own sub-bank, so no younger read can pass it and the start is made from the head only.
+     - top-level tests ``r8_hit_rate`` and ``r9_hit_rate_stall``
+   * - Q4
+     - A write refused for a queued read of the same way can wait behind the whole queue and stop new reads to its sub-bank through ``wr_wait_o``.
+     - minor
+     - A same-way refusal does not count towards ``wr_wait_o``. The wait of the in-order write stage behind such a read is listed as a known issue.
+     - data array unit test
+   * - Q5
+     - The hit latency statement is out of date, and a write accepted on the hit's sub-bank could add a cycle.
+     - minor
+     - The read queue is bypassed when empty and the chapters state 15 cycles, which ``hit_latency`` measures on the combined design.
+     - top-level tests ``hit_latency`` and ``reloc_pointer_hit``
+   * - Q6
+     - One lookup per cycle recovers only about two cycles of the streaming miss, so ``r12_stream`` stays near 0.345.
+     - minor
+     - Confirmed by measurement. The figure is recorded in the chapter on performance with the phase table.
+     - ``make perf-stream``
+   * - Q7
+     - One write beat per cycle caps dirty streaming at 0.25 lines per cycle, because a dirty streaming miss writes four beats.
+     - serious
+     - Open. A second write port on another sub-bank needs a second write stage in the tracker unit and is listed as a known issue.
+     - top-level test ``r10_dirty_stream`` (known failure)
+   * - Q8
+     - The new start and write-ready logic sits behind late signals and has not been synthesized.
+     - minor
+     - Open, listed with the timing results.
+     - not synthesized
+   * - Q9
+     - Several chapters still state the two-cycle read spacing, and the issue rule leaves ``TP_MAINT`` out of the read-capable operations.
+     - minor
+     - The chapters on the tag pipeline, the data array, the slice interfaces and the tracker are updated, and ``TP_MAINT`` is listed as read-capable.
+     - none needed
+   * - E1
+     - A streamed line holds a read credit for about 105 cycles and an eviction credit for about 14, more than 47 credits allow at 0.4 lines per cycle.
+     - serious
+     - Partly. An Evict or WriteBack returns its credit at the free while fewer than 16 acknowledgements are queued, and at the send otherwise. Credits of their own for evictions, beside the 47 trackers, are the remaining fix and are listed as a known issue.
+     - top-level test ``r12_stream`` (known failure), ``make perf-stream``
+   * - E2
+     - The WriteBack acknowledgement now waits for the array write, so a core waits longer for it when the write port is busy.
+     - minor
+     - Open. The credit is not held longer while the queue is short.
+     - top-level test ``r10_dirty_stream``
+   * - E3
+     - One core that holds its response ready low can still take every credit of a slice through its queued acknowledgements.
+     - minor
+     - Open, listed as a known issue. A per-core limit needs the ingress.
+     - none
+   * - E4
+     - A grant always prefers the tracker's response over a queued acknowledgement of the same core.
+     - minor
+     - The queue and the tracker's dataless responses take turns per core.
+     - slice unit test
+   * - E5
+     - The tracker index 48 of a queued acknowledgement is outside the range the slice interfaces define.
+     - minor
+     - The slice interfaces chapter specifies index 48 as no delivery report. The ingress has no assertion on it.
+     - slice unit test (its ingress model skips index 48)
+   * - E6
+     - The AR ready still depends on a writeback allocation from the check stage.
+     - minor
+     - A two-entry AR queue makes ``ar_ready_o`` depend on its count only, and the line-conflict compare acts on the queue head.
+     - memory interface unit test
+   * - E7
+     - The per-core pick over the queue slots and the push arbiter lengthen the grant and free paths.
+     - minor
+     - The per-core pick is registered one cycle ahead. The tracker has not been synthesized with it.
+     - not synthesized
+   * - E8
+     - Several chapters keep the old free rule, and no test has a core holding rsp ready low while another core's request for the evicted line is served.
+     - minor
+     - The chapters are updated. The slice testbench holds core 0's response grants in 30% of cycles.
+     - slice unit test

@@ -27,8 +27,8 @@ Features not built
      - Invalidate and clean-and-invalidate by set and way release a quarantined tag entry, but refuse with the error flag while the set's directory row holds an entry of that set at home that matches no tag (row W2). Marked directory sets are cleared only by reset.
    * - marked directory sets
      - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3). It is kept only while the LLC copy is still marked private, which ``err_dir_marked_writeback`` covers.
-   * - coverage and formal
-     - ``make coverage`` and ``make formal`` do not exist yet. They join once relocation and maintenance run at the top level.
+   * - coverage
+     - ``make coverage`` does not exist yet, so the RTL's line and branch coverage against the 90% target has not been collected. A top-level testbench build with Verilator's line coverage was started but did not complete beside the other builds on the shared machine. ``make formal`` exists and runs in CI (chapter on verification, section Formal). Its lock and wait-chain proofs are bounded and at reduced sizes.
 
 Targets
 -------
@@ -73,7 +73,6 @@ Checks
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone took about 27 minutes on the eight cores of this machine while other builds shared it, and a rerun with its compiler cache warm took 15 minutes (98 checks passed). ``make elab`` alone takes about eight minutes on one core, most of it in read_slang, and the top-level testbench build takes about ten.
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
-* Verilator line and branch coverage of the RTL has not been collected.
 * The read queue of the data array ran at the top level in ``hit_latency``, ``smoke``, ``r12_stream``, ``r10_dirty_stream``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``reloc_pointer_hit`` and ``race_evict`` (seed 1 each), on a build whose queue could also start a younger queued read, which the start rule of the data array chapter shows never happens. The other top-level tests have not run on it.
 
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.

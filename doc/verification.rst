@@ -439,7 +439,7 @@ A watched item (a location, a set or a pair of trackers) is loaded from free inp
      - unbounded
    * - ``tracker_cam``
      - ``sol_tracker_cam`` with 48 trackers, every twelfth allocated, on four lines
-     - no two busy trackers on one line are both tail of its chain, no two running trackers share a line, and a tracker allocated on the line of a busy tracker starts only after that tracker frees
+     - no two busy trackers on one line are both tail of its chain once decided, no two running trackers share a line, and a tracker allocated on the line of a busy tracker starts no earlier than the cycle in which that tracker frees
      - ``smtbmc yices``
      - 7
    * - ``reloc_bitmap``
@@ -452,7 +452,7 @@ The lock harness owns the location records. A record takes a location only from 
 
 The credit harness plays one slice model per slice that owes all 48 credits after reset, owes one more for each request it receives and returns only what it owes. The ports are replaced by free requests, each carrying its own core number, with reads offered only while the slice is open to them. Write data and snoop responses are tied off.
 
-The tracker harness allocates only trackers that are not busy, starts a tracker on ``start_o`` and frees only running trackers. Secondary lines, lines held by the memory unit and the relocation slots, the victim check and the writeback match are tied off, so a released waiter reaches its start through the recheck arbiter without a memory line. The unit's own assertions are compiled out in this task (``SOL_NO_ASSERT``) to keep the depth within the time of ``make formal``. Depth 7 covers an allocation, a second allocation on the same line, the free of the first tracker and the start of the second through the recheck arbiter, with a cycle to spare. The simulation allocates all 48 trackers.
+The tracker harness allocates only trackers that are not busy, starts a tracker on ``start_o`` and frees only running trackers. Secondary lines, lines held by the memory unit and the relocation slots, the victim check and the writeback match are tied off, so a released waiter reaches its start through the recheck arbiter without a memory line. The unit's own assertions are compiled out in this task (``SOL_NO_ASSERT``) to keep the depth within the time of ``make formal``. With the allocation in two stages, a tracker between its compare and its decision (``pending_o``) is the tail of its line only provisionally, and the decision starts it in the cycle in which its predecessor frees, as an allocation in the free cycle always did. The tail and order properties allow exactly these two cases. The first form of the harness, written for the single-stage allocation, failed on both at depth 3. Depth 7 covers an allocation, a second allocation on the same line, the free of the first tracker and the start of the second through the recheck arbiter, with a cycle to spare. The simulation allocates all 48 trackers.
 
 The bitmap proof has one group at its size, so the choice among groups is checked only in simulation, where the first 4,096 cycles clear all but four sets of each group to make failed searches and their retries occur.
 

@@ -30,6 +30,7 @@ module fv_tracker_cam
   short_line_t [TRACKERS-1:0] short_q;
   line_t       [TRACKERS-1:0] line_of;
   trk_vec_t                   start;
+  trk_vec_t                   pending;
   logic                       cam_hit;
   trk_vec_t                   wb_match;
   line_t                      alloc_line;
@@ -68,6 +69,7 @@ module fv_tracker_cam
       .alloc_wb_i      (1'b0),
       .alloc_core_i    ('0),
       .start_o         (start),
+      .pending_o       (pending),
       .mem_lines_i     ('0),
       .slot_lines_i    ('0),
       .hand_valid_i    (1'b0),
@@ -120,11 +122,15 @@ module fv_tracker_cam
 
   // checks
   assign tail = u_cam.tail_q;
+  // a tracker between its compare and its decision is the tail only provisionally
   assign pair_tail_ok = !(first_q != second_q && busy_q[first_q] && busy_q[second_q] &&
+                          !pending[first_q] && !pending[second_q] &&
                           tail[first_q] && tail[second_q] && short_q[first_q] == short_q[second_q]);
   assign pair_owner_ok = !(first_q != second_q && running_q[first_q] && running_q[second_q] &&
                            short_q[first_q] == short_q[second_q]);
-  assign pair_order_ok = !(first_ahead_q && start[second_q]);
+  // A decision that finds its predecessor freeing in the same cycle starts at once, as an
+  // allocation in the free cycle always has, so the start may coincide with the free.
+  assign pair_order_ok = !(first_ahead_q && start[second_q] && !free_i[first_q]);
 
   always_comb begin
     owner_ok = 1'b1;
