@@ -47,7 +47,7 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL before the relocation unit and maintenance were added gives -404.5 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, with the tracker, data array, memory interface and tag pipeline all negative (the chapter on timing lists each). The tag pipeline decision stage is at -30.6 ps. ``make synth-unit-sol_reloc`` meets the clock with +538.1 ps. The tag pipeline and tracker with the move operations and maintenance have not been synthesized. The timing script no longer crashes, because it reads each path's slack before the next search. The tracker's line compare has since been split into a compare and a decision stage, and its credit output comes from a register. The acknowledgement queue, whose per-core picks are registered ahead of the grant, and the AR queue of ``sol_mem`` have not been synthesized.
+     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized.
 
 Failing tests
 -------------
@@ -71,6 +71,7 @@ Checks
 ------
 
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone took about 27 minutes on the eight cores of this machine while other builds shared it, and a rerun with its compiler cache warm took 15 minutes (98 checks passed). ``make elab`` alone takes about eight minutes on one core, most of it in read_slang, and the top-level testbench build takes about ten.
+* The mutant table holds 25 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and no rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the acknowledgement queue and the read queue of the data array).
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
 * The read queue of the data array ran at the top level in ``hit_latency``, ``smoke``, ``r12_stream``, ``r10_dirty_stream``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``reloc_pointer_hit`` and ``race_evict`` (seed 1 each), on a build whose queue could also start a younger queued read, which the start rule of the data array chapter shows never happens. The other top-level tests have not run on it.

@@ -6,7 +6,7 @@ Timing
 Results
 -------
 
-The figures below come from one ``make synth`` run of the RTL before the relocation unit and maintenance were added. The relocation unit was synthesized alone (``make synth-unit-sol_reloc``). The tag pipeline and tracker with the move operations and maintenance have not been synthesized.
+The figures below come from one ``make synth`` run of the RTL with the relocation unit and maintenance by address, before the read queue of the data array, the two-stage allocation of the tracker, its acknowledgement queue, the AR queue of ``sol_mem``, the non-inclusive policy and the maintenance walker were added. None of these later changes has been synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -16,44 +16,50 @@ The figures below come from one ``make synth`` run of the RTL before the relocat
      - worst setup (ps)
      - worst path
    * - whole design, ``sol_llc``
-     - 1,590,704 (one slice, ingress, registers)
-     - -404.5
-     - fill tracker index of the AXI R channel to the tracker line buffer write enable
+     - 1,675,426 (one slice, ingress, registers)
+     - -745.7
+     - fill tracker index of the AXI R channel (``u_mem``) to the tracker line buffer write enable
    * - ``u_tracker``
-     - 407,375
-     - -404.5
+     - 428,365
+     - -745.7
      - as above
+   * - ``u_tagpipe``
+     - 164,996
+     - -719.4
+     - into the decision stage register (``dec_q``), which now takes the move operations and the partition rule of a placement
+   * - ``u_snoop``
+     - 48,411
+     - -534.5 from an input port, timed alone
+     - snoop timeout compare from ``cfg_i`` to the error record
+   * - relocation slots ``u_reloc.gen_slot[0]`` and ``[1]``
+     - 3,128 and 3,116
+     - -169.8 and -217.4
+     - not listed by the run
    * - ``u_data``
-     - 422,617
-     - -191.2
+     - 422,217
+     - -111.8
      - not listed by the run
    * - ``u_mem``
-     - 104,152
-     - -43.0
+     - 103,360
+     - -34.5
      - not listed by the run
-   * - ``u_tagpipe``
-     - 146,727
-     - -30.6
-     - decision stage register (``dec_q``)
-   * - ``u_snoop``
-     - 48,079
-     - -593.1 from an input port, timed alone
-     - snoop timeout compare from ``cfg_i`` to the error record
    * - slice outputs (``sol_slice`` alone)
      -
-     - -641.9
+     - -649.0
      - tracker entry state to the read data beat on ``rdata_o``
    * - ``u_ingress``
      - 445,521
-     - -175.6 in the whole design, -138.0 alone from an input port, +205.2 alone between registers
-     - alone, ``init_done_i`` to the response queue credit of port 15
+     - -175.1 in the whole design
+     - input port paths of the port blocks
    * - ``sol_csr``
-     - 16,218
-     - +432.5
+     - 16,248
+     - +466.4
      -
-   * - ``sol_reloc`` alone
-     - 38,552
-     - +538.1
+   * - relocation bitmap ``u_reloc.u_bitmap``
+     - 31,415
+     - +531.1
      -
 
-Hold slack is +32.4 ps for the whole design before clock tree synthesis. In the whole design the port paths of the units meet their real neighbours instead of the 30% budget, so the slice's output paths, which fail by 641.9 ps against that budget alone, are covered by the whole-design figure of -404.5 ps.
+Hold slack is +39.7 ps for the whole design before clock tree synthesis. In the whole design the port paths of the units meet their real neighbours instead of the 30% budget, so the slice's output paths, which fail by 649.0 ps against that budget alone, are covered by the whole-design figure.
+
+The run before the relocation unit measured -404.5 ps on the same fill path and -30.6 ps in the tag pipeline's decision stage, so the move operations cost the decision stage about 690 ps. Splitting the decision of a move (the placement's way choice and partition rule) from the decision of core operations, or moving the placement's way choice into the lookup stage, is the fix the tag pipeline needs. The fill path needs the AXI R tracker index registered before it selects the line buffer row.

@@ -32,13 +32,15 @@ What is built and tested today:
 
 - 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice for reads and one eviction queue per core, per-slice credits with four reserved for evictions, the one-uncredited-WriteBack rule, and a request-grant-accept return matcher that runs every cycle.
 - Per slice: 48 trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
+- Read lookups issue every cycle, and the data array queues the line reads they cause (eight entries) and starts one every two cycles. Evict and WriteBack trackers free as soon as their work is done and leave their acknowledgement in a per-slice queue with a pick per core. The allocation line compare runs over two stages, and credits return from a register.
 - The relocating inclusion policy: a victim that cores hold is moved by a relocation slot to a set found in a two-level bitmap, its directory entry points to the new place, and it returns home or is written back when its last holder leaves. Lines reached through a pointer are read at the latency of any hit. The classic back-invalidating policy is the reset policy, and either is selected by a commit.
 - The non-inclusive policy: a victim that cores hold leaves the LLC without a snoop and its directory entry is marked LLC-absent. A read of such a line snoops an owner first and fills from its dirty answer or from memory, and a WriteBack places it in the LLC again. A commit that leaves this policy is refused.
 - Maintenance by physical address, relocated lines included, and by slice, set and way: clean, invalidate and clean-and-invalidate, with busy, done and error status and an interrupt. A clean completes after the write response of its dirty data. Invalidation by set and way releases a quarantined tag entry.
 - A maintenance walker per slice, which serves set/way commands and, after a commit that retires ways, evacuates every line of the retired ways under traffic with at most a quarter of the tag pipeline's issue slots.
 - SECDED on tag and directory entries with correction and quarantine of uncorrectable entries.
 - APB4 registers with shadow configuration committed at a pipeline quiesce point, an error log, an interrupt and per-slice counters, and a C register header checked against the RTL by a test.
-- Two rumur models, of the coherence messages (with relocation, maintenance by address, way retirement and a slice-count change) and of the tag pipeline (`make model`).
+- Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
+- SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains and the relocation bitmap search, with each property also run in Verilator (`make formal`).
 
 Not built yet: maintenance of the whole cache, the walk that leaves the non-inclusive policy, and slice-count changes. `doc/known_issues.rst` lists these and every failing test.
 
@@ -48,13 +50,16 @@ Not built yet: maintenance of the whole cache, the walk that leaves the non-incl
 |---|---|---|---|
 | read hit, acceptance to first beat | at most 16 cycles | 15 cycles | `make test` (`hit_latency`) |
 | read hit through a relocation pointer | at most 16 cycles | 15 cycles | `make test` (`reloc_pointer_hit`) |
-| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.453 | `make test` (`r8_hit_rate`) |
-| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
-| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.336, missed | `make test` (`r12_stream`, known issue) |
-| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.225, missed | `make test` (`r10_dirty_stream`, known issue) |
-| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 89 and 102 relocations | `make test` (`uc1_relocating`, seeds 1 and 2) |
-| the same seeds in the classic policy | back-invalidations seen | 1,253 and 1,273 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2) |
-| 575 MHz on ASAP7 | no negative slack | not met, -404.5 ps on the RTL before relocation and maintenance (see `doc/timing.rst`) | `make synth` |
+| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.459 | `make test` (`r8_hit_rate`) |
+| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.452 | `make test` (`r9_hit_rate_stall`) |
+| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.343, missed | `make test` (`r12_stream`, known issue); phases in `make perf-stream` |
+| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.225, missed | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
+| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 101 and 93 relocations | `make test` (`uc1_relocating`, seeds 1 and 2) |
+| the same seeds in the classic policy | back-invalidations seen | 1,201 and 1,244 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2) |
+| inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`) |
+| hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
+| slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (not run) |
+| 575 MHz on ASAP7 | no negative slack | not met, -745.7 ps on the RTL before this release's tracker, data array and walker changes (see `doc/timing.rst`) | `make synth` |
 
 The throughput and relocation figures are from the reduced build (16 LLC sets per slice). The use case 1 tests give each group of four cores a partition of four ways, because at that size one directory set covers two LLC sets, so with full way masks a set never has every way held while its directory set has room, and no relocation would be needed.
 
@@ -88,6 +93,8 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make elab` | Yosys reads the full design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table's rows for units whose tests pass, each against its test |
 | `make formal` | SymbiYosys proofs of the harnesses in `dv/formal/` (the same properties run in Verilator as the unit test `formal`) |
+| `make perf-stream` | the two streaming tests with the phase and utilization tables of slice 0 |
+| `make dv-retire-rate` | the retirement-walk throughput test in a build of 1,024 sets per slice (not part of CI) |
 | `make model` | the two rumur models (not part of CI) |
 | `make synth` | ASAP7 synthesis and timing of every unit at full size (not part of CI) |
 | `make pnr` | layout of slice 0 at 128 sets with its ingress and registers (not part of CI; has not completed, see the known issues) |
