@@ -43,7 +43,7 @@ Targets
    * - 0.45 hit lines per cycle per slice
      - 0.453, and 0.454 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``). The release before the read queue measured 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - missed after two designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.216 with dirty victims; the release before the read queue measured 0.339 and 0.216 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``). The clean figure fell from 0.346 because one tracker per slice is now kept for internal requests (design-review row M1). With read lookups in every cycle and the read queue in the data array the figures are 0.336 and 0.225, so the issue spacing was not what held them back. A miss holds its tracker for about 127 cycles at this load, where 48 trackers at 0.4 lines per cycle allow 120, and dirty victims are also limited by the data array's single write port (see the weaknesses). Reserving four trackers per slice for Evict and WriteBack keeps evictions moving but did not raise the dirty figure, and costs the clean figure about 0.013.
+     - missed after three designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.225 with dirty victims. This release measures 0.343 and 0.225 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``), with read lookups in every cycle, the read queue in the data array, the two-stage allocation and the early free of Evict and WriteBack trackers. The chapter on performance gives the phases and the sizing they imply (``make perf-stream``, measured on the release before these changes). The clean stream is limited by credits: a miss holds its tracker about 109 cycles and an eviction its credit about 14, where 47 credits at 0.4 lines per cycle allow 117.5 for both, and the eviction share leaves reads 43 of them. Credits of their own for Evict and WriteBack (design-review row E1) are the remaining fix. The dirty stream is limited to 0.25 by the data array's single write port (row Q7).
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
@@ -93,7 +93,7 @@ Weaknesses
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
-* The slice unit test has not been run on this release, and the top-level tests of the non-inclusive policy ran on a build before the last change of the issue stage (see the chapter on verification, section Results). The tag pipeline unit test still drives the classic policy only.
+* The slice unit test and every top-level test of ``make test`` ran on the integrated RTL of this release in ``bash .ci/run``. The tag pipeline unit test still drives the classic policy only.
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.

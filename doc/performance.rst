@@ -71,7 +71,7 @@ A phase average is taken over the misses whose tracker frees inside the window. 
 Results
 ~~~~~~~
 
-The tables below are from ``make perf-stream`` on this release (seed 1 of each test). The slice 0 figures match the test figures, 0.339 lines per cycle per slice with clean victims and 0.216 with dirty victims. In the clean stream every miss is followed by an Evict of the core's oldest line, and in the dirty stream by a WriteBack.
+The tables below are from ``make perf-stream`` on the release before the read queue of the data array, the two-stage allocation and the early free of Evict and WriteBack trackers (seed 1 of each test). The slice 0 figures match that release's test figures, 0.339 lines per cycle per slice with clean victims and 0.216 with dirty victims. This release measures 0.343 and 0.225 in ``make test``, and its tables have not been taken. In the clean stream every miss is followed by an Evict of the core's oldest line, and in the dirty stream by a WriteBack.
 
 .. list-table:: Average cycles per miss
    :header-rows: 1
