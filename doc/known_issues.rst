@@ -70,7 +70,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 Checks
 ------
 
-* The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone took about 27 minutes on the eight cores of this machine while other builds shared it, and a rerun with its compiler cache warm took 15 minutes (98 checks passed). ``make elab`` alone takes about eight minutes on one core, most of it in read_slang, and the top-level testbench build takes about ten.
+* The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of this release took about 20 minutes with its compiler cache warm (128 checks passed). A run with a cold cache on the shared machine had not finished its top-level tests after 36 minutes. The top-level testbench build alone takes 20 to 30 minutes cold, and ``make elab`` about eight minutes on one core.
 * The mutant table holds 25 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and no rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the acknowledgement queue and the read queue of the data array).
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
