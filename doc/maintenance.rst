@@ -238,6 +238,43 @@ A change of the active slice count commits at the full quiesce point.
 4. Every write table has received all its write responses. This matters because the new home slice reads memory through another AXI master, which is not ordered against the old one (design-review case R6).
 5. The hash changes, the active copies are loaded, and the ports accept requests again.
 
+The same sequence, with another walker job in step 3, serves a commit that leaves the non-inclusive policy and the commands of the whole cache. The full quiesce is run by ``sol_quiesce`` beside the register block. The register block asks for it, and loads the active copies in the pipeline quiesce that follows it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - unit
+     - meaning
+   * - ``hold_i``, ``idle_o``
+     - ``sol_ingress``
+     - the core ports accept no request while ``hold_i`` is set. ``idle_o`` is set while no request is queued in the ingress and no write data or snoop answer waits for its slice.
+   * - ``empty_o``
+     - ``sol_slice``
+     - every tracker, relocation slot and snoop is free, the writeback buffer is empty and the write table has received every write response
+   * - ``job_start_i``, ``job_i``, ``job_op_i``, ``job_slices_i``
+     - ``sol_maint``
+     - a one-cycle start of a walker job on every slice that takes part, its kind (``walk_job_e``), the command of a whole-cache job and the slice count after a change
+   * - ``job_busy_o``
+     - ``sol_maint``
+     - set from the cycle after the start until every walker has finished its job and every internal request it issued has completed
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - slices
+     - lines it acts on
+   * - ``JOB_CACHE``
+     - every active slice
+     - every valid directory entry (LLC-absent entries included) and then every valid tag entry, with the command's operation
+   * - ``JOB_FLUSH``
+     - every slice active before the change
+     - every line whose slice under the new count (``slice_hash``) is not the walker's own, clean-and-invalidated
+   * - ``JOB_ABSENT``
+     - every active slice
+     - every LLC-absent directory entry, clean-and-invalidated, so its holders are snooped and a dirty answer goes to memory
+
 Completion bounds
 -----------------
 

@@ -351,6 +351,14 @@ package sol_pkg;
     WALK_POINTER = 2'd2
   } walk_mode_e;
 
+  // walker jobs at the full quiesce point
+  typedef enum logic [1:0] {
+    JOB_NONE   = 2'd0,
+    JOB_CACHE  = 2'd1,
+    JOB_FLUSH  = 2'd2,
+    JOB_ABSENT = 2'd3
+  } walk_job_e;
+
   // operations come from trackers or relocation slots, results go back by source and index
   typedef enum logic {
     SRC_TRACKER = 1'b0,
