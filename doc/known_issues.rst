@@ -11,8 +11,6 @@ Features not built
 
    * - item
      - consequence
-   * - relocating policy at reset
-     - The reset policy stays classic, so software must commit the relocating policy before replacement stops back-invalidating held lines.
    * - retirement limit
      - A commit that retires more than seven ways in the relocating policy is not refused, although a move may then find no target and wait. With the retirement walk this can hold the walk and every relocating miss (design-review row W5). A commit whose retired mask covers a partition's whole mask is not refused either, and that partition's misses then replay (row W6).
    * - leaving the non-inclusive policy

@@ -248,7 +248,7 @@ Inclusion policies
    * - non-inclusive
      - chosen only when no way of the set in the requester's mask is invalid or free of holders, then dropped without a snoop, and its directory entry kept with LLC-absent set
 
-All three policies are built, and classic is the reset policy. A commit that leaves the non-inclusive policy is refused, because the walk over LLC-absent entries is not built. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target. The retirement commit does not check this yet.
+All three policies are built, and relocating is the reset policy. A commit that leaves the non-inclusive policy is refused, because the walk over LLC-absent entries is not built. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target. The retirement commit does not check this yet.
 
 Errors
 ------

@@ -70,7 +70,7 @@ Register map
    * - 0x020
      - CFG
      - RW
-     - 0x00000001
+     - 0x00000000
      - shadow inclusion policy, replacement policy and active slices
    * - 0x024
      - RETIRE
@@ -100,7 +100,7 @@ Register map
    * - 0x080
      - ACTIVE_CFG
      - RO
-     - 0x00000001
+     - 0x00000000
      - active copy of CFG
    * - 0x084
      - ACTIVE_RETIRE
@@ -402,7 +402,7 @@ A commit runs as follows.
 
 With idle slices the quiesce request therefore lasts exactly two cycles. A load takes the shadow values present in the load cycle, so a shadow write that completes before it is included. Software should wait until COMMIT_BUSY is clear before it writes the shadows for the next commit. A write to COMMIT while COMMIT_BUSY is set has no effect and completes without error.
 
-In this release a commit is refused when the active CFG.INCL is non-inclusive and the shadow CFG.INCL is not, or when the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES. This includes the reserved encodings 3 of both fields. Leaving the non-inclusive policy is refused whether or not any LLC-absent entry exists, because the walk that would remove them is not built, so only a reset leaves that policy. The reset policy stays classic, so the relocating policy takes effect only after software commits it. The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
+In this release a commit is refused when the active CFG.INCL is non-inclusive and the shadow CFG.INCL is not, or when the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES. This includes the reserved encodings 3 of both fields. Leaving the non-inclusive policy is refused whether or not any LLC-absent entry exists, because the walk that would remove them is not built, so only a reset leaves that policy. The reset policy is relocating. The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
 
 Error log
 ~~~~~~~~~

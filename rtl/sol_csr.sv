@@ -621,12 +621,12 @@ module sol_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_incl_q <= POLICY_CLASSIC;
+      shadow_incl_q <= POLICY_RELOCATING;
       shadow_repl_q <= REPL_SRRIP;
       shadow_slices_q <= SLICES_8;
       shadow_retired_q <= '0;
       shadow_part_mask_q <= '1;
-      active_incl_q <= POLICY_CLASSIC;
+      active_incl_q <= POLICY_RELOCATING;
       active_repl_q <= REPL_SRRIP;
       active_slices_q <= SLICES_8;
       active_retired_q <= '0;

@@ -57,6 +57,7 @@ package sol_tests_pkg;
   localparam int unsigned INCL_RELOCATING = 0;
   localparam int unsigned INCL_CLASSIC = 1;
   localparam int unsigned INCL_NON_INCLUSIVE = 2;
+  localparam logic [31:0] CFG_RESET = 32'(INCL_RELOCATING);
 
   // how the directed non-inclusive tests hold a pair of lines
   typedef enum int {
@@ -868,7 +869,7 @@ package sol_tests_pkg;
       regs.push_back('{REG_VERSION, ACC_RO, 32'h0001_0000, '1, 0});
       regs.push_back('{REG_PARAMS, ACC_RO, params, '1, 0});
       regs.push_back('{REG_STATUS, ACC_RO, 32'h1, 32'h7, 0});
-      regs.push_back('{REG_CFG, ACC_RW, 32'h1, 32'h37, 32'h15});
+      regs.push_back('{REG_CFG, ACC_RW, CFG_RESET, 32'h37, 32'h15});
       regs.push_back('{REG_RETIRE, ACC_RW, 32'h0, 32'hFFFF, 32'hA5C3});
       regs.push_back('{REG_RELOC_LIMIT, ACC_RW, 32'h4, 32'hF, 32'h9});
       regs.push_back('{REG_SNOOP_TIMEOUT, ACC_RW, 32'h4000, 32'hFF_FFFF, 32'h12_3456});
@@ -877,7 +878,7 @@ package sol_tests_pkg;
         regs.push_back('{REG_PART_MASK + 12'(4 * p), ACC_RW, 32'hFFFF, 32'hFFFF, 32'(16'h1234 ^ (p * 16'h0F1)) });
         regs.push_back('{REG_ACTIVE_PART_MASK + 12'(4 * p), ACC_RO, 32'hFFFF, '1, 0});
       end
-      regs.push_back('{REG_ACTIVE_CFG, ACC_RO, 32'h1, '1, 0});
+      regs.push_back('{REG_ACTIVE_CFG, ACC_RO, CFG_RESET, '1, 0});
       regs.push_back('{REG_ACTIVE_RETIRE, ACC_RO, 32'h0, '1, 0});
       regs.push_back('{REG_IRQ_STATUS, ACC_W1C, 32'h0, 32'h3F, 0});
       regs.push_back('{REG_IRQ_ENABLE, ACC_RW, 32'h0, 32'h3F, 32'h2A});
@@ -945,7 +946,7 @@ package sol_tests_pkg;
         check(data == 0, $sformatf("erroneous read of 0x%03h returns 0x%08h", undefined[i], data));
         reg_write(undefined[i], 32'hFFFF_FFFF, 1'b1);
       end
-      reg_expect(REG_CFG, 32'h1, '1, "after writes to undefined offsets");
+      reg_expect(REG_CFG, CFG_RESET, '1, "after writes to undefined offsets");
 
       // commit, interrupt and W1C
       reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_COMMIT);
@@ -961,7 +962,7 @@ package sol_tests_pkg;
       check(vif.irq === 1'b0, "irq_o high after the status bit was cleared");
       commit_cfg(32'h0, refused);
       reg_read(REG_ACTIVE_CFG, data);
-      check(refused ? data[1:0] == 2'd1 : data[1:0] == 2'd0,
+      check(!refused && data[1:0] == 2'(INCL_RELOCATING),
             $sformatf("relocating commit: refused %0d, active policy %0d", refused, data[1:0]));
       commit_cfg(32'h1, refused);
       check(!refused, "commit back to classic with SRRIP refused");
@@ -3349,8 +3350,8 @@ package sol_tests_pkg;
 
     task expect_reset_registers(string where);
       reg_expect(REG_STATUS, 32'h1, 32'h7, where);
-      reg_expect(REG_CFG, 32'h1, '1, where);
-      reg_expect(REG_ACTIVE_CFG, 32'h1, '1, where);
+      reg_expect(REG_CFG, CFG_RESET, '1, where);
+      reg_expect(REG_ACTIVE_CFG, CFG_RESET, '1, where);
       for (int unsigned p = 0; p < 16; p++) begin
         reg_expect(REG_PART_MASK + 12'(4 * p), 32'hFFFF, '1, where);
         reg_expect(REG_ACTIVE_PART_MASK + 12'(4 * p), 32'hFFFF, '1, where);
@@ -3434,7 +3435,7 @@ package sol_tests_pkg;
         if (round >= 3) begin
           apb.write(REG_MAINT_CMD, 32'(MAINT_CLEAN), err);
           check(!err, "MAINT_CMD written during initialization refused");
-          reg_write(REG_CFG, 32'(INCL_RELOCATING));
+          reg_write(REG_CFG, 32'(INCL_CLASSIC));
           reg_write(REG_COMMIT, 32'h1);
         end
         wait_init();
@@ -3454,7 +3455,7 @@ package sol_tests_pkg;
         if (round >= 3) begin
           reg_read(REG_MAINT_STATUS, status);
           check(status[2:0] == 3'b010, $sformatf("command written in initialization: MAINT_STATUS 0x%0h", status));
-          reg_expect(REG_ACTIVE_CFG, 32'(INCL_RELOCATING), 32'h3, "commit written in initialization");
+          reg_expect(REG_ACTIVE_CFG, 32'(INCL_CLASSIC), 32'h3, "commit written in initialization");
         end
         quiesce_check($sformatf("first cycle after reset %0d", round), 1'b1);
         busy_settings();

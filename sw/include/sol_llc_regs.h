@@ -46,7 +46,7 @@
 
 /* configuration, read-write shadow, takes effect at the next commit */
 #define SOL_LLC_CFG_OFFSET 0x020u
-#define SOL_LLC_CFG_RESET 0x00000001u
+#define SOL_LLC_CFG_RESET 0x00000000u
 #define SOL_LLC_CFG_INCL_SHIFT 0
 #define SOL_LLC_CFG_INCL_MASK 0x00000003u
 #define SOL_LLC_CFG_INCL_RELOCATING 0u
