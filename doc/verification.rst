@@ -210,10 +210,10 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - 32 held lines in one directory set of slice 2, stores and loads over them, directory-victim counter
    * - ``incl_victims``
      - 1
-     - 24 held lines in one LLC set of slice 5, inclusion-victim counter and back-invalidations seen by the cores
+     - classic policy, 24 held lines in one LLC set of slice 5, inclusion-victim counter and back-invalidations seen by the cores
    * - ``random``
      - 1, 2, 3
-     - 16 cores over 3,072 lines with 64 hot lines, backpressure on every port, one core stalling, random memory latency, four quiesce checks, flush and data check, inclusion victims in classic mode
+     - classic policy, 16 cores over 3,072 lines with 64 hot lines, backpressure on every port, one core stalling, random memory latency, four quiesce checks, flush and data check, inclusion victims
    * - ``reset_traffic``
      - 1, 2
      - reset in mid-traffic twice, every core's first request in the first cycle its port is ready, an APB read in the first cycle out of reset, traffic afterwards
@@ -243,7 +243,7 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - review case R1: 48 or more requests of slice 3 wait on snoop data from core 0, which then sends a WriteBack to slice 3
    * - ``r2_victim_race``
      - 1, 2
-     - review case R2: 16 cores on 48 lines of two LLC sets that share a directory set, with many evictions, so victims are chosen from lines that other requests are about to look up
+     - review case R2 in the classic policy: 16 cores on 48 lines of two LLC sets that share a directory set, with many evictions, so victims are chosen from lines that other requests are about to look up
    * - ``pipe_cancel_forward``
      - 1, 2
      - pipeline counterexample and review case S1: hits and misses in bursts of 24 cycles on sets 2 and 10 of slice 6. A monitor bound into the tag pipeline counts cancelled operations followed within three cycles by an operation on the same set and by one on the paired directory set, and the test fails unless both occur. The monitor also checks that the follower's lookup takes no forwarded row and no claimed way from the cancelled operation
@@ -339,7 +339,7 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - eight resets under traffic, 0 to 3 cycles after the write of COMMIT (inclusion policy, replacement policy and partition masks changed) or 2 to 98 cycles after the write of MAINT_CMD (clean or clean-and-invalidate of a line that core 0 has stored to). After each reset the configuration, status, interrupt and maintenance registers must hold their reset values, and traffic runs. A commit and a clean follow at the end
    * - ``first_cycle_after_reset``
      - 1
-     - six resets of 1 to 15 cycles after traffic, with a load or store of every core waiting at its port through initialization: all on one line, on 16 lines of one slice, or spread over the slices. Every request must transfer in the first cycle in which its port is ready. In the last three rounds MAINT_CMD (clean), CFG and COMMIT are written right after the reset, and the command must complete and the relocating policy become active
+     - six resets of 1 to 15 cycles after traffic, with a load or store of every core waiting at its port through initialization: all on one line, on 16 lines of one slice, or spread over the slices. Every request must transfer in the first cycle in which its port is ready. In the last three rounds MAINT_CMD (clean), CFG and COMMIT are written right after the reset, and the command must complete and the classic policy become active
 
 Measured targets
 ----------------
