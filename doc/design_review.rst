@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9) and the early free of Evict and WriteBack trackers (rows E1 to E8) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) and the eviction trackers with credits of their own (rows C1 to C3) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -433,7 +433,7 @@ Findings
    * - E1
      - A streamed line holds a read credit for about 105 cycles and an eviction credit for about 14, more than 47 credits allow at 0.4 lines per cycle.
      - serious
-     - Partly. An Evict or WriteBack returns its credit at the free while fewer than 16 acknowledgements are queued, and at the send otherwise. Credits of their own for evictions, beside the 47 trackers, are the remaining fix and are listed as a known issue.
+     - An Evict or WriteBack returns its credit at the free while fewer than 16 acknowledgements are queued, and at the send otherwise. The 12 eviction trackers with credits of their own (rows C1 to C3) are the second part of the fix.
      - top-level test ``r12_stream`` (known failure), ``make perf-stream``
    * - E2
      - The WriteBack acknowledgement now waits for the array write, so a core waits longer for it when the write port is busy.
@@ -470,3 +470,18 @@ Findings
      - minor
      - The chapters are updated. The slice testbench holds core 0's response grants in 30% of cycles.
      - slice unit test
+   * - C1
+     - A core that holds its rsp ready low and keeps evicting to one slice leaves its acknowledgements queued with their credits once 16 are queued. After the 12 eviction credits its evictions spill into the general credits, and after 47 of those every other core's reads to that slice stop until the core accepts. The eviction trackers raise the credits such a core can hold from 47 to 59.
+     - moderate
+     - Open, listed as a known issue. The proposed fix is a limit of 8 accepted Evict and WriteBack requests per port whose acknowledgement the core has not taken. It changes the port and the slice models of the ingress unit test, which answer no request in their sink mode, and was not built in this release.
+     - none
+   * - C2
+     - The first sizing counted the credit loop for evictions but not for reads. With it, the reads of a 0.4 stream need about 45 of the 47 general credits, and 8 eviction credits at an average load of 7.4 would spill into the general credits often.
+     - minor
+     - The pool has 12 eviction trackers. The performance monitor prints the occupancy of the eviction trackers and credits, the share of evictions sent on a general credit and the general trackers that evictions hold.
+     - ``make perf-stream``
+   * - C3
+     - The issue arbiter and age matrix of the tag pipeline, the line compare, the victim check and the snoop records grow from 48 to 60 entries. Their timing was not estimated.
+     - minor
+     - Open, listed with the timing results.
+     - not synthesized

@@ -1,7 +1,7 @@
 Ingress
 =======
 
-The ingress (``sol_ingress``) connects the sixteen core ports to the eight slices. On the way in it hashes each request to its home slice, keeps a small queue per core and slice for reads and one queue per core for evictions, and sends one request per cycle to each slice against that slice's credits, of which a few are kept for evictions. Write data and snoop responses follow the same crossbar without credits, because a slice always takes them. On the way out it matches slices to cores every cycle for read data, dataless responses and snoops, queues each message at the core port and reports to the slice when the core has taken a response.
+The ingress (``sol_ingress``) connects the sixteen core ports to the eight slices. On the way in it hashes each request to its home slice, keeps a small queue per core and slice for reads and one queue per core for evictions, and sends one request per cycle to each slice against that slice's credits, which come in a general kind and a kind that only evictions may spend. Write data and snoop responses follow the same crossbar without credits, because a slice always takes them. On the way out it matches slices to cores every cycle for read data, dataless responses and snoops, queues each message at the core port and reports to the slice when the core has taken a response.
 
 All of it runs on ``clk_i`` and is reset by ``rst_ni`` (active low, asynchronous). The only configuration it reads is the active slice count ``cfg_i.slices``.
 
@@ -25,7 +25,7 @@ Structure
      - one output queue with its credit counter
    * - ``sol_ingress_reqxbar``
      - 1
-     - per slice: credit counter, round-robin arbiters for requests, write data and snoop responses, crossbar registers
+     - per slice: two credit counters, round-robin arbiters for requests, write data and snoop responses, crossbar registers
    * - ``sol_ingress_retxbar``
      - 3
      - one return channel (rdata, rsp, snp): request masking, grant registers, input registers, routing into the output queues
@@ -67,7 +67,11 @@ Ports
    * - ``slc_credit_i``
      - in
      - one bit per slice
-     - one credit returned per pulse
+     - one general credit returned per pulse
+   * - ``slc_evict_credit_i``
+     - in
+     - one bit per slice
+     - one eviction credit returned per pulse
    * - ``slc_wdata_valid_o``, ``slc_wdata_o``
      - out
      - ``slc_wdata_t`` per slice
@@ -108,19 +112,22 @@ A request is hashed with ``slice_hash(line, cfg_i.slices)`` in the cycle it arri
 
 The port is ready when the queue that the request would enter has room, so ``core_req_ready_o`` depends combinationally on the operation and the line presented. A full queue stops only the core that filled it, which holds its refused request until a place is free. Requests of other cores are not affected.
 
-Each slice has a credit counter that starts at zero after reset, counts up on every ``slc_credit_i`` pulse and counts down for every request sent. It never exceeds 48. The last ``EVICT_SHARE`` credits (4) are kept for evictions.
+Each slice has two credit counters, which start at zero after reset. The general counter counts up on every ``slc_credit_i`` pulse and never exceeds 48 (``GENERAL_TRACKERS``). The eviction counter counts up on every ``slc_evict_credit_i`` pulse and never exceeds 12 (``EVICT_TRACKERS``). A request sent counts down the counter it spends, and the crossbar register carries that choice to the slice in ``slc_req_t.evict_credit``.
 
 .. list-table::
    :header-rows: 1
 
    * - request
-     - may be sent while the credit counter is
+     - may be sent while
+     - spends
    * - ReadShared, ReadUnique, Upgrade
-     - above ``EVICT_SHARE``
+     - the general counter is above zero
+     - a general credit
    * - Evict, WriteBack
-     - above zero
+     - either counter is above zero
+     - an eviction credit when the eviction counter is above zero, otherwise a general credit
 
-Reads therefore hold at most 44 trackers of a slice, and an eviction waits for a credit only while other evictions hold the whole share. An eviction needs no memory read and frees its tracker much sooner than a read miss. A core that must evict a line to make room for a fill is therefore not held up by the reads of other cores, because its eviction neither waits for a read's tracker nor queues behind a read.
+Reads may therefore use every general credit, and an eviction waits for a credit only while both counters are zero. An eviction needs no memory read and frees its tracker much sooner than a read miss. A core that must evict a line to make room for a fill is therefore not held up by the reads of other cores, because its eviction neither waits for a read's tracker nor queues behind a read.
 
 Each port presents one head per slice. The head of the read queue for that slice qualifies when reads may be sent, and the head of the eviction queue qualifies at its own slice when evictions may be sent. When both qualify at one slice they take turns, and a flag per slice records which went last. A round-robin arbiter per slice picks one of the sixteen port heads that qualify, and the winner is loaded into the slice's crossbar register, which drives ``slc_req_valid_o`` and ``slc_req_o`` in the next cycle. One credit covers a request and, for a WriteBack, its two data beats.
 
@@ -133,7 +140,7 @@ WriteBack data
 
 The core sends the two beats of a WriteBack after the request and in the order of its WriteBack requests. The port keeps a record of the home slice of each WriteBack whose data is still to come (two records at most) and a two-beat buffer for the data. Each beat is written into the buffer as soon as it arrives, so the core's write data channel is never blocked by a WriteBack that is waiting for a credit.
 
-A WriteBack counts as pending from its acceptance until its request has been loaded into a slice's crossbar register. It waits for a credit only while evictions hold every credit of the eviction share. The port holds at most one pending WriteBack, and it refuses a further WriteBack request (ready low) in these cases:
+A WriteBack counts as pending from its acceptance until its request has been loaded into a slice's crossbar register. It waits for a credit only while both credit counters of its slice are zero. The port holds at most one pending WriteBack, and it refuses a further WriteBack request (ready low) in these cases:
 
 .. list-table::
    :header-rows: 1
@@ -262,7 +269,7 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
    * - ``sol_ingress_outq``
      - credits plus entries plus reserved entries equal the depth, no reservation without room, no push into a full queue, output held until taken, nothing valid before initialization
    * - ``sol_ingress_reqxbar``
-     - credit counter at most 48, no credit beyond 48, no request without credit, no read from the eviction share, one grant per slice and channel, each winner comes from its own port
+     - general counter at most 48 and eviction counter at most 12, no credit beyond either limit, no request without credit, a read only with a general credit, an eviction on an eviction credit whenever the counter has one, one grant per slice and channel, each winner comes from its own port
    * - ``sol_ingress_match``
      - one match per slice and per core, matches only where requested, a core is matched to the slice it granted
    * - ``sol_ingress_retxbar``
@@ -273,7 +280,7 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
 Unit testbench
 --------------
 
-The testbench in ``dv/unit/ingress`` connects the ingress to sixteen core models and eight slice models. The core models send random requests, WriteBack data and snoop answers (dirty ones with data) and put random backpressure on rsp, rdata and snp. The slice models return credits at random, take requests and write data, answer them after random delays, send random snoops, raise offers at random and occasionally withdraw a granted item. A monitor compares everything that reaches a slice or a core with what was sent: the reads and the evictions of every core to every slice, each in order, WriteBack data after its request and in order, snoop responses and snoop data, every returned message with its payload, and every delivery report one cycle after the core took the message. It computes the slice hash with its own implementation of the address mapping rule. The slice models flag a read that arrives while no more than ``EVICT_SHARE`` of the credits they have returned are unused. A fairness monitor counts, for the read heads and the eviction head of every port, the consecutive cycles in which a head qualifies and is not sent, and fails when a count exceeds the bound of 31 given under Requests.
+The testbench in ``dv/unit/ingress`` connects the ingress to sixteen core models and eight slice models. The core models send random requests, WriteBack data and snoop answers (dirty ones with data) and put random backpressure on rsp, rdata and snp. The slice models return credits of both kinds at random, take requests and write data, answer them after random delays, send random snoops, raise offers at random and occasionally withdraw a granted item. A monitor compares everything that reaches a slice or a core with what was sent: the reads and the evictions of every core to every slice, each in order, WriteBack data after its request and in order, snoop responses and snoop data, every returned message with its payload, and every delivery report one cycle after the core took the message. It computes the slice hash with its own implementation of the address mapping rule. The slice models keep the two kinds of credit apart and flag a request that arrives without an unused credit of the kind it names, and a read that names an eviction credit. A fairness monitor counts, for the read heads and the eviction head of every port, the consecutive cycles in which a head qualifies and is not sent, and fails when a count exceeds the bound of 31 given under Requests.
 
 It is built and run from the repository root with::
 
@@ -299,7 +306,7 @@ It prints one line per test with the measured figures, then ``N passed, M failed
    * - unloaded latency
      - request at the slice two cycles after acceptance, read data at the port two cycles after the offer
    * - uncredited WriteBack
-     - slice 3 has given every credit to open requests (reads of cores 1 to 11, then Evicts of cores 12 to 15 for the eviction share) and waits on dirty snoop data from core 0, which first sends a WriteBack to slice 3 with its data and a second WriteBack before it answers the snoop. The snoop data must reach slice 3 while neither WriteBack moves, and both must go once the credits return.
+     - slice 3 has given every credit to open requests (reads of cores 1 to 11 for the general credits, then two Evicts each of cores 12 to 15 for the eviction credits) and waits on dirty snoop data from core 0, which first sends a WriteBack to slice 3 with its data and a second WriteBack before it answers the snoop. The snoop data must reach slice 3 while neither WriteBack moves, and both must go once the credits return.
    * - stalled core
      - every slice streams read data to every core, and the lowest per-slice throughput to the other cores is measured with core 0 holding ready low
    * - port rate
@@ -330,7 +337,7 @@ Measured with seed 1:
      - 1.000 and 1.000
    * - requests at saturation, mean over the slices
      - 0.9 per cycle
-     - 0.937 (lowest slice 0.904)
+     - 0.936 (lowest slice 0.897)
    * - longest wait of a qualifying head, every core sending to one slice
      - 31 cycles
      - 31 (every core 125 of the 2,000 requests)

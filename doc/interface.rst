@@ -265,7 +265,7 @@ Rules for the core
 Rules for the LLC
 ~~~~~~~~~~~~~~~~~
 
-1. After initialization, snprsp and wdata are never held back except by arbitration with other cores for a few cycles. A read or upgrade for a slice waits in a two-entry queue per core and slice, so requests to other slices pass it, and an Evict or WriteBack waits in a two-entry eviction queue per core, so it never waits behind a read. Each slice offers 47 of its 48 trackers to core requests and keeps one for maintenance. Reads and upgrades stop at a slice while four or fewer of the offered trackers are free, and those last trackers serve only Evict and WriteBack, so evictions keep moving while reads fill a slice. An eviction can therefore reach its slice ahead of an earlier read of the same core to a different line. A port holds at most one WriteBack whose slice has no free tracker, with its two data beats buffered, and accepts no further WriteBack until that one has been sent on. Write data therefore always has a place and never blocks snoop data behind it.
+1. After initialization, snprsp and wdata are never held back except by arbitration with other cores for a few cycles. A read or upgrade for a slice waits in a two-entry queue per core and slice, so requests to other slices pass it, and an Evict or WriteBack waits in a two-entry eviction queue per core, so it never waits behind a read. Each slice offers 47 of its 48 general trackers to core requests and keeps one for maintenance. It has 12 more trackers that serve only Evict and WriteBack. An eviction takes one of those while any is free and one of the 47 otherwise, so evictions keep moving while reads fill a slice. An eviction can therefore reach its slice ahead of an earlier read of the same core to a different line. A port holds at most one WriteBack whose slice has no free tracker of either kind, with its two data beats buffered, and accepts no further WriteBack until that one has been sent on. Write data therefore always has a place and never blocks snoop data behind it.
 2. A line is held by its request until the core has accepted the response. No snoop for the line is sent to any core in between, so a snoop never overtakes a grant. An Evict or WriteBack is the exception: it releases the line once the directory no longer lists the core and, for a WriteBack, the data is in the LLC, and its acknowledgement follows later.
 3. An Upgrade from a core that is no longer a sharer is served as ReadUnique, with data and state E.
 4. A WriteBack from a core that is not the recorded owner is stale. Its data was already taken by the snoop that removed the ownership, so it is discarded and acknowledged. An Evict from a core that holds nothing is acknowledged with no change.

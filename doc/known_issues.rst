@@ -47,7 +47,7 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized.
+     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy, maintenance walker and the 12 eviction trackers, which widen every per-tracker structure from 48 to 60 entries) have not been synthesized.
 
 Failing tests
 -------------
@@ -83,7 +83,7 @@ Weaknesses
 
 * Eight of the 2,556 double-bit error patterns of a data word decode as the poison mark, so such a word is returned poisoned but no uncorrectable error is logged. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as corrected and loses its poison. The tag and directory codes have the same property for their quarantine mark (25 of 1,596 and 12 of 2,850 double-bit patterns).
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
-* A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 47 credits of a slice and stop the requests of every core there until it accepts. A limit per core would need the ingress to keep that core's evictions in its own queue.
+* A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 59 credits of a slice (its 12 eviction credits and 47 general ones) and stop the requests of every core there until it accepts (design-review row C1). A limit per port on the evictions whose acknowledgement the core has not taken would bound this, and is not built.
 * One tracker per slice is kept out of the credits for internal requests (design-review row M1). A credit recall from the ingress would keep all 48 trackers for core requests. The completion bound of a command by address in the chapter on the interface does not count the requests ahead of it on its line (row M3), and the chapters on the ingress and the interface still state the credit limits of 48 offered trackers (row M4).
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * A write of a line whose data array read still waits in the read queue is refused until that read starts, which can take 16 cycles behind a full queue. The tracker's write stage and the slot turn are in order, so the writes behind it wait as well. Such a refusal does not count towards ``wr_wait_o``.

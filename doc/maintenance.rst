@@ -60,7 +60,7 @@ A line that no core holds and the LLC does not hold is left alone, and the comma
 Sequence in the tracker
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each slice offers 47 of its 48 trackers to the ingress as credits and keeps one for internal requests, so an internal request makes progress under full load and in an idle slice, where the ingress holds every credit and no tracker frees. While it waits, the slice returns no credits. It enters the allocation stage in the first cycle in which no core request arrives, which happens at the latest once the ingress has used the credits it holds. It then runs the line compare like a core request, and its tracker is not returned as a credit when it frees.
+Each slice offers 47 of its 48 general trackers (and its 12 eviction trackers) to the ingress as credits and keeps one general tracker for internal requests, so an internal request makes progress under full load and in an idle slice, where the ingress holds every credit and no tracker frees. While it waits, the slice returns no credits. It enters the allocation stage in the first cycle in which no core request arrives, which happens at the latest once the ingress has used the credits it holds. It then runs the line compare like a core request, and its tracker is not returned as a credit when it frees.
 
 1. The tracker issues ``TP_MAINT``. When the command needs snoops (an exclusive holder for clean, any holder otherwise), the operation writes nothing and returns the targets, the way and the directory entry. The tracker holds both in its location record.
 2. The snoop goes out. For clean and clean-and-invalidate a dirty answer lands in the line buffer and is written into the LLC at the line's way before the next step. For invalidate it is dropped.

@@ -19,7 +19,7 @@ Units
      - core ports, slice hash, request crossbar with per-slice credits, return crossbar with a match every cycle, delivery reports
    * - ``sol_tracker``
      - 1 per slice
-     - 48 trackers with their line buffers, line compare and wait chains, location records, the sequence of every request
+     - 48 general and 12 eviction trackers with their line buffers, line compare and wait chains, location records, the sequence of every request
    * - ``sol_tagpipe``
      - 1 per slice
      - issue arbiter, LLC tag RAM, hit and victim decision, replacement, partition and retirement masks, tag ECC, forwarding
@@ -70,9 +70,12 @@ Parameters
    * - ``DIR_WAYS``
      - 16
      -
-   * - ``TRACKERS``
+   * - ``GENERAL_TRACKERS``
      - 48
-     - per slice
+     - per slice, for any request
+   * - ``EVICT_TRACKERS``
+     - 12
+     - per slice, for Evict and WriteBack only
    * - ``WB_ENTRIES``
      - 16
      - writeback data lines per slice
@@ -160,7 +163,7 @@ RAMs
      - 4 sub-banks of 32,768 rows of 288 bits (one beat with its check bits)
      - fakeram7_256x256 and fakeram7_256x32 columns
    * - line buffers
-     - 48 lines, one per tracker
+     - 60 lines, one per tracker
      - flops
    * - writeback buffer
      - 16 lines

@@ -219,7 +219,7 @@ Register fields
    * - PARAMS
      - 31:24
      - TRACKERS
-     - trackers per slice (48)
+     - general trackers per slice (48), without the 12 eviction trackers
    * - STATUS
      - 0
      - INIT_DONE

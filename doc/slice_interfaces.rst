@@ -9,7 +9,7 @@ Ingress and slice
 Requests
 ~~~~~~~~
 
-A slice has one credit per tracker that it offers to core requests. Credits start at zero after reset. The tracker unit returns one credit per cycle at most (``credit_o``), after initialization and whenever a tracker is freed and no internal request waits for it. A tracker is freed in the cycle of its delivery report, and its credit leaves ``credit_o`` from a register one cycle later at the earliest. An Evict or WriteBack frees its tracker without a delivery report, and its credit is returned at the free or, when many acknowledgements are queued in the slice, once its acknowledgement is sent. The ingress sends a request (``req_valid_i``, ``slc_req_t``) only against a credit, so the slice never refuses one. A request is allocated to a tracker in the cycle after it arrives.
+A slice has one credit per tracker that it offers to core requests, in two kinds. General credits (``credit_o``) stand for the general trackers and eviction credits (``evict_credit_o``) for the eviction trackers, which take only Evict and WriteBack. Credits start at zero after reset. The tracker unit returns at most one credit of each kind per cycle, after initialization and whenever a tracker is freed and no internal request waits for it. A tracker is freed in the cycle of its delivery report, and its credit leaves ``credit_o`` from a register one cycle later at the earliest. An Evict or WriteBack frees its tracker without a delivery report, and its credit is returned at the free or, when many acknowledgements are queued in the slice, once its acknowledgement is sent. The ingress sends a request (``req_valid_i``, ``slc_req_t``) only against a credit, and sets ``evict_credit`` in the request when it spent an eviction credit, so the slice never refuses one. A request is allocated to a tracker in the cycle after it arrives.
 
 Write data
 ~~~~~~~~~~
@@ -36,7 +36,7 @@ The ingress grants a core only when that core's output queue has room for the wh
 Delivery
 ~~~~~~~~
 
-``deliver_i`` has one bit per tracker. The ingress sets the bit for one cycle, in the cycle after the core accepts the last beat of a data response or a dataless response that the tracker sent (``slc_rdata_t.tracker``, ``slc_rsp_t.tracker``). Several bits can be set in one cycle. An Evict or WriteBack acknowledgement carries tracker index 48, which names no tracker, and no bit is set for it.
+``deliver_i`` has one bit per tracker. The ingress sets the bit for one cycle, in the cycle after the core accepts the last beat of a data response or a dataless response that the tracker sent (``slc_rdata_t.tracker``, ``slc_rsp_t.tracker``). Several bits can be set in one cycle. An Evict or WriteBack acknowledgement carries tracker index 60, which names no tracker, and no bit is set for it.
 
 Maintenance requests
 ~~~~~~~~~~~~~~~~~~~~

@@ -1,7 +1,7 @@
 Tracker and snoop unit
 ======================
 
-Each slice has 48 trackers in ``sol_tracker``. A tracker carries one core request from allocation to release. It waits while another tracker works on its line, issues the request's operations to the tag pipeline, gathers the line in its own line buffer, has ``sol_snoop`` send the snoops the result asks for, writes data into the array, requests fills and releases writeback entries in ``sol_mem``, and offers the response to the ingress. It frees itself once the core has accepted the response and every step it started has finished. An Evict or WriteBack does not wait for the core. Its acknowledgement moves to a queue when the tracker frees. The signals between these units are specified in the chapter on slice interfaces. This chapter describes the implementation and fixes the points that chapter leaves open.
+Each slice has 60 trackers in ``sol_tracker``: 48 general trackers (``GENERAL_TRACKERS``, indices 0 to 47), which take any request, and 12 eviction trackers (``EVICT_TRACKERS``, indices 48 to 59), which take only Evict and WriteBack. Both kinds are the same module and differ only in allocation and in the credit they return. A tracker carries one core request from allocation to release. It waits while another tracker works on its line, issues the request's operations to the tag pipeline, gathers the line in its own line buffer, has ``sol_snoop`` send the snoops the result asks for, writes data into the array, requests fills and releases writeback entries in ``sol_mem``, and offers the response to the ingress. It frees itself once the core has accepted the response and every step it started has finished. An Evict or WriteBack does not wait for the core. Its acknowledgement moves to a queue when the tracker frees. The signals between these units are specified in the chapter on slice interfaces. This chapter describes the implementation and fixes the points that chapter leaves open.
 
 Files
 -----
@@ -20,7 +20,7 @@ Files
    * - ``sol_tracker_cam.sv``
      - line compare at allocation, wait chains, memory line checks, victim check for the tag pipeline, age order and WriteBack beat matching
    * - ``sol_tracker_lbuf.sv``
-     - the 48 line buffers in flops, their write sources and two read ports
+     - the 60 line buffers in flops, their write sources and two read ports
    * - ``sol_tracker_out.sv``
      - per-core selection, data and dataless response offers, beat sequencing, acknowledgement queue
    * - ``sol_snoop.sv``
@@ -84,11 +84,13 @@ The acknowledgement of an Evict or WriteBack (channel ``CHAN_ACK``) is not offer
 Allocation and credits
 ----------------------
 
-A request on ``req_i`` is registered and allocated in the next cycle to the lowest free tracker. After ``init_done_i`` rises the unit owes the ingress 47 credits, and it owes one more for every tracker that frees, except the tracker of an internal request. One tracker is thus never offered to the ingress. A register sends one credit per cycle on ``credit_o``, set when the unit owes any or a core request's tracker frees in the cycle before. A freed tracker's credit therefore reaches the ingress one cycle after its delivery report at the earliest, and no combinational path runs from ``deliver_i`` to ``credit_o``. Because the ingress sends only against credits, allocation always finds a free tracker.
+The unit keeps two kinds of credit, general credits on ``credit_o`` and eviction credits on ``evict_credit_o``. A request on ``req_i`` is registered and allocated in the next cycle. With ``evict_credit`` set it goes to the lowest free eviction tracker, otherwise to the lowest free general tracker. After ``init_done_i`` rises the unit owes the ingress 47 general and 12 eviction credits, and it owes one more of the same kind for every tracker that frees, except the tracker of an internal request. One general tracker is thus never offered to the ingress. Each kind has its own owed count and a register that sends one credit per cycle, set when the unit owes any or a tracker of that kind frees in the cycle before. A freed tracker's credit therefore reaches the ingress one cycle after its delivery report at the earliest, and no combinational path runs from ``deliver_i`` to either credit output. Because the ingress sends only against credits of the kind it names, allocation always finds a free tracker of that kind.
 
-The credit of an Evict or WriteBack depends on the queue. When fewer than 16 acknowledgements (``ACK_EARLY``) are queued at its push, the credit is owed at the free like any other. Otherwise the acknowledgement keeps the credit and it is owed when the acknowledgement is sent. Because the ingress also stops reads while four or fewer offered trackers are free, the credit time of one streamed line (the read's and the eviction's together) must stay within 117 cycles for 0.4 lines per cycle per slice.
+The credit of an Evict or WriteBack depends on the queue. When fewer than 16 acknowledgements (``ACK_EARLY``) are queued at its push, the credit is owed at the free like any other. Otherwise the acknowledgement keeps the credit, with a flag for its kind, and it is owed when the acknowledgement is sent.
 
-An internal request (maintenance by address, ``maint_valid_i``) takes the kept tracker. While it waits, the credit register is not set, and the request is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The tracker of an internal request adds nothing to the owed count when it frees, so the kept tracker is free again. The sequence of an internal request is given in the chapter on maintenance.
+The eviction trackers are sized from the streaming phases in the chapter on performance. At 0.4 lines per cycle a streamed line brings one Evict or WriteBack, and an Evict holds its eviction credit for about 18 cycles (14 from allocation to free and 4 for the credit to return and be spent). That is 7.2 credits on average. With 12 the pool is full in only a few percent of cycles, so evictions rarely spill into the general credits, which the reads of the stream need almost entirely (0.4 times a miss hold of about 113 cycles with the credit loop).
+
+An internal request (maintenance by address, ``maint_valid_i``) takes the kept general tracker, never an eviction tracker. While it waits, neither credit register is set, and the request is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The tracker of an internal request adds nothing to the owed count when it frees, so the kept tracker is free again. The sequence of an internal request is given in the chapter on maintenance.
 
 Line compare and wait chains
 ----------------------------
@@ -281,11 +283,11 @@ From ``req_i`` to beat 0 on ``rdata_o`` an unloaded hit takes 12 cycles, so with
 Acknowledgement queue
 ---------------------
 
-The queue in ``sol_tracker_out`` has 63 slots (``ACK_SLOTS``) of core, transaction, kind and a credit flag. A push writes the lowest free slot. For every core the slots of that core form a candidate vector, and a round-robin pick is registered one cycle ahead of the grant, leaving out the slot sent in the current cycle. ``rsp_offer_o`` for a core is set when its tracker pick or its queue pick is valid. A grant sends the queued acknowledgement or the tracker's dataless response, and the two take turns when both wait. A queued acknowledgement is offered two cycles after its push.
+The queue in ``sol_tracker_out`` has 75 slots (``ACK_SLOTS``) of core, transaction, kind, a credit flag and the kind of that credit. A push writes the lowest free slot. For every core the slots of that core form a candidate vector, and a round-robin pick is registered one cycle ahead of the grant, leaving out the slot sent in the current cycle. ``rsp_offer_o`` for a core is set when its tracker pick or its queue pick is valid. A grant sends the queued acknowledgement or the tracker's dataless response, and the two take turns when both wait. A queued acknowledgement is offered two cycles after its push.
 
 A core that holds its rsp ready low does not hold back another core's acknowledgements, because each core has its own pick. Nothing in the pipeline or the trackers waits for the queue.
 
-The queue cannot overflow. A slot without the credit flag is written only while fewer than 16 slots are valid, so at most 16 slots lack the flag. Every slot with the flag holds one of the 47 offered credits. Hence at most 63 slots are valid.
+The queue cannot overflow. A slot without the credit flag is written only while fewer than 16 slots are valid, so at most 16 slots lack the flag. Every slot with the flag holds one of the 59 offered credits (47 general and 12 eviction). Hence at most 75 slots are valid.
 
 Order against later requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -342,7 +344,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 * A response waits for every snoop of its request, so an E grant is sent only after every other holder has answered.
 * Fill data is written into the array only when both beats have arrived without error.
 * The WriteBack acknowledgement waits for the data, because it leaves only when its tracker frees. The core sends WriteBack data without waiting for any response, so this costs latency only.
-* An acknowledgement from the queue carries tracker index 48, for which the ingress reports no delivery.
+* An acknowledgement from the queue carries tracker index 60 (``ACK_TRACKER``), for which the ingress reports no delivery.
 * The inclusion victim's secondary line is held until its writeback entry is released, not until the tracker frees.
 * ``snp_done_held_i`` is only checked against the targets. No directory entry is rebuilt from it.
 * ``done_valid_o`` comes at least one cycle after the last snoop data beat of the tracker.
@@ -351,12 +353,12 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 Assertions
 ----------
 
-Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free trackers other than the kept one, a free slot for every push, at most 16 queued acknowledgements without a credit, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
+Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, general credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free general trackers other than the kept one, eviction credits always equal to the free eviction trackers, an eviction credit spent only by Evict or WriteBack, an eviction tracker that holds nothing else, a free slot for every push, at most 16 queued acknowledgements without a credit, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
 
 Verification
 ------------
 
-The slice test (``dv/unit/slice``) runs the reduced build of one whole slice, with the real tag pipeline, data array, memory interface, snoop unit and tracker. Models stand in for the rest. An ingress model sends requests against credits, routes WriteBack and snoop data beats after their request or answer, grants offers at random (rdata never in two cycles in a row) and reports delivery when a core accepts a response. Sixteen core models keep MESI states and answer snoops by the core rules, including a notice in flight. An AXI4 memory model answers reads out of order after 10 to 50 cycles and can return SLVERR. The lines under test sit in LLC sets 0 and 8, which share a directory set, and in set 1, so that directory victims and inclusion victims are frequent.
+The slice test (``dv/unit/slice``) runs the reduced build of one whole slice, with the real tag pipeline, data array, memory interface, snoop unit and tracker. Models stand in for the rest. An ingress model sends requests against credits, an Evict or WriteBack on an eviction credit while it holds one and on a general credit otherwise, routes WriteBack and snoop data beats after their request or answer, grants offers at random (rdata never in two cycles in a row) and reports delivery when a core accepts a response. Sixteen core models keep MESI states and answer snoops by the core rules, including a notice in flight. An AXI4 memory model answers reads out of order after 10 to 50 cycles and can return SLVERR. The lines under test sit in LLC sets 0 and 8, which share a directory set, and in set 1, so that directory victims and inclusion victims are frequent.
 
 Every data response is checked against the latest value of the line and every grant against the states of the other cores. Every dataless grant, acknowledgement and snoop is checked for legality, every error record for its kind, and the AW and W fields for their fixed values. The ingress model grants no rsp message to core 0 for 300 of every 1,000 cycles, so acknowledgements queue while other cores work on the lines core 0 evicted. Each run measures an unloaded hit, runs 20,000 cycles of random traffic, waits for every request to finish, reads every line once more, resets the slice, the cores and the memory in mid-traffic, runs again from the first credit after initialization and reads every line again. The seed selects one of four mixes. Seeds 1 to 4 run the classic policy, and seeds 5 to 8 run the same mixes in the relocating policy with the real ``sol_reloc``, where the test also requires the inclusion-victim count to stay at zero and, for the mixes with more lines than the three sets hold, at least one relocation.
 

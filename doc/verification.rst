@@ -240,7 +240,7 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - a core that answers after 400 cycles with a timeout of 64, logged with core and address, interrupt, transaction complete
    * - ``r1_credit_writeback``
      - 1
-     - review case R1: 48 or more requests of slice 3 wait on snoop data from core 0, which then sends a WriteBack to slice 3
+     - review case R1: 60 or more requests of slice 3 (``TRACKERS``) wait on snoop data from core 0, which then sends a WriteBack to slice 3. The reads take every general credit, so the WriteBack takes an eviction credit, and the WriteBack that waits without any credit is exercised by the ingress unit test
    * - ``r2_victim_race``
      - 1, 2
      - review case R2: 16 cores on 48 lines of two LLC sets that share a directory set, with many evictions, so victims are chosen from lines that other requests are about to look up
@@ -434,7 +434,7 @@ A watched item (a location, a set or a pair of trackers) is loaded from free inp
      - 8
    * - ``ingress_credit``
      - ``sol_ingress_reqxbar`` at full size
-     - a request goes to a slice only with a credit and a read only above ``EVICT_SHARE``, each slice counter equals the credits returned less the requests sent and stays within 0 to 48, and the counter, the requests in flight and the credits the slice owes always add up to 48
+     - a request goes to a slice only with a credit, a read only with a general credit and an eviction on an eviction credit whenever one is held, the request names the kind it spent, each counter equals the credits of its kind returned less the requests that spent one and stays within 0 to 48 (general) or 0 to 12 (eviction), and for each kind the counter, the requests in flight and the credits the slice owes always add up to 48 or 12
      - ``abc pdr``
      - unbounded
    * - ``tracker_cam``
@@ -450,7 +450,7 @@ A watched item (a location, a set or a pair of trackers) is loaded from free inp
 
 The lock harness owns the location records. A record takes a location only from a lock result that shows it free, and queries on one directory row are at least three cycles apart, as the issue rule keeps them. Depth 8 covers a take and a second take of the same location from the next query on that row. The claims that the tag pipeline takes from its write register and its copy, and the slot records, are outside the unit and are not covered.
 
-The credit harness plays one slice model per slice that owes all 48 credits after reset, owes one more for each request it receives and returns only what it owes. The ports are replaced by free requests, each carrying its own core number, with reads offered only while the slice is open to them. Write data and snoop responses are tied off.
+The credit harness plays one slice model per slice that owes all 48 general and 12 eviction credits after reset, owes one more of the kind each request spent and returns only what it owes. The ports are replaced by free requests, each carrying its own core number, with reads offered only while the slice is open to them. Write data and snoop responses are tied off.
 
 The tracker harness allocates only trackers that are not busy, starts a tracker on ``start_o`` and frees only running trackers. Secondary lines, lines held by the memory unit and the relocation slots, the victim check and the writeback match are tied off, so a released waiter reaches its start through the recheck arbiter without a memory line. The unit's own assertions are compiled out in this task (``SOL_NO_ASSERT``) to keep the depth within the time of ``make formal``. With the allocation in two stages, a tracker between its compare and its decision (``pending_o``) is the tail of its line only provisionally, and the decision starts it in the cycle in which its predecessor frees, as an allocation in the free cycle always did. The tail and order properties allow exactly these two cases. The first form of the harness, written for the single-stage allocation, failed on both at depth 3. Depth 7 covers an allocation, a second allocation on the same line, the free of the first tracker and the start of the second through the recheck arbiter, with a cycle to spare. The simulation allocates all 48 trackers.
 

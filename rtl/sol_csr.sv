@@ -357,7 +357,7 @@ module sol_csr
           reg_value[PARAMS_SLICES_LSB+:PARAMS_FIELD_W] = PARAMS_FIELD_W'(NUM_SLICES);
           reg_value[PARAMS_SET_BITS_LSB+:PARAMS_BITS_W] = PARAMS_BITS_W'(LLC_SET_BITS);
           reg_value[PARAMS_WAY_BITS_LSB+:PARAMS_BITS_W] = PARAMS_BITS_W'(WAY_W);
-          reg_value[PARAMS_TRACKERS_LSB+:PARAMS_FIELD_W] = PARAMS_FIELD_W'(TRACKERS);
+          reg_value[PARAMS_TRACKERS_LSB+:PARAMS_FIELD_W] = PARAMS_FIELD_W'(GENERAL_TRACKERS);
         end
         ADDR_STATUS: begin
           reg_value[STATUS_INIT_DONE] = &slice_init_done_i;

@@ -12,10 +12,8 @@ package sol_ingress_pkg;
   localparam int unsigned RDATA_QUEUE_DEPTH = 4;
   localparam int unsigned RSP_QUEUE_DEPTH = 3;
   localparam int unsigned SNP_QUEUE_DEPTH = 3;
-  localparam int unsigned CREDIT_W = $clog2(TRACKERS + 1);
-
-  // credits of each slice that only Evict and WriteBack may use
-  localparam int unsigned EVICT_SHARE = 4;
+  localparam int unsigned CREDIT_W = $clog2(GENERAL_TRACKERS + 1);
+  localparam int unsigned EVICT_CREDIT_W = $clog2(EVICT_TRACKERS + 1);
 
   // eviction queue entry with its home slice
   typedef struct packed {

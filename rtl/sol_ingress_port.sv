@@ -161,7 +161,8 @@ module sol_ingress_port
           op: core_req_i.op,
           line: core_req_i.line,
           txn: core_req_i.txn,
-          part: core_req_i.part
+          part: core_req_i.part,
+          evict_credit: 1'b0
       };
 
   // read queues per slice

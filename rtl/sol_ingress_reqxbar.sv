@@ -27,51 +27,65 @@ module sol_ingress_reqxbar
     output logic        [NUM_SLICES-1:0] slc_req_valid_o,
     output slc_req_t    [NUM_SLICES-1:0] slc_req_o,
     input  logic        [NUM_SLICES-1:0] slc_credit_i,
+    input  logic        [NUM_SLICES-1:0] slc_evict_credit_i,
     output logic        [NUM_SLICES-1:0] slc_wdata_valid_o,
     output slc_wdata_t  [NUM_SLICES-1:0] slc_wdata_o,
     output logic        [NUM_SLICES-1:0] slc_snprsp_valid_o,
     output slc_snprsp_t [NUM_SLICES-1:0] slc_snprsp_o
 );
 
-  localparam logic [CREDIT_W-1:0] MAX_CREDITS = CREDIT_W'(TRACKERS);
-  localparam logic [CREDIT_W-1:0] SHARE = CREDIT_W'(EVICT_SHARE);
+  localparam logic [CREDIT_W-1:0] MAX_CREDITS = CREDIT_W'(GENERAL_TRACKERS);
+  localparam logic [EVICT_CREDIT_W-1:0] MAX_EVICT_CREDITS = EVICT_CREDIT_W'(EVICT_TRACKERS);
 
   logic [NUM_SLICES-1:0][NUM_CORES-1:0] req_taken;
   logic [NUM_SLICES-1:0][NUM_CORES-1:0] wdata_taken;
   logic [NUM_SLICES-1:0][NUM_CORES-1:0] snprsp_taken;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
-    logic                        has_credit;
-    logic        [ CREDIT_W-1:0] credit_q;
-    logic        [NUM_CORES-1:0] req_request;
-    logic                        req_send;
-    core_id_t                    req_index;
-    slc_req_t                    req_selected;
-    logic        [NUM_CORES-1:0] wdata_request;
-    logic                        wdata_send;
-    core_id_t                    wdata_index;
-    slc_wdata_t                  wdata_selected;
-    logic        [NUM_CORES-1:0] snprsp_request;
-    logic                        snprsp_send;
-    core_id_t                    snprsp_index;
-    slc_snprsp_t                 snprsp_selected;
+    logic                             has_credit;
+    logic                             has_evict_credit;
+    logic        [      CREDIT_W-1:0] credit_q;
+    logic        [EVICT_CREDIT_W-1:0] evict_credit_q;
+    logic        [     NUM_CORES-1:0] req_request;
+    logic        [     NUM_CORES-1:0] req_eviction;
+    logic                             req_send;
+    logic                             use_evict_credit;
+    core_id_t                         req_index;
+    slc_req_t                         req_selected;
+    logic        [     NUM_CORES-1:0] wdata_request;
+    logic                             wdata_send;
+    core_id_t                         wdata_index;
+    slc_wdata_t                       wdata_selected;
+    logic        [     NUM_CORES-1:0] snprsp_request;
+    logic                             snprsp_send;
+    core_id_t                         snprsp_index;
+    slc_snprsp_t                      snprsp_selected;
 
     // credits
+    // An eviction spends a credit of the eviction trackers while there is one and a general
+    // credit otherwise. Reads spend general credits only.
     assign has_credit = credit_q != '0;
-    assign credit_open_o[s] = has_credit;
-    assign read_open_o[s] = credit_q > SHARE;
+    assign has_evict_credit = evict_credit_q != '0;
+    assign credit_open_o[s] = has_credit || has_evict_credit;
+    assign read_open_o[s] = has_credit;
+    assign use_evict_credit = |(req_taken[s] & req_eviction) && has_evict_credit;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        credit_q <= '0;
+        credit_q       <= '0;
+        evict_credit_q <= '0;
       end else begin
-        credit_q <= credit_q + CREDIT_W'(slc_credit_i[s]) - CREDIT_W'(req_send);
+        credit_q <= credit_q + CREDIT_W'(slc_credit_i[s]) -
+            CREDIT_W'(req_send && !use_evict_credit);
+        evict_credit_q <= evict_credit_q + EVICT_CREDIT_W'(slc_evict_credit_i[s]) -
+            EVICT_CREDIT_W'(use_evict_credit);
       end
     end
 
     // requests
     for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
-      assign req_request[c] = req_valid_i[c][s] && has_credit;
+      assign req_eviction[c] = req_i[c][s].op inside {REQ_EVICT, REQ_WRITEBACK};
+      assign req_request[c] = req_valid_i[c][s] && (has_credit || has_evict_credit);
       assign wdata_request[c] = wdata_valid_i[c] && wdata_i[c].slice == slice_id_t'(s);
       assign snprsp_request[c] = snprsp_valid_i[c] && snprsp_slice_i[c] == slice_id_t'(s);
     end
@@ -95,6 +109,7 @@ module sol_ingress_reqxbar
           req_selected = req_i[c][s];
         end
       end
+      req_selected.evict_credit = use_evict_credit;
     end
 
     // write data
@@ -167,14 +182,23 @@ module sol_ingress_reqxbar
     end
 
     `SOL_ASSERT_KNOWN(credit_known, slc_credit_i[s], clk_i, rst_ni)
+    `SOL_ASSERT_KNOWN(evict_credit_known, slc_evict_credit_i[s], clk_i, rst_ni)
     `SOL_ASSERT(credit_in_range, credit_q <= MAX_CREDITS, clk_i, rst_ni)
-    `SOL_ASSERT(credit_not_over, slc_credit_i[s] |-> credit_q != MAX_CREDITS || req_send, clk_i,
-                rst_ni)
-    `SOL_ASSERT(send_needs_credit, req_send |-> has_credit, clk_i, rst_ni)
-    `SOL_ASSERT(
-        read_within_share,
-        req_send && !(req_selected.op inside {REQ_EVICT, REQ_WRITEBACK}) |-> credit_q > SHARE,
-        clk_i, rst_ni)
+    `SOL_ASSERT(evict_credit_in_range, evict_credit_q <= MAX_EVICT_CREDITS, clk_i, rst_ni)
+    `SOL_ASSERT(credit_not_over,
+                slc_credit_i[s] |-> credit_q != MAX_CREDITS || (req_send && !use_evict_credit),
+                clk_i, rst_ni)
+    `SOL_ASSERT(evict_credit_not_over,
+                slc_evict_credit_i[s] |-> evict_credit_q != MAX_EVICT_CREDITS || use_evict_credit,
+                clk_i, rst_ni)
+    `SOL_ASSERT(send_needs_credit, req_send |-> use_evict_credit || has_credit, clk_i, rst_ni)
+    `SOL_ASSERT(read_needs_general_credit,
+                req_send && !(req_selected.op inside {REQ_EVICT, REQ_WRITEBACK}) |-> has_credit,
+                clk_i, rst_ni)
+    `SOL_ASSERT(eviction_prefers_own_credit,
+                req_send && req_selected.op inside {REQ_EVICT, REQ_WRITEBACK} |->
+                use_evict_credit == has_evict_credit,
+                clk_i, rst_ni)
     `SOL_ASSERT(req_from_its_core, req_send |-> req_selected.core == req_index, clk_i, rst_ni)
     `SOL_ASSERT(wdata_from_its_core, wdata_send |-> wdata_selected.core == wdata_index, clk_i,
                 rst_ni)

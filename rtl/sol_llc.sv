@@ -71,6 +71,7 @@ module sol_llc
   logic        [NUM_SLICES-1:0]                  slc_req_valid;
   slc_req_t    [NUM_SLICES-1:0]                  slc_req;
   logic        [NUM_SLICES-1:0]                  slc_credit;
+  logic        [NUM_SLICES-1:0]                  slc_evict_credit;
   logic        [NUM_SLICES-1:0]                  slc_wdata_valid;
   slc_wdata_t  [NUM_SLICES-1:0]                  slc_wdata;
   logic        [NUM_SLICES-1:0]                  slc_snprsp_valid;
@@ -147,6 +148,7 @@ module sol_llc
       .slc_req_valid_o    (slc_req_valid),
       .slc_req_o          (slc_req),
       .slc_credit_i       (slc_credit),
+      .slc_evict_credit_i (slc_evict_credit),
       .slc_wdata_valid_o  (slc_wdata_valid),
       .slc_wdata_o        (slc_wdata),
       .slc_snprsp_valid_o (slc_snprsp_valid),
@@ -179,6 +181,7 @@ module sol_llc
         .req_valid_i    (slc_req_valid[s]),
         .req_i          (slc_req[s]),
         .credit_o       (slc_credit[s]),
+        .evict_credit_o (slc_evict_credit[s]),
         .wdata_valid_i  (slc_wdata_valid[s]),
         .wdata_i        (slc_wdata[s]),
         .snprsp_valid_i (slc_snprsp_valid[s]),

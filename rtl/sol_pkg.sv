@@ -19,7 +19,10 @@ package sol_pkg;
   localparam int unsigned DIR_WAY_W = $clog2(DIR_WAYS);
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned TRACKERS = 48;
+  // trackers that take any request, then those that take only Evict and WriteBack
+  localparam int unsigned GENERAL_TRACKERS = 48;
+  localparam int unsigned EVICT_TRACKERS = 12;
+  localparam int unsigned TRACKERS = GENERAL_TRACKERS + EVICT_TRACKERS;
   localparam int unsigned TRK_W = $clog2(TRACKERS);
   localparam int unsigned WB_ENTRIES = 16;
   localparam int unsigned WB_W = $clog2(WB_ENTRIES);
@@ -161,6 +164,7 @@ package sol_pkg;
     line_t    line;
     txn_t     txn;
     part_t    part;
+    logic     evict_credit;
   } slc_req_t;
 
   typedef struct packed {

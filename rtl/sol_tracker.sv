@@ -16,6 +16,7 @@ module sol_tracker
     input  logic       req_valid_i,
     input  slc_req_t   req_i,
     output logic       credit_o,
+    output logic       evict_credit_o,
     input  logic       wdata_valid_i,
     input  slc_wdata_t wdata_i,
     input  trk_vec_t   deliver_i,
@@ -150,7 +151,9 @@ module sol_tracker
   ack_t                                        ack;
   ack_count_t                                  ack_count;
   logic                                        ack_credit;
+  logic                                        ack_evict_credit;
   ack_count_t                                  ack_held;
+  ack_count_t                                  ack_evict_held;
   trk_vec_t                                    ack_late_free;
 
   // results of tracker operations, and a line handed to a slot by one of them
@@ -211,12 +214,17 @@ module sol_tracker
   logic            [  CREDIT_W-1:0]            owed_q;
   logic            [  CREDIT_W-1:0]            owed_d;
   logic            [  CREDIT_W-1:0]            free_count;
+  logic            [  CREDIT_W-1:0]            evict_owed_q;
+  logic            [  CREDIT_W-1:0]            evict_owed_d;
+  logic            [  CREDIT_W-1:0]            evict_free_count;
   logic                                        init_rise;
   logic                                        credit_d;
   logic                                        credit_q;
+  logic                                        evict_credit_d;
+  logic                                        evict_credit_q;
   trk_vec_t                                    core_free;
 
-  // allocation in the cycle after arrival, into the lowest free tracker
+  // allocation in the cycle after arrival, into the lowest free tracker of the request's credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_q    <= 1'b0;
@@ -240,49 +248,72 @@ module sol_tracker
 
   always_comb begin
     alloc_index = '0;
-    for (int t = TRACKERS - 1; t >= 0; t--) begin
-      if (!busy[t]) begin
-        alloc_index = trk_id_t'(t);
+    if (alloc_req_q.evict_credit) begin
+      for (int t = TRACKERS - 1; t >= GENERAL_TRACKERS; t--) begin
+        if (!busy[t]) begin
+          alloc_index = trk_id_t'(t);
+        end
+      end
+    end else begin
+      for (int t = GENERAL_TRACKERS - 1; t >= 0; t--) begin
+        if (!busy[t]) begin
+          alloc_index = trk_id_t'(t);
+        end
       end
     end
     alloc = '0;
     alloc[alloc_index] = alloc_valid_q;
   end
 
-  // credits, one per cycle from a register
-  // One tracker is never offered as a credit, because in an idle slice the ingress holds every
-  // credit and no tracker frees. An internal request takes it. A waiting internal request holds
-  // the credits back, so the ingress runs dry and the request finds the allocation stage free.
+  // credits, one of each kind per cycle from a register
+  // One general tracker is never offered as a credit, because in an idle slice the ingress holds
+  // every credit and no tracker frees. An internal request takes it. A waiting internal request
+  // holds both kinds of credit back, so the ingress runs dry and the request finds the
+  // allocation stage free.
   assign maint_take = maint_valid_i && !req_valid_i && init_seen_q;
   assign maint_ready_o = maint_take;
   assign core_free = free & ~maint_free & ~ack_late_free;
 
   always_comb begin
     free_count = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
+    evict_free_count = '0;
+    for (int t = 0; t < GENERAL_TRACKERS; t++) begin
       free_count += CREDIT_W'(core_free[t]);
     end
+    for (int t = GENERAL_TRACKERS; t < TRACKERS; t++) begin
+      evict_free_count += CREDIT_W'(core_free[t]);
+    end
     init_rise = init_done_i && !init_seen_q;
-    credit_d  = (owed_q != '0 || |core_free || ack_credit || init_rise) && !maint_valid_i;
-    owed_d    = owed_q + free_count + CREDIT_W'(ack_credit) - CREDIT_W'(credit_d);
+    credit_d = (owed_q != '0 || free_count != '0 || ack_credit || init_rise) && !maint_valid_i;
+    owed_d = owed_q + free_count + CREDIT_W'(ack_credit) - CREDIT_W'(credit_d);
+    evict_credit_d = (evict_owed_q != '0 || evict_free_count != '0 || ack_evict_credit ||
+                      init_rise) && !maint_valid_i;
+    evict_owed_d = evict_owed_q + evict_free_count + CREDIT_W'(ack_evict_credit) -
+        CREDIT_W'(evict_credit_d);
     if (init_rise) begin
-      owed_d = owed_d + CREDIT_W'(TRACKERS - 1);
+      owed_d = owed_d + CREDIT_W'(GENERAL_TRACKERS - 1);
+      evict_owed_d = evict_owed_d + CREDIT_W'(EVICT_TRACKERS);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_seen_q <= 1'b0;
-      owed_q      <= '0;
-      credit_q    <= 1'b0;
+      init_seen_q    <= 1'b0;
+      owed_q         <= '0;
+      credit_q       <= 1'b0;
+      evict_owed_q   <= '0;
+      evict_credit_q <= 1'b0;
     end else begin
-      init_seen_q <= init_seen_q || init_done_i;
-      owed_q      <= owed_d;
-      credit_q    <= credit_d;
+      init_seen_q    <= init_seen_q || init_done_i;
+      owed_q         <= owed_d;
+      credit_q       <= credit_d;
+      evict_owed_q   <= evict_owed_d;
+      evict_credit_q <= evict_credit_d;
     end
   end
 
   assign credit_o = credit_q;
+  assign evict_credit_o = evict_credit_q;
 
   // completion of an internal request
   assign maint_done_o = |(free & maint_free);
@@ -480,28 +511,30 @@ module sol_tracker
 
   // responses
   sol_tracker_out u_out (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .trk_i        (trk_rsp),
-      .present_i    (present),
-      .lbuf_index_o (lbuf_rd_index[LBUF_PORT_RDATA]),
-      .lbuf_beat_o  (lbuf_rd_beat[LBUF_PORT_RDATA]),
-      .lbuf_data_i  (lbuf_rd_data[LBUF_PORT_RDATA]),
-      .lbuf_poison_i(lbuf_rd_poison[LBUF_PORT_RDATA]),
-      .rdata_offer_o(rdata_offer_o),
-      .rdata_grant_i(rdata_grant_i),
-      .rdata_valid_o(rdata_valid_o),
-      .rdata_o      (rdata_o),
-      .rsp_offer_o  (rsp_offer_o),
-      .rsp_grant_i  (rsp_grant_i),
-      .rsp_valid_o  (rsp_valid_o),
-      .rsp_o        (rsp_o),
-      .sent_o       (sent),
-      .ack_push_i   (ack_push),
-      .ack_i        (ack),
-      .ack_count_o  (ack_count),
-      .ack_credit_o (ack_credit),
-      .ack_held_o   (ack_held)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .trk_i             (trk_rsp),
+      .present_i         (present),
+      .lbuf_index_o      (lbuf_rd_index[LBUF_PORT_RDATA]),
+      .lbuf_beat_o       (lbuf_rd_beat[LBUF_PORT_RDATA]),
+      .lbuf_data_i       (lbuf_rd_data[LBUF_PORT_RDATA]),
+      .lbuf_poison_i     (lbuf_rd_poison[LBUF_PORT_RDATA]),
+      .rdata_offer_o     (rdata_offer_o),
+      .rdata_grant_i     (rdata_grant_i),
+      .rdata_valid_o     (rdata_valid_o),
+      .rdata_o           (rdata_o),
+      .rsp_offer_o       (rsp_offer_o),
+      .rsp_grant_i       (rsp_grant_i),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_o             (rsp_o),
+      .sent_o            (sent),
+      .ack_push_i        (ack_push),
+      .ack_i             (ack),
+      .ack_count_o       (ack_count),
+      .ack_credit_o      (ack_credit),
+      .ack_evict_credit_o(ack_evict_credit),
+      .ack_held_o        (ack_held),
+      .ack_evict_held_o  (ack_evict_held)
   );
 
   // acknowledgement pushes, one per cycle
@@ -523,6 +556,7 @@ module sol_tracker
   assign ack_early = ack_count < ACK_COUNT_W'(ACK_EARLY);
   assign ack_late_free = ack_early ? '0 : ack_grant;
   assign ack.credit = !ack_early;
+  assign ack.evict = ack_tracker >= trk_id_t'(GENERAL_TRACKERS);
   assign ack.core = trk_rsp[ack_tracker].core;
   assign ack.txn = trk_rsp[ack_tracker].txn;
   assign ack.kind = trk_rsp[ack_tracker].kind;
@@ -688,49 +722,80 @@ module sol_tracker
 `ifndef SYNTHESIS
   // credits handed out and not yet used by a request
   logic [CREDIT_W-1:0] outstanding_q;
+  logic [CREDIT_W-1:0] evict_outstanding_q;
   logic [CREDIT_W-1:0] idle_count;
+  logic [CREDIT_W-1:0] evict_idle_count;
   logic                reserve_idle;
+  logic                alloc_general;
+  logic                alloc_evict;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      outstanding_q <= '0;
+      outstanding_q       <= '0;
+      evict_outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + CREDIT_W'(credit_o) - CREDIT_W'(req_valid_i);
+      outstanding_q <= outstanding_q + CREDIT_W'(credit_o) -
+          CREDIT_W'(req_valid_i && !req_i.evict_credit);
+      evict_outstanding_q <= evict_outstanding_q + CREDIT_W'(evict_credit_o) -
+          CREDIT_W'(req_valid_i && req_i.evict_credit);
     end
   end
 
   always_comb begin
     idle_count = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
+    evict_idle_count = '0;
+    for (int t = 0; t < GENERAL_TRACKERS; t++) begin
       idle_count += CREDIT_W'(!busy[t]);
+    end
+    for (int t = GENERAL_TRACKERS; t < TRACKERS; t++) begin
+      evict_idle_count += CREDIT_W'(!busy[t]);
     end
   end
 
-  `SOL_ASSERT(request_has_credit, req_valid_i |-> outstanding_q != '0, clk_i, rst_ni)
+  assign reserve_idle  = !alloc_maint_q && maint_free == '0;
+  assign alloc_general = alloc_valid_q && !alloc_req_q.evict_credit;
+  assign alloc_evict   = alloc_valid_q && alloc_req_q.evict_credit;
+
+  `SOL_ASSERT(request_has_credit,
+              req_valid_i |-> (req_i.evict_credit ? evict_outstanding_q : outstanding_q) != '0,
+              clk_i, rst_ni)
   `SOL_ASSERT(credits_bounded,
               int'(outstanding_q) + int'(owed_q) + int'(credit_q) +
-              int'(alloc_valid_q && !alloc_maint_q) + int'(ack_held) <= TRACKERS - 1, clk_i,
-              rst_ni)
-  assign reserve_idle = !alloc_maint_q && maint_free == '0;
-
+              int'(alloc_general && !alloc_maint_q) + int'(ack_held) <= GENERAL_TRACKERS - 1,
+              clk_i, rst_ni)
   `SOL_ASSERT(credits_match_free_trackers,
               init_seen_q |-> int'(idle_count) ==
-              int'(outstanding_q) + int'(owed_q) + int'(credit_q) + int'(alloc_valid_q) +
+              int'(outstanding_q) + int'(owed_q) + int'(credit_q) + int'(alloc_general) +
               int'(reserve_idle) + int'(ack_held),
               clk_i, rst_ni)
+  `SOL_ASSERT(evict_credits_match_free_trackers,
+              init_seen_q |-> int'(evict_idle_count) ==
+              int'(evict_outstanding_q) + int'(evict_owed_q) + int'(evict_credit_q) +
+              int'(alloc_evict) + int'(ack_evict_held),
+              clk_i, rst_ni)
 `endif
+
+  for (genvar t = GENERAL_TRACKERS; t < TRACKERS; t++) begin : gen_evict_check
+    `SOL_ASSERT(evict_tracker_holds_eviction,
+                busy[t] |-> req[t].op inside {REQ_EVICT, REQ_WRITEBACK}, clk_i, rst_ni)
+  end
 
   `SOL_ASSERT(policy_built,
               init_done_i |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE},
               clk_i, rst_ni)
   `SOL_ASSERT(no_credit_before_init, !init_seen_q |-> !credit_o, clk_i, rst_ni)
   `SOL_ASSERT(alloc_finds_tracker, alloc_valid_q |-> !busy[alloc_index], clk_i, rst_ni)
+  `SOL_ASSERT(evict_credit_for_eviction,
+              req_valid_i && req_i.evict_credit |-> req_i.op inside {REQ_EVICT, REQ_WRITEBACK},
+              clk_i, rst_ni)
+  `SOL_ASSERT(no_credit_before_init_evict, !init_seen_q |-> !evict_credit_o, clk_i, rst_ni)
   `SOL_ASSERT(one_maint_request, maint_take |-> maint_free == '0 && !alloc_maint_q, clk_i, rst_ni)
   `SOL_ASSERT(maint_held, maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable(maint_i),
               clk_i, rst_ni)
   `SOL_ASSERT(deliver_to_busy, (deliver_i & ~busy) == '0, clk_i, rst_ni)
   `SOL_ASSERT(ack_push_frees, (ack_grant & ~free) == '0, clk_i, rst_ni)
-  `SOL_ASSERT(ack_queue_bounded, int'(ack_count) - int'(ack_held) <= int'(ACK_EARLY), clk_i,
+  `SOL_ASSERT(ack_queue_bounded,
+              int'(ack_count) - int'(ack_held) - int'(ack_evict_held) <= int'(ACK_EARLY), clk_i,
               rst_ni)
   `SOL_ASSERT(op_grant_onehot, $onehot0(op_grant_i), clk_i, rst_ni)
   `SOL_ASSERT(op_grant_to_valid, (op_grant_i & ~op_valid_o) == '0, clk_i, rst_ni)

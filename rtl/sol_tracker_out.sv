@@ -35,7 +35,9 @@ module sol_tracker_out
     input  ack_t       ack_i,
     output ack_count_t ack_count_o,
     output logic       ack_credit_o,
-    output ack_count_t ack_held_o
+    output logic       ack_evict_credit_o,
+    output ack_count_t ack_held_o,
+    output ack_count_t ack_evict_held_o
 );
 
   core_vec_t                                   rdata_core_offer;
@@ -243,8 +245,9 @@ module sol_tracker_out
     end
   end
 
-  assign ack_count_o  = ack_count_q;
-  assign ack_credit_o = ack_send && slot_q[ack_index].credit;
+  assign ack_count_o = ack_count_q;
+  assign ack_credit_o = ack_send && slot_q[ack_index].credit && !slot_q[ack_index].evict;
+  assign ack_evict_credit_o = ack_send && slot_q[ack_index].credit && slot_q[ack_index].evict;
 
   // each core's next acknowledgement is picked a cycle ahead of its grant, leaving out the one
   // sent in this cycle
@@ -294,12 +297,15 @@ module sol_tracker_out
 `ifndef SYNTHESIS
   always_comb begin
     ack_held_o = '0;
+    ack_evict_held_o = '0;
     for (int s = 0; s < ACK_SLOTS; s++) begin
-      ack_held_o += ACK_COUNT_W'(slot_valid_q[s] && slot_q[s].credit);
+      ack_held_o += ACK_COUNT_W'(slot_valid_q[s] && slot_q[s].credit && !slot_q[s].evict);
+      ack_evict_held_o += ACK_COUNT_W'(slot_valid_q[s] && slot_q[s].credit && slot_q[s].evict);
     end
   end
 `else
   assign ack_held_o = '0;
+  assign ack_evict_held_o = '0;
 `endif
 
   `SOL_ASSERT(ack_slot_free, ack_push_i |-> !slot_valid_q[push_slot], clk_i, rst_ni)

@@ -14,8 +14,8 @@ package sol_tracker_pkg;
 
   // acknowledgement queue
   // An acknowledgement pushed while fewer than ACK_EARLY are queued returns its credit at the
-  // free, any other one when it is sent. Those holding a credit are at most the 47 offered
-  // trackers, so the slots cannot overflow.
+  // free, any other one when it is sent. Those holding a credit are at most the offered
+  // trackers (all but the one kept for internal requests), so the slots cannot overflow.
   localparam int unsigned ACK_EARLY = 16;
   localparam int unsigned ACK_SLOTS = TRACKERS - 1 + ACK_EARLY;
   localparam int unsigned ACK_SLOT_W = $clog2(ACK_SLOTS);
@@ -28,6 +28,7 @@ package sol_tracker_pkg;
 
   typedef struct packed {
     logic      credit;
+    logic      evict;
     core_id_t  core;
     txn_t      txn;
     rsp_kind_e kind;

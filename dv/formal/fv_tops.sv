@@ -118,7 +118,8 @@ module fv_ingress_credit_full (
     input logic rst_ni,
     input logic [sol_pkg::NUM_CORES-1:0][sol_pkg::NUM_SLICES-1:0] req_valid_i,
     input sol_pkg::slc_req_t [sol_pkg::NUM_CORES-1:0][sol_pkg::NUM_SLICES-1:0] req_i,
-    input logic [sol_pkg::NUM_SLICES-1:0] credit_i
+    input logic [sol_pkg::NUM_SLICES-1:0] credit_i,
+    input logic [sol_pkg::NUM_SLICES-1:0] evict_credit_i
 );
   fv_ingress_credit u_check (.*);
 endmodule

@@ -41,6 +41,7 @@ module tb_formal;
   logic [             NUM_CORES-1:0][NUM_SLICES-1:0] credit_req_valid;
   slc_req_t [         NUM_CORES-1:0][NUM_SLICES-1:0] credit_req;
   logic [            NUM_SLICES-1:0]                 credit_return;
+  logic [            NUM_SLICES-1:0]                 evict_credit_return;
 
   set_t                                          lock_watch_set;
   way_t                                          lock_watch_way;
@@ -134,7 +135,8 @@ module tb_formal;
       .rst_ni     (rst_n),
       .req_valid_i(credit_req_valid),
       .req_i      (credit_req),
-      .credit_i   (credit_return)
+      .credit_i   (credit_return),
+      .evict_credit_i(evict_credit_return)
   );
 
   fv_tracker_cam_full u_tracker_cam (
@@ -218,6 +220,8 @@ module tb_formal;
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
       credit_return[s] = u_ingress_credit.u_check.owed_q[s] != '0 && $urandom_range(2) == 0;
+      evict_credit_return[s] = u_ingress_credit.u_check.evict_owed_q[s] != '0 &&
+          $urandom_range(2) == 0;
     end
   endtask
 

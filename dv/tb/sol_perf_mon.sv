@@ -58,6 +58,7 @@ package sol_perf_pkg;
     logic                          req_valid;
     slc_req_t                      req;
     logic                          credit;
+    logic                          evict_credit;
     trk_vec_t                      deliver;
     logic                          rsp_valid;
     slc_rsp_t                      rsp;
@@ -87,6 +88,7 @@ package sol_perf_pkg;
     perf_txn_t trk[TRACKERS];
     int owner[NUM_CORES][MAX_TXN];
     int credits;
+    int evict_credits;
 
     bit window_open;
     longint unsigned window_start;
@@ -116,10 +118,15 @@ package sol_perf_pkg;
     longint unsigned ar_count;
     longint unsigned busy_sum;
     int unsigned busy_max;
+    longint unsigned evict_busy_sum;
+    longint unsigned evict_general_sum;
     longint credit_sum;
     int credit_min;
-    longint unsigned credit_reads_held;
     longint unsigned credit_empty;
+    longint evict_credit_sum;
+    longint unsigned evict_credit_empty;
+    longint unsigned evictions_sent;
+    longint unsigned evictions_general;
     longint unsigned wb_sum;
     int unsigned wb_max;
 
@@ -133,6 +140,7 @@ package sol_perf_pkg;
       foreach (owner[c, x]) owner[c][x] = -1;
       foreach (accepted[c, x]) accepted[c][x] = 0;
       credits = 0;
+      evict_credits = 0;
       window_open = 1'b0;
     endfunction
 
@@ -160,10 +168,15 @@ package sol_perf_pkg;
       ar_count = 0;
       busy_sum = 0;
       busy_max = 0;
+      evict_busy_sum = 0;
+      evict_general_sum = 0;
       credit_sum = 0;
       credit_min = TRACKERS;
-      credit_reads_held = 0;
       credit_empty = 0;
+      evict_credit_sum = 0;
+      evict_credit_empty = 0;
+      evictions_sent = 0;
+      evictions_general = 0;
       wb_sum = 0;
       wb_max = 0;
     endfunction
@@ -254,8 +267,17 @@ package sol_perf_pkg;
         if (busy > busy_max) busy_max = busy;
         credit_sum += longint'(credits);
         if (credits < credit_min) credit_min = credits;
-        credit_reads_held += 64'(credits <= int'(sol_ingress_pkg::EVICT_SHARE));
         credit_empty += 64'(credits <= 0);
+        evict_credit_sum += longint'(evict_credits);
+        evict_credit_empty += 64'(evict_credits <= 0);
+        for (int k = 0; k < TRACKERS; k++) begin
+          if (k >= GENERAL_TRACKERS) evict_busy_sum += 64'(trk[k].bound);
+          else evict_general_sum += 64'(trk[k].bound && !trk[k].read);
+        end
+        if (s.req_valid && s.req.op inside {REQ_EVICT, REQ_WRITEBACK}) begin
+          evictions_sent++;
+          evictions_general += 64'(!s.req.evict_credit);
+        end
         wb_sum += 64'(WB_ENTRIES - int'(s.wb_free));
         if (WB_ENTRIES - int'(s.wb_free) > wb_max) wb_max = WB_ENTRIES - int'(s.wb_free);
       end
@@ -275,9 +297,11 @@ package sol_perf_pkg;
         x.accept = accepted[s.req.core][s.req.txn];
         x.alloc = cycle + 1;
         pending[line_key(s.req.core, s.req.line)] = x;
-        credits--;
+        if (s.req.evict_credit) evict_credits--;
+        else credits--;
       end
       if (s.credit) credits++;
+      if (s.evict_credit) evict_credits++;
 
       // lookup issue, which also names the tracker of a request
       for (t = 0; t < TRACKERS; t++) begin
@@ -409,12 +433,16 @@ package sol_perf_pkg;
       row("AXI AR", average(ar_count, cycles), "per cycle");
       row("AXI R", average(r_beats, cycles), "beats per cycle");
       row("AXI W", average(w_beats, cycles), "beats per cycle");
-      row("trackers busy, average of 48", average(busy_sum, cycles), "trackers");
+      row("trackers busy, average of 60", average(busy_sum, cycles), "trackers");
       row("trackers busy, maximum", real'(busy_max), "trackers");
+      row("eviction trackers busy, average of 12", average(evict_busy_sum, cycles), "trackers");
+      row("general trackers held by evictions, average", average(evict_general_sum, cycles), "trackers");
       row("ingress credits held, average of 47", cycles == 0 ? 0.0 : real'(credit_sum) / real'(cycles), "credits");
       row("ingress credits held, minimum", real'(credit_min), "credits");
-      row("ingress credits at or below the eviction share", average(credit_reads_held, cycles), "of cycles");
       row("ingress credits exhausted", average(credit_empty, cycles), "of cycles");
+      row("eviction credits held, average of 12", cycles == 0 ? 0.0 : real'(evict_credit_sum) / real'(cycles), "credits");
+      row("eviction credits exhausted", average(evict_credit_empty, cycles), "of cycles");
+      row("evictions sent on a general credit", average(evictions_general, evictions_sent), "of evictions");
       if (dirty) begin
         row("writeback buffer entries in use, average of 16", average(wb_sum, cycles), "entries");
         row("writeback buffer entries in use, maximum", real'(wb_max), "entries");
@@ -453,6 +481,7 @@ module sol_perf_mon
   input logic                           req_valid_i,
   input slc_req_t                       req_i,
   input logic                           credit_i,
+  input logic                           evict_credit_i,
   input trk_vec_t                       deliver_i,
   input logic                           rsp_valid_i,
   input slc_rsp_t                       rsp_i,
@@ -494,6 +523,7 @@ module sol_perf_mon
       sampled.req_valid = req_valid_i;
       sampled.req = req_i;
       sampled.credit = credit_i;
+      sampled.evict_credit = evict_credit_i;
       sampled.deliver = deliver_i;
       sampled.rsp_valid = rsp_valid_i;
       sampled.rsp = rsp_i;

@@ -167,6 +167,7 @@ module tb_top;
     .req_valid_i       (u_dut.gen_slice[0].u_slice.req_valid_i),
     .req_i             (u_dut.gen_slice[0].u_slice.req_i),
     .credit_i          (u_dut.gen_slice[0].u_slice.credit_o),
+    .evict_credit_i    (u_dut.gen_slice[0].u_slice.evict_credit_o),
     .deliver_i         (u_dut.gen_slice[0].u_slice.deliver_i),
     .rsp_valid_i       (u_dut.gen_slice[0].u_slice.rsp_valid_o),
     .rsp_i             (u_dut.gen_slice[0].u_slice.rsp_o),

@@ -44,6 +44,7 @@ module tb_ingress;
   logic         [NUM_SLICES-1:0] slc_req_valid;
   slc_req_t     [NUM_SLICES-1:0] slc_req;
   logic         [NUM_SLICES-1:0] slc_credit;
+  logic         [NUM_SLICES-1:0] slc_evict_credit;
   logic         [NUM_SLICES-1:0] slc_wdata_valid;
   slc_wdata_t   [NUM_SLICES-1:0] slc_wdata;
   logic         [NUM_SLICES-1:0] slc_snprsp_valid;
@@ -95,6 +96,7 @@ module tb_ingress;
       .slc_req_valid_o    (slc_req_valid),
       .slc_req_o          (slc_req),
       .slc_credit_i       (slc_credit),
+      .slc_evict_credit_i (slc_evict_credit),
       .slc_wdata_valid_o  (slc_wdata_valid),
       .slc_wdata_o        (slc_wdata),
       .slc_snprsp_valid_o (slc_snprsp_valid),
@@ -155,6 +157,7 @@ module tb_ingress;
         .req_valid_i   (slc_req_valid[s]),
         .req_i         (slc_req[s]),
         .credit_o      (slc_credit[s]),
+        .evict_credit_o(slc_evict_credit[s]),
         .wdata_valid_i (slc_wdata_valid[s]),
         .wdata_i       (slc_wdata[s]),
         .snprsp_valid_i(slc_snprsp_valid[s]),
@@ -657,8 +660,8 @@ module tb_ingress;
     set_quiet();
     cfg.slices = SLICES_8;
 
-    // every credit of slice 3 is taken by requests of other cores that stay open, the last
-    // ones by Evicts from cores 12 to 15, because reads leave the eviction share alone
+    // every credit of slice 3 is taken by requests of other cores that stay open, the general
+    // ones by reads and the eviction credits by two Evicts each from cores 12 to 15
     slice_knobs[3].hold_credits = 1'b1;
     slice_knobs[3].hold_responses = 1'b1;
     for (int unsigned c = 1; c < 12; c++) begin
@@ -675,8 +678,13 @@ module tb_ingress;
     gen_core[13].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
     gen_core[14].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
     gen_core[15].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
+    gen_core[12].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
+    gen_core[13].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
+    gen_core[14].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
+    gen_core[15].u_core.push_request(REQ_EVICT, line_for_slice(3, SLICES_8));
     cycles(20);
-    if (u_dut.u_reqxbar.gen_slice[3].credit_q != '0) begin
+    if (u_dut.u_reqxbar.gen_slice[3].credit_q != '0 ||
+        u_dut.u_reqxbar.gen_slice[3].evict_credit_q != '0) begin
       fail("writeback deadlock: slice 3 still has credits");
     end
 

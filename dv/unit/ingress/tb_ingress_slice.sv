@@ -12,6 +12,7 @@ module tb_ingress_slice
     input  logic        req_valid_i,
     input  slc_req_t    req_i,
     output logic        credit_o,
+    output logic        evict_credit_o,
     input  logic        wdata_valid_i,
     input  slc_wdata_t  wdata_i,
     input  logic        snprsp_valid_i,
@@ -78,8 +79,10 @@ module tb_ingress_slice
   logic                        beat1_pending_q;
   slc_rdata_t                  beat1_q;
 
-  int                          credits_owed;
-  int                          credit_balance;
+  // per pool, general credits at index 0 and eviction credits at index 1
+  int                          credits_owed    [2];
+  int                          credit_balance  [2];
+  logic                        credit_return   [2];
   longint                      cycle;
   int unsigned                 messages;
   int                          errors = 0;
@@ -194,7 +197,7 @@ module tb_ingress_slice
     end
     state[t] = TRK_QUEUED;
     from_request[t] = 1'b0;
-    request[t] = '{core: core, op: REQ_READ_SHARED, line: '0, txn: '0, part: '0};
+    request[t] = '{core: core, op: REQ_READ_SHARED, line: '0, txn: '0, part: '0, evict_credit: 1'b0};
     granted[t] = GRANT_S;
     with_data[t] = data;
     kind[t] = RSP_GRANT_E;
@@ -228,8 +231,10 @@ module tb_ingress_slice
       beat1_pending_q <= 1'b0;
       beat1_q         <= '0;
       credit_o        <= 1'b0;
-      credits_owed = TRACKERS;
-      credit_balance = 0;
+      evict_credit_o  <= 1'b0;
+      credits_owed[0] = GENERAL_TRACKERS;
+      credits_owed[1] = EVICT_TRACKERS;
+      credit_balance  = '{0, 0};
       cycle = 0;
       messages = 0;
     end else begin
@@ -330,7 +335,7 @@ module tb_ingress_slice
           end else begin
             state[t] = TRK_IDLE;
             if (from_request[t]) begin
-              credits_owed++;
+              credits_owed[request[t].evict_credit]++;
             end
           end
         end
@@ -338,16 +343,15 @@ module tb_ingress_slice
 
       // requests
       if (req_valid_i) begin
-        if (credit_balance <= 0) begin
+        if (credit_balance[req_i.evict_credit] <= 0) begin
           fail("request without a credit");
         end
-        if (!(req_i.op inside {REQ_EVICT, REQ_WRITEBACK}) &&
-            credit_balance <= int'(sol_ingress_pkg::EVICT_SHARE)) begin
-          fail("read sent from the eviction share of the credits");
+        if (req_i.evict_credit && !(req_i.op inside {REQ_EVICT, REQ_WRITEBACK})) begin
+          fail("read sent on an eviction credit");
         end
-        credit_balance--;
+        credit_balance[req_i.evict_credit]--;
         if (knobs_i.sink) begin
-          credits_owed++;
+          credits_owed[req_i.evict_credit]++;
         end else begin
           int t;
           t = free_tracker();
@@ -414,14 +418,16 @@ module tb_ingress_slice
       end
 
       // credits
-      credit_o <= 1'b0;
-      if (init_done_i && !knobs_i.hold_credits && credits_owed > 0 && chance(
-              knobs_i.credit_percent
-          )) begin
-        credit_o <= 1'b1;
-        credits_owed--;
-        credit_balance++;
+      for (int pool = 0; pool < 2; pool++) begin
+        credit_return[pool] = init_done_i && !knobs_i.hold_credits && credits_owed[pool] > 0 &&
+            chance(knobs_i.credit_percent);
+        if (credit_return[pool]) begin
+          credits_owed[pool]--;
+          credit_balance[pool]++;
+        end
       end
+      credit_o <= credit_return[0];
+      evict_credit_o <= credit_return[1];
 
       // offers for the next cycle
       withdraw_q <= chance(knobs_i.withdraw_percent);

@@ -27,6 +27,7 @@ module tb_slice;
   logic                          req_valid;
   slc_req_t                      req;
   logic                          credit;
+  logic                          evict_credit;
   logic                          wdata_valid;
   slc_wdata_t                    wdata;
   logic                          snprsp_valid;
@@ -83,6 +84,7 @@ module tb_slice;
       .req_valid_i    (req_valid),
       .req_i          (req),
       .credit_o       (credit),
+      .evict_credit_o (evict_credit),
       .wdata_valid_i  (wdata_valid),
       .wdata_i        (wdata),
       .snprsp_valid_i (snprsp_valid),
@@ -301,6 +303,7 @@ module tb_slice;
     q.line = lines[index];
     q.txn  = txn_t'(txn);
     q.part = '0;
+    q.evict_credit = 1'b0;
     unique case (op)
       REQ_READ_SHARED: pend[core][index] = P_READ_SHARED;
       REQ_READ_UNIQUE: pend[core][index] = P_READ_UNIQUE;
@@ -502,6 +505,7 @@ module tb_slice;
   endfunction
 
   int unsigned credits;
+  int unsigned evict_credits;
   int unsigned wdata_next;
   bit          beat1_expected;
   arrival_t    data_arrival;
@@ -511,15 +515,19 @@ module tb_slice;
     trk_vec_t delivered;
 
     if (credit) credits++;
+    if (evict_credit) evict_credits++;
 
-    // requests against credits
-    if (credits > 0 && req_queue.size() > 0 && chance(80)) begin
+    // requests against credits, evictions on their own credits first
+    if (req_queue.size() > 0 && chance(80) && (credits > 0 ||
+        (evict_credits > 0 && req_queue[0].op inside {REQ_EVICT, REQ_WRITEBACK}))) begin
       slc_req_t q;
       q = req_queue.pop_front();
+      q.evict_credit = evict_credits > 0 && q.op inside {REQ_EVICT, REQ_WRITEBACK};
       req_valid <= 1'b1;
       req       <= q;
       req_cycle[q.core][q.txn] = cycle + 1;
-      credits--;
+      if (q.evict_credit) evict_credits--;
+      else credits--;
       if (q.op == REQ_WRITEBACK) begin
         push_beats(q.core, WDATA_WRITEBACK, '0, held[q.core][index_of(q.line)]);
       end
@@ -840,6 +848,7 @@ module tb_slice;
       end
     end
     credits        = 0;
+    evict_credits  = 0;
     beat1_expected = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -906,6 +915,7 @@ module tb_slice;
     failed         = 0;
     cycle          = 0;
     credits        = 0;
+    evict_credits  = 0;
     wdata_next     = 0;
     beat1_expected = 1'b0;
     hit_latency    = '1;
