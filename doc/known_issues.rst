@@ -43,7 +43,7 @@ Targets
    * - 0.45 hit lines per cycle per slice
      - 0.453, and 0.454 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``). The release before the read queue measured 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - missed after three designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.225 with dirty victims. This release measures 0.343 and 0.225 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``), with read lookups in every cycle, the read queue in the data array, the two-stage allocation and the early free of Evict and WriteBack trackers. The chapter on performance gives the phases and the sizing they imply (``make perf-stream``, measured on the release before these changes). The clean stream is limited by credits: a miss holds its tracker about 109 cycles and an eviction its credit about 14, where 47 credits at 0.4 lines per cycle allow 117.5 for both, and the eviction share leaves reads 43 of them. Credits of their own for Evict and WriteBack (design-review row E1) are the remaining fix. The dirty stream is limited to 0.25 by the data array's single write port (row Q7).
+     - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.419 with clean victims and 0.226 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
@@ -60,8 +60,8 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - test and seed
      - first failure
      - status
-   * - ``r10_dirty_stream.1``, ``r12_stream.1``
-     - measured throughput below the target (see the targets above)
+   * - ``r10_dirty_stream.1``
+     - measured throughput 0.226 below the target of 0.4 (see the targets above)
      - missed target
    * - ``policy_cycle.1``, ``policy_cycle.2``
      - relocated lines present before switch 1 (case not exercised)
@@ -83,6 +83,7 @@ Weaknesses
 
 * Eight of the 2,556 double-bit error patterns of a data word decode as the poison mark, so such a word is returned poisoned but no uncorrectable error is logged. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as corrected and loses its poison. The tag and directory codes have the same property for their quarantine mark (25 of 1,596 and 12 of 2,850 double-bit patterns).
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
+* ``r1_credit_writeback`` no longer reaches a WriteBack that waits without a credit, because its reads take only general credits and the WriteBack finds an eviction credit. That case is now exercised only by the ingress unit test (uncredited WriteBack).
 * A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 59 credits of a slice (its 12 eviction credits and 47 general ones) and stop the requests of every core there until it accepts (design-review row C1). A limit per port on the evictions whose acknowledgement the core has not taken would bound this, and is not built.
 * One tracker per slice is kept out of the credits for internal requests (design-review row M1). A credit recall from the ingress would keep all 48 trackers for core requests. The completion bound of a command by address in the chapter on the interface does not count the requests ahead of it on its line (row M3), and the chapters on the ingress and the interface still state the credit limits of 48 offered trackers (row M4).
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.

@@ -51,8 +51,8 @@ The monitor follows each request of slice 0 from its acceptance at the core port
      - the events above
      - counted from allocation to free, because the busy flags are internal
    * - ingress credits
-     - ``credit_o`` and ``req_valid_i`` of slice 0
-     - the credit counter of the ingress is internal, so credits returned minus requests sent since reset are counted
+     - ``credit_o``, ``evict_credit_o``, ``req_valid_i`` and ``req_i.evict_credit`` of slice 0
+     - the credit counters of the ingress are internal, so for each kind the credits returned minus the requests that spent one since reset are counted
    * - tag pipeline issue slots
      - ``op_grant_o`` and ``move_grant_o`` of ``u_tagpipe``
      - grants per cycle, and cycles in which an operation is valid and none is granted
@@ -66,12 +66,12 @@ The monitor follows each request of slice 0 from its acceptance at the core port
      - ``wb_free_o`` of ``u_mem``
      - 16 minus the free entries, printed for dirty victims only
 
-A phase average is taken over the misses whose tracker frees inside the window. A miss is a read request whose tracker sent an AR. An acknowledgement that a slice sends with a tracker index outside 0 to 47 gets no delivery report, so its request is retired at the acknowledgement and its hold is counted up to that cycle. The monitor prints a line with the count when this happens.
+A phase average is taken over the misses whose tracker frees inside the window. A miss is a read request whose tracker sent an AR. An acknowledgement that a slice sends with a tracker index outside 0 to 59 gets no delivery report, so its request is retired at the acknowledgement and its hold is counted up to that cycle. The monitor prints a line with the count when this happens.
 
 Results
 ~~~~~~~
 
-The tables below are from ``make perf-stream`` on the release before the read queue of the data array, the two-stage allocation and the early free of Evict and WriteBack trackers (seed 1 of each test). The slice 0 figures match that release's test figures, 0.339 lines per cycle per slice with clean victims and 0.216 with dirty victims. This release measures 0.343 and 0.225 in ``make test``, and its tables have not been taken. In the clean stream every miss is followed by an Evict of the core's oldest line, and in the dirty stream by a WriteBack.
+The tables below were printed by the runs of ``r12_stream`` and ``r10_dirty_stream`` on seed 1 (``make build/dv/run/r12_stream.1.pass build/dv/run/r10_dirty_stream.1.pass``), which are the runs that ``make perf-stream`` makes. The tests measure 0.419 lines per cycle per slice with clean victims and 0.226 with dirty victims. The release before the eviction trackers measured 0.343 and 0.225. In the clean stream every miss is followed by an Evict of the core's oldest line, and in the dirty stream by a WriteBack. Every acknowledgement left the queue, so the hold of an Evict or WriteBack is counted up to its acknowledgement at the core.
 
 .. list-table:: Average cycles per miss
    :header-rows: 1
@@ -80,32 +80,32 @@ The tables below are from ``make perf-stream`` on the release before the read qu
      - clean victims
      - dirty victims
    * - ingress acceptance to tracker allocation
-     - 47.5
-     - 40.3
+     - 25.5
+     - 15.2
    * - tracker allocation to lookup issue
-     - 6.4
-     - 3.1
+     - 2.8
+     - 1.5
    * - lookup issue to AR handshake
      - 8.0
      - 8.0
    * - AR handshake to first R beat
-     - 86.0
-     - 86.0
+     - 86.5
+     - 86.4
    * - first R beat to first core beat
-     - 6.7
-     - 5.7
+     - 8.2
+     - 6.4
    * - first core beat to delivery report
      - 2.0
      - 2.0
    * - first core beat to tracker free
-     - 2.0
-     - 40.9
+     - 2.3
+     - 62.7
    * - tracker held (allocation to free)
-     - 109.0
-     - 143.5
+     - 107.8
+     - 164.9
    * - ingress acceptance to tracker free
-     - 156.5
-     - 183.8
+     - 133.2
+     - 180.1
 
 .. list-table:: Average cycles per Evict (clean) or WriteBack (dirty)
    :header-rows: 1
@@ -114,23 +114,17 @@ The tables below are from ``make perf-stream`` on the release before the read qu
      - clean victims
      - dirty victims
    * - ingress acceptance to tracker allocation
-     - 8.0
-     - 4.0
+     - 6.5
+     - 7.7
    * - tracker allocation to lookup issue
-     - 3.3
-     - 2.6
+     - 3.1
+     - 1.5
    * - lookup issue to acknowledgement at the core
-     - 10.3
-     - 10.1
-   * - acknowledgement to delivery report
-     - 1.0
-     - 1.0
-   * - delivery report to tracker free
-     - 0.0
-     - 40.8
-   * - tracker held (allocation to free)
-     - 14.5
-     - 54.5
+     - 10.2
+     - 78.3
+   * - tracker held (allocation to acknowledgement)
+     - 13.2
+     - 79.8
 
 .. list-table:: Utilization of slice 0 over the 5,000-cycle window
    :header-rows: 1
@@ -139,68 +133,72 @@ The tables below are from ``make perf-stream`` on the release before the read qu
      - clean victims
      - dirty victims
    * - misses retired per cycle
-     - 0.34
-     - 0.22
+     - 0.42
+     - 0.23
    * - tag pipeline grants per cycle (all operations)
-     - 0.68
-     - 0.43
+     - 0.84
+     - 0.45
    * - ``TP_READ`` grants per cycle
-     - 0.34
-     - 0.21
+     - 0.42
+     - 0.23
    * - cycles with an operation waiting and none granted
-     - 0.24
-     - 0.17
+     - 0.12
+     - 0.10
    * - data array read return, beats per cycle
      - 0.00
-     - 0.43
+     - 0.45
    * - array write port, beats accepted per cycle
-     - 0.68
-     - 0.86
+     - 0.84
+     - 0.91
    * - cycles with an array write refused
      - 0.00
-     - 0.14
+     - 0.09
    * - AXI R, beats per cycle
-     - 0.68
-     - 0.43
+     - 0.84
+     - 0.45
    * - AXI W, beats per cycle
      - 0.00
-     - 0.43
-   * - trackers busy, average of 48
-     - 42.6
-     - 43.1
+     - 0.45
+   * - trackers busy, average of 60
+     - 51.5
+     - 56.0
    * - trackers busy, maximum
-     - 47
-     - 47
-   * - ingress credits held, average of 47
-     - 4.1
-     - 3.9
-   * - cycles with ingress credits at or below the eviction share (4)
-     - 0.49
-     - 0.62
-   * - cycles with no ingress credit
-     - 0.03
-     - 0.04
-   * - writeback buffer entries in use, average and maximum of 16
-     -
-     - 1.7 and 4
+     - 57
+     - 60
+   * - eviction trackers busy, average of 12
+     - 4.2
+     - 10.8
+   * - general trackers held by Evict or WriteBack, average
+     - 0.0
+     - 7.0
+   * - general credits held by the ingress, average of 47
+     - 0.95
+     - 2.17
+   * - cycles with no general credit at the ingress
+     - 0.20
+     - 0.36
+   * - eviction credits held by the ingress, average of 12
+     - 6.98
+     - 1.12
+   * - cycles with no eviction credit at the ingress
+     - 0.00
+     - 0.54
+   * - Evict or WriteBack sent on a general credit
+     - 0.00
+     - 0.38
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~
 
-With clean victims a miss spends 107 cycles from allocation to its first beat at the core, which is 21 cycles beyond the memory's 86. Of these, 6.4 are spent waiting for the tag pipeline, 8 from issue to the AXI AR handshake (the tracker's AR is valid in u+7 and reaches the AXI port one cycle later), and 6.7 from the first R beat through the line buffer, the offer, the grant and the ingress output queue. The tracker frees two cycles after the first beat, so it is held for 109 cycles. The slice keeps on average 42.6 of its 47 offered trackers busy, and the ingress holds no more than the eviction share in half of all cycles. Nearly all of the 47.5 cycles from acceptance to allocation are spent in the ingress queues waiting for a credit. The slice is therefore limited by its credits, and no unit is saturated. The tag pipeline grants 0.68 operations per cycle, with ``TP_READ`` at 0.34 against its limit of 0.5. The array write port takes 0.68 beats per cycle, and AXI R carries 0.68.
+With clean victims a miss holds its tracker for 107.8 cycles, 86.5 of them for memory. The remaining 21 cycles are the wait for the tag pipeline (2.8), issue to the AXI AR handshake (8, because the tracker's AR is valid in u+7 and reaches the AXI port one cycle later), the first R beat through the line buffer, the offer, the grant and the ingress output queue (8.2) and two cycles from the first core beat to the free. Reads keep 45.2 general trackers busy on average, and the ingress holds less than one general credit on average, so the slice is still limited by its general credits, now at a rate above the target. An Evict is acknowledged 13.2 cycles after its allocation, and its tracker frees no later. The eviction trackers are 4.2 busy on average, the ingress holds 7 of their 12 credits on average and never runs out of them, and no Evict took a general credit. The tag pipeline grants 0.84 operations per cycle, with ``TP_READ`` at 0.42 against its limit of 0.5. The array write port takes 0.84 beats per cycle, and AXI R carries 0.84.
 
-With dirty victims every line of the stream is written into the array twice, once as a fill (two beats) and later as the core's WriteBack data (two beats). The single array write port takes one beat per cycle, so the dirty stream cannot exceed 0.25 lines per cycle per slice, and at 0.216 the port is busy in 86% of cycles and refuses a write in 14%. The waits appear after delivery. A miss tracker frees 40.9 cycles after its first core beat and a WriteBack tracker 40.8 cycles after its delivery report. Both wait for their array writes, since the write port is the only resource near its limit. This raises the hold of a miss to 143.5 cycles and of a WriteBack to 54.5, and the credits run out as in the clean stream. The victim reads (0.43 beats per cycle on the data array return), AXI W and the writeback buffer (1.7 entries on average, 4 at most) are far from their limits.
+With dirty victims every line of the stream is written into the array twice, once as a fill (two beats) and later as the core's WriteBack data (two beats). The single array write port takes one beat per cycle, so the dirty stream cannot exceed 0.25 lines per cycle per slice. At 0.226 the port accepts 0.91 beats per cycle and refuses a write in 9% of cycles. A miss tracker frees 62.7 cycles after its first core beat and a WriteBack is acknowledged 78.3 cycles after its lookup, both waiting for their array writes. The eviction trackers are full in more than half of all cycles, so 38% of the WriteBacks take a general credit and hold 7 general trackers on average. The victim reads, AXI W and the writeback buffer are far from their limits.
 
 Sizing
 ~~~~~~
 
-The trackers a slice needs are the line rate times the cycles each request holds its tracker. Note that an Evict or WriteBack holds its ingress credit for the same time, so the credits follow the same sum. At 0.4 lines per cycle with the clean holds measured here, misses need 0.4 × 109.0 = 43.6 trackers and Evicts 0.4 × 14.5 = 5.8, which is 49.4 against the 47 trackers offered to cores (48 less the one kept for internal requests). The eviction share of 4 credits limits reads to 43 trackers, which at a hold of 109 cycles allows at most 0.394 lines per cycle, even when every other limit is removed. A miss held 86 + 25 = 111 cycles needs 44.4 trackers, more than the 43 that reads may hold.
+The trackers of one kind that a slice needs are the line rate times the cycles each request holds its credit. A credit is held from its send at the ingress to its return, which is the tracker hold plus about four cycles (arrival to allocation, free to the credit register, the register to the ingress counter, and the counter to the crossbar register).
 
-The figures imply these sizes for the clean stream at 0.4 lines per cycle:
-
-* With 48 trackers, misses and evictions together must hold a tracker for at most 117.5 cycles per line (47 / 0.4). With Evicts at 14.5 cycles, a miss may hold its tracker for at most 103 cycles, which is 17 cycles beyond the memory. With the miss hold at 109 cycles, an Evict may hold its credit for at most 8.5 cycles.
-* The eviction share must leave reads 0.4 times the miss hold, so a share of 4 requires a miss hold of at most 107.5 cycles, and a share of 3 allows 110.
-* Evictions occupy 5.8 trackers on average at 0.4 lines per cycle, more than the share of 4. The share does not limit evictions, which also take unreserved credits, but it guarantees them only 4, so beyond that they compete with reads.
-* Freeing an Evict tracker early lowers the tracker count but not the credit count, as long as its credit returns only with its acknowledgement. The credit hold then stays near the 13.6 cycles from allocation to acknowledgement measured here.
-
-For the dirty stream, 0.4 lines per cycle needs 1.6 array write beats per cycle, so no tracker or credit count reaches the target while the array has one write port. At the holds measured here the dirty stream would need 0.4 × (143.5 + 54.5) = 79 trackers.
+* Reads. At 0.4 lines per cycle and a miss hold of 107.8 + 4 cycles, the reads need 44.7 of the 47 general credits. All 47 allow at most 0.42 lines per cycle at this hold, which the clean stream reaches.
+* Evictions. An Evict holds its credit for about 13.2 + 4 = 17 cycles, so 0.4 Evicts per cycle hold 6.9 eviction credits on average. Twelve eviction trackers leave room for bursts, and in the clean stream no Evict spilled into the general credits.
+* Dirty victims. At 0.4 lines per cycle the stream needs 1.6 array write beats per cycle, so no tracker or credit count reaches the target while the array has one write port (design-review row Q7).

@@ -25,10 +25,10 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             noninc_maint.1 uc1_noninclusive.1 \
             maint_reloc.1 maint_set_way.1 maint_quarantine.1 retire_walk.1 retire_walk.2 \
             uc4_partition.1 uc4_partition.2 repartition.1 repartition.2 reset_mid_commit.1 reset_mid_commit.2 \
-            first_cycle_after_reset.1
+            first_cycle_after_reset.1 r12_stream.1
 
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 r12_stream.1 policy_cycle.1 policy_cycle.2
+DV_KNOWN := r10_dirty_stream.1 policy_cycle.1 policy_cycle.2
 
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
 
@@ -99,7 +99,7 @@ dv-lint:
 	$(VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps --top-module tb_top -f $(SMALL_F) $(VLT) \
 	  dv/tb/sol_tb_waivers.vlt -Idv/tb $(DV_SRCS)
 
-# phase and utilization tables of slice 0 in the two streaming tests, which fail their target today
+# phase and utilization tables of slice 0 in the two streaming tests
 PERF_STREAM := r12_stream.1 r10_dirty_stream.1
 
 perf-stream: $(DV_TB)
