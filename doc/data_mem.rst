@@ -167,7 +167,7 @@ Fills
 
 A fill request (``ar_valid_i``, ``ar_i``) is accepted when the two-entry AR queue has room. ``ar_ready_o`` depends on the queue's count register only, so ``m_axi_arready_i`` never reaches the trackers. The queue's head moves into the AR register when that register is empty or is handed over in the same cycle, and its line is not in ``lines_o`` and not being allocated a writeback entry in the same cycle. A head that conflicts waits until the line has left, and the requests behind it wait too. Accepted requests go out on AR in the order of acceptance, from the cycle after acceptance at the earliest, with ARID equal to the tracker index.
 
-Each R beat is registered and appears on ``fill_o`` in the next cycle with the tracker taken from RID. The beat index comes from the beat's place in its burst, counted per ID, so bursts of different IDs may interleave. A beat with RRESP SLVERR or DECERR has ``err`` set and every poison bit set. Otherwise its poison bits are RUSER. The first failing beat of a burst is logged as ``ERR_AXI_READ`` with the line of the request, which is kept per tracker for that purpose.
+Each R beat appears on ``fill_o`` in the cycle it arrives, with the tracker taken from RID. It is registered in ``sol_tracker``, which decodes the line buffer row before the register, so the fill path adds no register stage of its own to a miss. The beat index comes from the beat's place in its burst, counted per ID, so bursts of different IDs may interleave. A beat with RRESP SLVERR or DECERR has ``err`` set and every poison bit set. Otherwise its poison bits are RUSER. The first failing beat of a burst is logged as ``ERR_AXI_READ`` with the line of the request, which is kept per tracker for that purpose.
 
 Writeback buffer
 ~~~~~~~~~~~~~~~~

@@ -175,7 +175,7 @@ Dataless Upgrade
 Read miss
    1. ``TP_READ`` returns ``fill``, the way that holds the new tag and E.
    2. The AR (tracker, line) goes from the result straight into the AR queue and is valid on ``ar_valid_o`` in u+7. When the queue is full, the tracker requests the AR through the arbiter instead.
-   3. The fill beats land in the line buffer. The response is offered in the cycle in which the last beat is written, with ``err`` set if either beat failed.
+   3. Each fill beat is registered in ``sol_tracker`` together with its row and beat decoded one-hot, and lands in the line buffer in the cycle after it appears on ``fill_i``. The tracker sees the beat in the same cycle as the line buffer. The response is offered in the cycle in which the last beat is written, with ``err`` set if either beat failed.
    4. Once both beats are present without error, they are written into the array at the way, in parallel with the response.
 
 Inclusion victim, during a read miss

@@ -64,8 +64,7 @@ module sol_mem
   logic     [          1:0] ar_count;
 
   // fill data
-  logic                     r_valid_q;
-  axi_r_t                   r_q;
+  logic                     r_valid;
   trk_id_t                  r_tracker;
   logic                     r_error;
   trk_vec_t                 r_beat_q;
@@ -202,48 +201,36 @@ module sol_mem
   end
 
   // fill data
-  // the beat index comes from its place in the burst, because bursts of different IDs interleave
+  // An R beat goes to fill_o in the cycle it arrives, because the tracker registers it with its
+  // line buffer row decoded, and a register here would add a cycle to every miss. The beat index
+  // comes from its place in the burst, because bursts of different IDs interleave.
   assign m_axi_rready_o = active_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= m_axi_rvalid_i && active_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m_axi_rvalid_i) begin
-      r_q <= m_axi_r_i;
-    end
-  end
-
-  assign r_tracker = trk_id_t'(r_q.id);
-  assign r_error   = r_q.resp[1];
+  assign r_valid = m_axi_rvalid_i && active_q;
+  assign r_tracker = trk_id_t'(m_axi_r_i.id);
+  assign r_error = m_axi_r_i.resp[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_beat_q   <= '0;
       r_failed_q <= '0;
-    end else if (r_valid_q) begin
-      r_beat_q[r_tracker]   <= !r_q.last;
-      r_failed_q[r_tracker] <= !r_q.last && (r_failed_q[r_tracker] || r_error);
+    end else if (r_valid) begin
+      r_beat_q[r_tracker]   <= !m_axi_r_i.last;
+      r_failed_q[r_tracker] <= !m_axi_r_i.last && (r_failed_q[r_tracker] || r_error);
     end
   end
 
-  assign fill_valid_o = r_valid_q;
+  assign fill_valid_o = r_valid;
   assign fill_o = '{
           tracker: r_tracker,
           beat: r_beat_q[r_tracker],
-          data: r_q.data,
-          poison: r_error ? '1 : r_q.user,
+          data: m_axi_r_i.data,
+          poison: r_error ? '1 : m_axi_r_i.user,
           err: r_error
       };
 
   // error log
   // one record a cycle, alternating when both kinds wait, and a third error is lost while both wait
-  assign read_error = r_valid_q && r_error && !r_failed_q[r_tracker];
+  assign read_error = r_valid && r_error && !r_failed_q[r_tracker];
 
   assign write_ready = write_pending_q || write_error;
   assign write_ready_line = write_pending_q ? write_pending_line_q : write_error_line;
@@ -311,9 +298,10 @@ module sol_mem
                        (m_axi_ar_o), clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(ar_out_known, m_axi_arvalid_o ? m_axi_ar_o : '0, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(rvalid_known, m_axi_rvalid_i, clk_i, rst_ni)
-  `SOL_ASSERT(r_id_in_range, r_valid_q |-> 32'(r_q.id) < TRACKERS, clk_i, rst_ni)
-  `SOL_ASSERT(r_last_on_second_beat, r_valid_q |-> r_q.last == r_beat_q[r_tracker], clk_i, rst_ni)
-  `SOL_COVER(r_interleaved, r_valid_q && r_beat_q != '0 && !r_beat_q[r_tracker], clk_i, rst_ni)
+  `SOL_ASSERT(r_id_in_range, r_valid |-> 32'(m_axi_r_i.id) < TRACKERS, clk_i, rst_ni)
+  `SOL_ASSERT(r_last_on_second_beat, r_valid |-> m_axi_r_i.last == r_beat_q[r_tracker], clk_i,
+              rst_ni)
+  `SOL_COVER(r_interleaved, r_valid && r_beat_q != '0 && !r_beat_q[r_tracker], clk_i, rst_ni)
   `SOL_COVER(errors_meet, write_ready && read_ready, clk_i, rst_ni)
 
 endmodule

@@ -158,6 +158,11 @@ module sol_tracker
   logic                                        hand_valid;
   mem_line_t       [HELD_LINES-1:0]            held_lines;
 
+  // registered fill beat
+  mem_fill_t                                   fill_q;
+  logic            [  TRACKERS-1:0][BEATS-1:0] fill_write_q;
+  trk_vec_t                                    fill_row;
+
   // write data routing
   logic                                        wdata_wb;
   logic                                        wdata_snoop;
@@ -354,6 +359,35 @@ module sol_tracker
     end
   end
 
+  // fill beats
+  // A fill beat is registered with its row decoded before the line buffer and the trackers see
+  // it, because the tracker index does not reach every row's write enable within one cycle. The
+  // beat comes from sol_mem unregistered, so a miss gains no cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_write_q <= '0;
+    end else begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        for (int b = 0; b < BEATS; b++) begin
+          fill_write_q[t][b] <= fill_valid_i && fill_i.tracker == trk_id_t'(t) &&
+              fill_i.beat == 1'(b);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_valid_i) begin
+      fill_q <= fill_i;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      fill_row[t] = |fill_write_q[t];
+    end
+  end
+
   // trackers
   for (genvar t = 0; t < TRACKERS; t++) begin : gen_entry
     sol_tracker_entry #(
@@ -395,9 +429,9 @@ module sol_tracker
         .array_beat_i(data_rsp_i.beat),
         .array_next_i(data_next_valid_i && data_next_dest_i == DEST_TRACKER &&
                       data_next_id_i == trk_id_t'(t)),
-        .fill_valid_i(fill_valid_i && fill_i.tracker == trk_id_t'(t)),
-        .fill_beat_i(fill_i.beat),
-        .fill_err_i(fill_i.err),
+        .fill_valid_i(fill_row[t]),
+        .fill_beat_i(fill_q.beat),
+        .fill_err_i(fill_q.err),
         .ar_req_o(ar_req[t]),
         .ar_grant_i(ar_grant[t]),
         .ar_sent_i(ar_bypass),
@@ -444,11 +478,9 @@ module sol_tracker
       .array_beat_i  (data_rsp_i.beat),
       .array_data_i  (data_rsp_i.data),
       .array_poison_i(data_rsp_i.poison),
-      .fill_valid_i  (fill_valid_i),
-      .fill_index_i  (fill_i.tracker),
-      .fill_beat_i   (fill_i.beat),
-      .fill_data_i   (fill_i.data),
-      .fill_poison_i (fill_i.poison),
+      .fill_write_i  (fill_write_q),
+      .fill_data_i   (fill_q.data),
+      .fill_poison_i (fill_q.poison),
       .core_write_i  (core_write),
       .core_beat_i   (wdata_i.beat),
       .core_data_i   (wdata_i.data),
@@ -737,7 +769,9 @@ module sol_tracker
   `SOL_ASSERT(op_valid_drops_after_grant, |op_grant_i |=> (op_valid_o & $past(op_grant_i)) == '0,
               clk_i, rst_ni)
   `SOL_ASSERT(result_to_busy, res_valid |-> busy[res_i.tracker], clk_i, rst_ni)
-  `SOL_ASSERT(fill_to_busy, fill_valid_i |-> busy[fill_i.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(fill_to_busy, (fill_row & ~busy) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(fill_write_onehot, $onehot0(fill_write_q), clk_i, rst_ni)
+  `SOL_ASSERT(fill_row_named, fill_row != '0 |-> fill_row[fill_q.tracker], clk_i, rst_ni)
   `SOL_ASSERT(snoop_done_to_busy, snp_done_valid_i |-> busy[snp_done_tracker_i], clk_i, rst_ni)
   `SOL_ASSERT(snoop_data_to_busy, wdata_snoop |-> busy[wdata_i.tracker], clk_i, rst_ni)
   `SOL_ASSERT(array_data_to_busy,

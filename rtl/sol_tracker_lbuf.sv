@@ -16,12 +16,10 @@ module sol_tracker_lbuf
     input beat_data_t array_data_i,
     input poison_t    array_poison_i,
 
-    // fill
-    input logic       fill_valid_i,
-    input trk_id_t    fill_index_i,
-    input logic       fill_beat_i,
-    input beat_data_t fill_data_i,
-    input poison_t    fill_poison_i,
+    // fill, one-hot over the beats of every tracker
+    input logic       [TRACKERS-1:0][BEATS-1:0] fill_write_i,
+    input beat_data_t                           fill_data_i,
+    input poison_t                              fill_poison_i,
 
     // writeback or snoop data from a core, one-hot over the trackers
     input trk_vec_t   core_write_i,
@@ -52,8 +50,7 @@ module sol_tracker_lbuf
 
       // a beat taken from a snoop is newer than the array copy and the fill
       assign core_hit = core_write_i[t] && core_beat_i == b[0];
-      assign fill_hit = fill_valid_i && fill_index_i == trk_id_t'(t) && fill_beat_i == b[0] &&
-          !snooped_q[t][b];
+      assign fill_hit = fill_write_i[t][b] && !snooped_q[t][b];
       assign array_hit = array_valid_i && array_index_i == trk_id_t'(t) &&
           array_beat_i == b[0] && !snooped_q[t][b];
 
