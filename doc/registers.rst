@@ -392,7 +392,7 @@ Register fields
 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The inclusion policy, the replacement policy, the active slice count, the retired ways and the partition way masks have a shadow copy, which software writes, and an active copy, which the slices use. The active copy changes only at a commit, while every slice holds its tag pipeline empty. RELOC_LIMIT and SNOOP_TIMEOUT have no shadow. They act from the cycle after the write.
+The inclusion policy, the replacement policy, the active slice count, the retired ways and the partition way masks have a shadow copy, which software writes, and an active copy, which the slices use. The active copy changes only at a commit, while every slice holds its tag pipeline empty. RELOC_LIMIT and SNOOP_TIMEOUT have no shadow. RELOC_LIMIT acts from the cycle after the write, and SNOOP_TIMEOUT two cycles later, because the snoop unit registers the threshold and its compare.
 
 A commit runs as follows.
 

@@ -332,6 +332,8 @@ An answer clears its core's unanswered bit and records held and dirty. Snoop dat
 
 The timer counts the cycles in which a core is unanswered. When it reaches ``cfg_i.snoop_timeout`` and the register is not zero, ``err_o`` reports ``ERR_SNOOP_TIMEOUT`` once for that snoop, with its line and the lowest unanswered core, and the snoop keeps waiting. ``set``, ``way`` and ``syndrome`` are zero. When several snoops expire in one cycle, they are reported in turn, one per cycle.
 
+The threshold is taken into a register of ``sol_snoop``, together with a flag for a nonzero value, and each timer is compared with the threshold less one a cycle ahead into a flag per record. The report therefore still comes in the cycle the timer reaches the threshold, while the compare starts and ends at registers. A request clears its record's flag, because its timer restarts from zero. A new threshold takes effect two cycles after it reaches ``cfg_i``.
+
 Readings of the interface
 -------------------------
 

@@ -72,6 +72,12 @@ module sol_snoop
   trk_vec_t                    reported_q;
   trk_vec_t                    reported_d;
 
+  // timeout threshold and per-tracker compare, registered
+  logic                        timeout_on_q;
+  timer_t                      timeout_limit_q;
+  trk_vec_t                    late_q;
+  trk_vec_t                    claim;
+
   // per-core view of the unsent snoops
   trk_vec_t    [NUM_CORES-1:0] pending;
   trk_vec_t    [NUM_CORES-1:0] pick_vec;
@@ -161,8 +167,26 @@ module sol_snoop
     for (int t = 0; t < TRACKERS; t++) begin
       complete[t] = active_q[t] && unanswered_q[t] == '0 &&
           beats_q[t] == (dirty_q[t] ? beat_count_t'(BEATS) : '0);
-      expired[t] = active_q[t] && !reported_q[t] && unanswered_q[t] != '0 &&
-          cfg_i.snoop_timeout != '0 && timer_q[t] >= cfg_i.snoop_timeout;
+      expired[t] = active_q[t] && !reported_q[t] && unanswered_q[t] != '0 && late_q[t];
+    end
+  end
+
+  // The compare runs one cycle ahead against the threshold less one, on a registered copy of
+  // the configuration, so the timeout is still reported in the cycle the timer reaches it. A
+  // request clears the flag, because the timer restarts from zero.
+  assign claim = req_valid_i && req_ready_o ? trk_vec_t'(1) << req_tracker_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_on_q    <= 1'b0;
+      timeout_limit_q <= '0;
+      late_q          <= '0;
+    end else begin
+      timeout_on_q    <= cfg_i.snoop_timeout != '0;
+      timeout_limit_q <= cfg_i.snoop_timeout - 1'b1;
+      for (int t = 0; t < TRACKERS; t++) begin
+        late_q[t] <= timeout_on_q && timer_q[t] >= timeout_limit_q && !claim[t];
+      end
     end
   end
 
