@@ -177,7 +177,7 @@ Dataless Upgrade
 Read miss
    1. ``TP_READ`` returns ``fill``, the way that holds the new tag and E.
    2. The AR (tracker, line) goes from the result straight into the AR queue and is valid on ``ar_valid_o`` in u+7. When the queue is full, the tracker requests the AR through the arbiter instead.
-   3. The fill beats land in the line buffer. The response is offered in the cycle in which the last beat is written, with ``err`` set if either beat failed.
+   3. Each fill beat is registered in ``sol_tracker`` together with its row and beat decoded one-hot, and lands in the line buffer in the cycle after it appears on ``fill_i``. The tracker sees the beat in the same cycle as the line buffer. The response is offered in the cycle in which the last beat is written, with ``err`` set if either beat failed.
    4. Once both beats are present without error, they are written into the array at the way, in parallel with the response.
 
 Inclusion victim, during a read miss
@@ -333,6 +333,8 @@ For every core the unsent snoops form a vector over the trackers, and a round-ro
 An answer clears its core's unanswered bit and records held and dirty. Snoop data beats on ``wdata_i`` are counted for the tracker they name, before or after the answer. A record is complete when no core is unanswered and it has counted two beats if an answer was dirty, none otherwise. One completion per cycle is reported on ``done_*`` from a register, which is at least one cycle after the last data beat, so the beats are in the line buffer or on ``wbdata_o`` by then.
 
 The timer counts the cycles in which a core is unanswered. When it reaches ``cfg_i.snoop_timeout`` and the register is not zero, ``err_o`` reports ``ERR_SNOOP_TIMEOUT`` once for that snoop, with its line and the lowest unanswered core, and the snoop keeps waiting. ``set``, ``way`` and ``syndrome`` are zero. When several snoops expire in one cycle, they are reported in turn, one per cycle.
+
+The threshold is taken into a register of ``sol_snoop``, together with a flag for a nonzero value, and each timer is compared with the threshold less one a cycle ahead into a flag per record. The report therefore still comes in the cycle the timer reaches the threshold, while the compare starts and ends at registers. A request clears its record's flag, because its timer restarts from zero. A new threshold takes effect two cycles after it reaches ``cfg_i``.
 
 Readings of the interface
 -------------------------
