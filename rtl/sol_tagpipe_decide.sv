@@ -395,11 +395,7 @@ module sol_tagpipe_decide
             d.count_incl_victim = d.res.vic_valid;
           end
           if (drop_valid) begin
-            d.dir_entries[drop_way].llc_absent  = 1'b1;
-            d.dir_entries[drop_way].ptr_valid   = 1'b0;
-            d.dir_entries[drop_way].ptr_set     = '0;
-            d.dir_entries[drop_way].ptr_way     = '0;
-            d.dir_entries[drop_way].reloc_dirty = 1'b0;
+            d.dir_entries[drop_way] = dir_make_absent(d.dir_entries[drop_way]);
           end
           // a pointer hit keeps the dirty bit in the entry and leaves the home tag row alone
           if (ptr_hit) begin
@@ -416,11 +412,9 @@ module sol_tagpipe_decide
           // replacement state
           if (ptr_hit || !way_taken) begin
             d.repl = tag_i.repl;
-          end else if (repl_i == REPL_SRRIP) begin
-            d.repl = rrpv_set(from_victim ? tag_i.aged : tag_i.repl, way,
-                              tag_i.hit ? RRPV_HIT : RRPV_INSERT);
           end else begin
-            d.repl[PLRU_W-1:0] = plru_touch(tag_i.repl[PLRU_W-1:0], way);
+            d.repl = repl_insert(repl_i, tag_i.repl, tag_i.aged, from_victim, way,
+                                 tag_i.hit ? RRPV_HIT : RRPV_INSERT);
           end
           d.plru = plru_touch(d.plru, entry_way);
         end else begin
@@ -509,21 +503,13 @@ module sol_tagpipe_decide
                 d.victim_read    = victim_dirty;
                 d.victim_release = victim_dirty;
                 if (victim_priv) begin
-                  d.dir_entries[victim_dir_way].llc_absent  = 1'b1;
-                  d.dir_entries[victim_dir_way].ptr_valid   = 1'b0;
-                  d.dir_entries[victim_dir_way].ptr_set     = '0;
-                  d.dir_entries[victim_dir_way].ptr_way     = '0;
-                  d.dir_entries[victim_dir_way].reloc_dirty = 1'b0;
+                  d.dir_entries[victim_dir_way] = dir_make_absent(d.dir_entries[victim_dir_way]);
                 end
               end
               d.tag_entries[way] = tag_new;
               d.res.way          = way;
               d.res.way_valid    = 1'b1;
-              if (repl_i == REPL_SRRIP) begin
-                d.repl = rrpv_set(from_victim ? tag_i.aged : tag_i.repl, way, RRPV_INSERT);
-              end else begin
-                d.repl[PLRU_W-1:0] = plru_touch(tag_i.repl[PLRU_W-1:0], way);
-              end
+              d.repl = repl_insert(repl_i, tag_i.repl, tag_i.aged, from_victim, way, RRPV_INSERT);
             end else begin
               d.dir_entries = dir_i.entries;
               d.res.status  = RES_REPLAY;
@@ -613,11 +599,7 @@ module sol_tagpipe_decide
           d.tag_entries[way] = tag_new;
           d.res.way          = way;
           d.res.way_valid    = 1'b1;
-          if (repl_i == REPL_SRRIP) begin
-            d.repl = rrpv_set(from_victim ? tag_i.aged : tag_i.repl, way, RRPV_INSERT);
-          end else begin
-            d.repl[PLRU_W-1:0] = plru_touch(tag_i.repl[PLRU_W-1:0], way);
-          end
+          d.repl = repl_insert(repl_i, tag_i.repl, tag_i.aged, from_victim, way, RRPV_INSERT);
 
           // no room at home, a dirty line goes to memory through an entry the slot fills
         end else if (op_i.place == PLACE_HOME) begin
@@ -711,13 +693,10 @@ module sol_tagpipe_decide
         end else if (op_i.evacuate && !op_i.snooped && incl_i == POLICY_RELOCATING && dir_i.hit &&
                      holders != '0) begin
           if (ptr_hit) begin
-            d.dir_entries[dir_i.hit_way].ptr_valid   = 1'b0;
-            d.dir_entries[dir_i.hit_way].ptr_set     = '0;
-            d.dir_entries[dir_i.hit_way].ptr_way     = '0;
-            d.dir_entries[dir_i.hit_way].reloc_dirty = 1'b0;
-            d.res.ret_valid                          = 1'b1;
-            d.res.ret_dirty                          = dir_entry.reloc_dirty;
-            d.res.stale                              = 1'b1;
+            d.dir_entries[dir_i.hit_way] = dir_clear_pointer(dir_entry);
+            d.res.ret_valid              = 1'b1;
+            d.res.ret_dirty              = dir_entry.reloc_dirty;
+            d.res.stale                  = 1'b1;
           end else if (reloc_slot_any) begin
             d.tag_entries[tag_i.hit_way] = '0;
             d.take_valid                 = 1'b1;

@@ -207,4 +207,37 @@ package sol_tagpipe_pkg;
     return repl_state_t'(rrpv);
   endfunction
 
+  // replacement state after a line is placed in a way, aged first when the way was a victim
+  function automatic repl_state_t repl_insert(repl_policy_e policy, repl_state_t repl,
+                                              repl_state_t aged, logic from_victim, way_t way,
+                                              logic [RRPV_W-1:0] rrpv);
+    repl_state_t next;
+    if (policy == REPL_SRRIP) begin
+      next = rrpv_set(from_victim ? aged : repl, way, rrpv);
+    end else begin
+      next = repl;
+      next[PLRU_W-1:0] = plru_touch(repl[PLRU_W-1:0], way);
+    end
+    return next;
+  endfunction
+
+  // directory entry that no longer points at a relocated way
+  function automatic dir_entry_t dir_clear_pointer(dir_entry_t entry);
+    dir_entry_t next;
+    next             = entry;
+    next.ptr_valid   = 1'b0;
+    next.ptr_set     = '0;
+    next.ptr_way     = '0;
+    next.reloc_dirty = 1'b0;
+    return next;
+  endfunction
+
+  // directory entry whose line leaves the LLC while its holders keep it
+  function automatic dir_entry_t dir_make_absent(dir_entry_t entry);
+    dir_entry_t next;
+    next            = dir_clear_pointer(entry);
+    next.llc_absent = 1'b1;
+    return next;
+  endfunction
+
 endpackage
