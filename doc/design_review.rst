@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9) and the early free of Evict and WriteBack trackers (rows E1 to E8) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) and the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -470,3 +470,23 @@ Findings
      - minor
      - The chapters are updated. The slice testbench holds core 0's response grants in 30% of cycles.
      - slice unit test
+   * - D1
+     - The way choice is rebuilt for timing, but the tag pipeline testbench drives no move operation and runs the classic policy only, and the slice and top-level tests check data, grants and invariants, never the way a placement takes or the RRPV values it writes. A different legal way or different replacement state passes every test.
+     - moderate
+     - The former serial choice, with the partition rule in front, is kept as a simulation-only reference in ``sol_tagpipe_lookup``, which has every input of it. Assertions require, for every operation in the lookup stage, that the invalid way, the victim way and the SRRIP state aged from the vector and step handed to the decision equal the reference. The decision ages through the same package function.
+     - tag pipeline unit test (seeds 1 and 2), slice unit test (seeds 1 to 8), top-level tests ``uc1_relocating``, ``reloc_partition_full`` and ``retire_walk``
+   * - D2
+     - A home placement whose only free way is the last usable way of some partition would find no way if the partition rule applied to it, and the returning line would go to memory or be dropped.
+     - minor
+     - The rule applies to ``PLACE_MASK`` and ``PLACE_ANY`` only, as before.
+     - D1 reference, top-level test ``reloc_return``
+   * - D3
+     - With the choices of several classes made side by side, ageing the ways of another class than the one the victim came from writes different RRPV values (for example a guarded way aged to 3 that keeps 2 today).
+     - minor
+     - The lookup hands on the candidate vector and the step of the selected class, and the decision ages exactly those ways. A placement ages its own vector after the partition rule.
+     - D1 reference (``aging_matches_reference``)
+   * - D4
+     - The partition rule follows the ECC decode in series. Forming it one stage earlier from the uncorrected ``relocated`` bits would need a placement to replay whenever its row holds a corrected tag error.
+     - minor
+     - Not adopted, because an uncorrected bit that reads 1 can also remove the last usable way of a partition and so loosen the rule. The rule stays after the decode but is kept off the miss path (placement classes formed beside the others). Moving it into the decision stage, from the relocated ways and candidate vectors registered at the end of the lookup, is the remaining fix (known issues).
+     - ``make synth-unit-sol_tagpipe`` (chapter on timing)

@@ -117,10 +117,10 @@ An operation granted in cycle u passes these stages. The stage registers double 
      - RAM wrapper output register, lock masks merged, forwarding sets compared
    * - u+3
      - lookup
-     - forwarding, SECDED decode of 32 entries, tag and directory compare, candidate classes, replacement choice
+     - forwarding, SECDED decode of 32 entries, tag and directory compare, candidate classes of core operations and of placements, one replacement choice per class
    * - u+4
      - decision
-     - hit or miss, grant, snoops, victims, new rows
+     - hit or miss, grant, snoops, victims, SRRIP ageing of the victim class, new rows
    * - u+5
      - check
      - line compare and cancel, data read, writeback entry, rows encoded into the write register
@@ -193,6 +193,8 @@ The lookup stage forms these classes.
      - directory victim
 
 A way is allowed when it is in ``cfg_i.part_mask[op.part]``, not in ``cfg_i.retired``, not locked and not quarantined. A placement past its search limit (``PLACE_ANY``) ignores the partition mask. A relocating placement (``PLACE_MASK``, ``PLACE_ANY``) also refuses a way that is the only one of some partition's mask in the row that is neither relocated nor retired. The masks apply to allocation only, and lookups match all ways.
+
+The classes of a placement are formed beside those of the other operations from the same allowed ways, the same locks and the same forwarded row. Only the placement classes pass through the partition rule, so the rule is never on the path of a miss. The replacement choice is made for the valid ways, for the ways without holders and for the placement's ways side by side, and the operation and the presence of a way without holders then select one of them. Under SRRIP each choice takes the first way of the highest RRPV present among its candidates, which is the way the ageing would bring to 3 first. The lookup hands the decision the candidate vector of the selected class and its ageing step (3 minus that highest RRPV), and the decision ages those ways when it writes a victim's way, so only the class the way came from is aged.
 
 In the classic policy a read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. In the relocating policy such a victim keeps its entry and goes to a slot, and the miss needs an entry of its own. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss with no allowed way returns ``RES_REPLAY``. In the classic policy a victim with private copies brings its entry along, so the LLC victim and the directory victim of one operation cannot be the same line. In the non-inclusive policy such a victim keeps its entry, which is marked LLC-absent (see below), and the miss needs an entry of its own as in the relocating policy.
 
@@ -392,4 +394,6 @@ Not built
 Verification
 ------------
 
-The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, a model of the data array's read queue that drains at a random rate below one read every two cycles and must never overflow, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds passed before the read queue, and seeds 1 and 2 pass with it. The unit has not been synthesized and timed on its own yet, so the fit of the lookup and decision stages in 1,739 ps is not measured.
+The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, a model of the data array's read queue that drains at a random rate below one read every two cycles and must never overflow, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds passed before the read queue, and seeds 1 and 2 pass with it.
+
+The lookup keeps the former serial way choice, with the partition rule in front of the classes, as a simulation-only reference. Two assertions (``classes_match_reference``, ``aging_matches_reference``) require the invalid way, the victim way and the aged SRRIP state of every operation to equal it, because no testbench checks which legal way is chosen. They run in every simulation of the unit, so the slice test and the top-level tests check the placements of the relocating policy as well. The timing of the lookup and decision stages is given in the chapter on timing.

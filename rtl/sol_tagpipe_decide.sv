@@ -413,7 +413,7 @@ module sol_tagpipe_decide
           if (ptr_hit || !way_taken) begin
             d.repl = tag_i.repl;
           end else begin
-            d.repl = repl_insert(repl_i, tag_i.repl, tag_i.aged, from_victim, way,
+            d.repl = repl_insert(repl_i, tag_i, from_victim, way,
                                  tag_i.hit ? RRPV_HIT : RRPV_INSERT);
           end
           d.plru = plru_touch(d.plru, entry_way);
@@ -509,7 +509,7 @@ module sol_tagpipe_decide
               d.tag_entries[way] = tag_new;
               d.res.way          = way;
               d.res.way_valid    = 1'b1;
-              d.repl = repl_insert(repl_i, tag_i.repl, tag_i.aged, from_victim, way, RRPV_INSERT);
+              d.repl = repl_insert(repl_i, tag_i, from_victim, way, RRPV_INSERT);
             end else begin
               d.dir_entries = dir_i.entries;
               d.res.status  = RES_REPLAY;
@@ -599,7 +599,7 @@ module sol_tagpipe_decide
           d.tag_entries[way] = tag_new;
           d.res.way          = way;
           d.res.way_valid    = 1'b1;
-          d.repl = repl_insert(repl_i, tag_i.repl, tag_i.aged, from_victim, way, RRPV_INSERT);
+          d.repl = repl_insert(repl_i, tag_i, from_victim, way, RRPV_INSERT);
 
           // no room at home, a dirty line goes to memory through an entry the slot fills
         end else if (op_i.place == PLACE_HOME) begin

@@ -29,18 +29,21 @@ module sol_tagpipe_lookup
   way_vec_t                                   hit;
   way_vec_t                                   allowed;
   way_vec_t                                   invalid_candidates;
-  way_vec_t                                   victim_candidates;
   way_vec_t                                   valid_candidates;
   way_vec_t                                   nonheld_candidates;
   way_vec_t                                   relocated;
   way_vec_t                                   guarded;
-  way_vec_t                                   at_max;
+  way_vec_t                                   place_invalid;
+  way_vec_t                                   place_candidates;
   logic         [LLC_WAYS-1:0][TAG_ECC_W-1:0] syndrome;
   repl_state_t                                repl;
-  logic         [  RRPV_W-1:0]                rrpv_max;
-  logic         [  RRPV_W-1:0]                rrpv_step;
-  way_t                                       srrip_way;
-  way_t                                       plru_way;
+  rrpv_levels_t                               valid_levels;
+  rrpv_levels_t                               nonheld_levels;
+  rrpv_levels_t                               place_levels;
+  way_t                                       valid_way;
+  way_t                                       nonheld_way;
+  way_t                                       place_way;
+  logic                                       nonheld_first;
   way_t                                       err_way;
 
   assign repl = row_i[LLC_WAYS*TAG_CODE_W+:TAG_REPL_W];
@@ -67,6 +70,18 @@ module sol_tagpipe_lookup
     end
   end
 
+  // The classes of core operations and those of a placement are formed side by side, so the
+  // partition rule stays off the miss path. Only the way choice at the end depends on the kind.
+  assign allowed = alloc_mask_i & ~lock_i & ~quarantine;
+
+  always_comb begin
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      invalid_candidates[w] = allowed[w] && !entries[w].valid;
+      valid_candidates[w]   = allowed[w] && entries[w].valid && !entries[w].relocated;
+      nonheld_candidates[w] = valid_candidates[w] && !entries[w].priv;
+    end
+  end
+
   // A relocation never takes the last way of a partition's mask that is neither relocated nor
   // retired, so every partition keeps a victim in every set.
   always_comb begin
@@ -77,57 +92,51 @@ module sol_tagpipe_lookup
     guarded = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       usable = part_mask_i[p] & ~retired_i & ~relocated;
-      if (usable != '0 && (usable & (usable - way_vec_t'(1))) == '0) begin
-        guarded |= usable;
-      end
+      guarded |= single_way(usable) ? usable : '0;
     end
   end
 
-  assign allowed = alloc_mask_i & ~lock_i & ~quarantine & ~(guard_i ? guarded : '0);
-  always_comb begin
-    for (int w = 0; w < LLC_WAYS; w++) begin
-      invalid_candidates[w]   = allowed[w] && !entries[w].valid;
-      valid_candidates[w]     = allowed[w] && entries[w].valid && !entries[w].relocated;
-      nonheld_candidates[w]   = valid_candidates[w] && !entries[w].priv;
-    end
-  end
+  assign place_invalid    = invalid_candidates & ~(guard_i ? guarded : '0);
+  assign place_candidates = nonheld_candidates & ~(guard_i ? guarded : '0);
 
-  // held ways compete only when no other way is left, and never for a placement
+  // one replacement choice per class, held ways last and never for a placement
+  assign valid_levels   = rrpv_levels(repl, valid_candidates);
+  assign nonheld_levels = rrpv_levels(repl, nonheld_candidates);
+  assign place_levels   = rrpv_levels(repl, place_candidates);
+
+  assign valid_way   = repl_i == REPL_SRRIP ? srrip_pick(valid_levels) :
+      plru_pick(repl[PLRU_W-1:0], valid_candidates);
+  assign nonheld_way = repl_i == REPL_SRRIP ? srrip_pick(nonheld_levels) :
+      plru_pick(repl[PLRU_W-1:0], nonheld_candidates);
+  assign place_way   = repl_i == REPL_SRRIP ? srrip_pick(place_levels) :
+      plru_pick(repl[PLRU_W-1:0], place_candidates);
+
+  assign nonheld_first = nonheld_first_i && |nonheld_candidates;
+
   always_comb begin
-    if (nonheld_only_i || (nonheld_first_i && |nonheld_candidates)) begin
-      victim_candidates = nonheld_candidates;
+    if (nonheld_only_i) begin
+      look_o.invalid_valid = |place_invalid;
+      look_o.invalid_way   = first_way(place_invalid);
+      look_o.victim_valid  = |place_candidates;
+      look_o.victim_way    = place_way;
+      look_o.aged_ways     = place_candidates;
+      look_o.age_step      = '1 - rrpv_top(place_levels);
+    end else if (nonheld_first) begin
+      look_o.invalid_valid = |invalid_candidates;
+      look_o.invalid_way   = first_way(invalid_candidates);
+      look_o.victim_valid  = 1'b1;
+      look_o.victim_way    = nonheld_way;
+      look_o.aged_ways     = nonheld_candidates;
+      look_o.age_step      = '1 - rrpv_top(nonheld_levels);
     end else begin
-      victim_candidates = valid_candidates;
+      look_o.invalid_valid = |invalid_candidates;
+      look_o.invalid_way   = first_way(invalid_candidates);
+      look_o.victim_valid  = |valid_candidates;
+      look_o.victim_way    = valid_way;
+      look_o.aged_ways     = valid_candidates;
+      look_o.age_step      = '1 - rrpv_top(valid_levels);
     end
   end
-
-  // srrip ages the candidates until the largest reaches the maximum value
-  always_comb begin
-    rrpv_max = '0;
-    for (int w = 0; w < LLC_WAYS; w++) begin
-      if (victim_candidates[w] && rrpv_of(repl, way_t'(w)) > rrpv_max) begin
-        rrpv_max = rrpv_of(repl, way_t'(w));
-      end
-    end
-    rrpv_step = '1 - rrpv_max;
-    for (int w = 0; w < LLC_WAYS; w++) begin
-      at_max[w] = victim_candidates[w] && rrpv_of(repl, way_t'(w)) == rrpv_max;
-    end
-  end
-
-  always_comb begin
-    look_o.aged = repl;
-    if (repl_i == REPL_SRRIP) begin
-      for (int w = 0; w < LLC_WAYS; w++) begin
-        if (victim_candidates[w]) begin
-          look_o.aged = rrpv_set(look_o.aged, way_t'(w), rrpv_of(repl, way_t'(w)) + rrpv_step);
-        end
-      end
-    end
-  end
-
-  assign srrip_way = first_way(at_max);
-  assign plru_way = plru_pick(repl[PLRU_W-1:0], victim_candidates);
 
   // errors, uncorrectable ones reported first
   assign err_way = |double ? first_way(double) : first_way(single);
@@ -137,10 +146,6 @@ module sol_tagpipe_lookup
   assign look_o.repl = repl;
   assign look_o.hit = |hit;
   assign look_o.hit_way = first_way(hit);
-  assign look_o.invalid_valid = |invalid_candidates;
-  assign look_o.invalid_way = first_way(invalid_candidates);
-  assign look_o.victim_valid = |victim_candidates;
-  assign look_o.victim_way = repl_i == REPL_SRRIP ? srrip_way : plru_way;
   assign look_o.nonheld_valid = |nonheld_candidates;
   assign look_o.quarantine_any = |quarantine;
   assign look_o.lock = lock_i;
@@ -151,7 +156,7 @@ module sol_tagpipe_lookup
 
   `SOL_ASSERT(single_tag_hit, valid_i |-> $onehot0(hit), clk_i, rst_ni)
   `SOL_ASSERT(victim_is_candidate,
-              valid_i && look_o.victim_valid |-> victim_candidates[look_o.victim_way], clk_i,
+              valid_i && look_o.victim_valid |-> look_o.aged_ways[look_o.victim_way], clk_i,
               rst_ni)
   `SOL_ASSERT(held_victim_last,
               valid_i && look_o.victim_valid && (nonheld_first_i || nonheld_only_i) &&
@@ -159,6 +164,71 @@ module sol_tagpipe_lookup
               clk_i, rst_ni)
   `SOL_ASSERT(srrip_victim_at_max,
               valid_i && look_o.victim_valid && repl_i == REPL_SRRIP |-> rrpv_of(
-              look_o.aged, look_o.victim_way) == '1, clk_i, rst_ni)
+              rrpv_age(repl, look_o.aged_ways, look_o.age_step), look_o.victim_way) == '1,
+              clk_i, rst_ni)
+
+`ifndef SOL_ASSERT_OFF
+  // Reference of the classes as one serial chain with the partition rule in front. The ways and
+  // the aged state must match it for every operation, because no testbench checks the choice.
+  way_vec_t    ref_guarded;
+  way_vec_t    ref_allowed;
+  way_vec_t    ref_invalid;
+  way_vec_t    ref_valid;
+  way_vec_t    ref_nonheld;
+  way_vec_t    ref_victims;
+  way_vec_t    ref_at_max;
+  logic [RRPV_W-1:0] ref_max;
+  repl_state_t ref_aged;
+  way_t        ref_victim_way;
+
+  always_comb begin
+    way_vec_t usable;
+    ref_guarded = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      usable = part_mask_i[p] & ~retired_i & ~relocated;
+      if (usable != '0 && (usable & (usable - way_vec_t'(1))) == '0) begin
+        ref_guarded |= usable;
+      end
+    end
+    ref_allowed = alloc_mask_i & ~lock_i & ~quarantine & ~(guard_i ? ref_guarded : '0);
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      ref_invalid[w] = ref_allowed[w] && !entries[w].valid;
+      ref_valid[w]   = ref_allowed[w] && entries[w].valid && !entries[w].relocated;
+      ref_nonheld[w] = ref_valid[w] && !entries[w].priv;
+    end
+    if (nonheld_only_i || (nonheld_first_i && |ref_nonheld)) begin
+      ref_victims = ref_nonheld;
+    end else begin
+      ref_victims = ref_valid;
+    end
+    ref_max = '0;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      if (ref_victims[w] && rrpv_of(repl, way_t'(w)) > ref_max) begin
+        ref_max = rrpv_of(repl, way_t'(w));
+      end
+    end
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      ref_at_max[w] = ref_victims[w] && rrpv_of(repl, way_t'(w)) == ref_max;
+    end
+    ref_aged = repl;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      if (ref_victims[w]) begin
+        ref_aged = rrpv_set(ref_aged, way_t'(w), rrpv_of(repl, way_t'(w)) + ('1 - ref_max));
+      end
+    end
+    ref_victim_way = repl_i == REPL_SRRIP ? first_way(ref_at_max) :
+        plru_pick(repl[PLRU_W-1:0], ref_victims);
+  end
+
+  `SOL_ASSERT(classes_match_reference,
+              valid_i |-> look_o.invalid_valid == |ref_invalid &&
+              look_o.invalid_way == first_way(ref_invalid) &&
+              look_o.victim_valid == |ref_victims && look_o.victim_way == ref_victim_way,
+              clk_i, rst_ni)
+  `SOL_ASSERT(aging_matches_reference,
+              valid_i && repl_i == REPL_SRRIP |->
+                  rrpv_age(repl, look_o.aged_ways, look_o.age_step) == ref_aged,
+              clk_i, rst_ni)
+`endif
 
 endmodule

@@ -33,13 +33,14 @@ package sol_tagpipe_pkg;
     tag_entries_t entries;
     way_vec_t     quarantine;
     repl_state_t  repl;
-    repl_state_t  aged;
     logic         hit;
     way_t         hit_way;
     logic         invalid_valid;
     way_t         invalid_way;
     logic         victim_valid;
     way_t         victim_way;
+    way_vec_t     aged_ways;
+    logic [RRPV_W-1:0] age_step;
     logic         nonheld_valid;
     logic         quarantine_any;
     way_vec_t     lock;
@@ -207,19 +208,88 @@ package sol_tagpipe_pkg;
     return repl_state_t'(rrpv);
   endfunction
 
-  // replacement state after a line is placed in a way, aged first when the way was a victim
-  function automatic repl_state_t repl_insert(repl_policy_e policy, repl_state_t repl,
-                                              repl_state_t aged, logic from_victim, way_t way,
-                                              logic [RRPV_W-1:0] rrpv);
+  // Ways of a candidate vector at each RRPV value. The largest value present and the first way
+  // at it are taken from these four vectors side by side instead of a compare chain.
+  typedef logic [(1<<RRPV_W)-1:0][LLC_WAYS-1:0] rrpv_levels_t;
+
+  function automatic rrpv_levels_t rrpv_levels(repl_state_t state, way_vec_t candidates);
+    rrpv_levels_t levels;
+    for (int v = 0; v < (1 << RRPV_W); v++) begin
+      for (int w = 0; w < LLC_WAYS; w++) begin
+        levels[v][w] = candidates[w] && rrpv_of(state, way_t'(w)) == RRPV_W'(v);
+      end
+    end
+    return levels;
+  endfunction
+
+  function automatic logic [RRPV_W-1:0] rrpv_top(rrpv_levels_t levels);
+    logic [RRPV_W-1:0] top;
+    top = '0;
+    for (int v = 1; v < (1 << RRPV_W); v++) begin
+      if (|levels[v]) begin
+        top = RRPV_W'(v);
+      end
+    end
+    return top;
+  endfunction
+
+  function automatic way_t srrip_pick(rrpv_levels_t levels);
+    way_t way;
+    way = first_way(levels[0]);
+    for (int v = 1; v < (1 << RRPV_W); v++) begin
+      if (|levels[v]) begin
+        way = first_way(levels[v]);
+      end
+    end
+    return way;
+  endfunction
+
+  // exactly one bit set, from an any/many tree over the halves
+  function automatic logic single_way(way_vec_t vec);
+    logic [2*LLC_WAYS-2:0] any;
+    logic [2*LLC_WAYS-2:0] many;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      any[LLC_WAYS-1+w]  = vec[w];
+      many[LLC_WAYS-1+w] = 1'b0;
+    end
+    for (int n = LLC_WAYS - 2; n >= 0; n--) begin
+      any[n]  = any[2*n+1] | any[2*n+2];
+      many[n] = many[2*n+1] | many[2*n+2] | (any[2*n+1] & any[2*n+2]);
+    end
+    return any[0] && !many[0];
+  endfunction
+
+  // SRRIP ages the ways of the victim class by one common step, so the largest reaches the maximum
+  function automatic repl_state_t rrpv_age(repl_state_t state, way_vec_t ways,
+                                           logic [RRPV_W-1:0] step);
     repl_state_t next;
-    if (policy == REPL_SRRIP) begin
-      next = rrpv_set(from_victim ? aged : repl, way, rrpv);
-    end else begin
-      next = repl;
-      next[PLRU_W-1:0] = plru_touch(repl[PLRU_W-1:0], way);
+    next = state;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      if (ways[w]) begin
+        next = rrpv_set(next, way_t'(w), rrpv_of(state, way_t'(w)) + step);
+      end
     end
     return next;
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // replacement state after a line is placed in a way, aged first when the way was a victim
+  function automatic repl_state_t repl_insert(repl_policy_e policy, tag_look_t look,
+                                              logic from_victim, way_t way,
+                                              logic [RRPV_W-1:0] rrpv);
+    repl_state_t next;
+    if (policy == REPL_SRRIP) begin
+      next = from_victim ? rrpv_age(look.repl, look.aged_ways, look.age_step) : look.repl;
+      next = rrpv_set(next, way, rrpv);
+    end else begin
+      next = look.repl;
+      next[PLRU_W-1:0] = plru_touch(look.repl[PLRU_W-1:0], way);
+    end
+    return next;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // directory entry that no longer points at a relocated way
   function automatic dir_entry_t dir_clear_pointer(dir_entry_t entry);
