@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9) and the early free of Evict and WriteBack trackers (rows E1 to E8) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9) the early free of Evict and WriteBack trackers (rows E1 to E8) and the sequencing of the full quiesce (rows F1 to F7) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -44,7 +44,7 @@ Findings
      - Going from 8 to 4 slices, a flushed dirty line's write is still in flight when the hash changes, and the new home slice reads old data through another AXI master.
      - serious
      - The full quiesce waits for every write response, and the flush walks directory rows as well as tags.
-     - not built yet (slice count change)
+     - ``sol_quiesce`` leaves its settle state only when every slice reports ``empty_o``, which includes the writeback buffer and the write table. Top-level tests ``slices_8_4_8`` and ``slices_8_2_8`` have not run on the sequencer with the walker jobs.
    * - R7
      - An uncorrectable tag or directory entry treated as invalid returns stale data or lets two cores own a line.
      - serious
@@ -163,8 +163,8 @@ Findings
    * - N11
      - Leaving the non-inclusive policy is refused, so the policy cycle of reconfiguration under traffic cannot pass.
      - minor
-     - The refusal is stated in the chapter on registers and listed as a known issue with the missing exit walk.
-     - CSR unit test (commit of the non-inclusive policy accepted, leaving it refused)
+     - A commit that leaves the policy runs the full quiesce, in which the walker job ``JOB_ABSENT`` removes every LLC-absent entry before the load.
+     - CSR unit test (leaving the policy asks for the absent job and loads after it). Top-level test ``policy_cycle`` not run on the sequencer with the walker jobs.
    * - N12
      - A clean by address of an absent line writes nothing and completes with MAINT_STATUS.ERROR, which the chapter on registers defined as a failed memory write only.
      - minor
@@ -199,7 +199,7 @@ Findings
      - A whole-cache clean under traffic misses a dirty line that a relocation moved behind the walker, or an LLC-absent modified line, and reports completion.
      - serious
      - Whole-cache operations run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does.
-     - not built yet (maintenance)
+     - top-level test ``maint_whole_cache``, not run on the sequencer with the walker jobs
    * - L1
      - Placements outside a partition's mask fill the only ways of another partition in a set with relocated lines that cores keep. Relocated ways are never victims, so that partition's misses in the set replay without bound.
      - serious
@@ -293,13 +293,13 @@ Findings
    * - W5
      - More than seven retired ways in the relocating policy can leave a slot's search without a target, so the walk and every relocating miss wait.
      - serious
-     - Open. The commit is not refused yet, and the known issue stands.
-     - none
+     - A commit whose shadow policy is relocating and whose retired mask has more than seven ways is refused.
+     - CSR unit test (eight ways refused, seven accepted)
    * - W6
      - A retired mask that covers a partition's whole mask leaves that partition's misses replaying without bound.
      - serious
-     - Open. The commit is not refused yet. It is listed as a known issue.
-     - none
+     - A commit whose retired mask covers the whole mask of any partition is refused, a mask of zero included (row F7). Row F2 stays open.
+     - CSR unit test (a covered mask and a zero mask refused)
    * - W7
      - Evacuation in the non-inclusive policy is not specified.
      - minor
@@ -470,3 +470,38 @@ Findings
      - minor
      - The chapters are updated. The slice testbench holds core 0's response grants in 30% of cycles.
      - slice unit test
+   * - F1
+     - A held line of the non-inclusive policy whose LLC-absent entry was quarantined is protected only by the mark of its directory set. JOB_ABSENT cannot read the entry, the classic policy is loaded, a read of the line in the marked set snoops nobody and is granted E from stale memory while the owner still holds it in M.
+     - serious
+     - A commit that leaves the non-inclusive policy, or changes the slice count while in it, is refused while a directory set of an active slice is marked. The directory reports its marks on ``marked_o`` of the slice.
+     - CSR unit test (both refusals with a marked slice). No top-level test marks a set before a commit.
+   * - F2
+     - In a set whose ways outside a retirement hold relocated lines that cores keep, a partition keeps ways of its mask but none it can use, and its misses there replay until a holder evicts one. The W6 refusal does not see it, and a repartition does the same.
+     - serious
+     - Open. The commit cannot see the rows. A walk that evacuates one relocated line of each such set after the commit is needed. Listed as a known issue.
+     - none
+   * - F3
+     - A whole-cache clean skips a quarantined tag that held a dirty line and ends with ERROR clear, so memory does not hold the line's value at DONE.
+     - moderate
+     - ERROR is set from the error output of the walker jobs (``job_err_o``) and from the AXI_WRITE reports of the slices while the command runs.
+     - CSR unit test (a job error and an AXI_WRITE report each set ERROR). No top-level test quarantines a dirty line before a whole-cache clean.
+   * - F4
+     - A flush cannot move a line whose tag is quarantined or whose LLC-absent entry was lost, and after the hash change the line is read from memory at its new home without poison or snoop.
+     - serious
+     - The load of a commit whose JOB_FLUSH reported an error is refused. The lost absent entry is covered by the refusal of row F1.
+     - CSR unit test (a flush with a job error is not loaded). No top-level test quarantines a tag entry before a slice count change.
+   * - F5
+     - The drain waited for a whole retirement walk, which the completion bound of a full quiesce does not contain.
+     - minor
+     - The drain waits only until no internal request waits at a slice and every slice is empty. The walker pauses the retirement walk while a job runs.
+     - none (no test starts a full quiesce during a retirement walk)
+   * - F6
+     - With a register on the ``job_busy_o`` path the sequencer would see it low in the first cycle of the walk and load before any line moved.
+     - minor
+     - The walk state is left only after ``job_busy_i`` has been seen set, and an assertion requires it set in the cycle after the start.
+     - assertion ``job_busy_after_start`` in ``sol_quiesce``
+   * - F7
+     - A partition mask of zero leaves that partition's misses without a way, so they replay without bound.
+     - minor
+     - A commit with a zero partition mask is refused like a wholly retired one.
+     - CSR unit test (zero mask refused)

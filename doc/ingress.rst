@@ -56,6 +56,14 @@ Ports
      - in
      - ``logic``
      - every slice has initialized its arrays
+   * - ``hold_i``
+     - in
+     - ``logic``
+     - no request is accepted at a core port (full quiesce)
+   * - ``idle_o``
+     - out
+     - ``logic``
+     - registered, nothing is queued or buffered for a slice
    * - ``core_*``
      - both
      - core port types, one per core
@@ -242,10 +250,12 @@ Initialization and reset
 
 Until ``init_done_i`` is set, the ready outputs of req, wdata and snprsp are low, no match is made, and the valid outputs of rsp, rdata and snp therefore stay low. Requests can be accepted in the first cycle in which ``init_done_i`` is set. Every queue, counter, pointer and register that carries control state is reset by ``rst_ni``. The credit counters restart at zero, so the slices must return their credits again after a reset.
 
-Limits
-------
+Hold and idle
+-------------
 
-The ingress has no input that stops the ports from accepting requests, and no output that reports its request queues empty. A change of the active slice count therefore relies on the slices holding back their credits, and requests already queued keep the slice they were hashed to. The full quiesce that the slice count change needs is not possible with the present ports.
+While ``hold_i`` is set, ``core_req_ready_o`` is low at every port and no request enters a queue. Requests already queued are sent on against credits as usual. Write data and snoop data, snoop responses and the return channels are not held, so a WriteBack accepted before the hold still receives its data and the walkers' snoops are answered.
+
+``idle_o`` is set in the cycle after one in which every port has its read queues, eviction queue, WriteBack records, WriteBack data buffer, snoop data buffer and snoop response register empty, and no crossbar register holds a request, a write data beat or a snoop response for a slice. The output queues toward the cores are not part of it, because their messages carry nothing toward a slice. Because the report is registered, the full quiesce samples it together with the slice reports, which are registered in the same way.
 
 Assertions
 ----------
@@ -258,7 +268,7 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
    * - module
      - checks
    * - ``sol_ingress_port``
-     - core valid and payload held until ready, nothing accepted before initialization, one pending WriteBack, reads taken only while reads may be sent and evictions only with a credit, one eviction head, WriteBack data only with a record and in beat order, held beats within the buffer, rdata beats back to back with the same transaction id
+     - core valid and payload held until ready, nothing accepted before initialization or while held, one pending WriteBack, reads taken only while reads may be sent and evictions only with a credit, one eviction head, WriteBack data only with a record and in beat order, held beats within the buffer, rdata beats back to back with the same transaction id
    * - ``sol_ingress_outq``
      - credits plus entries plus reserved entries equal the depth, no reservation without room, no push into a full queue, output held until taken, nothing valid before initialization
    * - ``sol_ingress_reqxbar``
@@ -308,6 +318,8 @@ It prints one line per test with the measured figures, then ``N passed, M failed
      - sixteen cores send a request every cycle to random slices that return each credit at once, and the mean number of requests per cycle and slice is measured
    * - request fairness
      - sixteen cores send a request every cycle, a quarter of them Evicts, all to slice 2, which returns each credit at once, and the longest wait of a qualifying head is measured
+   * - hold
+     - random traffic, then ``hold_i`` set for a drain under traffic. No core port is ready while it is set, ``idle_o`` is reached, and when it has been set for four cycles nothing accepted from a core is still on its way to a slice. Traffic resumes after the release.
    * - reset in traffic
      - reset under random traffic, then initialization and traffic again
 

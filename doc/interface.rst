@@ -360,7 +360,7 @@ These rules hold in every quiesced state of the non-inclusive policy and are che
 * A valid tag has its private bit set exactly when its line has an entry.
 * When no core holds a line in M and the line has no LLC copy, memory holds its latest value.
 
-A commit of the non-inclusive policy is accepted from either other policy. A commit that leaves the non-inclusive policy is refused in this release, because the walk that would invalidate the holders of every LLC-absent line is not built. Only a reset leaves the policy.
+A commit of the non-inclusive policy is accepted from either other policy. A commit that leaves it runs the full quiesce, in which the holders of every LLC-absent line are invalidated and dirty data is written to memory before the new policy takes effect. It is refused while a directory set of an active slice is marked (chapter on registers, section Configuration and commit).
 
 Maintenance commands
 ~~~~~~~~~~~~~~~~~~~~
@@ -414,10 +414,10 @@ cycles in normal operation. The factor covers up to 16 requests queued on one li
      - B + 64, because issue stops for at most the time the tag pipelines need to drain (ten cycles) and the load takes two
    * - maintenance command by address on the transaction's line
      - B + (2M + S + 128), because one internal request can be queued ahead of it on the line. The command itself completes within B of the write of MAINT_CMD.
-   * - way retirement walk, leaving the non-inclusive policy
-     - B + (2M + S + 128), for the same reason (not built, a commit that would start them is refused)
-   * - change of active slice count, and commands of the whole cache (full quiesce)
-     - 2B + F + 64, where F = (LLC_SETS + DIR_SETS) * (2M + S + 129) bounds a slice's flush (one row read per cycle, 16 internal requests in flight). The request waits at the port while every transaction drains, the slices flush and the load takes two cycles (not built, refused)
+   * - way retirement walk
+     - B + (2M + S + 128), for the same reason
+   * - change of active slice count, leaving the non-inclusive policy, and commands of the whole cache (full quiesce)
+     - 2B + 2M + F + 64, where F bounds the walker jobs of the full quiesce as the chapter on maintenance states (section Completion bounds). The request waits at the port while every transaction drains (B), the jobs run (F), the last write responses return (2M) and the pipeline quiesce and load end (64).
    * - commands by set and way
      - B + (2M + S + 128) (not built, refused)
 

@@ -13,16 +13,12 @@ Features not built
      - consequence
    * - relocating policy at reset
      - The reset policy stays classic, so software must commit the relocating policy before replacement stops back-invalidating held lines.
-   * - retirement limit
-     - A commit that retires more than seven ways in the relocating policy is not refused, although a move may then find no target and wait. With the retirement walk this can hold the walk and every relocating miss (design-review row W5). A commit whose retired mask covers a partition's whole mask is not refused either, and that partition's misses then replay (row W6).
-   * - leaving the non-inclusive policy
-     - A commit that leaves the non-inclusive policy is refused whether or not LLC-absent entries exist, because the exit walk is not built. Only a reset leaves the policy, so the policy cycle of reconfiguration under traffic (relocating, classic, non-inclusive, relocating) cannot pass (design-review row N11).
+   * - walker jobs of the full quiesce
+     - The full quiesce (``sol_quiesce``, the ingress hold, the slice reports and the register side of commits and whole-cache commands) is built, and so are the commit refusals of rows W5, W6, F1 and F7. The walker jobs ``JOB_CACHE``, ``JOB_FLUSH`` and ``JOB_ABSENT`` are not in this branch. Until they are, ``job_busy`` is driven for one cycle after each start and the job error is clear, so a whole-cache command, a slice count change and the exit from the non-inclusive policy complete without walking, and a slice count change moves no line. The top-level tests ``maint_whole_cache``, ``slices_8_4_8``, ``slices_8_2_8`` and ``policy_cycle`` have not run on this branch.
    * - maintenance walkers (``sol_maint``)
-     - Commands by address and by set and way and the way-retirement walk are built. There are no commands of the whole cache, no exit walk from the non-inclusive policy and no change of the active slice count. MAINT_CMD refuses the whole-cache scope with PSLVERR, and a commit that changes the slice count is refused. Each slice runs one internal request at a time (design-review row M2).
+     - Each slice runs one internal request at a time (design-review row M2).
    * - lines the retirement walk leaves
      - A quarantined way, and a line whose home entry is quarantined so that no request by address reaches it, are left in a retired way when the walk completes (rows W4 and W15). The walk does not log them.
-   * - full quiesce
-     - The ingress has no input to hold requests and no idle output, which the slice-count change needs.
    * - quarantine release
      - Invalidate and clean-and-invalidate by set and way release a quarantined tag entry, but refuse with the error flag while the set's directory row holds an entry of that set at home that matches no tag (row W2). Marked directory sets are cleared only by reset.
    * - marked directory sets
@@ -99,4 +95,6 @@ Weaknesses
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. ``uc4_partition`` does not reach this case.
 * The partition rule of a placement (one way of every partition's mask kept free of relocated lines) sits in the lookup stage, and the lookup and decision stages with the move operations added have not been synthesized and timed.
+* A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
+* A full quiesce holds every core request for the drain, the walker jobs and the load. With one internal tracker per slice (row M2) a job at full size takes millions of cycles (chapter on maintenance, section Completion bounds).
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.

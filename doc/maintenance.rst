@@ -18,15 +18,15 @@ Built in this release
    * - commands by slice, set and way, with the release of a quarantined tag entry
      - built and tested
    * - commands of the whole cache
-     - specified below, not built. Their command encoding completes with PSLVERR.
+     - the full quiesce around them is built and tested in unit tests, the walker job is ``JOB_CACHE``
    * - inclusion and replacement policy switch, repartition, retirement mask
-     - the pipeline quiesce is built. A commit that leaves the non-inclusive policy is refused.
+     - built. A commit that leaves the non-inclusive policy runs the full quiesce.
    * - way retirement walk
      - built and tested
    * - walk that leaves the non-inclusive policy
-     - specified below, not built
+     - runs at the full quiesce point as ``JOB_ABSENT``
    * - full quiesce and change of the active slice count
-     - specified below, not built. A commit that changes the slice count is refused.
+     - the sequence (``sol_quiesce``, the ingress hold, the slice reports and the commit side) is built and tested in unit tests, the flush is ``JOB_FLUSH``
 
 Commands by address follow the directory pointer of a relocated line and act on LLC-absent entries as described below.
 
@@ -187,7 +187,7 @@ The replacement policy, the 16 partition way masks, the retired ways and the inc
 Background walks
 ~~~~~~~~~~~~~~~~
 
-Two walks follow a commit and run under traffic. STATUS.RETIRE_BUSY reports the retirement walk busy until it completes. The walk that leaves the non-inclusive policy is specified here but not built, because that policy is not built.
+The retirement walk follows a commit and runs under traffic. STATUS.RETIRE_BUSY reports it busy until it completes. The walk that leaves the non-inclusive policy does not run under traffic. It runs before the load at the full quiesce point (section Full quiesce and slice count change).
 
 Way retirement
 ^^^^^^^^^^^^^^
@@ -222,11 +222,6 @@ Share of the issue slots
 
 Each walker keeps a budget. It gains one slot per cycle up to 16 and pays 4 for every slot the walk may cause, which ``sol_tagpipe`` reports on ``walk_spend_o``: a granted ``TP_WALK``, ``TP_MAINT`` or take of an internal request, every granted move operation, and every writeback entry allocated by ``TP_MAINT`` (design-review row R16). Moves of core relocations during the walk are charged too, which errs on the safe side. The walker starts a read or an evacuation only while the budget is not negative. Over any window the walk therefore holds at most a quarter of the issue slots, plus 4 from the stored budget and the slots of the one request in flight with its replays. A set/way command is not charged and takes the next turn after the walk's current step, after which the walk resumes where it stopped. The target is that a slice keeps at least 60% of its throughput during the walk (row R17).
 
-Leaving the non-inclusive policy
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The walker visits every directory row and back-invalidates the holders of every LLC-absent entry, writing dirty answers to memory.
-
 Full quiesce and slice count change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -252,12 +247,18 @@ The same sequence, with another walker job in step 3, serves a commit that leave
    * - ``empty_o``
      - ``sol_slice``
      - every tracker, relocation slot and snoop is free, the writeback buffer is empty and the write table has received every write response
+   * - ``marked_o``
+     - ``sol_slice``
+     - a directory set of the slice is marked (chapter on the tag pipeline), or the whole slice is
    * - ``job_start_i``, ``job_i``, ``job_op_i``, ``job_slices_i``
      - ``sol_maint``
      - a one-cycle start of a walker job on every slice that takes part, its kind (``walk_job_e``), the command of a whole-cache job and the slice count after a change
    * - ``job_busy_o``
      - ``sol_maint``
      - set from the cycle after the start until every walker has finished its job and every internal request it issued has completed
+   * - ``job_err_o``
+     - ``sol_maint``
+     - error of the job, valid in the cycle in which ``job_busy_o`` falls
 
 .. list-table::
    :header-rows: 1
@@ -275,12 +276,67 @@ The same sequence, with another walker job in step 3, serves a commit that leave
      - every active slice
      - every LLC-absent directory entry, clean-and-invalidated, so its holders are snooped and a dirty answer goes to memory
 
+Sequencer
+^^^^^^^^^
+
+``sol_quiesce`` takes a level request and a set of jobs (``quiesce_jobs_t``) from the register block and answers with a level ready. The request and the jobs stay stable until the register block withdraws the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - hold
+     - leaves when
+   * - ``QUIESCE_IDLE``
+     - clear
+     - the request rises, to ``QUIESCE_DRAIN``
+   * - ``QUIESCE_DRAIN``
+     - set
+     - the ingress is idle, every slice is empty and no internal request waits at a slice, to ``QUIESCE_START``
+   * - ``QUIESCE_START``
+     - set
+     - after one cycle, in which ``job_start_i`` of the next job is raised, to ``QUIESCE_WALK``
+   * - ``QUIESCE_WALK``
+     - set
+     - ``job_busy_o`` has been seen set and is clear, to ``QUIESCE_START`` when a job is left, else to ``QUIESCE_SETTLE``
+   * - ``QUIESCE_SETTLE``
+     - set
+     - every slice is empty and no internal request waits, to ``QUIESCE_READY``
+   * - ``QUIESCE_READY``
+     - set
+     - the request falls, to ``QUIESCE_IDLE``
+
+The hold is the state register, so it is set from the cycle after the request rises until the cycle after the request falls. The idle and empty reports and the internal request valids are registered, and every one of them shows the same earlier cycle. The sequencer ignores them in the first cycle of ``QUIESCE_DRAIN`` and ``QUIESCE_SETTLE``, because that earlier cycle may still have accepted a core request or handed an internal request to a tracker. ``QUIESCE_SETTLE`` waits for the write responses of the job, because the internal tracker frees only after them and the writeback buffer and the write table are part of ``empty_o``.
+
+JOB_ABSENT runs ahead of JOB_FLUSH when a commit asks for both. A walker job runs on the slices the job table gives, and the drain and the settle wait on all eight slices, because a slice outside the job is empty anyway. A retirement walk is not waited for. The walker pauses it while a job runs, and an evacuation already on its way is covered by the drain, because its internal request waits at a slice or holds the tracker.
+
+Commit and command side
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A commit needs the full quiesce when the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES (JOB_FLUSH with the shadow count) or when the active policy is non-inclusive and the shadow one is not (JOB_ABSENT). The choice is made when COMMIT is written and kept until the load. The register block then raises the request once no maintenance command runs, and raises its pipeline quiesce (``quiesce_o``) only when the sequencer is ready, because the walkers need the tag pipelines while a job runs. The pipeline quiesce and the load then run as for any commit, and the request is withdrawn in the cycle after the load, so the core ports accept requests again one cycle after the slices see the new values. A shadow write during the commit that needs a job that did not run (another slice count, or leaving the non-inclusive policy without JOB_ABSENT) refuses the load, and so does an error of JOB_FLUSH. The sequencer keeps the error of every job it ran until the next request. Every other commit runs only the pipeline quiesce.
+
+A whole-cache command raises the request with JOB_CACHE and the command's operation once initialization has ended, and MAINT_STATUS.BUSY is set as for the other commands. When the sequencer is ready, BUSY is cleared, DONE and IRQ_STATUS.MAINT_DONE are set and the request is withdrawn, so the hold ends one cycle later. ERROR is set when the job reported an error or a slice reported AXI_WRITE while the command ran. No other traffic runs at that point, so every such report belongs to the command's own writes. A COMMIT written while a whole-cache command runs sets COMMIT_BUSY and waits until the command has completed.
+
+Only two units read the slice count, and both read the active copy. The ingress hashes each request when it is accepted and keeps the slice with a queued eviction and with a WriteBack record, and the maintenance controller hashes the line of a command by address when the command starts. At the load the ingress is idle and no command runs, so no value hashed with the old count survives it. The tag pipelines, the directory and the relocation unit index by the line's low bits, which do not depend on the count.
+
+A request that reaches a core port while the hold is set is not accepted, and the core keeps it presented. Requests accepted before the hold are served under the old slice count before the drain ends. Snoops of the walkers reach the cores and their answers are accepted as usual. A request accepted after the hold ends is hashed with the new count.
+
 Completion bounds
 -----------------
 
 The interface specification states the bound B of a transaction in normal operation (section Completion bound). Maintenance and reconfiguration lengthen it as the interface specification lists there. A command by address itself completes within 2B of the write of MAINT_CMD, because it can wait for one walker request on its slice's internal-request port before its own. A set/way command takes one ``TP_WALK`` and at most one internal request, so it completes within 2B plus 40 cycles. On a quarantined way it adds one ``TP_WALK`` per directory row of the slice, at most 33 cycles each, and one internal request per pointer found.
 
+A full quiesce lasts at most B for the transactions in the cache to drain, F for its jobs, 2M for the last write responses and 64 cycles for the pipeline quiesce and the load. With one internal tracker per slice (design-review row M2), a job makes at most 17 row reads per directory row and per tag row (one per entry it finds and one more), each within 33 cycles, and one internal request of at most 2M + S + 128 cycles per entry it acts on, so
+
+.. math::
+
+   F \le 17 \cdot 33 \cdot (DIR\_SETS + LLC\_SETS) + (2M + S + 128) \cdot (DIR\_SETS \cdot 16 + LLC\_SETS \cdot 16)
+
+per job. A commit that leaves the non-inclusive policy and changes the slice count runs two jobs and takes the sum. The slices walk in parallel, so F is the bound of one slice.
+
 Reset
 -----
 
 A reset in mid-command discards the command, set/way commands included, with the rest of the cache. It also ends a retirement walk, and ACTIVE_RETIRE returns to its reset value, so no walk resumes. MAINT_STATUS reads not busy and not done after reset, STATUS.RETIRE_BUSY is clear, and IRQ_STATUS.MAINT_DONE is clear. A write of the command that the AXI master had already sent may still reach memory, which is reset at the same time as the block. A command written before initialization has ended starts after it.
+
+A reset during a full quiesce returns ``sol_quiesce`` to ``QUIESCE_IDLE``, which releases the hold, and ends the walkers' job. The active copies return to their reset values, so the cache restarts with eight slices and the reset policy, whatever job was running, and neither the commit nor a whole-cache command resumes. Lines that a flush had not reached yet are lost with the rest of the cache.

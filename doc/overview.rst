@@ -38,6 +38,9 @@ Units
    * - ``sol_csr``
      - 1
      - APB4 registers, shadow and active configuration, error log, interrupt, counters
+   * - ``sol_quiesce``
+     - 1
+     - full quiesce: ingress hold, drain, walker jobs, settle, hand-over to the commit
 
 ``sol_slice`` instantiates the units of one slice and ``sol_llc`` instantiates the ingress, the register block and eight slices. The relocation unit (``sol_reloc``) is instantiated in ``sol_slice``, and the maintenance unit (``sol_maint``) is not built yet. The chapter on known issues lists what this means for the policies and for reconfiguration.
 
@@ -248,7 +251,7 @@ Inclusion policies
    * - non-inclusive
      - chosen only when no way of the set in the requester's mask is invalid or free of holders, then dropped without a snoop, and its directory entry kept with LLC-absent set
 
-All three policies are built, and classic is the reset policy. A commit that leaves the non-inclusive policy is refused, because the walk over LLC-absent entries is not built. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target. The retirement commit does not check this yet.
+All three policies are built, and classic is the reset policy. A commit that leaves the non-inclusive policy runs the full quiesce, which removes every LLC-absent entry before the new policy takes effect. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target, and a commit that retires more is refused.
 
 Errors
 ------
@@ -261,5 +264,4 @@ Rules for parts not built yet
 These rules are fixed now so that the relocation and maintenance units are built to them.
 
 * A WriteBack in a directory set marked after an uncorrectable error also snoops its sender and keeps the data when the sender answers dirty. Before misses are served in such a set, the tags are walked for relocated lines of the set and their pointers are restored as dirty.
-* Whole-cache clean and invalidate run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does.
 * A dirty victim's line takes part in the line compare from the moment its data leaves the LLC until the memory write is acknowledged (built: the writeback buffer's lines are compared from allocation).

@@ -331,7 +331,7 @@ Register fields
    * - MAINT_STATUS
      - 2
      - ERROR
-     - the memory write of the last command was answered with SLVERR or DECERR, or a set/way command found its way quarantined (except an invalidate that released it)
+     - the memory write of the last command was answered with SLVERR or DECERR, or a set/way command found its way quarantined (except an invalidate that released it). For a whole-cache command, a slice reported AXI_WRITE while it ran or the walker job reported an error.
    * - ERR_STATUS
      - 0
      - VALID
@@ -402,7 +402,18 @@ A commit runs as follows.
 
 With idle slices the quiesce request therefore lasts exactly two cycles. A load takes the shadow values present in the load cycle, so a shadow write that completes before it is included. Software should wait until COMMIT_BUSY is clear before it writes the shadows for the next commit. A write to COMMIT while COMMIT_BUSY is set has no effect and completes without error.
 
-In this release a commit is refused when the active CFG.INCL is non-inclusive and the shadow CFG.INCL is not, or when the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES. This includes the reserved encodings 3 of both fields. Leaving the non-inclusive policy is refused whether or not any LLC-absent entry exists, because the walk that would remove them is not built, so only a reset leaves that policy. The reset policy stays classic, so the relocating policy takes effect only after software commits it. The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
+A commit whose shadow CFG.SLICES differs from ACTIVE_CFG.SLICES, or whose shadow CFG.INCL leaves the active non-inclusive policy, runs the full quiesce of the chapter on maintenance (section Full quiesce and slice count change) before step 1. The core ports accept no request from the cycle after the write of COMMIT until the cycle after the load, the lines that change slice are flushed, and the LLC-absent entries are removed before the classic or relocating policy takes effect. COMMIT_BUSY stays set throughout. Which jobs the full quiesce runs is decided from the shadows when COMMIT is written. A commit written while a whole-cache command runs waits until the command has completed.
+
+The reset policy stays classic, so the relocating policy takes effect only after software commits it. A commit is refused in these cases:
+
+* CFG.INCL or CFG.SLICES holds the reserved encoding 3,
+* the shadow policy is relocating and RETIRE has more than seven ways set, because a relocation could then find no target,
+* RETIRE covers every way of some PART_MASK, a mask of zero included, because that partition could never allocate,
+* the commit leaves the non-inclusive policy, or changes the slice count while the policy is non-inclusive, and a directory set of an active slice is marked, because a line whose LLC-absent entry was lost is then protected only by the mark,
+* the commit needs a walker job that its full quiesce did not run, because a shadow was written after COMMIT,
+* the flush of a slice count change reported an error, for example a line in a quarantined tag entry that it could not move, because that line would be read from memory at its new home.
+
+The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. A commit that is already refused when COMMIT is written runs no full quiesce. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
 
 Error log
 ~~~~~~~~~
@@ -518,11 +529,11 @@ CORRECTED can grow by more than one in a cycle when several units of the slice r
 Maintenance
 ~~~~~~~~~~~
 
-A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. SCOPE 1 starts a command by set and way on the way in MAINT_TARGET. The address and the target are taken in the cycle of the write, so these registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice or the target slice's walker reports completion, BUSY is cleared, DONE is set, ERROR is set as the field table gives, and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
+A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. SCOPE 1 starts a command by set and way on the way in MAINT_TARGET. SCOPE 2 starts a command of the whole cache, which runs at the full quiesce point, so the core ports accept no request until it completes. The address and the target are taken in the cycle of the write, so these registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice, the target slice's walker or the full quiesce of a whole-cache command reports completion, BUSY is cleared, DONE is set, ERROR is set as the field table gives, and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
 
-A write to MAINT_CMD is refused, with PSLVERR and no effect, while BUSY is set, when OP is 0, when SCOPE is 2 (whole cache, not built in this release) or 3, and for SCOPE 1 when MAINT_TARGET.SLICE is not an active slice. A command written before STATUS.INIT_DONE is set starts its request once initialization has ended.
+A write to MAINT_CMD is refused, with PSLVERR and no effect, while BUSY is set, when OP is 0, when SCOPE is 3, for SCOPE 1 when MAINT_TARGET.SLICE is not an active slice, for SCOPE 2 while COMMIT_BUSY is set, and for every scope while a commit runs the full quiesce. A command written before STATUS.INIT_DONE is set starts its request once initialization has ended.
 
-Functions built later
-~~~~~~~~~~~~~~~~~~~~~
+Reserved offsets
+~~~~~~~~~~~~~~~~
 
-The offsets 0x214 to 0x21C are reserved, and every access to them completes with PSLVERR. Commits that leave the non-inclusive policy and commits that change the active slice count are refused as described above.
+The offsets 0x214 to 0x21C are reserved, and every access to them completes with PSLVERR.

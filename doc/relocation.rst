@@ -136,7 +136,7 @@ A read whose entry has ``llc_absent`` set takes a way as a miss does and places 
 
 While the policy is non-inclusive, a line of a marked directory set that has neither an entry nor a tag may have lost an absent entry. A read of it therefore snoops every other core and fills from memory only after clean answers, and a WriteBack of it is kept and placed in the LLC.
 
-A commit that leaves the non-inclusive policy is refused, because the walk that invalidates the holders of every absent entry is not built.
+A commit that leaves the non-inclusive policy removes every absent entry at the full quiesce point before the load, and is refused while a directory set is marked (chapter on registers, section Configuration and commit).
 
 Locks and line compare
 ----------------------

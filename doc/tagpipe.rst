@@ -49,6 +49,9 @@ The ports of ``sol_tagpipe`` are those of its instance in ``sol_slice``.
    * - ``init_done_o``
      - out
      - all rows have been written after reset, stays high until the next reset
+   * - ``marked_o``
+     - out
+     - the directory has recorded a marked set or marks the whole slice
    * - ``op_valid_i``, ``op_i``, ``op_grant_o``
      - in, in, out
      - tracker operations and the one-hot grant

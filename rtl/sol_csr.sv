@@ -25,6 +25,11 @@ module sol_csr
     output cfg_t cfg_o,
     output logic quiesce_o,
     input logic [NUM_SLICES-1:0] slice_idle_i,
+    output logic full_req_o,
+    output quiesce_jobs_t full_jobs_o,
+    input logic full_ready_i,
+    input logic full_err_i,
+    input logic [NUM_SLICES-1:0] slice_marked_i,
     input logic [NUM_SLICES-1:0] slice_init_done_i,
 
     // maintenance
@@ -90,6 +95,9 @@ module sol_csr
   localparam int unsigned COUNTER_DIR_VICTIMS = 4;
   localparam int unsigned COUNTER_CORRECTED = 5;
 
+  // more retired ways leave a relocation without a target
+  localparam int unsigned RELOC_RETIRE_LIMIT = 7;
+
   // fixed values
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h534F_4C4C;
   localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
@@ -133,6 +141,7 @@ module sol_csr
   localparam int unsigned MAINT_CMD_SCOPE_W = 2;
   localparam int unsigned MAINT_SCOPE_ADDRESS = 0;
   localparam int unsigned MAINT_SCOPE_SET_WAY = 1;
+  localparam int unsigned MAINT_SCOPE_CACHE = 2;
   localparam int unsigned MAINT_TARGET_SET_LSB = 0;
   localparam int unsigned MAINT_TARGET_WAY_LSB = 16;
   localparam int unsigned MAINT_TARGET_SLICE_LSB = 24;
@@ -211,6 +220,13 @@ module sol_csr
   logic retire_start_q;
   logic write_maint_target;
   logic maint_scope_way;
+  logic maint_scope_cache;
+  logic cache_busy_q;
+  logic cache_done;
+  logic cache_err_q;
+  maint_op_e cache_op_q;
+  logic maint_done;
+  logic maint_err;
   logic maint_target_active;
   maint_target_t maint_target_q;
   logic maint_start;
@@ -259,6 +275,19 @@ module sol_csr
   logic commit_armed_q;
   logic commit_refused_d;
   logic commit_refused_q;
+  logic commit_legal;
+  logic [WAY_W:0] retire_count;
+  logic [NUM_PARTS-1:0] part_retired;
+  logic need_flush;
+  logic need_absent;
+  logic [NUM_SLICES-1:0] active_slice_mask;
+  logic marked_in_use;
+  logic pipe_go;
+  logic commit_req_q;
+  logic full_flush_q;
+  logic full_absent_q;
+  logic commit_full;
+  slice_count_e full_slices_q;
 
   // error intake and log
   logic [ERR_RECORDS-1:0] err_valid;
@@ -478,10 +507,12 @@ module sol_csr
   assign write_maint_target = write_ok && apb_paddr_i == ADDR_MAINT_TARGET;
 
   // maintenance command
-  // Whole-cache commands are not built. The refusal is taken in the setup phase and kept in
-  // slverr_q, so a command that completes between the two phases cannot start a refused write.
+  // The refusal is taken in the setup phase and kept in slverr_q, so a command that completes
+  // between the two phases cannot start a refused write.
   assign maint_scope_way = apb_pwdata_i[MAINT_CMD_SCOPE_LSB+:MAINT_CMD_SCOPE_W] ==
       MAINT_CMD_SCOPE_W'(MAINT_SCOPE_SET_WAY);
+  assign maint_scope_cache = apb_pwdata_i[MAINT_CMD_SCOPE_LSB+:MAINT_CMD_SCOPE_W] ==
+      MAINT_CMD_SCOPE_W'(MAINT_SCOPE_CACHE);
 
   always_comb begin
     unique case (active_slices_q)
@@ -491,10 +522,12 @@ module sol_csr
     endcase
   end
 
+  // a commit that runs the full quiesce takes every internal request of the slices
   assign maint_refused = maint_busy_q ||
       apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W] == MAINT_CMD_OP_W'(MAINT_NONE) ||
+      (commit_busy_q && (commit_full || maint_scope_cache)) ||
       !(apb_pwdata_i[MAINT_CMD_SCOPE_LSB+:MAINT_CMD_SCOPE_W] == MAINT_CMD_SCOPE_W'(MAINT_SCOPE_ADDRESS) ||
-        (maint_scope_way && maint_target_active));
+        (maint_scope_way && maint_target_active) || maint_scope_cache);
   assign maint_start = write_ok && apb_paddr_i == ADDR_MAINT_CMD && !slverr_q;
 
   always_comb begin
@@ -513,10 +546,10 @@ module sol_csr
       maint_done_d = 1'b0;
       maint_err_d  = 1'b0;
     end
-    if (maint_done_i) begin
+    if (maint_done) begin
       maint_busy_d = 1'b0;
       maint_done_d = 1'b1;
-      maint_err_d  = maint_err_i;
+      maint_err_d  = maint_err;
     end
   end
 
@@ -534,7 +567,31 @@ module sol_csr
     end
   end
 
-  assign maint_cmd_valid_o = maint_start;
+  // whole-cache command
+  // Nothing but the command's own walk runs at the full quiesce point, so every AXI write error
+  // reported while it runs belongs to it.
+  assign cache_done = cache_busy_q && full_ready_i;
+  assign maint_done = maint_done_i || cache_done;
+  assign maint_err = cache_done ? cache_err_q || err_irq_q[IRQ_AXI_WRITE] || full_err_i :
+      maint_err_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_busy_q <= 1'b0;
+      cache_err_q  <= 1'b0;
+      cache_op_q   <= MAINT_NONE;
+    end else if (maint_start && maint_scope_cache) begin
+      cache_busy_q <= 1'b1;
+      cache_err_q  <= 1'b0;
+      cache_op_q   <= maint_op_e'(apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W]);
+    end else if (cache_done) begin
+      cache_busy_q <= 1'b0;
+    end else if (cache_busy_q && err_irq_q[IRQ_AXI_WRITE]) begin
+      cache_err_q <= 1'b1;
+    end
+  end
+
+  assign maint_cmd_valid_o = maint_start && !maint_scope_cache;
   assign maint_cmd_o.op = maint_op_e'(apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W]);
   assign maint_cmd_o.line = maint_line_q;
   assign maint_cmd_o.evacuate = 1'b0;
@@ -551,20 +608,92 @@ module sol_csr
     end
   end
 
+  // commit rules
+  always_comb begin
+    retire_count = '0;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      retire_count += (WAY_W + 1)'(shadow_retired_q[w]);
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      part_retired[p] = (shadow_part_mask_q[p] & ~shadow_retired_q) == '0;
+    end
+  end
+
+  always_comb begin
+    unique case (active_slices_q)
+      SLICES_4: active_slice_mask = NUM_SLICES'(8'h0F);
+      SLICES_2: active_slice_mask = NUM_SLICES'(8'h03);
+      default:  active_slice_mask = '1;
+    endcase
+  end
+
+  assign need_flush = shadow_slices_q != active_slices_q;
+  assign need_absent = active_incl_q == POLICY_NON_INCLUSIVE && shadow_incl_q != POLICY_NON_INCLUSIVE;
+
+  // A held line whose absent entry was lost is protected only by its marked set while the
+  // policy is non-inclusive, so the policy is not left and no such line changes slice.
+  assign marked_in_use = |(slice_marked_i & active_slice_mask) &&
+      (need_absent || (need_flush && active_incl_q == POLICY_NON_INCLUSIVE));
+
+  assign commit_legal =
+      shadow_incl_q inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
+      shadow_slices_q inside {SLICES_8, SLICES_4, SLICES_2} &&
+      !(shadow_incl_q == POLICY_RELOCATING && retire_count > (WAY_W + 1)'(RELOC_RETIRE_LIMIT)) &&
+      part_retired == '0 && !marked_in_use;
+
+  // The jobs of the full quiesce are chosen at the start. A shadow write during the commit
+  // that would need more than they did refuses the load, and so does a flush that met a line
+  // it could not move.
+  assign commit_allowed = commit_legal &&
+      (!need_flush || (full_flush_q && shadow_slices_q == full_slices_q)) &&
+      (!need_absent || full_absent_q) && !(full_flush_q && full_err_i);
+
   // commit sequence
   // slice idle is ignored in the first quiesce cycle, because a slice may still issue in the
   // cycle in which quiesce rises.
   assign commit_start = write_commit && apb_pwdata_i[COMMIT_START] && !commit_busy_q;
   assign commit_load = commit_armed_q && (&slice_idle_i);
-  // Leaving the non-inclusive policy needs the walk over LLC-absent entries, which is not
-  // built, so only a reset leaves it.
-  assign commit_allowed = shadow_incl_q inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
-      !(active_incl_q == POLICY_NON_INCLUSIVE && shadow_incl_q != POLICY_NON_INCLUSIVE) &&
-      shadow_slices_q == active_slices_q;
+  assign commit_full = full_flush_q || full_absent_q;
+  assign pipe_go = commit_full ? commit_req_q && full_ready_i : !cache_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_flush_q  <= 1'b0;
+      full_absent_q <= 1'b0;
+      full_slices_q <= SLICES_8;
+      commit_req_q  <= 1'b0;
+    end else begin
+      if (commit_start) begin
+        full_flush_q  <= commit_legal && need_flush;
+        full_absent_q <= commit_legal && need_absent;
+        full_slices_q <= shadow_slices_q;
+      end
+      // a whole-cache command ends first and lets the quiesce unit return to idle
+      if (commit_load) begin
+        commit_req_q <= 1'b0;
+      end else if (commit_busy_q && commit_full && !maint_busy_q && !full_ready_i) begin
+        commit_req_q <= 1'b1;
+      end
+    end
+  end
+
+  assign full_req_o = commit_req_q || (cache_busy_q && (&slice_init_done_i));
+
+  always_comb begin
+    full_jobs_o = '0;
+    if (cache_busy_q) begin
+      full_jobs_o.cache = 1'b1;
+      full_jobs_o.op = cache_op_q;
+    end else begin
+      full_jobs_o.absent = full_absent_q;
+      full_jobs_o.flush = full_flush_q;
+      full_jobs_o.slices = full_slices_q;
+    end
+  end
 
   always_comb begin
     commit_busy_d = commit_busy_q;
-    commit_armed_d = commit_busy_q && !commit_load;
+    commit_armed_d = quiesce_o && !commit_load;
     commit_refused_d = commit_refused_q;
     if (commit_start) begin
       commit_busy_d = 1'b1;
@@ -655,7 +784,7 @@ module sol_csr
     end
   end
 
-  assign quiesce_o = commit_busy_q;
+  assign quiesce_o = commit_busy_q && pipe_go;
 
   // the walk starts once the slices see the new mask, and only when ways were added to it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -795,7 +924,7 @@ module sol_csr
     irq_set = '0;
     irq_set[IRQ_ERR_W-1:0] = err_irq_q;
     irq_set[IRQ_COMMIT_DONE] = commit_load;
-    irq_set[IRQ_MAINT_DONE] = maint_done_i;
+    irq_set[IRQ_MAINT_DONE] = maint_done;
     irq_clear = write_irq_status ? apb_pwdata_i[IRQ_W-1:0] : '0;
     irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
     irq_enable_d = write_irq_enable ? apb_pwdata_i[IRQ_W-1:0] : irq_enable_q;
@@ -881,8 +1010,17 @@ module sol_csr
   `SOL_ASSERT(armed_only_when_busy, commit_armed_q |-> commit_busy_q, clk_i, rst_ni)
   `SOL_ASSERT(active_policy_built,
               cfg_o.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
-              cfg_o.slices == SLICES_8,
+              cfg_o.slices inside {SLICES_8, SLICES_4, SLICES_2},
               clk_i, rst_ni)
+  `SOL_ASSERT(slices_change_after_flush,
+              active_slices_q != $past(active_slices_q) |-> $past(full_ready_i && full_flush_q),
+              clk_i, rst_ni)
+  `SOL_ASSERT(policy_exit_after_walk,
+              $past(active_incl_q) == POLICY_NON_INCLUSIVE && active_incl_q != POLICY_NON_INCLUSIVE
+              |-> $past(full_ready_i && full_absent_q), clk_i, rst_ni)
+  `SOL_ASSERT(full_quiesce_before_load, quiesce_o && commit_full |-> full_ready_i, clk_i, rst_ni)
+  `SOL_ASSERT(full_request_held, full_req_o && !full_ready_i |=> full_req_o, clk_i, rst_ni)
+  `SOL_ASSERT(one_full_request, !(commit_req_q && cache_busy_q), clk_i, rst_ni)
 
   // error log and interrupt
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice_check
@@ -895,7 +1033,8 @@ module sol_csr
   `SOL_ASSERT(log_count_tracks_valid, log_q.valid == (log_count_q != '0), clk_i, rst_ni)
   `SOL_ASSERT(log_overflow_needs_valid, log_overflow_q |-> log_q.valid, clk_i, rst_ni)
   `SOL_ASSERT(irq_follows_status, irq_o == $past(|(irq_status_q & irq_enable_q)), clk_i, rst_ni)
-  `SOL_ASSERT(maint_done_when_busy, maint_done_i |-> maint_busy_q, clk_i, rst_ni)
+  `SOL_ASSERT(maint_done_when_busy, maint_done |-> maint_busy_q, clk_i, rst_ni)
+  `SOL_ASSERT(cache_command_alone, cache_busy_q |-> !maint_done_i, clk_i, rst_ni)
   `SOL_ASSERT(maint_start_when_idle, maint_start |-> !maint_busy_q, clk_i, rst_ni)
 
 endmodule

@@ -28,7 +28,9 @@ module sol_dir
     input dir_entries_t write_entries_i,
     input dir_way_vec_t write_quarantine_i,
     input dir_plru_t    write_plru_i,
-    input logic         write_mark_i
+    input logic         write_mark_i,
+
+    output logic marked_o
 );
 
   typedef struct packed {
@@ -172,6 +174,13 @@ module sol_dir
   assign look_o.victim_way        = plru_pick(plru, victim_candidates);
   assign look_o.lock              = lock_i;
   assign look_o.marked            = set_marked;
+
+  always_comb begin
+    marked_o = marked_whole_q;
+    for (int m = 0; m < MARKED_SETS; m++) begin
+      marked_o |= marked_q[m].valid;
+    end
+  end
   assign look_o.err.valid         = |double || |single;
   assign look_o.err.uncorrectable = |double;
   assign look_o.err.way           = err_way;

@@ -12,6 +12,8 @@ module sol_ingress
     input cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic init_done_i,
+    input logic hold_i,
+    output logic idle_o,
 
     // core ports
     input  logic         [NUM_CORES-1:0] core_req_valid_i,
@@ -98,6 +100,8 @@ module sol_ingress
   core_snp_t      [ NUM_CORES-1:0]                 snp_push;
   delivery_t      [ NUM_CORES-1:0]                 rdata_delivery;
   delivery_t      [ NUM_CORES-1:0]                 rsp_delivery;
+  logic           [ NUM_CORES-1:0]                 port_idle;
+  logic                                            idle_q;
 
   // core ports
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
@@ -108,6 +112,8 @@ module sol_ingress
         .rst_ni(rst_ni),
         .slices_i(cfg_i.slices),
         .init_done_i(init_done_i),
+        .hold_i(hold_i),
+        .idle_o(port_idle[c]),
         .core_req_valid_i(core_req_valid_i[c]),
         .core_req_ready_o(core_req_ready_o[c]),
         .core_req_i(core_req_i[c]),
@@ -189,6 +195,18 @@ module sol_ingress
       .slc_snprsp_valid_o(slc_snprsp_valid_o),
       .slc_snprsp_o      (slc_snprsp_o)
   );
+
+  // nothing queued and nothing in a crossbar register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= &port_idle && !(|slc_req_valid_o) && !(|slc_wdata_valid_o) &&
+          !(|slc_snprsp_valid_o);
+    end
+  end
+
+  assign idle_o = idle_q;
 
   // return crossbars
   sol_ingress_retxbar #(

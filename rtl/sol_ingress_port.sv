@@ -10,6 +10,8 @@ module sol_ingress_port
     input logic         rst_ni,
     input slice_count_e slices_i,
     input logic         init_done_i,
+    input logic         hold_i,
+    output logic        idle_o,
 
     // core side
     input  logic         core_req_valid_i,
@@ -151,7 +153,8 @@ module sol_ingress_port
   assign req_eviction = req_writeback || core_req_i.op == REQ_EVICT;
 
   // a WriteBack waits at the port while another one has not reached its slice
-  assign req_allowed = init_done_i && !(req_writeback && (wb_pending_q || !record_ready));
+  assign req_allowed = init_done_i && !hold_i &&
+      !(req_writeback && (wb_pending_q || !record_ready));
   assign core_req_ready_o = req_allowed &&
       (req_eviction ? evict_in_ready : queue_in_ready[req_slice]);
   assign req_accept = core_req_valid_i && core_req_ready_o;
@@ -373,6 +376,10 @@ module sol_ingress_port
     end
   end
 
+  // nothing left for any slice
+  assign idle_o = !(|read_valid) && !evict_valid && !record_valid && !buffer_valid &&
+      !snoop_valid && !snprsp_valid_q;
+
   // snoop response register
   assign core_snprsp_ready_o = init_done_i && (!snprsp_valid_q || snprsp_taken_i);
   assign snprsp_accept = core_snprsp_valid_i && core_snprsp_ready_o;
@@ -501,6 +508,7 @@ module sol_ingress_port
               core_snprsp_valid_i && !core_snprsp_ready_o |=> core_snprsp_valid_i, clk_i, rst_ni)
   `SOL_ASSERT(snprsp_payload_held, core_snprsp_valid_i && !core_snprsp_ready_o |=> $stable
                                    (core_snprsp_i), clk_i, rst_ni)
+  `SOL_ASSERT(no_request_in_hold, hold_i |-> !core_req_ready_o, clk_i, rst_ni)
   `SOL_ASSERT(nothing_accepted_before_init,
               !init_done_i |-> !core_req_ready_o && !core_wdata_ready_o && !core_snprsp_ready_o,
               clk_i, rst_ni)

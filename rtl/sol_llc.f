@@ -28,6 +28,7 @@ rtl/sol_mem_write.sv
 rtl/sol_mem.sv
 rtl/sol_maint_walk.sv
 rtl/sol_maint.sv
+rtl/sol_quiesce.sv
 rtl/sol_csr.sv
 rtl/sol_slice.sv
 rtl/sol_llc.sv

@@ -111,6 +111,21 @@ module sol_llc
   logic                                          retire_start;
   logic                                          retire_busy;
 
+  logic                                          full_req;
+  quiesce_jobs_t                                 full_jobs;
+  logic                                          full_ready;
+  logic                                          full_err;
+  logic                                          hold;
+  logic                                          ingress_idle;
+  logic        [NUM_SLICES-1:0]                  slice_empty;
+  logic        [NUM_SLICES-1:0]                  slice_marked;
+  logic                                          job_start;
+  walk_job_e                                     job;
+  maint_op_e                                     job_op;
+  slice_count_e                                  job_slices;
+  logic                                          job_busy;
+  logic                                          job_err;
+
   // reset
   sol_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -126,6 +141,8 @@ module sol_llc
       .rst_ni             (rst_n),
       .cfg_i              (cfg),
       .init_done_i        (init_done),
+      .hold_i             (hold),
+      .idle_o             (ingress_idle),
       .core_req_valid_i   (core_req_valid_i),
       .core_req_ready_o   (core_req_ready_o),
       .core_req_i         (core_req_i),
@@ -175,6 +192,8 @@ module sol_llc
         .cfg_i          (cfg),
         .quiesce_i      (quiesce),
         .idle_o         (slice_idle[s]),
+        .empty_o        (slice_empty[s]),
+        .marked_o       (slice_marked[s]),
         .init_done_o    (slice_init_done[s]),
         .req_valid_i    (slc_req_valid[s]),
         .req_i          (slc_req[s]),
@@ -256,6 +275,41 @@ module sol_llc
       .retire_busy_o(retire_busy)
   );
 
+  // walker jobs are not built yet, so every job ends in the cycle after its start
+  assign job_err = 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      job_busy <= 1'b0;
+    end else begin
+      job_busy <= job_start;
+    end
+  end
+
+  logic unused_job;
+
+  assign unused_job = ^{job, job_op, job_slices};
+
+  // full quiesce
+  sol_quiesce u_quiesce (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .req_i         (full_req),
+      .jobs_i        (full_jobs),
+      .ready_o       (full_ready),
+      .err_o         (full_err),
+      .hold_o        (hold),
+      .ingress_idle_i(ingress_idle),
+      .slice_empty_i (slice_empty),
+      .internal_req_i(slc_maint_valid),
+      .job_start_o   (job_start),
+      .job_o         (job),
+      .job_op_o      (job_op),
+      .job_slices_o  (job_slices),
+      .job_busy_i    (job_busy),
+      .job_err_i     (job_err)
+  );
+
   // registers
   sol_csr u_csr (
       .clk_i            (clk_i),
@@ -273,6 +327,11 @@ module sol_llc
       .cfg_o            (cfg),
       .quiesce_o        (quiesce),
       .slice_idle_i     (slice_idle),
+      .full_req_o       (full_req),
+      .full_jobs_o      (full_jobs),
+      .full_ready_i     (full_ready),
+      .full_err_i       (full_err),
+      .slice_marked_i   (slice_marked),
       .slice_init_done_i(slice_init_done),
       .maint_cmd_valid_o(maint_cmd_valid),
       .maint_cmd_o      (maint_cmd),

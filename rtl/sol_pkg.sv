@@ -359,6 +359,15 @@ package sol_pkg;
     JOB_ABSENT = 2'd3
   } walk_job_e;
 
+  // jobs a full quiesce runs before its load, JOB_ABSENT ahead of JOB_FLUSH
+  typedef struct packed {
+    logic         absent;
+    logic         flush;
+    slice_count_e slices;
+    logic         cache;
+    maint_op_e    op;
+  } quiesce_jobs_t;
+
   // operations come from trackers or relocation slots, results go back by source and index
   typedef enum logic {
     SRC_TRACKER = 1'b0,

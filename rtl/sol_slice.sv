@@ -11,6 +11,8 @@ module sol_slice
     input  cfg_t cfg_i,
     input  logic quiesce_i,
     output logic idle_o,
+    output logic empty_o,
+    output logic marked_o,
     output logic init_done_o,
 
     // from the ingress
@@ -87,6 +89,7 @@ module sol_slice
   logic            [          1:0] cam_line_valid;
   logic                            cam_hit;
   logic                            pipe_idle;
+  logic                            trk_empty;
 
   // data array
   logic                            data_rd_valid;
@@ -165,6 +168,7 @@ module sol_slice
   trk_id_t                         snp_done_tracker;
   core_vec_t                       snp_done_held;
   logic                            snp_done_dirty;
+  logic                            snoop_idle;
 
   assign idle_o = pipe_idle;
 
@@ -184,6 +188,7 @@ module sol_slice
       .maint_ready_o     (maint_ready_o),
       .maint_done_o      (maint_done_o),
       .maint_err_o       (maint_err_o),
+      .empty_o           (trk_empty),
       .rdata_offer_o     (rdata_offer_o),
       .rdata_grant_i     (rdata_grant_i),
       .rdata_valid_o     (rdata_valid_o),
@@ -246,6 +251,7 @@ module sol_slice
       .quiesce_i       (quiesce_i),
       .idle_o          (pipe_idle),
       .init_done_o     (init_done_o),
+      .marked_o        (marked_o),
       .op_valid_i      (op_valid),
       .op_i            (op),
       .op_grant_o      (op_grant),
@@ -500,6 +506,7 @@ module sol_slice
       .done_tracker_o(snp_done_tracker),
       .done_held_o   (snp_done_held),
       .done_dirty_o  (snp_done_dirty),
+      .idle_o        (snoop_idle),
       .snp_offer_o   (snp_offer_o),
       .snp_grant_i   (snp_grant_i),
       .snp_valid_o   (snp_valid_o),
@@ -507,9 +514,27 @@ module sol_slice
       .err_o         (err_o[ERR_SRC_SNOOP])
   );
 
-  logic unused_reloc;
+  // empty of transactions
+  logic mem_empty;
+  logic empty_q;
 
-  assign unused_reloc = ^{reloc_idle, slot_beat_count, slot_rel_count};
+  always_comb begin
+    mem_empty = wb_free == (WB_W + 1)'(WB_ENTRIES);
+    for (int index = 0; index < MEM_LINES; index++) begin
+      mem_empty &= !mem_lines[index].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b0;
+    end else begin
+      empty_q <= trk_empty && snoop_idle && reloc_idle && mem_empty && slot_beat_count == '0 &&
+          slot_rel_count == '0;
+    end
+  end
+
+  assign empty_o = empty_q;
 
   // the trackers take only the destination of an announced beat
   logic unused_next;

@@ -33,6 +33,7 @@ module sol_snoop
     output trk_id_t   done_tracker_o,
     output core_vec_t done_held_o,
     output logic      done_dirty_o,
+    output logic      idle_o,
 
     // snoops to the cores
     output core_vec_t  snp_offer_o,
@@ -282,6 +283,7 @@ module sol_snoop
   end
 
   assign done_valid_o = done_valid_q;
+  assign idle_o = active_q == '0;
   assign done_tracker_o = done_tracker_q;
   assign done_held_o = done_held_q;
   assign done_dirty_o = done_dirty_q;

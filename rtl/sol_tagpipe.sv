@@ -12,6 +12,7 @@ module sol_tagpipe
     input  logic quiesce_i,
     output logic idle_o,
     output logic init_done_o,
+    output logic marked_o,
 
     // tracker operations
     input  logic     [TRACKERS-1:0] op_valid_i,
@@ -352,7 +353,8 @@ module sol_tagpipe
       .write_entries_i   (chk_q.decision.dir_entries),
       .write_quarantine_i(chk_q.decision.dir_quarantine),
       .write_plru_i      (chk_q.decision.plru),
-      .write_mark_i      (chk_q.decision.mark_set)
+      .write_mark_i      (chk_q.decision.mark_set),
+      .marked_o          (marked_o)
   );
 
   always_ff @(posedge clk_i) begin

@@ -26,6 +26,7 @@ module sol_tracker
     output logic       maint_ready_o,
     output logic       maint_done_o,
     output logic       maint_err_o,
+    output logic       empty_o,
 
     // responses
     output core_vec_t  rdata_offer_o,
@@ -521,6 +522,7 @@ module sol_tracker
   );
 
   assign ack_early = ack_count < ACK_COUNT_W'(ACK_EARLY);
+  assign empty_o = busy == '0 && !alloc_valid_q && ack_count == '0;
   assign ack_late_free = ack_early ? '0 : ack_grant;
   assign ack.credit = !ack_early;
   assign ack.core = trk_rsp[ack_tracker].core;

@@ -179,9 +179,10 @@
 #define SOL_LLC_ERR_ADDR_HI_ADDR_MASK 0x0000FFFFu
 
 /*
- * maintenance command, write only, reads 0. A write starts a command by address or by set and
- * way. It is refused with PSLVERR while MAINT_STATUS.BUSY is set, when OP is 0, when SCOPE is
- * ALL or 3, and for SET_WAY when MAINT_TARGET.SLICE is not an active slice.
+ * maintenance command, write only, reads 0. A write starts a command by address, by set and way
+ * or of the whole cache. It is refused with PSLVERR while MAINT_STATUS.BUSY is set, when OP is 0,
+ * when SCOPE is 3, for SET_WAY when MAINT_TARGET.SLICE is not an active slice, for ALL while
+ * STATUS.COMMIT_BUSY is set, and for every scope while a commit runs the full quiesce.
  */
 #define SOL_LLC_MAINT_CMD_OFFSET 0x200u
 #define SOL_LLC_MAINT_CMD_OP_SHIFT 0

@@ -58,6 +58,11 @@ module tb_csr;
   maint_target_t                                  maint_target;
   logic                                           maint_done;
   logic                                           maint_err;
+  logic                                           full_req;
+  quiesce_jobs_t                                  full_jobs;
+  logic                                           full_ready;
+  logic                                           full_err;
+  logic       [  NUM_SLICES-1:0]                  slice_marked;
 
   sol_csr u_csr (
       .clk_i            (clk),
@@ -75,6 +80,11 @@ module tb_csr;
       .cfg_o            (cfg),
       .quiesce_o        (quiesce),
       .slice_idle_i     (slice_idle),
+      .full_req_o       (full_req),
+      .full_jobs_o      (full_jobs),
+      .full_ready_i     (full_ready),
+      .full_err_i       (full_err),
+      .slice_marked_i   (slice_marked),
       .slice_init_done_i(slice_init_done),
       .maint_cmd_valid_o(maint_cmd_valid),
       .maint_cmd_o      (maint_cmd),
@@ -342,6 +352,54 @@ module tb_csr;
       quiesce_prev = quiesce;
       idle_prev    = &slice_idle;
       quiesce_run  = quiesce ? quiesce_run + 1 : 0;
+    end
+  end
+
+  // full quiesce unit
+  // In automatic mode the model reports the cache quiesced a few cycles after the request, and it
+  // withdraws the report in the cycle after the request falls, as the unit leaves its ready state.
+  logic full_auto;
+  int   full_delay;
+  int   full_run;
+  int   full_reqs;
+  logic full_req_prev;
+  quiesce_jobs_t full_last;
+
+  initial begin
+    full_ready = 1'b0;
+    full_err = 1'b0;
+    full_auto = 1'b1;
+    full_delay = 5;
+    full_run = 0;
+    full_reqs = 0;
+    full_req_prev = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        full_ready <= 1'b0;
+        full_run = 0;
+        full_req_prev = 1'b0;
+        continue;
+      end
+      if (full_req && !full_req_prev) begin
+        full_reqs++;
+        full_last = full_jobs;
+      end
+      if (full_req_prev && full_req && full_jobs != full_last) begin
+        monitor_errors++;
+        $display("FAIL at %0t: the jobs changed under a full quiesce request", $time);
+      end
+      if (full_req && !full_ready && quiesce && (full_jobs.absent || full_jobs.flush)) begin
+        monitor_errors++;
+        $display("FAIL at %0t: pipeline quiesce raised before the full quiesce", $time);
+      end
+      full_run = full_req ? full_run + 1 : 0;
+      if (!full_req) begin
+        full_ready <= 1'b0;
+      end else if (full_auto && full_run >= full_delay) begin
+        full_ready <= 1'b1;
+      end
+      full_req_prev = full_req;
     end
   end
 
@@ -688,11 +746,11 @@ module tb_csr;
           "clean carries its operation and line");
     expect_read(a_st, busy, "MAINT_STATUS busy");
 
-    // refusals while busy and for commands not built
+    // refusals while busy
     expect_error(1'b1, a_cmd, op_clean, '1, "MAINT_CMD while busy");
     for (int scope = 2; scope < 4; scope++) begin
       expect_error(1'b1, a_cmd, op_clean | data_t'(scope) << scope_shift, '1,
-                   $sformatf("MAINT_CMD of scope %0d", scope));
+                   $sformatf("MAINT_CMD of scope %0d while busy", scope));
     end
     reg_write(a_lo, '0, "MAINT_ADDR_LO while busy");
     check(maint_cmds == cmds_before + 1, "refused commands start nothing");
@@ -793,6 +851,7 @@ module tb_csr;
     data_t commit_done;
     int    cycles;
     int    loads_before;
+    int    full_before;
 
     commit_done = hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK");
     slice_idle = '1;
@@ -868,28 +927,32 @@ module tb_csr;
     check(retire_starts == 2, "a commit that adds a retired way starts the walk again");
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
 
-    // refused commits
-    for (int refusal = 2; refusal < 6; refusal++) begin
+    // refused commits: reserved encodings, eight retired ways in the relocating policy, a
+    // partition left without a way and a partition mask of zero
+    for (int refusal = 2; refusal < 7; refusal++) begin
       data_t bad;
+      data_t bad_retire;
       data_t active_before;
       cfg_t  cfg_before;
+      bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC"));
+      bad_retire = 32'h0000_F000;
       unique case (refusal)
         2: bad = field("SOL_LLC_CFG_INCL", 3);
-        3:
-        bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
-            field("SOL_LLC_CFG_SLICES", hdr("SOL_LLC_CFG_SLICES_4"));
-        4:
-        bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
-            field("SOL_LLC_CFG_SLICES", hdr("SOL_LLC_CFG_SLICES_2"));
-        default:
-        bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
+        3: begin
+          bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING"));
+          bad_retire = 32'h0000_FF00;
+        end
+        4: bad_retire = 32'h0000_00F0;
+        5: reg_write(a_part(9), '0, "PART_MASK[9] zero");
+        default: bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
             field("SOL_LLC_CFG_SLICES", 3);
       endcase
       reg_read(a_active_cfg, active_before, "ACTIVE_CFG");
       cfg_before = cfg;
       reg_write(a_cfg, bad, "CFG");
-      reg_write(a_retire, 32'h0000_F000, "RETIRE");
+      reg_write(a_retire, bad_retire, "RETIRE");
       loads_before = loads_seen;
+      full_before = full_reqs;
       reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
       @(negedge clk);
       check(quiesce, "a refused commit still quiesces");
@@ -901,8 +964,20 @@ module tb_csr;
       expect_read(a_active_cfg, active_before, "ACTIVE_CFG unchanged by a refusal");
       expect_read(a_active_retire, 32'h0000_8000, "ACTIVE_RETIRE unchanged by a refusal");
       expect_read(a_irq_status, commit_done, "commit done raised by a refusal");
+      check(full_reqs == full_before, "a refused commit asks for no full quiesce");
       reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+      reg_write(a_part(9), hdr("SOL_LLC_PART_MASK_RESET"), "PART_MASK[9]");
     end
+
+    // seven retired ways are accepted in the relocating policy
+    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
+    reg_write(a_retire, 32'h0000_7F00, "RETIRE");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    @(negedge clk);
+    wait_commit_end(cycles);
+    check(cfg.incl == POLICY_RELOCATING && cfg.retired == 16'h7F00,
+          "seven retired ways in the relocating policy accepted");
+    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
 
     // the relocating policy is accepted and clears the refusal
     reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
@@ -928,25 +1003,16 @@ module tb_csr;
     check(cfg == reset_cfg(), "defaults committed again");
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
 
-    // the non-inclusive policy is accepted, and only a reset leaves it
+    // the non-inclusive policy is accepted without a full quiesce
     reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_NON_INCLUSIVE")), "CFG");
+    full_before = full_reqs;
     reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
     @(negedge clk);
     wait_commit_end(cycles);
     check(cfg.incl == POLICY_NON_INCLUSIVE, "cfg_o carries the non-inclusive policy");
+    check(full_reqs == full_before, "entering the non-inclusive policy needs no full quiesce");
     expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS after the non-inclusive commit");
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
-    for (int leave = 0; leave < 2; leave++) begin
-      reg_write(a_cfg, field("SOL_LLC_CFG_INCL", leave == 0 ? hdr("SOL_LLC_CFG_INCL_CLASSIC") :
-                                                hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
-      reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
-      @(negedge clk);
-      wait_commit_end(cycles);
-      check(cfg.incl == POLICY_NON_INCLUSIVE, $sformatf("commit %0d leaving the non-inclusive policy refused", leave));
-      expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1) | field("SOL_LLC_STATUS_COMMIT_REFUSED", 1),
-                  "STATUS after leaving the non-inclusive policy");
-      reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
-    end
     reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_NON_INCLUSIVE")) |
               field("SOL_LLC_CFG_REPL", 1), "CFG");
     reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
@@ -963,6 +1029,246 @@ module tb_csr;
     expect_read(a_status, '0, "STATUS with one slice initializing");
     slice_init_done = '1;
     expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS with every slice ready");
+  endtask
+
+  task automatic wait_full_commit();
+    int waited;
+    int cycles;
+    waited = 0;
+    while (!quiesce && waited < 64) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(quiesce, "pipeline quiesce follows the full quiesce");
+    wait_commit_end(cycles);
+    check(cycles <= 2, $sformatf("load within two cycles of the pipeline quiesce (took %0d)", cycles));
+  endtask
+
+  function automatic data_t cfg_field(string incl, string slices);
+    return field("SOL_LLC_CFG_INCL", hdr({"SOL_LLC_CFG_INCL_", incl})) |
+        field("SOL_LLC_CFG_SLICES", hdr({"SOL_LLC_CFG_SLICES_", slices}));
+  endfunction
+
+  task automatic commit_and_wait(input string what);
+    int cycles;
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), {"COMMIT ", what});
+    @(negedge clk);
+    if (full_req || !quiesce) begin
+      wait_full_commit();
+    end else begin
+      wait_commit_end(cycles);
+      check(cycles <= 2, $sformatf("%s: load within two cycles (took %0d)", what, cycles));
+    end
+    reg_write(a_irq_status, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), "IRQ_STATUS clear");
+  endtask
+
+  task automatic test_full_quiesce();
+    addr_t a_cmd;
+    data_t op_clean;
+    data_t scope_shift;
+    data_t busy;
+    data_t refused;
+    int    full_before;
+
+    a_cmd = addr_t'(hdr("SOL_LLC_MAINT_CMD_OFFSET"));
+    op_clean = hdr("SOL_LLC_MAINT_CMD_OP_CLEAN") << hdr("SOL_LLC_MAINT_CMD_OP_SHIFT");
+    scope_shift = hdr("SOL_LLC_MAINT_CMD_SCOPE_SHIFT");
+    busy = field("SOL_LLC_STATUS_INIT_DONE", 1) | field("SOL_LLC_STATUS_COMMIT_BUSY", 1);
+    refused = field("SOL_LLC_STATUS_INIT_DONE", 1) | field("SOL_LLC_STATUS_COMMIT_REFUSED", 1);
+    slice_idle = '1;
+    check(cfg.incl == POLICY_NON_INCLUSIVE, "full quiesce tests start in the non-inclusive policy");
+
+    // leaving the non-inclusive policy with a marked directory set is refused
+    slice_marked = 8'h20;
+    reg_write(a_cfg, cfg_field("CLASSIC", "8"), "CFG");
+    full_before = full_reqs;
+    commit_and_wait("with a marked set");
+    check(cfg.incl == POLICY_NON_INCLUSIVE && full_reqs == full_before,
+          "leaving the non-inclusive policy with a marked set refused without a full quiesce");
+    expect_read(a_status, refused, "STATUS after the refusal for a marked set");
+    slice_marked = '0;
+
+    // leaving it runs the absent job first and loads after it
+    full_auto = 1'b0;
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT leaving non-inclusive");
+    idle_cycles(12);
+    check(full_req && full_jobs.absent && !full_jobs.flush && !full_jobs.cache,
+          "leaving the non-inclusive policy asks for the absent job");
+    check(!quiesce && cfg.incl == POLICY_NON_INCLUSIVE, "no load before the full quiesce is ready");
+    expect_read(a_status, busy | refused, "STATUS busy during the full quiesce");
+    expect_error(1'b1, a_cmd, op_clean, '1, "MAINT_CMD by address during a full commit");
+    expect_error(1'b1, a_cmd, op_clean | data_t'(2) << scope_shift, '1,
+                 "MAINT_CMD of the whole cache during a full commit");
+    full_auto = 1'b1;
+    wait_full_commit();
+    check(cfg.incl == POLICY_CLASSIC, "classic policy loaded after the absent job");
+    @(negedge clk);
+    check(!full_req, "full quiesce request withdrawn after the load");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS after leaving non-inclusive");
+    reg_write(a_irq_status, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), "IRQ_STATUS clear");
+
+    // a slice count change flushes for the new count
+    full_auto = 1'b0;
+    reg_write(a_cfg, cfg_field("CLASSIC", "4"), "CFG four slices");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT four slices");
+    idle_cycles(12);
+    check(full_req && full_jobs.flush && full_jobs.slices == SLICES_4 && !full_jobs.absent &&
+          !full_jobs.cache, "eight to four slices asks for the flush with four");
+    check(!quiesce && cfg.slices == SLICES_8, "still eight slices before the full quiesce");
+    full_auto = 1'b1;
+    wait_full_commit();
+    check(cfg.slices == SLICES_4, "four slices after the flush");
+    expect_read(a_active_cfg, cfg_field("CLASSIC", "4"), "ACTIVE_CFG four slices");
+    reg_write(a_irq_status, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), "IRQ_STATUS clear");
+
+    // a shadow write during the full quiesce that needs another flush refuses the load
+    full_auto = 1'b0;
+    reg_write(a_cfg, cfg_field("CLASSIC", "8"), "CFG eight slices");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT eight slices");
+    idle_cycles(6);
+    check(full_req && full_jobs.slices == SLICES_8, "four to eight slices asks for the flush with eight");
+    reg_write(a_cfg, cfg_field("CLASSIC", "2"), "CFG two slices during the full quiesce");
+    full_auto = 1'b1;
+    wait_full_commit();
+    check(cfg.slices == SLICES_4, "a count other than the flushed one is not loaded");
+    expect_read(a_status, refused, "STATUS after the changed shadow");
+    reg_write(a_irq_status, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), "IRQ_STATUS clear");
+
+    // a flush that met a line it could not move refuses the load
+    full_err = 1'b1;
+    reg_write(a_cfg, cfg_field("CLASSIC", "2"), "CFG two slices");
+    commit_and_wait("two slices with a job error");
+    check(cfg.slices == SLICES_4, "a flush with a job error is not loaded");
+    expect_read(a_status, refused, "STATUS after the job error");
+    full_err = 1'b0;
+
+    // both jobs, absent first, when the count changes on leaving the non-inclusive policy
+    reg_write(a_cfg, cfg_field("NON_INCLUSIVE", "4"), "CFG non-inclusive");
+    full_before = full_reqs;
+    commit_and_wait("non-inclusive");
+    check(cfg.incl == POLICY_NON_INCLUSIVE && full_reqs == full_before,
+          "non-inclusive at four slices without a full quiesce");
+    full_auto = 1'b0;
+    reg_write(a_cfg, cfg_field("CLASSIC", "8"), "CFG classic at eight slices");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT classic at eight slices");
+    idle_cycles(8);
+    check(full_req && full_jobs.absent && full_jobs.flush && full_jobs.slices == SLICES_8,
+          "the absent job and the flush asked together");
+    full_auto = 1'b1;
+    wait_full_commit();
+    check(cfg.incl == POLICY_CLASSIC && cfg.slices == SLICES_8, "classic at eight slices loaded");
+    reg_write(a_irq_status, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), "IRQ_STATUS clear");
+
+    // a count change in the non-inclusive policy with a marked set is refused
+    reg_write(a_cfg, cfg_field("NON_INCLUSIVE", "8"), "CFG non-inclusive");
+    commit_and_wait("non-inclusive");
+    slice_marked = 8'h01;
+    reg_write(a_cfg, cfg_field("NON_INCLUSIVE", "2"), "CFG non-inclusive at two slices");
+    full_before = full_reqs;
+    commit_and_wait("with a marked set");
+    check(cfg.slices == SLICES_8 && full_reqs == full_before,
+          "count change in the non-inclusive policy with a marked set refused");
+    slice_marked = '0;
+
+    // back to the reset configuration through the absent job
+    reg_write(a_cfg, hdr("SOL_LLC_CFG_RESET"), "CFG");
+    commit_and_wait("reset configuration");
+    check(cfg == reset_cfg(), "reset configuration committed again");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS after the full quiesce tests");
+  endtask
+
+  task automatic test_whole_cache();
+    addr_t      a_cmd;
+    addr_t      a_st;
+    data_t      op_clean;
+    data_t      op_clean_inv;
+    data_t      scope_cache;
+    data_t      irq_bits;
+    int         cmds_before;
+    int         waited;
+    err_rec_t [NUM_SLICES-1:0][ERR_SOURCES-1:0] records;
+    slc_event_t [NUM_SLICES-1:0] no_events;
+
+    a_cmd = addr_t'(hdr("SOL_LLC_MAINT_CMD_OFFSET"));
+    a_st = addr_t'(hdr("SOL_LLC_MAINT_STATUS_OFFSET"));
+    op_clean = hdr("SOL_LLC_MAINT_CMD_OP_CLEAN") << hdr("SOL_LLC_MAINT_CMD_OP_SHIFT");
+    op_clean_inv = hdr("SOL_LLC_MAINT_CMD_OP_CLEAN_INVALIDATE") << hdr(
+        "SOL_LLC_MAINT_CMD_OP_SHIFT");
+    scope_cache = hdr("SOL_LLC_MAINT_CMD_SCOPE_ALL") << hdr("SOL_LLC_MAINT_CMD_SCOPE_SHIFT");
+    no_events = '0;
+
+    // the undefined scope stays refused
+    expect_error(1'b1, a_cmd, op_clean | data_t'(3) << hdr("SOL_LLC_MAINT_CMD_SCOPE_SHIFT"), '1,
+                 "MAINT_CMD of scope 3");
+
+    // a whole-cache command goes to the full quiesce, not to the controller
+    full_auto = 1'b0;
+    cmds_before = maint_cmds;
+    reg_write(a_cmd, op_clean_inv | scope_cache, "MAINT_CMD whole-cache clean-and-invalidate");
+    idle_cycles(4);
+    check(maint_cmds == cmds_before, "a whole-cache command is not handed to the controller");
+    check(full_req && full_jobs.cache && full_jobs.op == MAINT_CLEAN_INVALIDATE &&
+          !full_jobs.absent && !full_jobs.flush, "the whole-cache job asked with its operation");
+    expect_read(a_st, hdr("SOL_LLC_MAINT_STATUS_BUSY_MASK"), "MAINT_STATUS busy");
+    expect_error(1'b1, a_cmd, op_clean, '1, "MAINT_CMD while the whole-cache command runs");
+
+    // a commit written meanwhile waits for the command
+    reg_write(a_cfg, hdr("SOL_LLC_CFG_RESET") | field("SOL_LLC_CFG_REPL", hdr(
+              "SOL_LLC_CFG_REPL_PLRU")), "CFG");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT during the command");
+    idle_cycles(8);
+    check(!quiesce && cfg.repl == REPL_SRRIP, "the commit waits for the whole-cache command");
+
+    // a write error while it runs sets ERROR
+    records = '0;
+    records[3][ERR_SRC_MEM] = random_record();
+    records[3][ERR_SRC_MEM].kind = ERR_AXI_WRITE;
+    drive_cycle(records, no_events);
+    full_auto = 1'b1;
+    waited = 0;
+    while (full_req && waited < 32) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!full_req, "whole-cache request withdrawn once the cache is quiesced");
+    expect_read(a_st, hdr("SOL_LLC_MAINT_STATUS_DONE_MASK") | hdr(
+                "SOL_LLC_MAINT_STATUS_ERROR_MASK"), "MAINT_STATUS done with the write error");
+    waited = 0;
+    while (cfg.repl != REPL_PLRU && waited < 32) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(cfg.repl == REPL_PLRU, "the waiting commit loads after the command");
+    irq_bits = hdr("SOL_LLC_IRQ_MAINT_DONE_MASK") | hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK") |
+        hdr("SOL_LLC_IRQ_AXI_WRITE_MASK");
+    expect_read(a_irq_status, irq_bits, "IRQ_STATUS after the command and the commit");
+    reg_write(a_irq_status, irq_bits, "IRQ_STATUS clear");
+    reg_write(a_err_status, hdr("SOL_LLC_ERR_STATUS_VALID_MASK"), "ERR_STATUS clear");
+    model_clear_log();
+    exp_irq_status = '0;
+
+    // a job error sets ERROR
+    full_err = 1'b1;
+    reg_write(a_cmd, op_clean | scope_cache, "MAINT_CMD whole-cache clean");
+    idle_cycles(14);
+    expect_read(a_st, hdr("SOL_LLC_MAINT_STATUS_DONE_MASK") | hdr(
+                "SOL_LLC_MAINT_STATUS_ERROR_MASK"), "MAINT_STATUS done with the job error");
+    reg_write(a_irq_status, hdr("SOL_LLC_IRQ_MAINT_DONE_MASK"), "IRQ_STATUS clear");
+    full_err = 1'b0;
+
+    // a clean without errors completes without ERROR
+    reg_write(a_cmd, op_clean | scope_cache, "MAINT_CMD whole-cache clean");
+    idle_cycles(2);
+    check(full_jobs.cache && full_jobs.op == MAINT_CLEAN, "whole-cache clean asked");
+    idle_cycles(12);
+    expect_read(a_st, hdr("SOL_LLC_MAINT_STATUS_DONE_MASK"), "MAINT_STATUS done without error");
+    expect_read(a_irq_status, hdr("SOL_LLC_IRQ_MAINT_DONE_MASK"), "IRQ_STATUS.MAINT_DONE");
+    reg_write(a_irq_status, hdr("SOL_LLC_IRQ_MAINT_DONE_MASK"), "IRQ_STATUS clear");
+    check(maint_cmds == cmds_before, "no whole-cache command reached the controller");
+
+    reg_write(a_cfg, hdr("SOL_LLC_CFG_RESET"), "CFG");
+    commit_and_wait("reset configuration");
+    check(cfg == reset_cfg(), "reset configuration after the whole-cache tests");
   endtask
 
   task automatic test_error_log();
@@ -1355,6 +1661,7 @@ module tb_csr;
     slice_err = '0;
     maint_done = 1'b0;
     maint_err = 1'b0;
+    slice_marked = '0;
     model_reset();
 
     a_status = addr_t'(hdr("SOL_LLC_STATUS_OFFSET"));
@@ -1396,6 +1703,8 @@ module tb_csr;
     test_immediate();
     test_init_done();
     test_commit();
+    test_full_quiesce();
+    test_whole_cache();
     test_error_log();
     test_kinds();
     test_counters();

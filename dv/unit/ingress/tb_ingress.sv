@@ -17,6 +17,8 @@ module tb_ingress;
   logic                          clk = 1'b0;
   logic                          rst_n = 1'b0;
   logic                          init_done = 1'b0;
+  logic                          hold = 1'b0;
+  logic                          idle;
   cfg_t                          cfg = '0;
 
   core_knobs_t                   core_knobs        [ NUM_CORES];
@@ -74,6 +76,8 @@ module tb_ingress;
       .rst_ni             (rst_n),
       .cfg_i              (cfg),
       .init_done_i        (init_done),
+      .hold_i             (hold),
+      .idle_o             (idle),
       .core_req_valid_i   (core_req_valid),
       .core_req_ready_o   (core_req_ready),
       .core_req_i         (core_req),
@@ -252,12 +256,30 @@ module tb_ingress;
     return count;
   endfunction
 
+  // requests, write data and snoop answers on their way to a slice
+  function automatic int toward_slices();
+    int count;
+    count = 0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        count += expected_req[c][s].size() + expected_wb[c][s].size() +
+            expected_snpdata[c][s].size() + expected_snprsp[c][s].size();
+      end
+      count += writeback_slice[c].size();
+    end
+    return count;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_scoreboards();
     end else begin
       trk_vec_t [NUM_SLICES-1:0] next_delivery;
       next_delivery = '0;
+
+      if (hold && core_req_ready != '0) begin
+        fail("a core port is ready while the ingress holds");
+      end
 
       // nothing moves before initialization
       if (!init_done) begin
@@ -921,6 +943,57 @@ module tb_ingress;
     finish_test("request arbiter fairness at one slice", errors_before);
   endtask
 
+  task automatic test_hold();
+    int errors_before;
+    int idle_run;
+    int waited;
+    int refused;
+    errors_before = total_errors();
+    cfg.slices = SLICES_8;
+    set_random(0);
+    cycles(2000);
+
+    // queued requests drain, write data and snoop answers keep flowing
+    @(negedge clk);
+    hold = 1'b1;
+    refused = 0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      slice_knobs[s].snoop_percent = 8'(5);
+    end
+    repeat (300) begin
+      @(posedge clk);
+      refused += $countones(core_req_valid);
+    end
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      slice_knobs[s].snoop_percent = '0;
+    end
+    idle_run = 0;
+    waited = 0;
+    while (idle_run < 4 && waited < 5000) begin
+      @(posedge clk);
+      idle_run = idle ? idle_run + 1 : 0;
+      refused += $countones(core_req_valid);
+      waited++;
+    end
+    if (idle_run < 4) begin
+      fail("hold: the ingress does not report idle");
+    end else if (toward_slices() != 0) begin
+      fail($sformatf("hold: idle with %0d items on their way to a slice", toward_slices()));
+    end
+    if (refused == 0) begin
+      fail("hold: no core presented a request while the ingress held");
+    end
+
+    // release and carry on
+    @(negedge clk);
+    hold = 1'b0;
+    set_random(0);
+    cycles(2000);
+    drain("hold");
+    set_quiet();
+    finish_test("hold drains the queues and idle reports it", errors_before);
+  endtask
+
   task automatic test_reset_in_traffic();
     int errors_before;
     errors_before = total_errors();
@@ -960,6 +1033,7 @@ module tb_ingress;
     test_port_rate();
     test_request_throughput();
     test_request_fairness();
+    test_hold();
     test_reset_in_traffic();
     $display("%0d passed, %0d failed", passed, failed);
     exit(failed != 0 ? 1 : 0);
