@@ -149,6 +149,8 @@ These operations reserve a writeback entry at issue, because they may need one f
 
 The maintenance walker's ``TP_WALK`` obeys the same rules and is granted only in a cycle in which no move or tracker operation is eligible. Once ``walk_urgent_i`` is set (the walker has waited 32 cycles), it masks the tracker grant until the walker is granted. The chapter on maintenance describes the operation.
 
+The scan modes of ``TP_WALK`` (``WALK_DIR`` and ``WALK_TAGS``) pick the lowest candidate of the row at or after the index in the operation. The candidates are formed from the decoded row in the decision stage, and the pick is one ``first_way`` with a 16 to 1 multiplexer of the candidate's tag, the same shape as the pointer mode. The directory mode takes its row from ``op.line`` like the pointer mode, and the tag mode from ``op.set`` like the entry mode.
+
 Forwarding
 ~~~~~~~~~~
 

@@ -345,10 +345,12 @@ package sol_pkg;
   } maint_target_t;
 
   // what a walker operation reads, see TP_WALK
-  typedef enum logic [1:0] {
-    WALK_ENTRY   = 2'd0,
-    WALK_RELEASE = 2'd1,
-    WALK_POINTER = 2'd2
+  typedef enum logic [2:0] {
+    WALK_ENTRY   = 3'd0,
+    WALK_RELEASE = 3'd1,
+    WALK_POINTER = 3'd2,
+    WALK_DIR     = 3'd3,
+    WALK_TAGS    = 3'd4
   } walk_mode_e;
 
   // walker jobs at the full quiesce point

@@ -63,6 +63,10 @@ module sol_tagpipe_decide
   dir_way_vec_t                 pointer_hit;
   dir_way_t                     pointer_way;
   dir_way_vec_t                 orphan;
+  dir_way_vec_t                 dir_listed;
+  dir_way_t                     dir_listed_way;
+  way_vec_t                     tag_listed;
+  way_t                         tag_listed_way;
 
   assign set          = line_set(row_line(op_i));
   assign dir_set      = line_dir_set(row_line(op_i));
@@ -160,6 +164,21 @@ module sol_tagpipe_decide
   end
 
   assign pointer_way = first_way(pointer_hit);
+
+  // Scan candidates at or after the op's index. A private line of an unmarked set has an entry,
+  // so the directory scan reached it. A relocated line is reached only through its home entry.
+  always_comb begin
+    for (int e = 0; e < DIR_WAYS; e++) begin
+      dir_listed[e] = dir_i.entries[e].valid && !dir_i.quarantine[e] && dir_way_t'(e) >= op_i.dir_way;
+    end
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      tag_listed[w] = tag_i.entries[w].valid && !tag_i.quarantine[w] && !tag_i.entries[w].relocated &&
+                      (!tag_i.entries[w].priv || dir_i.marked) && way_t'(w) >= op_i.way;
+    end
+  end
+
+  assign dir_listed_way = first_way(dir_listed);
+  assign tag_listed_way = first_way(tag_listed);
 
   // decision
   always_comb begin
@@ -786,6 +805,23 @@ module sol_tagpipe_decide
             d.res.llc_hit  = |pointer_hit;
             d.res.dir_way  = pointer_way;
             d.res.vic_line = {dir_i.entries[pointer_way].tag, dir_set};
+          end
+
+          // A scan flags a row whose lost contents no pass can reach. In the non-inclusive policy
+          // a marked set may have lost an absent entry, which has no tag either.
+          WALK_DIR: begin
+            d.res.llc_hit    = |dir_listed;
+            d.res.dir_way    = dir_listed_way;
+            d.res.vic_line   = {dir_i.entries[dir_listed_way].tag, dir_set};
+            d.res.absent     = dir_i.entries[dir_listed_way].llc_absent;
+            d.res.poison_err = |dir_i.quarantine || (incl_i == POLICY_NON_INCLUSIVE && dir_i.marked);
+          end
+
+          WALK_TAGS: begin
+            d.res.llc_hit    = |tag_listed;
+            d.res.way        = tag_listed_way;
+            d.res.vic_line   = {tag_i.entries[tag_listed_way].tag, set};
+            d.res.poison_err = tag_i.quarantine_any;
           end
 
           // The release writes nothing to memory. It is refused with poison_err while the row

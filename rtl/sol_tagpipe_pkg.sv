@@ -107,10 +107,12 @@ package sol_tagpipe_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Move and walk operations name their tag row in op.set, every other operation works on its
-  // line's set. A pointer walk names its directory row in op.line and keeps op.set for the target. The row line keeps the tag and carries the row's set, so the set and directory set
-  // of every stage come from it.
+  // line's set. Pointer and directory walks name their directory row in op.line, and a pointer
+  // walk keeps op.set for the target. The row line keeps the tag and carries the row's set, so
+  // the set and directory set of every stage come from it.
   function automatic logic row_from_set(tp_op_t op);
-    return op.op inside {TP_MOVE_PLACE, TP_MOVE_TAKE} || (op.op == TP_WALK && op.walk != WALK_POINTER);
+    return op.op inside {TP_MOVE_PLACE, TP_MOVE_TAKE} ||
+        (op.op == TP_WALK && !(op.walk inside {WALK_POINTER, WALK_DIR}));
   endfunction
 
   function automatic line_t row_line(tp_op_t op);

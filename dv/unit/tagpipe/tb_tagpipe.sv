@@ -54,6 +54,8 @@ module tb_tagpipe;
   logic                         bit_valid;
   set_t                         bit_set;
   logic                         bit_value;
+  logic                         walk_valid;
+  tp_op_t                       walk_op;
   logic                         walk_grant;
   logic                         walk_res_valid;
   logic [1:0]                   walk_spend;
@@ -82,8 +84,8 @@ module tb_tagpipe;
       .bit_valid_o     (bit_valid),
       .bit_set_o       (bit_set),
       .bit_value_o     (bit_value),
-      .walk_valid_i    (1'b0),
-      .walk_i          ('0),
+      .walk_valid_i    (walk_valid),
+      .walk_i          (walk_op),
       .walk_urgent_i   (1'b0),
       .walk_grant_o    (walk_grant),
       .walk_res_valid_o(walk_res_valid),
@@ -184,6 +186,13 @@ module tb_tagpipe;
   function automatic bit set_quarantined(set_t set);
     for (int w = 0; w < LLC_WAYS; w++) begin
       if (llc[set][w].quar) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit dir_quarantined(dir_set_t dset);
+    for (int e = 0; e < DIR_WAYS; e++) begin
+      if (dir[dset][e].quar) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -496,6 +505,8 @@ module tb_tagpipe;
   int unsigned count_stale_last;
   int unsigned count_undo;
   int unsigned count_lost;
+  int unsigned count_scanned;
+  int unsigned count_flagged;
   int unsigned count_err;
   int unsigned count_forward;
   int unsigned count_injected;
@@ -1642,6 +1653,68 @@ module tb_tagpipe;
   endtask
 
   // every row against the reference
+  // Scan one row as a walker job does, from index 0 and then past each found index, and compare
+  // the found lines with the models. The models hold no absent entry.
+  task automatic scan_row(bit directory, set_t set);
+    dir_set_t dset = dir_set_t'(set);
+    line_t expected[int];
+    line_t found[int];
+    int index = 0;
+    bit flagged = directory ? dir_quarantined(dset) || (cfg.incl == POLICY_NON_INCLUSIVE && dir_marked(dset)) :
+        set_quarantined(set);
+    for (int k = 0; k < 16; k++) begin
+      if (directory && dir[dset][k].valid && !dir[dset][k].quar) begin
+        expected[k] = dir[dset][k].line;
+      end
+      if (!directory && llc[set][k].valid && !llc[set][k].quar &&
+          (!llc[set][k].priv || dir_marked(dset))) begin
+        expected[k] = llc[set][k].line;
+      end
+    end
+    forever begin
+      int guard = 0;
+      walk_op         = '0;
+      walk_op.op      = TP_WALK;
+      walk_op.walk    = directory ? WALK_DIR : WALK_TAGS;
+      walk_op.set     = set;
+      walk_op.way     = way_t'(index);
+      walk_op.dir_way = dir_way_t'(index);
+      walk_op.line    = directory ? line_t'(dset) : '0;
+      walk_valid      = 1'b1;
+      #1;
+      while (!walk_grant) begin
+        wait_cycles(1);
+        #1;
+      end
+      @(posedge clk);
+      #1;
+      walk_valid = 1'b0;
+      while (!walk_res_valid && guard < 20) begin
+        wait_cycles(1);
+        guard++;
+      end
+      check(walk_res_valid && res.status == RES_DONE && !res.absent, "scan result");
+      check(res.poison_err == flagged, $sformatf("scan of row %0d flag %0d", set, res.poison_err));
+      if (!res.llc_hit) break;
+      index = directory ? int'(res.dir_way) : int'(res.way);
+      check(!found.exists(index), $sformatf("scan of row %0d returned index %0d again", set, index));
+      found[index] = res.vic_line;
+      if (index == 15) break;
+      index++;
+      wait_cycles(1);
+    end
+    check(found.size() == expected.size(), $sformatf("scan of %s row %0d found %0d of %0d",
+                                                     directory ? "directory" : "tag", set,
+                                                     found.size(), expected.size()));
+    foreach (found[k]) begin
+      check(expected.exists(k) && expected[k] == found[k],
+            $sformatf("scan of row %0d index %0d line %h", set, k, found[k]));
+    end
+    count_scanned += found.size();
+    count_flagged += flagged;
+    wait_cycles(1);
+  endtask
+
   task automatic check_arrays();
     for (int s = 0; s < LLC_SETS; s++) begin
       logic [TAG_ROW_W-1:0] row = tag_row_read(set_t'(s));
@@ -1715,6 +1788,10 @@ module tb_tagpipe;
     data_drain_percent = 60;
     spurious_percent = 3;
     cancel_prev      = 1'b0;
+    walk_valid       = 1'b0;
+    walk_op          = '0;
+    count_scanned    = 0;
+    count_flagged    = 0;
     for (int k = 0; k < 8; k++) grant_hist[k] = -1;
     for (int t = 0; t < TRACKERS; t++) trk[t] = idle_tracker();
     for (int b = 0; b < BANKS; b++) wait_left[b] = 0;
@@ -1783,6 +1860,11 @@ module tb_tagpipe;
               count_replay > 0 && count_cancel > 10 && count_stale > 10 && count_undo > 0 &&
               count_forward > 100,
         "traffic did not reach every case");
+    for (int i = 0; i < ACTIVE_SETS; i++) begin
+      scan_row(1'b1, set_t'(ACTIVE[i]));
+      scan_row(1'b0, set_t'(ACTIVE[i]));
+    end
+    check(count_scanned > 20, $sformatf("scans found %0d lines", count_scanned));
     check(count_lost > 0 && count_poison > 0 && count_injected >= 14 && count_err == count_injected,
           $sformatf(
           "error cases: lost %0d poison %0d injected %0d reported %0d",
@@ -1814,6 +1896,7 @@ module tb_tagpipe;
     $display("replays %0d cancels %0d stale %0d (last sharer %0d) undo %0d poisoned %0d",
              count_replay, count_cancel, count_stale, count_stale_last, count_undo, count_poison);
     $display("lost entries %0d", count_lost);
+    $display("scanned lines %0d flagged rows %0d", count_scanned, count_flagged);
     $display("forwarded rows %0d errors reported %0d", count_forward, count_err);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
