@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9) and the early free of Evict and WriteBack trackers (rows E1 to E8) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), its jobs at the full quiesce point (rows J1 to J7), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9) and the early free of Evict and WriteBack trackers (rows E1 to E8) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -198,8 +198,8 @@ Findings
    * - S5
      - A whole-cache clean under traffic misses a dirty line that a relocation moved behind the walker, or an LLC-absent modified line, and reports completion.
      - serious
-     - Whole-cache operations run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does.
-     - not built yet (maintenance)
+     - Whole-cache operations run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does. A held line is served through its home entry, which does not move.
+     - unit test ``tagpipe`` for the row scans. The top-level test of whole-cache commands does not exist yet.
    * - L1
      - Placements outside a partition's mask fill the only ways of another partition in a set with relocated lines that cores keep. Relocated ways are never victims, so that partition's misses in the set replay without bound.
      - serious
@@ -360,6 +360,41 @@ Findings
      - minor
      - The registers chapter gives MAINT_TARGET (sampled at the write of MAINT_CMD), STATUS.RETIRE_BUSY and the error cases, and the chapter on maintenance states what a set/way command acts on and that evacuations are counted neither as relocations nor as inclusion victims. The interface chapter is not changed.
      - unit test ``csr`` (header against the RTL)
+   * - J1
+     - A dirty line in a quarantined tag entry of slice 5 is skipped by a flush from 8 to 4 slices. After the load its new home misses and returns memory's old value without poison or error. Going up, a quarantined way of a remaining slice does the same.
+     - serious
+     - ``WALK_TAGS`` flags a row that holds a quarantined way with ``poison_err``, and the walker of a slice that loses lines sets ``job_err_o``. The load of a flush with the job error set must be refused by the full quiesce sequence. A flush that moves no line of a slice ignores its flags.
+     - unit test ``tagpipe`` (flag of every scanned row against the model). The refusal of the load has no test yet.
+   * - J2
+     - In the non-inclusive policy an LLC-absent entry of a line held in M is quarantined. A flush skips it and the line has no tag, so after the load its new home, whose set is not marked, grants another core E from memory.
+     - serious
+     - ``WALK_DIR`` flags a row that holds a quarantined entry, and in the non-inclusive policy any marked row, and the job error is set as for J1.
+     - unit test ``tagpipe`` for quarantined entries. The testbench runs the classic policy only, so the flag of a marked row in the non-inclusive policy has no test.
+   * - J3
+     - Without a job error a whole-cache clean whose write fails, or which skips a quarantined dirty line, completes without ERROR.
+     - moderate
+     - ``sol_maint`` has the output ``job_err_o``, the OR over the walkers of their requests' error flags and of every flagged row, valid when ``job_busy_o`` falls and cleared by the next start.
+     - unit test ``tagpipe`` for the flags. The top-level test of whole-cache commands does not exist yet.
+   * - J4
+     - Clearing the marks after a whole-cache clean-and-invalidate would, in the non-inclusive policy, remove the only protection of a line whose absent entry was lost.
+     - minor
+     - The marks are not cleared in this release, which the chapter on known issues lists. When built, they are to be cleared only in the relocating and classic policies.
+     - none
+   * - J5
+     - The duration estimate of 60 cycles per request is below a dirty line's write round trip, and the scan reads were undercounted.
+     - minor
+     - The chapter on maintenance states the bound of a job in M and S, with up to 17 reads per row of 33 cycles and one request of 2M + S + 128 cycles per entry or line acted on.
+     - not measured at full size
+   * - J6
+     - Taking the participating slices from ``job_slices_i`` would leave slices 4 to 7 unflushed when going from 8 to 4 slices.
+     - minor
+     - Participation comes from the active count ``slices_i``, and ``job_slices_i`` is used only in the hash test. The reviewer's assertion that every active slice starts is not added, because the start is the same AND of the pulse and the active mask that such an assertion would check.
+     - none
+   * - J7
+     - A start that arrives while a walker is in a retirement step with its request in flight could be missed.
+     - minor
+     - The walker latches the start in every state and sets ``job_busy_o`` from the next cycle. The first scan read follows the completion of the current step.
+     - assertion ``job_when_free`` in ``sol_maint_walk``. No test starts a job during a retirement walk.
    * - T1
      - Between the compare and the decision stage of the allocation, a new entry waits with no predecessor and looks like a waiter for a memory line, so the round-robin recheck can start it while another tracker owns its line.
      - serious

@@ -18,13 +18,15 @@ Features not built
    * - leaving the non-inclusive policy
      - A commit that leaves the non-inclusive policy is refused whether or not LLC-absent entries exist, because the exit walk is not built. Only a reset leaves the policy, so the policy cycle of reconfiguration under traffic (relocating, classic, non-inclusive, relocating) cannot pass (design-review row N11).
    * - maintenance walkers (``sol_maint``)
-     - Commands by address and by set and way and the way-retirement walk are built. There are no commands of the whole cache, no exit walk from the non-inclusive policy and no change of the active slice count. MAINT_CMD refuses the whole-cache scope with PSLVERR, and a commit that changes the slice count is refused. Each slice runs one internal request at a time (design-review row M2).
+     - Commands by address and by set and way, the way-retirement walk and the walker jobs of the full quiesce are built. Until the full quiesce sequence starts the jobs, MAINT_CMD refuses the whole-cache scope with PSLVERR and a commit that changes the slice count is refused. Each slice runs one internal request at a time (design-review row M2), so a job on a full slice of dirty lines lasts millions of cycles (chapter on maintenance, section Walker jobs).
    * - lines the retirement walk leaves
      - A quarantined way, and a line whose home entry is quarantined so that no request by address reaches it, are left in a retired way when the walk completes (rows W4 and W15). The walk does not log them.
    * - full quiesce
      - The ingress has no input to hold requests and no idle output, which the slice-count change needs.
    * - quarantine release
      - Invalidate and clean-and-invalidate by set and way release a quarantined tag entry, but refuse with the error flag while the set's directory row holds an entry of that set at home that matches no tag (row W2). Marked directory sets are cleared only by reset.
+   * - marks cleared by whole-cache clean-and-invalidate
+     - The marks of the directory sets are cleared only by reset. Clearing them needs a clear path into the marked-set records of ``sol_dir``, a rule for marks raised during the job, and, in the non-inclusive policy, a way to reach lines whose absent entry was lost (design-review row J4).
    * - marked directory sets
      - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3). It is kept only while the LLC copy is still marked private, which ``err_dir_marked_writeback`` covers.
    * - coverage
@@ -47,7 +49,7 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized.
+     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy, maintenance walker and its row scans) have not been synthesized.
 
 Failing tests
 -------------
@@ -94,6 +96,8 @@ Weaknesses
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
 * The slice unit test and every top-level test of ``make test`` ran on the integrated RTL of this release in ``bash .ci/run``. The tag pipeline unit test still drives the classic policy only.
+* Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
+* The walker jobs have been run only through their row scans in the tag pipeline unit test. No top-level test has started a job yet.
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.

@@ -23,6 +23,8 @@ Built in this release
      - the pipeline quiesce is built. A commit that leaves the non-inclusive policy is refused.
    * - way retirement walk
      - built and tested
+   * - walker jobs of the full quiesce (whole cache, slice count flush, LLC-absent entries)
+     - built. The row scans are tested in the tag pipeline unit test. The jobs start only from the full quiesce sequence.
    * - walk that leaves the non-inclusive policy
      - specified below, not built
    * - full quiesce and change of the active slice count
@@ -150,8 +152,17 @@ Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. T
    * - ``req_done_i``, ``req_err_i``
      - in
      - completion of that request
+   * - ``job_start_i``, ``job_i``, ``job_op_i``, ``job_slices_i``
+     - in
+     - start of a job on this slice, as at ``sol_maint``
+   * - ``job_strict_i``
+     - in
+     - a row that a scan flags sets the job error (clear only for a flush that moves no line of the slice)
+   * - ``job_busy_o``, ``job_err_o``
+     - out
+     - the job is pending or running, and its error flag
 
-``TP_WALK`` names its tag row in ``op.set`` like the move operations, except in pointer mode, where ``op.line`` holds the directory row and ``op.set`` and ``op.way`` the target. It reads no data, reserves no writeback entry and writes both rows back, so ECC corrections still land. Its result goes to ``walk_res_valid_o`` of the slice and never to the trackers.
+``TP_WALK`` names its tag row in ``op.set`` like the move operations, except in pointer and directory mode, where ``op.line`` holds the directory row (and in pointer mode ``op.set`` and ``op.way`` the target). It reads no data, reserves no writeback entry and writes both rows back, so ECC corrections still land. Its result goes to ``walk_res_valid_o`` of the slice and never to the trackers.
 
 .. list-table::
    :header-rows: 1
@@ -168,13 +179,79 @@ Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. T
    * - ``WALK_RELEASE``
      - the quarantined way invalid and unmarked
      - ``poison_err`` when refused, ``RES_REPLAY`` when the way is locked
+   * - ``WALK_DIR``
+     - unchanged
+     - ``llc_hit`` when an entry at or after index ``op.dir_way`` is valid and not quarantined. The lowest such entry is returned in ``dir_way``, its line in ``vic_line`` and its ``llc_absent`` bit in ``absent``. ``poison_err`` when the row holds a quarantined entry, or in the non-inclusive policy when the set is marked.
+   * - ``WALK_TAGS``
+     - unchanged
+     - ``llc_hit`` when a way at or after ``op.way`` holds a line that the directory scan cannot have reached: valid, not quarantined, not relocated, and not private unless the directory set is marked. The lowest such way is returned in ``way`` and its line in ``vic_line``. ``poison_err`` when the row holds a quarantined way.
 
 ``way_valid`` and ``dir_valid`` stay clear in every walker result, so the write register claims nothing for it. The walker is granted in a cycle in which no move operation and no tracker operation is eligible, under the same row, bank and data spacing rules as any operation. After 32 cycles without a grant it raises ``walk_urgent_o``, which masks the tracker grant until the walker is granted, because the spacing rules can keep it from issuing in any single cycle.
 
 Whole-cache commands
 --------------------
 
-A whole-cache command runs at the full quiesce point, so no core request and no relocation runs beside it and no line can move behind the walker (design-review case S5). Each walker first reads every directory row and issues an internal request for every valid entry, LLC-absent entries included, and then reads every tag row and issues one for every valid line not yet covered. Walkers are to keep up to 16 internal requests in flight per slice, which needs more internal trackers than the single one of this release (design-review row M2). The command completes when every walker has finished and every write response has returned.
+A whole-cache command runs at the full quiesce point, so no core request and no relocation runs beside it and no line can move behind the walker (design-review case S5). It is served by the walker job ``JOB_CACHE`` on every active slice, described under Walker jobs below. The command completes when every walker has finished and every write response has returned, and its error flag is the job error.
+
+The design target is up to 16 internal requests in flight per slice. This release keeps a single internal tracker per slice (design-review row M2), so a walker issues one request at a time and the duration of a full cache is long (section Walker jobs, Duration).
+
+Walker jobs
+-----------
+
+A job is started by ``job_start_i`` on every slice that is active under the count before any change, because the hash changes only after the job. Every walker of the job runs in parallel with the others. Each walker first scans its directory rows and then its tag rows, except in ``JOB_ABSENT``, which scans the directory only. Every line the job acts on gets one internal request by address, so a relocated line is found through its home entry's pointer and an LLC-absent entry is served as the chapter describes for commands by address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - operation
+     - directory scan acts on
+     - tag scan acts on
+   * - ``JOB_CACHE``
+     - ``job_op_i``
+     - every entry found
+     - every line found
+   * - ``JOB_FLUSH``
+     - clean-and-invalidate
+     - entries whose line hashes to another slice under ``job_slices_i``
+     - lines that hash to another slice under ``job_slices_i``
+   * - ``JOB_ABSENT``
+     - clean-and-invalidate
+     - LLC-absent entries
+     - no tag scan
+
+Scan order
+~~~~~~~~~~
+
+The walker keeps a cursor of row and index. It reads the row with ``WALK_DIR`` (or ``WALK_TAGS``) from the cursor's index. A result with ``llc_hit`` names the lowest candidate at or after that index. The walker serves its line when the job acts on it and waits for the request to complete, then reads the same row again from the next index. A result without ``llc_hit``, or a candidate at index 15, moves the cursor to index 0 of the next row. Each row therefore costs one read per candidate plus one. An entry that stays valid after its request (clean) is not visited twice, because the cursor has moved past it. A scan that returns ``RES_REPLAY`` is read again at the same cursor.
+
+A line counts as covered, and the tag scan leaves it, when it is private in an unmarked set. Such a line has a directory entry, so the directory scan served it. A private line of a marked set may have lost its entry, so the tag scan serves it, and the command by address snoops every core for it. A relocated line is held, so it is served through its home entry in the directory scan. The tag scan skips relocated ways because the command by address cannot reach their line from the tag.
+
+Special cases
+~~~~~~~~~~~~~
+
+* A locked way or entry does not stop a scan, which only reads. The internal request waits on the lock like a core request.
+* A quarantined tag or directory entry is skipped, because its contents are unknown. The scan flags its row with ``poison_err``, and the job error is set. Only set/way commands release a quarantined tag entry.
+* In the non-inclusive policy a marked directory set may have lost an LLC-absent entry, which has neither entry nor tag that a scan could find. A directory scan flags such a row, and the job error is set.
+* A whole-cache clean of an LLC-absent entry downgrades its exclusive holder and writes a dirty answer to memory, and the entry stays LLC-absent. Invalidate and clean-and-invalidate snoop every holder and free the entry.
+* A flush that moves no line of a slice (a remaining slice when the count goes down) ignores the flags of its rows, because its quarantined and lost lines keep their home.
+* A retirement walk in progress pauses while the job runs and resumes after it. A start that arrives during a retirement step is taken when the step completes. A request that the step handed to a relocation slot may still move its line, but the line is held, so the job reaches it through its home entry.
+* A set/way command or a command by address never runs beside a job.
+
+The job error is the OR, over the walkers of the job, of the error flags of the job's requests and of every flagged row met by a walker whose ``job_strict_i`` is set. It is valid in the cycle in which ``job_busy_o`` falls, and it is cleared by the next start. It is the error flag of a whole-cache command, and a flush whose job error is set must not be loaded (design-review rows J1 and J2).
+
+Whole-cache clean-and-invalidate does not clear the marks of the directory sets in this release (see the chapter on known issues).
+
+Duration
+~~~~~~~~
+
+A scan read is bounded like the set/way walker operation, at 33 cycles, and takes about 8 cycles in a quiet slice. A request is bounded by 2M + S + 128 cycles, with M and S as in the interface specification (section Completion bound). With one request at a time per slice, a job on a slice of LLC_SETS sets and DIR_SETS directory sets takes at most
+
+.. math::
+
+   J = 33 \cdot 17 \cdot (\mathrm{DIR\_SETS} + \mathrm{LLC\_SETS}) + 16 \cdot (\mathrm{DIR\_SETS} + \mathrm{LLC\_SETS}) \cdot (2M + S + 128)
+
+cycles, because each row holds at most 16 candidates. At full size (4,096 sets, 2,048 directory sets of 16 entries) the scans alone take up to 104,448 reads, and a full cache needs one request per line, 65,536 per slice, plus one per LLC-absent entry. A whole-cache clean-and-invalidate of a full cache of dirty lines therefore lasts millions of cycles, several milliseconds at 575 MHz. The slices run their walkers in parallel, so the whole cache takes as long as its fullest slice.
 
 Reconfiguration
 ---------------
@@ -258,6 +335,9 @@ The same sequence, with another walker job in step 3, serves a commit that leave
    * - ``job_busy_o``
      - ``sol_maint``
      - set from the cycle after the start until every walker has finished its job and every internal request it issued has completed
+   * - ``job_err_o``
+     - ``sol_maint``
+     - the job error (section Walker jobs), valid in the cycle in which ``job_busy_o`` falls
 
 .. list-table::
    :header-rows: 1

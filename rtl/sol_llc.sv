@@ -110,6 +110,11 @@ module sol_llc
   logic        [NUM_SLICES-1:0][1:0]             slc_walk_spend;
   logic                                          retire_start;
   logic                                          retire_busy;
+  // the job outputs wait for the full quiesce sequence
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          job_busy;
+  logic                                          job_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // reset
   sol_rst_sync u_rst_sync (
@@ -253,7 +258,13 @@ module sol_llc
       .walk_spend_i(slc_walk_spend),
       .retire_start_i(retire_start),
       .retired_i  (cfg.retired),
-      .retire_busy_o(retire_busy)
+      .retire_busy_o(retire_busy),
+      .job_start_i(1'b0),
+      .job_i      (JOB_NONE),
+      .job_op_i   (MAINT_NONE),
+      .job_slices_i(cfg.slices),
+      .job_busy_o (job_busy),
+      .job_err_o  (job_err)
   );
 
   // registers

@@ -21,6 +21,14 @@ module sol_maint
     input  way_vec_t retired_i,
     output logic     retire_busy_o,
 
+    // walker job at the full quiesce point
+    input  logic         job_start_i,
+    input  walk_job_e    job_i,
+    input  maint_op_e    job_op_i,
+    input  slice_count_e job_slices_i,
+    output logic         job_busy_o,
+    output logic         job_err_o,
+
     // internal requests to the slices
     output logic       [NUM_SLICES-1:0] req_valid_o,
     output maint_req_t [NUM_SLICES-1:0] req_o,
@@ -71,6 +79,12 @@ module sol_maint
   logic         [NUM_SLICES-1:0] walker_ready;
   logic         [NUM_SLICES-1:0] walker_req_done;
   logic         [NUM_SLICES-1:0] walker_busy;
+  logic         [NUM_SLICES-1:0] slice_active;
+  logic         [NUM_SLICES-1:0] slice_kept;
+  logic                          slices_grow;
+  logic         [NUM_SLICES-1:0] job_strict;
+  logic         [NUM_SLICES-1:0] walker_job_busy;
+  logic         [NUM_SLICES-1:0] walker_job_err;
 
   // one command at a time, by address to the home slice or by set and way to a walker
   always_comb begin
@@ -106,6 +120,31 @@ module sol_maint
   end
 
   assign retire_busy_o = retire_start_i || |walker_busy;
+
+  // A job runs on the slices active under the count before any change, because the hash
+  // changes only after the job. A flush that moves no line of a slice reports nothing there.
+  function automatic logic [NUM_SLICES-1:0] slices_of(slice_count_e count);
+    int unsigned active;
+    unique case (count)
+      SLICES_4: active = 4;
+      SLICES_2: active = 2;
+      default:  active = NUM_SLICES;
+    endcase
+    return NUM_SLICES'((1 << active) - 1);
+  endfunction
+
+  assign slice_active = slices_of(slices_i);
+  assign slices_grow  = |(slices_of(job_slices_i) & ~slice_active);
+  assign slice_kept   = slices_grow ? '0 : slices_of(job_slices_i);
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      job_strict[s] = job_i != JOB_FLUSH || !slice_kept[s];
+    end
+  end
+
+  assign job_busy_o = |walker_job_busy;
+  assign job_err_o  = |(walker_job_err & slice_active);
 
   assign done_o = (state_q == MAINT_WAIT && ctrl_done[slice_q]) ||
                   (state_q == MAINT_WAY && walker_done[slice_q]);
@@ -144,6 +183,7 @@ module sol_maint
     sol_maint_walk u_walk (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
+        .slice_i         (slice_id_t'(s)),
         .cmd_valid_i     (walker_cmd[s]),
         .cmd_op_i        (cmd_i.op),
         .cmd_set_i       (cmd_target_i.set),
@@ -154,6 +194,13 @@ module sol_maint
         .retired_i       (retired_i),
         .spend_i         (walk_spend_i[s]),
         .busy_o          (walker_busy[s]),
+        .job_start_i     (job_start_i && slice_active[s]),
+        .job_i           (job_i),
+        .job_op_i        (job_op_i),
+        .job_slices_i    (job_slices_i),
+        .job_strict_i    (job_strict[s]),
+        .job_busy_o      (walker_job_busy[s]),
+        .job_err_o       (walker_job_err[s]),
         .walk_valid_o    (walk_valid_o[s]),
         .walk_o          (walk_o[s]),
         .walk_urgent_o   (walk_urgent_o[s]),
@@ -173,6 +220,8 @@ module sol_maint
   end
 
   `SOL_ASSERT(command_when_idle, cmd_valid_i |-> state_q == MAINT_IDLE, clk_i, rst_ni)
+  `SOL_ASSERT(no_command_in_job, cmd_valid_i |-> !job_busy_o, clk_i, rst_ni)
+  `SOL_ASSERT(job_when_idle, job_start_i |-> state_q == MAINT_IDLE && !job_busy_o, clk_i, rst_ni)
   `SOL_ASSERT(command_known, cmd_valid_i |-> cmd_i.op != MAINT_NONE, clk_i, rst_ni)
   `SOL_ASSERT(ready_when_sent, (req_ready_i & ~req_valid_o) == '0, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)

@@ -6,6 +6,8 @@ module sol_maint_walk
     input logic clk_i,
     input logic rst_ni,
 
+    input slice_id_t slice_i,
+
     // command by set and way
     input  logic      cmd_valid_i,
     input  maint_op_e cmd_op_i,
@@ -19,6 +21,15 @@ module sol_maint_walk
     input  way_vec_t retired_i,
     input  logic [1:0] spend_i,
     output logic     busy_o,
+
+    // job at the full quiesce point
+    input  logic         job_start_i,
+    input  walk_job_e    job_i,
+    input  maint_op_e    job_op_i,
+    input  slice_count_e job_slices_i,
+    input  logic         job_strict_i,
+    output logic         job_busy_o,
+    output logic         job_err_o,
 
     // tag pipeline
     output logic    walk_valid_o,
@@ -48,6 +59,13 @@ module sol_maint_walk
   localparam int SLOT_COST = 4;
   localparam int unsigned BUDGET_W = 16;
 
+  // what the walker serves at the moment
+  typedef enum logic [1:0] {
+    OWNER_CMD    = 2'd0,
+    OWNER_RETIRE = 2'd1,
+    OWNER_JOB    = 2'd2
+  } owner_e;
+
   typedef enum logic [2:0] {
     WALK_IDLE    = 3'd0,
     WALK_READ    = 3'd1,
@@ -61,8 +79,8 @@ module sol_maint_walk
   walk_state_e                       state_d;
   walk_mode_e                        mode_q;
   walk_mode_e                        mode_d;
-  logic                              retire_job_q;
-  logic                              retire_job_d;
+  owner_e                            owner_q;
+  owner_e                            owner_d;
   maint_op_e                         op_q;
   set_t                              set_q;
   way_t                              way_q;
@@ -94,6 +112,27 @@ module sol_maint_walk
   way_t                              next_way;
   way_t                              first_way;
 
+  logic                              job_q;
+  logic                              job_d;
+  walk_job_e                         job_kind_q;
+  maint_op_e                         job_op_q;
+  slice_count_e                      job_slices_q;
+  logic                              dir_pass_q;
+  logic                              dir_pass_d;
+  set_t                              scan_set_q;
+  set_t                              scan_set_d;
+  way_t                              scan_index_q;
+  way_t                              scan_index_d;
+  logic                              scan_done_q;
+  logic                              scan_done_d;
+  logic                              job_strict_q;
+  logic                              job_err_q;
+  logic                              job_err_d;
+  way_t                              found_index;
+  logic                              row_end;
+  logic                              last_row;
+  logic                              job_acts;
+
   function automatic way_t lowest(way_vec_t vec);
     way_t way;
     way = '0;
@@ -117,11 +156,25 @@ module sol_maint_walk
   assign first_way = lowest(mask_q);
   assign budget_ok = budget_q >= 0;
 
+  // job scan: the found entry or way, and whether the job acts on its line
+  assign found_index = dir_pass_q ? walk_res_i.dir_way : walk_res_i.way;
+  assign row_end     = !walk_res_i.llc_hit || found_index == '1;
+  assign last_row    = dir_pass_q ? scan_set_q == set_t'(DIR_SETS - 1) : scan_set_q == set_t'(LLC_SETS - 1);
+
+  always_comb begin
+    unique case (job_kind_q)
+      JOB_FLUSH: job_acts = slice_hash(walk_res_i.vic_line, job_slices_q) != slice_i;
+      JOB_ABSENT: job_acts = walk_res_i.absent;
+      default: job_acts = 1'b1;
+    endcase
+    job_acts &= walk_res_i.llc_hit;
+  end
+
   // sequence of a command and of the walk
   always_comb begin
     state_d      = state_q;
     mode_d       = mode_q;
-    retire_job_d = retire_job_q;
+    owner_d      = owner_q;
     cmd_pend_d   = cmd_pend_q || cmd_valid_i;
     row_d        = row_q;
     line_d       = line_q;
@@ -131,20 +184,29 @@ module sol_maint_walk
     walk_way_d   = walk_way_q;
     last_line_d  = last_line_q;
     last_valid_d = last_valid_q;
+    job_d        = job_q;
+    dir_pass_d   = dir_pass_q;
+    scan_set_d   = scan_set_q;
+    scan_index_d = scan_index_q;
+    scan_done_d  = scan_done_q;
+    job_err_d    = job_err_q;
     unique case (state_q)
       // a set/way command goes before the walk's next step
       WALK_IDLE: begin
         if (cmd_pend_d) begin
           state_d      = WALK_READ;
           mode_d       = WALK_ENTRY;
-          retire_job_d = 1'b0;
+          owner_d      = OWNER_CMD;
           cmd_pend_d   = 1'b0;
           row_d        = '0;
           err_d        = 1'b0;
+        end else if (job_q) begin
+          state_d = WALK_READ;
+          owner_d = OWNER_JOB;
         end else if (retire_q && budget_ok) begin
-          state_d      = WALK_READ;
-          mode_d       = WALK_ENTRY;
-          retire_job_d = 1'b1;
+          state_d = WALK_READ;
+          mode_d  = WALK_ENTRY;
+          owner_d = OWNER_RETIRE;
         end
       end
 
@@ -154,8 +216,29 @@ module sol_maint_walk
         if (walk_res_valid_i) begin
           line_d = walk_res_i.vic_line;
           if (walk_res_i.status == RES_REPLAY) begin
-            state_d = retire_job_q ? WALK_IDLE : WALK_READ;
-          end else if (retire_job_q) begin
+            state_d = owner_q == OWNER_RETIRE ? WALK_IDLE : WALK_READ;
+          end else if (owner_q == OWNER_JOB) begin
+            job_err_d = job_err_q || (job_strict_q && walk_res_i.poison_err);
+            if (row_end && last_row) begin
+              scan_done_d  = !dir_pass_q || job_kind_q == JOB_ABSENT;
+              dir_pass_d   = 1'b0;
+              scan_set_d   = '0;
+              scan_index_d = '0;
+            end else if (row_end) begin
+              scan_set_d   = scan_set_q + 1'b1;
+              scan_index_d = '0;
+            end else begin
+              scan_index_d = found_index + 1'b1;
+            end
+            if (job_acts) begin
+              state_d = WALK_REQUEST;
+            end else if (scan_done_d) begin
+              state_d = WALK_IDLE;
+              job_d   = 1'b0;
+            end else begin
+              state_d = WALK_READ;
+            end
+          end else if (owner_q == OWNER_RETIRE) begin
             // A line found again right after its evacuation cannot be reached by address, so
             // the walk leaves it rather than stop.
             if (walk_res_i.llc_hit && !(last_valid_q && walk_res_i.vic_line == last_line_q)) begin
@@ -216,7 +299,11 @@ module sol_maint_walk
       // the walk reads the same way again after each evacuation
       WALK_WAIT: begin
         if (req_done_i) begin
-          if (retire_job_q) begin
+          if (owner_q == OWNER_JOB) begin
+            state_d   = scan_done_q ? WALK_IDLE : WALK_READ;
+            job_d     = !scan_done_q;
+            job_err_d = job_err_q || req_err_i;
+          end else if (owner_q == OWNER_RETIRE) begin
             state_d      = WALK_IDLE;
             last_line_d  = line_q;
             last_valid_d = 1'b1;
@@ -237,13 +324,22 @@ module sol_maint_walk
       walk_way_d   = lowest(retired_i);
       last_valid_d = 1'b0;
     end
+
+    if (job_start_i) begin
+      job_d        = 1'b1;
+      dir_pass_d   = 1'b1;
+      scan_set_d   = '0;
+      scan_index_d = '0;
+      scan_done_d  = 1'b0;
+      job_err_d    = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= WALK_IDLE;
       mode_q       <= WALK_ENTRY;
-      retire_job_q <= 1'b0;
+      owner_q      <= OWNER_CMD;
       cmd_pend_q   <= 1'b0;
       op_q         <= MAINT_NONE;
       set_q        <= '0;
@@ -257,10 +353,20 @@ module sol_maint_walk
       walk_way_q   <= '0;
       last_line_q  <= '0;
       last_valid_q <= 1'b0;
+      job_q        <= 1'b0;
+      job_kind_q   <= JOB_NONE;
+      job_op_q     <= MAINT_NONE;
+      job_slices_q <= SLICES_8;
+      dir_pass_q   <= 1'b0;
+      scan_set_q   <= '0;
+      scan_index_q <= '0;
+      scan_done_q  <= 1'b0;
+      job_strict_q <= 1'b0;
+      job_err_q    <= 1'b0;
     end else begin
       state_q      <= state_d;
       mode_q       <= mode_d;
-      retire_job_q <= retire_job_d;
+      owner_q      <= owner_d;
       cmd_pend_q   <= cmd_pend_d;
       row_q        <= row_d;
       line_q       <= line_d;
@@ -270,6 +376,18 @@ module sol_maint_walk
       walk_way_q   <= walk_way_d;
       last_line_q  <= last_line_d;
       last_valid_q <= last_valid_d;
+      job_q        <= job_d;
+      dir_pass_q   <= dir_pass_d;
+      scan_set_q   <= scan_set_d;
+      scan_index_q <= scan_index_d;
+      scan_done_q  <= scan_done_d;
+      job_err_q    <= job_err_d;
+      if (job_start_i) begin
+        job_kind_q   <= job_i;
+        job_op_q     <= job_i == JOB_CACHE ? job_op_i : MAINT_CLEAN_INVALIDATE;
+        job_slices_q <= job_slices_i;
+        job_strict_q <= job_strict_i;
+      end
       if (cmd_valid_i) begin
         op_q  <= cmd_op_i;
         set_q <= cmd_set_i;
@@ -285,7 +403,7 @@ module sol_maint_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       budget_q <= BUDGET_W'(BUDGET_MAX);
-    end else if (!retire_q) begin
+    end else if (!retire_q || job_q) begin
       budget_q <= BUDGET_W'(BUDGET_MAX);
     end else begin
       budget_q <= (budget_q < $signed(BUDGET_W'(BUDGET_MAX)) ? budget_q + 1'b1 : budget_q) -
@@ -309,29 +427,67 @@ module sol_maint_walk
 
   // operation
   always_comb begin
-    walk_o       = '0;
-    walk_o.op    = TP_WALK;
-    walk_o.src   = SRC_TRACKER;
-    walk_o.walk  = mode_q;
-    walk_o.set   = retire_job_q ? walk_set_q : set_q;
-    walk_o.way   = retire_job_q ? walk_way_q : way_q;
-    walk_o.maint = retire_job_q ? MAINT_CLEAN : op_q;
-    walk_o.line  = mode_q == WALK_POINTER ? line_t'(row_q) : '0;
+    walk_o     = '0;
+    walk_o.op  = TP_WALK;
+    walk_o.src = SRC_TRACKER;
+    unique case (owner_q)
+      OWNER_RETIRE: begin
+        walk_o.walk  = WALK_ENTRY;
+        walk_o.set   = walk_set_q;
+        walk_o.way   = walk_way_q;
+        walk_o.maint = MAINT_CLEAN;
+      end
+      OWNER_JOB: begin
+        walk_o.walk    = dir_pass_q ? WALK_DIR : WALK_TAGS;
+        walk_o.set     = scan_set_q;
+        walk_o.way     = scan_index_q;
+        walk_o.dir_way = scan_index_q;
+        walk_o.maint   = job_op_q;
+        walk_o.line    = dir_pass_q ? line_t'(scan_set_q[DIR_SET_BITS-1:0]) : '0;
+      end
+      default: begin
+        walk_o.walk  = mode_q;
+        walk_o.set   = set_q;
+        walk_o.way   = way_q;
+        walk_o.maint = op_q;
+        walk_o.line  = mode_q == WALK_POINTER ? line_t'(row_q) : '0;
+      end
+    endcase
   end
 
   assign walk_valid_o = state_q == WALK_READ;
 
-  assign req_valid_o    = state_q == WALK_REQUEST;
-  assign req_o.op       = retire_job_q ? MAINT_CLEAN_INVALIDATE : op_q;
-  assign req_o.evacuate = retire_job_q;
-  assign req_o.line     = line_q;
+  always_comb begin
+    req_o.op       = op_q;
+    req_o.evacuate = 1'b0;
+    req_o.line     = line_q;
+    unique case (owner_q)
+      OWNER_RETIRE: begin
+        req_o.op       = MAINT_CLEAN_INVALIDATE;
+        req_o.evacuate = 1'b1;
+      end
+      OWNER_JOB: req_o.op = job_op_q;
+      default: ;
+    endcase
+  end
+
+  assign req_valid_o = state_q == WALK_REQUEST;
 
   assign done_o = state_q == WALK_FINISH;
   assign err_o  = err_q;
   assign busy_o = retire_q;
+  assign job_busy_o = job_q;
+  assign job_err_o  = job_err_q;
 
-  `SOL_ASSERT(command_not_pending, cmd_valid_i |-> !cmd_pend_q &&
-              (state_q == WALK_IDLE || retire_job_q), clk_i, rst_ni)
+  `SOL_ASSERT(command_not_pending, cmd_valid_i |-> !cmd_pend_q && !job_q &&
+              (state_q == WALK_IDLE || owner_q == OWNER_RETIRE), clk_i, rst_ni)
+  `SOL_ASSERT(job_when_free, job_start_i |-> !job_q && !cmd_pend_q && (state_q == WALK_IDLE ||
+              owner_q == OWNER_RETIRE), clk_i, rst_ni)
+  `SOL_ASSERT(job_known, job_start_i |-> job_i != JOB_NONE &&
+              (job_i != JOB_CACHE || job_op_i != MAINT_NONE), clk_i, rst_ni)
+  `SOL_ASSERT(job_reads_in_order, walk_res_valid_i && owner_q == OWNER_JOB &&
+              walk_res_i.status != RES_REPLAY && walk_res_i.llc_hit |-> found_index >= scan_index_q,
+              clk_i, rst_ni)
   `SOL_ASSERT(command_known, cmd_valid_i |-> cmd_op_i != MAINT_NONE, clk_i, rst_ni)
   `SOL_ASSERT(grant_when_asked, walk_grant_i |-> walk_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(result_when_waiting, walk_res_valid_i |-> state_q == WALK_RESULT, clk_i, rst_ni)
@@ -339,7 +495,7 @@ module sol_maint_walk
   `SOL_ASSERT(done_when_waiting, req_done_i |-> state_q == WALK_WAIT, clk_i, rst_ni)
   `SOL_ASSERT(request_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
               rst_ni)
-  `SOL_ASSERT(walk_only_on_retired_ways, retire_q && state_q == WALK_READ && retire_job_q |->
+  `SOL_ASSERT(walk_only_on_retired_ways, retire_q && state_q == WALK_READ && owner_q == OWNER_RETIRE |->
               mask_q[walk_way_q], clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
 
