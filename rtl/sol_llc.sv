@@ -272,23 +272,14 @@ module sol_llc
       .walk_spend_i(slc_walk_spend),
       .retire_start_i(retire_start),
       .retired_i  (cfg.retired),
-      .retire_busy_o(retire_busy)
+      .retire_busy_o(retire_busy),
+      .job_start_i(job_start),
+      .job_i      (job),
+      .job_op_i   (job_op),
+      .job_slices_i(job_slices),
+      .job_busy_o (job_busy),
+      .job_err_o  (job_err)
   );
-
-  // walker jobs are not built yet, so every job ends in the cycle after its start
-  assign job_err = 1'b0;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      job_busy <= 1'b0;
-    end else begin
-      job_busy <= job_start;
-    end
-  end
-
-  logic unused_job;
-
-  assign unused_job = ^{job, job_op, job_slices};
 
   // full quiesce
   sol_quiesce u_quiesce (
