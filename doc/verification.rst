@@ -16,7 +16,7 @@ Testbench
      - content
    * - package
      - ``dv/tb/sol_tb_pkg.sv``
-     - sizes, check counters, initial memory contents, memory image, per-core and memory settings, completion bound
+     - sizes, check counters, initial memory contents, memory image, per-core and memory settings, active slice count, completion bounds
    * - reference model
      - ``dv/tb/sol_ref_model.sv``
      - latest value and holders of every line, scoreboard, cover groups
@@ -105,9 +105,9 @@ It checks these rules of the LLC and of the specification:
 Memory model
 ~~~~~~~~~~~~
 
-One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests, and set per line for the writes of chosen lines), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. The model counts the reads of every line, so a test can tell an LLC miss of a chosen line from a hit. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
+One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests, and set per line for the writes of chosen lines), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. The model counts the reads of every line and the reads and writes of every port, so a test can tell an LLC miss of a chosen line from a hit. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
 
-It checks AxLEN 1, AxSIZE 5, INCR, line-aligned addresses, IDs below 48, AxLOCK, AxCACHE, AxPROT, AxQOS and ARUSER as specified, AWUSER against the poison of the write data, WSTRB all ones, WLAST on beat 1 only, at most 48 reads and 48 writes outstanding per port, no read of a line and no second write to it while a write to it awaits its response, and (as concurrent assertions) valid held and payload stable until ready.
+It checks AxLEN 1, AxSIZE 5, INCR, line-aligned addresses, that the line of every AR and AW has the port's slice as its home under the active slice count (except while a full quiesce is open, because the testbench learns the cycle of the load only from a later status read), IDs below 48, AxLOCK, AxCACHE, AxPROT, AxQOS and ARUSER as specified, AWUSER against the poison of the write data, WSTRB all ones, WLAST on beat 1 only, at most 48 reads and 48 writes outstanding per port, no read of a line and no second write to it while a write to it awaits its response, and (as concurrent assertions) valid held and payload stable until ready.
 
 Reference model and scoreboard
 ------------------------------
@@ -121,7 +121,7 @@ Its checks are:
 * a ReadShared is granted S when another core held the line at the start of the cycle of its last beat and has no eviction of it in flight, E when no other core holds it or evicts it, and either state when another core's eviction is not yet acknowledged;
 * after every cycle, single writer or multiple readers holds for every line that changed.
 
-An invalidating snoop to a core that holds the line or evicts it, while no other core has a request for the line outstanding, can only come from a victim. The reference model counts such snoops once per line until the line is granted again, by home slice. The relocation tests and the use case 1 tests compare the count of each slice with its counters. It must not exceed the sum of the inclusion-victim and directory-victim counters, and in the relocating policy the inclusion-victim counter must be zero, so a back-invalidation that neither a request of another core nor a directory victim explains is an error.
+An invalidating snoop to a core that holds the line or evicts it, while no other core has a request for the line outstanding, can only come from a victim. The reference model counts such snoops once per line until the line is granted again, by home slice. Snoops taken while a full quiesce is open are not counted, because the flush and exit walks and the whole-cache commands invalidate holders without a request and no counter counts them. The relocation tests and the use case 1 tests compare the count of each slice with its counters. It must not exceed the sum of the inclusion-victim and directory-victim counters, and in the relocating policy the inclusion-victim counter must be zero, so a back-invalidation that neither a request of another core nor a directory victim explains is an error.
 
 Checkers
 --------
@@ -130,12 +130,14 @@ At a quiesce point (all core models idle, no AXI transaction outstanding for 64 
 
 * every line held by a core has a valid LLC copy and a directory entry;
 * every valid directory entry lists exactly the cores that hold its line, is exclusive when a core holds it in E or M and shared when cores hold it in S only, lies in the line's home slice and is not LLC-absent in an inclusive policy;
-* every valid LLC line lies in its home slice, appears once, and is reached either from its home set or through exactly one directory pointer, never both;
+* every valid LLC line lies in its home slice, appears once in the whole cache, and is reached either from its home set or through exactly one directory pointer, never both;
 * every pointer names a way that holds its own line relocated, with ``home`` equal to the line's set, and no line is relocated into its home set;
 * a line held by a core whose directory entry has a pointer has its LLC copy at exactly that set and way and none at home, and one without a pointer has its copy in its home set;
 * every relocated line has a holder;
 * the private bit of every valid LLC line is set exactly when a core holds the line;
 * the caches of the sixteen core models, read directly, hold every line in one writer or several readers, agree with the holders that the reference model keeps, and hold the latest value in every word that is not poisoned.
+
+The home slice is taken under the active slice count. The testbench sets that count from CFG when a commit is seen to end without refusal and returns it to eight slices at a reset, so after a change of the slice count an entry left in a slice that is offline or that no longer is the line's home fails, and so does a line found in two slices.
 
 Every random test runs these checks at each of its quiesce points, and every test runs them with the data once more after it ends.
 
@@ -145,7 +147,7 @@ The top level carries concurrent assertions at every core, AXI and APB port. Val
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 
-The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction.
+The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + F + 64 with F = (LLC_SETS + DIR_SETS) (2M + S + 129). A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy.
 
 Cover points
 ------------
@@ -333,13 +335,22 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - the four partitions of ``uc1_relocating`` give up two of their ways to a neighbour in a commit under traffic, and take them back in a second one. Lines left outside their partition's new mask must still be in their way after the commit, and reading them must cause no memory read. After each commit the cores move to lines they never used before, and every such line in its home set must lie in a way of its partition's new mask
    * - ``policy_cycle``
      - 1, 2
-     - relocating, classic, relocating, classic, relocating under traffic in the partitions of ``uc1_relocating``. Before each commit the backdoor must show a relocated line, and core 15 leaves the random traffic and holds up to eight such lines, which no other core picks, so they are still relocated at the switch. After a switch to classic at most one relocation per slice may complete and inclusion victims must occur. The relocated lines are then read through their pointers, and once every holder of half of them has left, those must be back home or gone. After a switch to relocating, relocations must occur again
+     - relocating, classic, non-inclusive, relocating, twice, under traffic in the partitions of ``uc1_relocating``. Before each switch out of relocating or classic the backdoor must show a relocated line, and core 15 leaves the random traffic and holds up to eight such lines, which no other core picks, so they are still relocated at the switch. Before each switch out of non-inclusive the backdoor must show an LLC-absent entry (relocated lines are counted there but not required, because the policy can drop them). After a switch to classic or non-inclusive at most one relocation per slice may complete, and after a switch to classic inclusion victims must occur. In classic the relocated lines are then read through their pointers, and once every holder of half of them has left, those must be back home or gone. After a switch to relocating, relocations must occur again and the quiesce check finds no LLC-absent entry
    * - ``reset_mid_commit``
      - 1, 2
      - eight resets under traffic, 0 to 3 cycles after the write of COMMIT (inclusion policy, replacement policy and partition masks changed) or 2 to 98 cycles after the write of MAINT_CMD (clean or clean-and-invalidate of a line that core 0 has stored to). After each reset the configuration, status, interrupt and maintenance registers must hold their reset values, and traffic runs. A commit and a clean follow at the end
    * - ``first_cycle_after_reset``
      - 1
      - six resets of 1 to 15 cycles after traffic, with a load or store of every core waiting at its port through initialization: all on one line, on 16 lines of one slice, or spread over the slices. Every request must transfer in the first cycle in which its port is ready. In the last three rounds MAINT_CMD (clean), CFG and COMMIT are written right after the reset, and the command must complete and the relocating policy become active
+   * - ``slices_8_4_8``, ``slices_8_2_8``
+     - 1
+     - 8 to 4 (or 2) to 8 active slices under traffic in the partitions of ``uc1_relocating``, with relocated lines held by core 15 at each commit. Before each commit core 15 parks eight dirty lines that change slice in the LLC and owns four in M, and core 14 owns eight more and sends their WriteBacks 0 to 4 cycles before the commit is written. After the commit memory must hold the parked, owned and in-flight lines by backdoor before any read, the owner must hold none of them, four lines of core 15 that keep their slice must still be in M, and reads at the new home return the latest values. For 3,000 cycles of traffic the offline slices must count no hit or miss and move nothing on AXI, while every active slice does. At least one WriteBack must be in flight (accepted, not acknowledged) when COMMIT is written
+   * - ``reset_mid_quiesce``
+     - 1
+     - four commits to 4 or 2 slices under traffic on lines that keep their slice, with dirty lines parked in the slices going offline. Reset is asserted 0 to 6 cycles after the first AXI write of an offline slice, which only the flush can cause. With a request of every core waiting at its port, the registers must hold their reset values after initialization, every waiting request must be served, and traffic must reach all eight slices
+   * - ``maint_whole_cache``
+     - 1
+     - in the relocating policy, clean, invalidate and clean-and-invalidate of the whole cache over dirty lines without holders, a modified line, a dirty shared line and two relocated dirty lines. After clean memory holds the latest value of every line by backdoor, the holders are unchanged except that no core keeps E or M, and no LLC line or relocated entry is dirty. After invalidate memory is unchanged and no tag or directory entry is valid. After clean-and-invalidate memory holds every latest value and no entry is valid. Each command then runs once under traffic, with BUSY after the write, DONE within the full-quiesce bound and ``irq_o`` raised and cleared. Last, in the non-inclusive policy, each command on LLC-absent entries with a dirty owner and with two sharers: clean keeps the entry absent and downgrades the owner, the others leave nothing valid
 
 Measured targets
 ----------------
@@ -385,7 +396,7 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
 Planned cases
 -------------
 
-These cases belong to parts that are not built yet and have no test of their own yet. Case S4 is covered by ``reloc_partition_full``. The fourth counterexample of the protocol models (``race_victim_forward``) is covered by ``pipe_cancel_forward``.
+These cases belong to parts that are not built yet and have no test of their own yet. Case S4 is covered by ``reloc_partition_full``, and case S5 (a whole-cache clean under traffic in the relocating policy, and with a modified LLC-absent line) by ``maint_whole_cache``. The fourth counterexample of the protocol models (``race_victim_forward``) is covered by ``pipe_cancel_forward``.
 
 .. list-table::
    :header-rows: 1
@@ -394,8 +405,6 @@ These cases belong to parts that are not built yet and have no test of their own
      - planned test
    * - a WriteBack from the real owner in a directory set marked after an uncorrectable error, and a relocated dirty line whose pointer was in the lost entry (design-review case S3)
      - ``err_dir_marked_writeback``, ``err_dir_marked_relocated``
-   * - a whole-cache clean under traffic while relocations move dirty lines behind the walker, and in non-inclusive mode with a modified LLC-absent line (S5)
-     - ``maint_clean_all_traffic``
 
 Formal
 ------
@@ -622,11 +631,10 @@ The testbench takes the reading given here wherever the interface specification 
 Not covered
 -----------
 
-* The non-inclusive policy, retirement walks and slice count changes are not built and have no test.
 * In ``uc4_partition`` the protected lines fill their four ways exactly, so no protected miss is expected in either phase and the test fails only when the stream takes a protected way. The streaming partition has twelve ways, so no relocation occurs, and a relocation that leaves its mask after RELOC_LIMIT failed placements is not exercised there.
-* Of use case 2, ``policy_cycle`` leaves out the non-inclusive policy, which is refused at commit, and way retirement and the change from 8 to 4 to 8 slices are not tested. The per-transaction watchdog enforces B also while a commit runs, which is stricter than the B + 64 that the specification allows there.
+* The per-transaction watchdog enforces B also while a commit of the pipeline quiesce runs, which is stricter than the B + 64 that the specification allows there.
 * Partition ids other than 0 are sent only by the use case 1, use case 4, reconfiguration and relocation tests.
-* Of the corner cases of relocation, a slice going offline with a writeback in flight to it is not tested, because slice count changes are not built. A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
+* A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
 * In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.
 * A directory set marked after an uncorrectable error is tested with one ReadShared and with a WriteBack of the owner only.
 * The cover groups are sampled and their bins printed per test. No merged coverage figure is produced, and line and branch coverage of the RTL is not measured.

@@ -110,6 +110,14 @@ package sol_axi_mem_pkg;
       return go;
     endfunction
 
+    // The check rests while a full quiesce is open, because the testbench learns the cycle of the
+    // load only from a later status read.
+    function void check_home(string channel, line_t line);
+      if (full_quiesce_open) return;
+      check(home_slice(line) == slice, $sformatf("slice %0d: %s of %s, whose home is slice %0d of %0d", slice, channel,
+                                                 hex_line(line), home_slice(line), active_slice_count()));
+    endfunction
+
     function void accept_read(axi_ax_t address);
       read_t read;
       line_t line;
@@ -119,6 +127,7 @@ package sol_axi_mem_pkg;
                                                       MAX_OUTSTANDING));
       if (mem_image.writes_pending.exists(line) && mem_image.writes_pending[line] != 0)
         fail($sformatf("slice %0d: read of %s while a write to it awaits its response", slice, hex_line(line)));
+      check_home("AR", line);
       read.id = address.id;
       read.line = line;
       read.data = mem_image.read_data(line);
@@ -135,6 +144,7 @@ package sol_axi_mem_pkg;
       if (trace_on && line == trace_line)
         note($sformatf("slice %0d: AR of %s id %0d, resp %0d", slice, hex_line(line), address.id, read.resp));
       mem_ctl.reads++;
+      mem_ctl.slice_reads[slice]++;
       if (mem_ctl.line_reads.exists(line)) mem_ctl.line_reads[line]++;
       else mem_ctl.line_reads[line] = 1;
       mem_ctl.outstanding++;
@@ -149,6 +159,7 @@ package sol_axi_mem_pkg;
                                                        MAX_OUTSTANDING));
       if (mem_image.writes_pending.exists(line) && mem_image.writes_pending[line] != 0)
         fail($sformatf("slice %0d: second write to %s before the first one's response", slice, hex_line(line)));
+      check_home("AW", line);
       if (!mem_image.writes_pending.exists(line)) mem_image.writes_pending[line] = 0;
       mem_image.writes_pending[line]++;
       write = '{default: '0};
@@ -159,6 +170,7 @@ package sol_axi_mem_pkg;
       if (trace_on && line == trace_line) note($sformatf("slice %0d: AW of %s id %0d", slice, hex_line(line), address.id));
       pair_beats();
       mem_ctl.writes++;
+      mem_ctl.slice_writes[slice]++;
       mem_ctl.outstanding++;
     endfunction
 

@@ -173,6 +173,7 @@ package sol_checker_pkg;
       loc_t home_loc[line_t];
       loc_t moved_loc[line_t];
       dir_entry_t dir_of[line_t];
+      int unsigned dir_slice[line_t];
       int unsigned pointers[int unsigned];
       line_t pointer_line[int unsigned];
       tag_entry_t te;
@@ -191,10 +192,12 @@ package sol_checker_pkg;
             if (!de.valid) continue;
             line = {de.tag, dir_set_t'(d)};
             if (home_slice(line) != s)
-              fail($sformatf("directory entry of %s in slice %0d, home slice %0d", hex_line(line), s,
-                             home_slice(line)));
-            if (dir_of.exists(line)) fail($sformatf("two directory entries for %s", hex_line(line)));
+              fail($sformatf("directory entry of %s in slice %0d, home slice %0d of %0d active", hex_line(line), s,
+                             home_slice(line), active_slice_count()));
+            if (dir_of.exists(line))
+              fail($sformatf("two directory entries for %s, in slices %0d and %0d", hex_line(line), dir_slice[line], s));
             dir_of[line] = de;
+            dir_slice[line] = s;
             if (de.ptr_valid) begin
               key = loc_key(s, int'(de.ptr_set), int'(de.ptr_way));
               if (!pointers.exists(key)) pointers[key] = 0;
@@ -226,13 +229,19 @@ package sol_checker_pkg;
             if (!te.relocated) begin
               line = {te.tag, set_t'(set)};
               if (home_slice(line) != s)
-                fail($sformatf("%s held in slice %0d, home slice %0d", hex_line(line), s, home_slice(line)));
-              if (home_loc.exists(line)) fail($sformatf("%s valid twice in its home set", hex_line(line)));
+                fail($sformatf("%s held in slice %0d, home slice %0d of %0d active", hex_line(line), s,
+                               home_slice(line), active_slice_count()));
+              if (home_loc.exists(line))
+                fail($sformatf("%s valid twice at home, in slice %0d set %0d and slice %0d set %0d", hex_line(line),
+                               home_loc[line].slice, home_loc[line].set, s, set));
               home_loc[line] = loc;
               if (pointers.exists(key))
                 fail($sformatf("%s reached from its home set and through a directory pointer", hex_line(line)));
             end else begin
               line = {te.tag, te.home};
+              if (home_slice(line) != s)
+                fail($sformatf("relocated %s held in slice %0d, home slice %0d of %0d active", hex_line(line), s,
+                               home_slice(line), active_slice_count()));
               if (moved_loc.exists(line)) fail($sformatf("%s relocated twice", hex_line(line)));
               if (dir_of.exists(line)) loc.dirty = loc.dirty | dir_of[line].reloc_dirty;
               moved_loc[line] = loc;

@@ -660,10 +660,13 @@ package sol_core_pkg;
     endfunction
 
     function void check_watchdog();
+      longint unsigned normal;
       longint unsigned bound;
-      bound = completion_bound();
+      normal = completion_bound();
       for (int t = 0; t < MAX_TXN; t++) begin
-        if (pend[t].valid && pend[t].sent && !pend[t].overdue && cycle - pend[t].start > bound) begin
+        if (!pend[t].valid || !pend[t].sent || pend[t].overdue) continue;
+        bound = met_full_quiesce(pend[t].start) ? full_quiesce_bound() : normal;
+        if (cycle - pend[t].start > bound) begin
           pend[t].overdue = 1'b1;
           fail($sformatf("%s: %s of %s not complete after %0d cycles (bound %0d)", who(), pend[t].op.name(),
                          hex_line(pend[t].line), cycle - pend[t].start, bound));

@@ -79,6 +79,17 @@ package sol_tb_pkg;
   endfunction
 
   // line address helpers for directed cases
+  // active slice count as the testbench last saw it committed
+  slice_count_e active_slices = SLICES_8;
+
+  function automatic int unsigned active_slice_count();
+    case (active_slices)
+      SLICES_4: return 4;
+      SLICES_2: return 2;
+      default: return NUM_SLICES;
+    endcase
+  endfunction
+
   function automatic line_t make_line(int unsigned slice, int unsigned set, int unsigned index,
                                       int unsigned region = 1);
     int unsigned found;
@@ -88,7 +99,7 @@ package sol_tb_pkg;
       line = '0;
       line[LLC_SET_BITS-1:0] = set_t'(set);
       line[LINE_W-1:LLC_SET_BITS] = (LLC_TAG_W'(region) << 20) | LLC_TAG_W'(upper);
-      if (slice_hash(line, SLICES_8) == slice_id_t'(slice)) begin
+      if (slice_hash(line, active_slices) == slice_id_t'(slice)) begin
         if (found == index) return line;
         found++;
       end
@@ -97,7 +108,7 @@ package sol_tb_pkg;
   endfunction
 
   function automatic int unsigned home_slice(line_t line);
-    return int'(slice_hash(line, SLICES_8));
+    return int'(slice_hash(line, active_slices));
   endfunction
 
   // memory image shared by all AXI ports
@@ -142,6 +153,8 @@ package sol_tb_pkg;
     logic [1:0] wr_err[line_t];
     longint unsigned reads;
     longint unsigned writes;
+    longint unsigned slice_reads[NUM_SLICES];
+    longint unsigned slice_writes[NUM_SLICES];
     int unsigned line_reads[line_t];
     longint unsigned read_errors;
     longint unsigned write_errors;
@@ -294,6 +307,37 @@ package sol_tb_pkg;
       if (64'(core_ctl[c].worst_accept()) > worst_r) worst_r = 64'(core_ctl[c].worst_accept());
     end
     return 32 * (2 * 64'(mem_ctl.worst_time()) + worst_s + worst_r + 128);
+  endfunction
+
+  // full quiesce windows, from the write that starts one to the status read that shows its end
+  bit full_quiesce_open;
+  bit full_quiesce_seen;
+  longint unsigned full_quiesce_end;
+
+  function automatic longint unsigned full_quiesce_bound();
+    longint unsigned worst_s;
+    longint unsigned flush;
+    worst_s = 0;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
+    flush = 64'(LLC_SETS + DIR_SETS) * (2 * 64'(mem_ctl.worst_time()) + worst_s + 129);
+    return 2 * completion_bound() + flush + 64;
+  endfunction
+
+  function automatic void full_quiesce_begin();
+    full_quiesce_open = 1'b1;
+  endfunction
+
+  function automatic void full_quiesce_finish();
+    if (!full_quiesce_open) return;
+    full_quiesce_open = 1'b0;
+    full_quiesce_seen = 1'b1;
+    full_quiesce_end = cycle;
+  endfunction
+
+  // a transaction alive during a full quiesce gets the longer bound of that case
+  function automatic bit met_full_quiesce(longint unsigned start);
+    return full_quiesce_open || (full_quiesce_seen && full_quiesce_end >= start);
   endfunction
 
 endpackage

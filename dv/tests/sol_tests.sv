@@ -155,6 +155,9 @@ package sol_tests_pkg;
       @(negedge vif.clk);
       vif.rst_n = 1'b0;
       ref_model.reset();
+      full_quiesce_finish();
+      active_slices = SLICES_8;
+      arrays.inclusive = 1'b1;
       repeat (cycles) @(negedge vif.clk);
       vif.rst_n = 1'b1;
     endtask
@@ -392,18 +395,38 @@ package sol_tests_pkg;
         for (int unsigned i = 0; i < hot; i++) core_ctl[core].footprint.push_back(base + line_t'(i));
     endtask
 
-    task commit_cfg(logic [31:0] cfg, output bit refused);
-      logic [31:0] status;
-      int unsigned polls;
+    // A commit that changes the slice count or leaves the non-inclusive policy runs at the full
+    // quiesce point and is given that bound.
+    task commit_start(logic [31:0] cfg, output bit full, output longint unsigned start);
+      logic [31:0] active;
+      reg_read(REG_ACTIVE_CFG, active);
+      full = active[5:4] != cfg[5:4] || (active[1:0] == 2'(INCL_NON_INCLUSIVE) && cfg[1:0] != 2'(INCL_NON_INCLUSIVE));
       reg_write(REG_CFG, cfg);
+      if (full) full_quiesce_begin();
       reg_write(REG_COMMIT, 32'h1);
-      polls = 0;
-      do begin
-        reg_read(REG_STATUS, status);
-        polls++;
-      end while (status[1] && polls < 2000);
-      check(!status[1], "commit still busy");
+      start = cycle;
+    endtask
+
+    task commit_wait(logic [31:0] cfg, bit full, longint unsigned start, output bit refused);
+      logic [31:0] status;
+      longint unsigned limit;
+      limit = full ? full_quiesce_bound() : 6000;
+      do reg_read(REG_STATUS, status);
+      while (status[1] && cycle - start <= limit);
+      check(!status[1], $sformatf("commit of CFG 0x%08h still busy after %0d cycles", cfg, cycle - start));
       refused = status[2];
+      if (!refused && !status[1]) begin
+        active_slices = slice_count_e'(cfg[5:4]);
+        arrays.inclusive = cfg[1:0] != 2'(INCL_NON_INCLUSIVE);
+      end
+      full_quiesce_finish();
+    endtask
+
+    task commit_cfg(logic [31:0] cfg, output bit refused);
+      longint unsigned start;
+      bit full;
+      commit_start(cfg, full, start);
+      commit_wait(cfg, full, start, refused);
     endtask
 
     task irq_expect(int unsigned bit_index, string what);
@@ -3024,9 +3047,9 @@ package sol_tests_pkg;
 
     // Core 15 leaves the random traffic and reads the relocated lines found under traffic, and no
     // footprint keeps them, so they stay relocated across the next switch.
-    task wait_relocated(string where, output int unsigned count);
+    task wait_relocated(string where, output int unsigned count, input bit needed = 1'b1);
       line_t found[$];
-      for (int unsigned tries = 0; tries < 40; tries++) begin
+      for (int unsigned tries = 0; tries < (needed ? 40 : 1); tries++) begin
         relocated_lines(found);
         if (found.size() > 0) begin
           core_ctl[15].random_on = 1'b0;
@@ -3044,7 +3067,18 @@ package sol_tests_pkg;
         wait_cycles(400);
       end
       count = found.size();
-      require(count > 0, $sformatf("relocated lines present %s", where));
+      if (needed) require(count > 0, $sformatf("relocated lines present %s", where));
+    endtask
+
+    // LLC-absent entries under traffic, counted on a snapshot
+    task wait_absent(string where, output int unsigned count);
+      for (int unsigned tries = 0; tries < 40; tries++) begin
+        snapshot(1'b0);
+        count = absent_entries();
+        if (count > 0) break;
+        wait_cycles(400);
+      end
+      require(count > 0, $sformatf("LLC-absent entries present %s", where));
     endtask
 
     function longint unsigned reads_of(line_t lines[$]);
@@ -3250,9 +3284,10 @@ package sol_tests_pkg;
       victims_explained(1'b1);
     endtask
 
-    // relocating, classic, relocating, twice, each switch with relocated lines in place
+    // Relocating, classic, non-inclusive and relocating again, twice. Each switch has relocated
+    // lines in place, and each switch out of the non-inclusive policy also LLC-absent entries.
     task test_policy_cycle();
-      int unsigned cycle_policy[4];
+      int unsigned cycle_policy[6];
       line_t found[$];
       line_t freed[$];
       line_t line;
@@ -3264,12 +3299,15 @@ package sol_tests_pkg;
       longint unsigned incl_before;
       longint unsigned incl_after;
       int unsigned count;
+      int unsigned absent;
       int unsigned reader;
       int unsigned released;
+      bit leaving_noninc;
       bit moved;
       bit ok;
       released = 0;
-      cycle_policy = '{INCL_CLASSIC, INCL_RELOCATING, INCL_CLASSIC, INCL_RELOCATING};
+      cycle_policy = '{INCL_CLASSIC, INCL_NON_INCLUSIVE, INCL_RELOCATING, INCL_CLASSIC, INCL_NON_INCLUSIVE,
+                       INCL_RELOCATING};
       masks = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
       base = line_t'(42'h7_0000_0000);
       quiet_settings();
@@ -3282,7 +3320,13 @@ package sol_tests_pkg;
       wait_cycles(3000);
 
       foreach (cycle_policy[turn]) begin
-        wait_relocated($sformatf("before switch %0d", turn), count);
+        leaving_noninc = turn > 0 && cycle_policy[turn-1] == INCL_NON_INCLUSIVE;
+
+        // Relocated lines cannot arise in the non-inclusive policy, and those that core 15 holds
+        // can be dropped there, so they are counted but not required when leaving it.
+        wait_relocated($sformatf("before switch %0d", turn), count, !leaving_noninc);
+        absent = 0;
+        if (leaving_noninc) wait_absent($sformatf("before switch %0d", turn), absent);
         set_policy(cycle_policy[turn], ok);
         if (!ok) return;
         counter_sum(CNT_RELOCATIONS, relocations_before);
@@ -3291,13 +3335,14 @@ package sol_tests_pkg;
           four_partitions(masks, base);
           set_random(1'b1);
         end
-        wait_cycles(cycle_policy[turn] == INCL_CLASSIC ? 1500 : 4000);
+        wait_cycles(cycle_policy[turn] == INCL_RELOCATING ? 4000 : cycle_policy[turn] == INCL_CLASSIC ? 1500 : 3000);
         set_random(1'b0);
         counter_sum(CNT_RELOCATIONS, relocations_after);
         counter_sum(CNT_INCL_VICTIMS, incl_after);
         quiesce_check($sformatf("policy switch %0d", turn), 1'b1);
-        $display("COVER policy_cycle switch %0d to policy %0d with %0d relocated lines: relocations +%0d inclusion_victims +%0d",
-                 turn, cycle_policy[turn], count, relocations_after - relocations_before, incl_after - incl_before);
+        $display("COVER policy_cycle switch %0d to policy %0d with %0d relocated lines and %0d LLC-absent entries: relocations +%0d inclusion_victims +%0d",
+                 turn, cycle_policy[turn], count, absent, relocations_after - relocations_before,
+                 incl_after - incl_before);
 
         if (cycle_policy[turn] == INCL_RELOCATING) begin
           require(relocations_after > relocations_before, "relocations after the switch back to relocating");
@@ -3308,7 +3353,14 @@ package sol_tests_pkg;
 
         // at most the one move per slice that was in flight at the commit completes
         check(relocations_after - relocations_before <= 64'(NUM_SLICES),
-              $sformatf("%0d relocations after the switch to classic", relocations_after - relocations_before));
+              $sformatf("%0d relocations after the switch to policy %0d", relocations_after - relocations_before,
+                        cycle_policy[turn]));
+        if (cycle_policy[turn] == INCL_NON_INCLUSIVE) begin
+          set_random(1'b1);
+          core_ctl[15].random_on = 1'b0;
+          wait_cycles(1000);
+          continue;
+        end
         require(incl_after > incl_before, "inclusion victims in the classic policy");
 
         // relocated lines stay reachable through their pointers, then return home or leave
@@ -3465,6 +3517,489 @@ package sol_tests_pkg;
       quiesce_check("first cycle after reset, flushed", 1'b1);
     endtask
 
+    // slice count changes
+
+    function bit changes_slice(line_t line, slice_count_e to);
+      return slice_hash(line, active_slices) != slice_hash(line, to);
+    endfunction
+
+    function longint unsigned offline_traffic(int unsigned count);
+      longint unsigned total;
+      total = 0;
+      for (int unsigned s = count; s < NUM_SLICES; s++) total += mem_ctl.slice_reads[s] + mem_ctl.slice_writes[s];
+      return total;
+    endfunction
+
+    // Under traffic no request may reach a slice beyond the active count, by its counters or by
+    // its AXI master, and every active slice must see some.
+    task only_active_slices(string where, longint unsigned cycles);
+      longint unsigned hits[2][NUM_SLICES];
+      longint unsigned misses[2][NUM_SLICES];
+      longint unsigned reads[NUM_SLICES];
+      longint unsigned memory;
+      int unsigned count;
+      count = active_slice_count();
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        slice_counter(s, CNT_HITS, hits[0][s]);
+        slice_counter(s, CNT_MISSES, misses[0][s]);
+        reads[s] = mem_ctl.slice_reads[s];
+      end
+      memory = offline_traffic(count);
+      wait_cycles(cycles);
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        slice_counter(s, CNT_HITS, hits[1][s]);
+        slice_counter(s, CNT_MISSES, misses[1][s]);
+        if (s >= count)
+          check(hits[1][s] == hits[0][s] && misses[1][s] == misses[0][s],
+                $sformatf("%s: offline slice %0d counted %0d hits and %0d misses", where, s, hits[1][s] - hits[0][s],
+                          misses[1][s] - misses[0][s]));
+        else
+          require(misses[1][s] + hits[1][s] > misses[0][s] + hits[0][s] && mem_ctl.slice_reads[s] > reads[s],
+                  $sformatf("%s: requests and memory reads in active slice %0d", where, s));
+      end
+      check(offline_traffic(count) == memory, $sformatf("%s: %0d AXI transfers of offline slices", where,
+                                                        offline_traffic(count) - memory));
+    endtask
+
+    // lines of a region that change slice at a commit to the given count, and lines that do not
+    task pick_lines(line_t region, slice_count_e to, int unsigned count, bit moving, output line_t picked[$]);
+      picked.delete();
+      for (int unsigned k = 0; k < 65536 && picked.size() < count; k++)
+        if (changes_slice(region + line_t'(k), to) == moving) picked.push_back(region + line_t'(k));
+    endtask
+
+    // WriteBacks of core 14 accepted by the ingress and not yet acknowledged
+    function void writebacks_in_flight(output line_t lines[$]);
+      lines.delete();
+      foreach (agents[14].pend[t])
+        if (agents[14].pend[t].valid && agents[14].pend[t].sent && agents[14].pend[t].op == REQ_WRITEBACK)
+          lines.push_back(agents[14].pend[t].line);
+    endfunction
+
+    // One commit of the slice count under traffic. Core 15 parks dirty lines that change slice in
+    // the LLC and owns others in M, and core 14 sends WriteBacks of eight such lines just before
+    // the commit is written. Lines that keep their slice must keep their owner.
+    task slice_step(slice_count_e to, line_t region, inout int unsigned raced);
+      line_t parked[$];
+      line_t owned[$];
+      line_t racing[$];
+      line_t kept[$];
+      line_t in_flight[$];
+      line_t moving[$];
+      logic [31:0] cfg;
+      longint unsigned start;
+      string where;
+      bit full;
+      bit refused;
+      where = $sformatf("%0d to %0d slices", active_slice_count(), to == SLICES_8 ? 8 : to == SLICES_4 ? 4 : 2);
+      pick_lines(region, to, 20, 1'b1, moving);
+      pick_lines(region, to, 4, 1'b0, kept);
+      for (int unsigned i = 0; i < moving.size(); i++) begin
+        if (i < 8) parked.push_back(moving[i]);
+        else if (i < 12) owned.push_back(moving[i]);
+        else racing.push_back(moving[i]);
+      end
+
+      core_ctl[14].random_on = 1'b0;
+      core_ctl[15].random_on = 1'b0;
+      wait_core(14);
+      wait_core(15);
+      foreach (parked[i]) park_line(parked[i], 1'b1, 15);
+      foreach (owned[i]) core_ctl[15].push(CMD_STORE, owned[i]);
+      foreach (kept[i]) core_ctl[15].push(CMD_STORE, kept[i]);
+      foreach (racing[i]) core_ctl[14].push(CMD_STORE, racing[i]);
+      wait_core(14);
+      wait_core(15);
+
+      // commit with the WriteBacks on their way
+      reg_read(REG_ACTIVE_CFG, cfg);
+      cfg[5:4] = 2'(to);
+      foreach (racing[i]) core_ctl[14].push(CMD_EVICT, racing[i]);
+      wait_cycles($urandom_range(0, 4));
+      commit_start(cfg, full, start);
+      writebacks_in_flight(in_flight);
+      commit_wait(cfg, full, start, refused);
+      check(full && !refused, $sformatf("commit of %s refused", where));
+      if (!refused) reg_expect(REG_ACTIVE_CFG, cfg, 32'h37, where);
+      wait_core(14);
+      wait_core(15);
+      raced += in_flight.size();
+      $display("COVER slices %s: %0d WriteBacks in flight at the commit", where, in_flight.size());
+      if (refused) begin
+        set_random(1'b1);
+        return;
+      end
+
+      // memory holds every dirty line that left its slice, before anything reads it
+      foreach (parked[i])
+        check(mem_image.read_data(parked[i]) == ref_model.latest(parked[i]),
+              $sformatf("%s: memory lacks the dirty LLC copy of %s", where, hex_line(parked[i])));
+      foreach (owned[i]) begin
+        check(mem_image.read_data(owned[i]) == ref_model.latest(owned[i]),
+              $sformatf("%s: memory lacks the modified copy of %s", where, hex_line(owned[i])));
+        expect_state(15, owned[i], MESI_I, $sformatf("%s, owner of a line that changed slice", where));
+      end
+      foreach (in_flight[i])
+        check(mem_image.read_data(in_flight[i]) == ref_model.latest(in_flight[i]),
+              $sformatf("%s: memory lacks the WriteBack of %s sent before the commit", where, hex_line(in_flight[i])));
+      foreach (kept[i]) expect_state(15, kept[i], MESI_M, $sformatf("%s, owner of a line that kept its slice", where));
+
+      // reads at the new home return the latest values
+      foreach (parked[i]) core_ctl[15].push(CMD_LOAD, parked[i]);
+      foreach (owned[i]) core_ctl[15].push(CMD_LOAD, owned[i]);
+      foreach (racing[i]) core_ctl[14].push(CMD_LOAD, racing[i]);
+      foreach (kept[i]) core_ctl[15].push(CMD_EVICT, kept[i]);
+      wait_core(14);
+      wait_core(15);
+
+      set_random(1'b1);
+      only_active_slices(where, 3000);
+      set_random(1'b0);
+      quiesce_check(where, 1'b1);
+      set_random(1'b1);
+    endtask
+
+    // 8 to the given count and back under traffic in the partitions of uc1_relocating
+    task slices_cycle(slice_count_e low);
+      logic [15:0] masks[4];
+      slice_count_e steps[2];
+      line_t base;
+      int unsigned count;
+      int unsigned raced;
+      bit ok;
+      masks = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
+      base = line_t'(42'h6_0000_0000);
+      steps = '{low, SLICES_8};
+      raced = 0;
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      four_partitions(masks, base);
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) return;
+      set_random(1'b1);
+      wait_cycles(3000);
+      foreach (steps[i]) begin
+        wait_relocated($sformatf("before slice change %0d", i), count);
+        slice_step(steps[i], line_t'(42'h6_8000_0000) + line_t'(i * 65536), raced);
+      end
+      require(raced > 0, "a WriteBack in flight to a slice that loses its line when the commit is written");
+      set_random(1'b0);
+      flush_all();
+      quiesce_check("slice count cycle, flushed", 1'b1);
+      require(ref_model.grants_checked > 1000, "random traffic produced grants");
+      victims_explained(1'b1);
+    endtask
+
+    task test_slices_8_4_8();
+      slices_cycle(SLICES_4);
+    endtask
+
+    task test_slices_8_2_8();
+      slices_cycle(SLICES_2);
+    endtask
+
+    // A reset while the flush of a slice count change runs. Traffic stays on lines of the slices
+    // that keep them, so the first AXI write of a slice going offline comes from the flush.
+    task test_reset_mid_quiesce();
+      line_t footprint[$];
+      line_t parked[$];
+      line_t lines[NUM_CORES];
+      logic [31:0] cfg;
+      logic [31:0] status;
+      slice_count_e low;
+      longint unsigned start;
+      longint unsigned writes;
+      int unsigned count;
+      bit flushing;
+      bit full;
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      for (int unsigned round = 0; round < 4; round++) begin
+        low = round % 2 == 0 ? SLICES_4 : SLICES_2;
+        count = low == SLICES_4 ? 4 : 2;
+        footprint.delete();
+        for (int unsigned k = 0; footprint.size() < 1024; k++)
+          if (home_slice(line_t'(42'h7_6000_0000) + line_t'(k)) < count)
+            footprint.push_back(line_t'(42'h7_6000_0000) + line_t'(k));
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].footprint = footprint;
+        set_random(1'b1);
+        core_ctl[15].random_on = 1'b0;
+        pick_lines(line_t'(42'h7_7000_0000) + line_t'(round * 4096), low, 8, 1'b1, parked);
+        foreach (parked[i]) park_line(parked[i], 1'b1, 15);
+        wait_cycles(1000 + $urandom_range(500));
+
+        reg_read(REG_ACTIVE_CFG, cfg);
+        cfg[5:4] = 2'(low);
+        writes = offline_traffic(count);
+        commit_start(cfg, full, start);
+        flushing = 1'b0;
+        status = '0;
+        while (!flushing && cycle - start <= full_quiesce_bound()) begin
+          @(posedge vif.clk);
+          flushing = offline_traffic(count) != writes;
+          if (!flushing && (cycle - start) % 64 == 0) begin
+            reg_read(REG_STATUS, status);
+            if (!status[1]) break;
+          end
+        end
+        check(flushing, $sformatf("round %0d: no flush write of an offline slice before the commit ended (STATUS 0x%08h)",
+                                  round, status));
+        wait_cycles($urandom_range(0, 6));
+        set_random(1'b0);
+        reset_dut(2 + round);
+
+        // requests waiting at the ports through initialization
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          lines[c] = make_line(c % NUM_SLICES, c, round, 48);
+          core_ctl[c].push(c % 2 == 0 ? CMD_LOAD : CMD_STORE, lines[c]);
+        end
+        wait_init();
+        wait_idle();
+        for (int unsigned c = 0; c < NUM_CORES; c++)
+          check(ref_state(c, lines[c]) != MESI_I, $sformatf("round %0d: first request of core %0d not served", round, c));
+        expect_reset_registers($sformatf("after reset %0d in a slice change", round));
+        for (int unsigned c = 0; c < NUM_CORES; c++) set_footprint(c, line_t'(42'h7_6000_0000), 1024, 24, 8);
+        set_random(1'b1);
+        only_active_slices($sformatf("after reset %0d", round), 3000);
+        set_random(1'b0);
+        quiesce_check($sformatf("traffic after reset %0d", round), 1'b1);
+      end
+    endtask
+
+    // whole-cache maintenance
+
+    // One command of the whole cache, checked from the write to DONE and the interrupt. The
+    // reference model treats it as the same command on every line it knows.
+    task maint_whole(maint_op_e op, output bit ok);
+      bit issued[line_t];
+      logic [31:0] status;
+      longint unsigned start;
+      logic err;
+      full_quiesce_begin();
+      apb.write(REG_MAINT_CMD, 32'h20 | 32'(op), err);
+      start = cycle;
+      check(!err, $sformatf("whole-cache %s refused with PSLVERR", op.name()));
+      ok = !err;
+      if (err) begin
+        full_quiesce_finish();
+        return;
+      end
+      // A line still unsettled after an earlier invalidate is outside every cache, so the command
+      // leaves it alone, and its open history must not be cut.
+      issued.delete();
+      foreach (ref_model.lines[l])
+        if (!ref_model.unsettled(l)) begin
+          ref_model.maint_issue(l, op);
+          issued[l] = 1'b1;
+        end
+      reg_read(REG_MAINT_STATUS, status);
+      check(status[1:0] == 2'b01, $sformatf("whole-cache %s: MAINT_STATUS 0x%0h after the write", op.name(), status));
+      while (status[0] && cycle - start <= full_quiesce_bound()) reg_read(REG_MAINT_STATUS, status);
+      full_quiesce_finish();
+      ok = status[1:0] == 2'b10;
+      check(status[2:0] == 3'b010, $sformatf("whole-cache %s ends with MAINT_STATUS 0x%0h after %0d cycles (bound %0d)",
+                                            op.name(), status, cycle - start, full_quiesce_bound()));
+      if (!ok) return;
+      foreach (issued[l]) ref_model.maint_done(l, op, mem_image.read_data(l));
+      repeat (2) @(posedge vif.clk);
+      check(vif.irq === 1'b1, $sformatf("whole-cache %s: irq_o low after DONE", op.name()));
+      maint_irq_clear();
+      repeat (2) @(posedge vif.clk);
+      check(vif.irq === 1'b0, $sformatf("whole-cache %s: irq_o high after MAINT_DONE was cleared", op.name()));
+      maint_count++;
+    endtask
+
+    function void count_valid(output int unsigned tags, output int unsigned entries);
+      tags = 0;
+      entries = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned way = 0; way < LLC_WAYS; way++) if (arrays.tag_entry(s, set, way).valid) tags++;
+        for (int unsigned d = 0; d < DIR_SETS; d++)
+          for (int unsigned e = 0; e < DIR_WAYS; e++) if (arrays.dir_entry(s, d, e).valid) entries++;
+      end
+    endfunction
+
+    function int unsigned dirty_in_llc();
+      int unsigned count;
+      count = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned way = 0; way < LLC_WAYS; way++)
+            if (arrays.tag_entry(s, set, way).valid && arrays.tag_entry(s, set, way).dirty) count++;
+        for (int unsigned d = 0; d < DIR_SETS; d++)
+          for (int unsigned e = 0; e < DIR_WAYS; e++)
+            if (arrays.dir_entry(s, d, e).valid && arrays.dir_entry(s, d, e).reloc_dirty) count++;
+      end
+      return count;
+    endfunction
+
+    // Dirty lines without holders, a modified line, a line shared by two cores, and in the
+    // relocating policy a relocated line dirty in the LLC and held by its reader.
+    task whole_setup(int unsigned round, bit relocate, output line_t lines[$]);
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      bit ok;
+      lines.delete();
+      for (int unsigned i = 0; i < 4; i++) begin
+        lines.push_back(make_line(i * 2, 3 + round, i, 50));
+        park_line(lines[$], 1'b1, 6);
+      end
+      lines.push_back(make_line(1, 5 + round, 0, 51));
+      do_cmd(7, CMD_STORE, lines[$]);
+      lines.push_back(make_line(3, 7 + round, 0, 51));
+      do_cmd(8, CMD_STORE, lines[$]);
+      do_cmd(9, CMD_LOAD, lines[$]);
+      do_cmd(10, CMD_LOAD, lines[$]);
+      if (!relocate) return;
+      for (int unsigned k = 0; k < 2; k++) begin
+        reloc_prepare(5 + k, 9 + round, 52, 0, 1'b0, 1'b1, pair, third);
+        reloc_trigger(pair, third, 0, moved, kept, ok);
+        lines.push_back(pair[0]);
+        lines.push_back(pair[1]);
+        lines.push_back(third);
+      end
+    endtask
+
+    function bit any_holder(line_t lines[$]);
+      foreach (lines[i]) if (arrays.holders(lines[i]) != '0) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // clean, invalidate and clean-and-invalidate of the whole cache on prepared lines, in the
+    // relocating policy, then once each under traffic, then on LLC-absent entries
+    task test_maint_whole_cache();
+      line_t lines[$];
+      line_t dropped[$];
+      line_t kept;
+      line_t one;
+      core_vec_t sharers[$];
+      line_data_t memory_before[line_t];
+      logic [15:0] masks[4];
+      maint_op_e ops[3];
+      int unsigned tags;
+      int unsigned entries;
+      bit ok;
+      ops = '{MAINT_CLEAN, MAINT_INVALIDATE, MAINT_CLEAN_INVALIDATE};
+      quiet_settings();
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT);
+      reloc_setup(ok);
+      if (!ok) return;
+
+      // clean keeps every copy and leaves memory current
+      whole_setup(0, 1'b1, lines);
+      snapshot(1'b0);
+      require(dirty_in_llc() > 0, "dirty lines in the LLC before the clean");
+      sharers.delete();
+      foreach (lines[i]) sharers.push_back(arrays.holders(lines[i]));
+      maint_whole(MAINT_CLEAN, ok);
+      if (!ok) return;
+      foreach (ref_model.lines[l])
+        check(mem_image.read_data(l) == ref_model.latest(l), $sformatf("after clean: memory lacks %s", hex_line(l)));
+      foreach (lines[i]) begin
+        check(arrays.holders(lines[i]) == sharers[i] && (ref_model.lines[lines[i]].e_vec | ref_model.lines[lines[i]].m_vec) == '0,
+              $sformatf("after clean: holders of %s 0x%04h, E or M 0x%04h, before 0x%04h", hex_line(lines[i]),
+                        arrays.holders(lines[i]), ref_model.lines[lines[i]].e_vec | ref_model.lines[lines[i]].m_vec,
+                        sharers[i]));
+      end
+      snapshot(1'b0);
+      check(dirty_in_llc() == 0, $sformatf("after clean: %0d dirty lines in the LLC", dirty_in_llc()));
+      quiesce_check("whole-cache clean", 1'b1);
+
+      // invalidate drops everything and leaves memory as it was
+      whole_setup(1, 1'b1, lines);
+      memory_before.delete();
+      foreach (ref_model.lines[l]) memory_before[l] = mem_image.read_data(l);
+      maint_whole(MAINT_INVALIDATE, ok);
+      if (!ok) return;
+      foreach (memory_before[l])
+        check(mem_image.read_data(l) == memory_before[l], $sformatf("after invalidate: memory of %s changed", hex_line(l)));
+      check(!any_holder(lines), "after invalidate: a core still holds a prepared line");
+      snapshot(1'b0);
+      count_valid(tags, entries);
+      check(tags == 0 && entries == 0, $sformatf("after invalidate: %0d tag and %0d directory entries valid", tags,
+                                                 entries));
+      quiesce_check("whole-cache invalidate", 1'b1);
+
+      // clean-and-invalidate leaves only memory, holding the latest values
+      whole_setup(2, 1'b1, lines);
+      maint_whole(MAINT_CLEAN_INVALIDATE, ok);
+      if (!ok) return;
+      foreach (ref_model.lines[l])
+        check(mem_image.read_data(l) == ref_model.latest(l), $sformatf("after clean-and-invalidate: memory lacks %s",
+                                                                      hex_line(l)));
+      check(!any_holder(lines), "after clean-and-invalidate: a core still holds a prepared line");
+      snapshot(1'b0);
+      count_valid(tags, entries);
+      check(tags == 0 && entries == 0, $sformatf("after clean-and-invalidate: %0d tag and %0d directory entries valid",
+                                                 tags, entries));
+      quiesce_check("whole-cache clean-and-invalidate", 1'b1);
+
+      // each command once under traffic
+      masks = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      four_partitions(masks, line_t'(42'h7_8000_0000));
+      set_random(1'b1);
+      wait_cycles(3000);
+      foreach (ops[i]) begin
+        maint_whole(ops[i], ok);
+        wait_cycles(1500);
+      end
+      set_random(1'b0);
+      flush_all();
+      quiesce_check("whole-cache commands under traffic", 1'b1);
+
+      // LLC-absent entries in the non-inclusive policy, from an empty cache
+      quiet_settings();
+      maint_whole(MAINT_CLEAN_INVALIDATE, ok);
+      quiesce_check("whole-cache clean-and-invalidate before the non-inclusive policy", 1'b1);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].part = '0;
+      noninc_setup(ok);
+      if (!ok) return;
+      foreach (ops[i]) begin
+        dropped.delete();
+        for (int unsigned k = 0; k < 2; k++) begin
+          noninc_drop_one(2 * i + k, 4 + 2 * i, 53, k == 0 ? HOLD_DIRTY_OWNER : HOLD_SHARED, 1'b1, one, kept, ok);
+          dropped.push_back(one);
+        end
+        snapshot(1'b0);
+        require(absent_entries() >= 2, "LLC-absent entries before the command");
+        sharers.delete();
+        foreach (dropped[i2]) sharers.push_back(arrays.holders(dropped[i2]));
+        memory_before.delete();
+        foreach (ref_model.lines[l]) memory_before[l] = mem_image.read_data(l);
+        maint_whole(ops[i], ok);
+        if (!ok) return;
+        snapshot(1'b0);
+        if (ops[i] == MAINT_CLEAN) begin
+          foreach (dropped[k]) begin
+            expect_absent(dropped[k], 1'b1, "after whole-cache clean");
+            check(arrays.holders(dropped[k]) == sharers[k] &&
+                  (ref_model.lines[dropped[k]].e_vec | ref_model.lines[dropped[k]].m_vec) == '0,
+                  $sformatf("after whole-cache clean: holders of LLC-absent %s", hex_line(dropped[k])));
+          end
+        end else begin
+          count_valid(tags, entries);
+          check(tags == 0 && entries == 0 && !any_holder(dropped),
+                $sformatf("after whole-cache %s: %0d tag and %0d directory entries valid", ops[i].name(), tags, entries));
+        end
+        foreach (ref_model.lines[l])
+          if (ops[i] == MAINT_INVALIDATE)
+            check(!memory_before.exists(l) || mem_image.read_data(l) == memory_before[l],
+                  $sformatf("after invalidate: memory of %s changed", hex_line(l)));
+          else
+            check(mem_image.read_data(l) == ref_model.latest(l), $sformatf("after whole-cache %s: memory lacks %s",
+                                                                          ops[i].name(), hex_line(l)));
+        quiesce_check($sformatf("whole-cache %s of LLC-absent entries", ops[i].name()), 1'b1);
+      end
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+    endtask
+
     task test_smoke();
       line_t l;
       quiet_settings();
@@ -3538,6 +4073,10 @@ package sol_tests_pkg;
         "policy_cycle": test_policy_cycle();
         "reset_mid_commit": test_reset_mid_commit();
         "first_cycle_after_reset": test_first_cycle_after_reset();
+        "slices_8_4_8": test_slices_8_4_8();
+        "slices_8_2_8": test_slices_8_2_8();
+        "reset_mid_quiesce": test_reset_mid_quiesce();
+        "maint_whole_cache": test_maint_whole_cache();
         default: begin
           fail($sformatf("unknown test %s", name));
           return;
