@@ -23,6 +23,7 @@ module tb_slice;
 
   cfg_t                          cfg;
   logic                          idle;
+  logic                          empty;
   logic                          init_done;
   logic                          req_valid;
   slc_req_t                      req;
@@ -66,10 +67,11 @@ module tb_slice;
   logic                          maint_err;
   logic                          walk_grant;
   logic                          walk_res_valid;
-  // the walker result and the walk's share are not used here
+  // the walker result, the walk's share and the mark report are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   tp_res_t                       walk_res;
   logic [1:0]                    walk_spend;
+  logic                          marked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sol_slice dut (
@@ -79,6 +81,8 @@ module tb_slice;
       .cfg_i          (cfg),
       .quiesce_i      (1'b0),
       .idle_o         (idle),
+      .empty_o        (empty),
+      .marked_o       (marked),
       .init_done_o    (init_done),
       .req_valid_i    (req_valid),
       .req_i          (req),
@@ -981,6 +985,10 @@ module tb_slice;
     final_reads();
     repeat (10) @(posedge clk);
     check(idle, "tag pipeline busy at the end");
+    for (int unsigned wait_cycles = 0; wait_cycles < 2000 && !empty; wait_cycles++) begin
+      @(posedge clk);
+    end
+    check(empty, "slice not empty of transactions at the end");
 
     check(read_error_percent == 0 || err_responses > 0, "no error response seen");
     check(snoop_timeout == 0 || timeouts > 0, "no snoop timeout seen");

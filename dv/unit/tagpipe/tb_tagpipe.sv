@@ -29,6 +29,7 @@ module tb_tagpipe;
   logic                         quiesce;
   logic                         idle;
   logic                         init_done;
+  logic                         marked;
   logic          [TRACKERS-1:0] op_valid;
   tp_op_t        [TRACKERS-1:0] op;
   logic          [TRACKERS-1:0] op_grant;
@@ -68,6 +69,7 @@ module tb_tagpipe;
       .quiesce_i       (quiesce),
       .idle_o          (idle),
       .init_done_o     (init_done),
+      .marked_o        (marked),
       .op_valid_i      (op_valid),
       .op_i            (op),
       .op_grant_o      (op_grant),
