@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3) and the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7) and the walker jobs (rows J1 to J7) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -44,7 +44,7 @@ Findings
      - Going from 8 to 4 slices, a flushed dirty line's write is still in flight when the hash changes, and the new home slice reads old data through another AXI master.
      - serious
      - The full quiesce waits for every write response, and the flush walks directory rows as well as tags.
-     - not built yet (slice count change)
+     - ``sol_quiesce`` leaves its settle state only when every slice reports ``empty_o``, which includes the writeback buffer and the write table. Top-level tests ``slices_8_4_8`` and ``slices_8_2_8`` have not run on the sequencer with the walker jobs.
    * - R7
      - An uncorrectable tag or directory entry treated as invalid returns stale data or lets two cores own a line.
      - serious
@@ -163,8 +163,8 @@ Findings
    * - N11
      - Leaving the non-inclusive policy is refused, so the policy cycle of reconfiguration under traffic cannot pass.
      - minor
-     - The refusal is stated in the chapter on registers and listed as a known issue with the missing exit walk.
-     - CSR unit test (commit of the non-inclusive policy accepted, leaving it refused)
+     - A commit that leaves the policy runs the full quiesce, in which the walker job ``JOB_ABSENT`` removes every LLC-absent entry before the load.
+     - CSR unit test (leaving the policy asks for the absent job and loads after it). Top-level test ``policy_cycle`` not run on the sequencer with the walker jobs.
    * - N12
      - A clean by address of an absent line writes nothing and completes with MAINT_STATUS.ERROR, which the chapter on registers defined as a failed memory write only.
      - minor
@@ -198,8 +198,8 @@ Findings
    * - S5
      - A whole-cache clean under traffic misses a dirty line that a relocation moved behind the walker, or an LLC-absent modified line, and reports completion.
      - serious
-     - Whole-cache operations run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does.
-     - not built yet (maintenance)
+     - Whole-cache operations run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does. A held line is served through its home entry, which does not move.
+     - unit test ``tagpipe`` for the row scans. Top-level test ``maint_whole_cache`` not run on this release.
    * - L1
      - Placements outside a partition's mask fill the only ways of another partition in a set with relocated lines that cores keep. Relocated ways are never victims, so that partition's misses in the set replay without bound.
      - serious
@@ -293,13 +293,13 @@ Findings
    * - W5
      - More than seven retired ways in the relocating policy can leave a slot's search without a target, so the walk and every relocating miss wait.
      - serious
-     - Open. The commit is not refused yet, and the known issue stands.
-     - none
+     - A commit whose shadow policy is relocating and whose retired mask has more than seven ways is refused.
+     - CSR unit test (eight ways refused, seven accepted)
    * - W6
      - A retired mask that covers a partition's whole mask leaves that partition's misses replaying without bound.
      - serious
-     - Open. The commit is not refused yet. It is listed as a known issue.
-     - none
+     - A commit whose retired mask covers the whole mask of any partition is refused, a mask of zero included (row F7). Row F2 stays open.
+     - CSR unit test (a covered mask and a zero mask refused)
    * - W7
      - Evacuation in the non-inclusive policy is not specified.
      - minor
@@ -360,6 +360,41 @@ Findings
      - minor
      - The registers chapter gives MAINT_TARGET (sampled at the write of MAINT_CMD), STATUS.RETIRE_BUSY and the error cases, and the chapter on maintenance states what a set/way command acts on and that evacuations are counted neither as relocations nor as inclusion victims. The interface chapter is not changed.
      - unit test ``csr`` (header against the RTL)
+   * - J1
+     - A dirty line in a quarantined tag entry of slice 5 is skipped by a flush from 8 to 4 slices. After the load its new home misses and returns memory's old value without poison or error. Going up, a quarantined way of a remaining slice does the same.
+     - serious
+     - ``WALK_TAGS`` flags a row that holds a quarantined way with ``poison_err``, and the walker of a slice that loses lines sets ``job_err_o``. The load of a flush with the job error set must be refused by the full quiesce sequence. A flush that moves no line of a slice ignores its flags.
+     - unit test ``tagpipe`` (flag of every scanned row against the model), CSR unit test (a flush with the job error is not loaded)
+   * - J2
+     - In the non-inclusive policy an LLC-absent entry of a line held in M is quarantined. A flush skips it and the line has no tag, so after the load its new home, whose set is not marked, grants another core E from memory.
+     - serious
+     - ``WALK_DIR`` flags a row that holds a quarantined entry, and in the non-inclusive policy any marked row, and the job error is set as for J1.
+     - unit test ``tagpipe`` for quarantined entries. The testbench runs the classic policy only, so the flag of a marked row in the non-inclusive policy has no test.
+   * - J3
+     - Without a job error a whole-cache clean whose write fails, or which skips a quarantined dirty line, completes without ERROR.
+     - moderate
+     - ``sol_maint`` has the output ``job_err_o``, the OR over the walkers of their requests' error flags and of every flagged row, valid when ``job_busy_o`` falls and cleared by the next start.
+     - unit test ``tagpipe`` for the flags. The top-level test of whole-cache commands does not exist yet.
+   * - J4
+     - Clearing the marks after a whole-cache clean-and-invalidate would, in the non-inclusive policy, remove the only protection of a line whose absent entry was lost.
+     - minor
+     - The marks are not cleared in this release, which the chapter on known issues lists. When built, they are to be cleared only in the relocating and classic policies.
+     - none
+   * - J5
+     - The duration estimate of 60 cycles per request is below a dirty line's write round trip, and the scan reads were undercounted.
+     - minor
+     - The chapter on maintenance states the bound of a job in M and S, with up to 17 reads per row of 33 cycles and one request of 2M + S + 128 cycles per entry or line acted on.
+     - not measured at full size
+   * - J6
+     - Taking the participating slices from ``job_slices_i`` would leave slices 4 to 7 unflushed when going from 8 to 4 slices.
+     - minor
+     - Participation comes from the active count ``slices_i``, and ``job_slices_i`` is used only in the hash test. The reviewer's assertion that every active slice starts is not added, because the start is the same AND of the pulse and the active mask that such an assertion would check.
+     - none
+   * - J7
+     - A start that arrives while a walker is in a retirement step with its request in flight could be missed.
+     - minor
+     - The walker latches the start in every state and sets ``job_busy_o`` from the next cycle. The first scan read follows the completion of the current step.
+     - assertion ``job_when_free`` in ``sol_maint_walk``. No test starts a job during a retirement walk.
    * - T1
      - Between the compare and the decision stage of the allocation, a new entry waits with no predecessor and looks like a waiter for a memory line, so the round-robin recheck can start it while another tracker owns its line.
      - serious
@@ -505,3 +540,38 @@ Findings
      - minor
      - Not adopted, because an uncorrected bit that reads 1 can also remove the last usable way of a partition and so loosen the rule. The rule stays after the decode but is kept off the miss path (placement classes formed beside the others). Moving it into the decision stage, from the relocated ways and candidate vectors registered at the end of the lookup, is the remaining fix (known issues).
      - ``make synth-unit-sol_tagpipe`` (chapter on timing)
+   * - F1
+     - A held line of the non-inclusive policy whose LLC-absent entry was quarantined is protected only by the mark of its directory set. JOB_ABSENT cannot read the entry, the classic policy is loaded, a read of the line in the marked set snoops nobody and is granted E from stale memory while the owner still holds it in M.
+     - serious
+     - A commit that leaves the non-inclusive policy, or changes the slice count while in it, is refused while a directory set of an active slice is marked. The directory reports its marks on ``marked_o`` of the slice.
+     - CSR unit test (both refusals with a marked slice). No top-level test marks a set before a commit.
+   * - F2
+     - In a set whose ways outside a retirement hold relocated lines that cores keep, a partition keeps ways of its mask but none it can use, and its misses there replay until a holder evicts one. The W6 refusal does not see it, and a repartition does the same.
+     - serious
+     - Open. The commit cannot see the rows. A walk that evacuates one relocated line of each such set after the commit is needed. Listed as a known issue.
+     - none
+   * - F3
+     - A whole-cache clean skips a quarantined tag that held a dirty line and ends with ERROR clear, so memory does not hold the line's value at DONE.
+     - moderate
+     - ERROR is set from the error output of the walker jobs (``job_err_o``) and from the AXI_WRITE reports of the slices while the command runs.
+     - CSR unit test (a job error and an AXI_WRITE report each set ERROR). No top-level test quarantines a dirty line before a whole-cache clean.
+   * - F4
+     - A flush cannot move a line whose tag is quarantined or whose LLC-absent entry was lost, and after the hash change the line is read from memory at its new home without poison or snoop.
+     - serious
+     - The load of a commit whose JOB_FLUSH reported an error is refused. The lost absent entry is covered by the refusal of row F1.
+     - CSR unit test (a flush with a job error is not loaded). No top-level test quarantines a tag entry before a slice count change.
+   * - F5
+     - The drain waited for a whole retirement walk, which the completion bound of a full quiesce does not contain.
+     - minor
+     - The drain waits only until no internal request waits at a slice and every slice is empty. The walker pauses the retirement walk while a job runs.
+     - none (no test starts a full quiesce during a retirement walk)
+   * - F6
+     - With a register on the ``job_busy_o`` path the sequencer would see it low in the first cycle of the walk and load before any line moved.
+     - minor
+     - The walk state is left only after ``job_busy_i`` has been seen set, and an assertion requires it set in the cycle after the start.
+     - assertion ``job_busy_after_start`` in ``sol_quiesce``
+   * - F7
+     - A partition mask of zero leaves that partition's misses without a way, so they replay without bound.
+     - minor
+     - A commit with a zero partition mask is refused like a wholly retired one.
+     - CSR unit test (zero mask refused)

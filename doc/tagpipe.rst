@@ -49,6 +49,9 @@ The ports of ``sol_tagpipe`` are those of its instance in ``sol_slice``.
    * - ``init_done_o``
      - out
      - all rows have been written after reset, stays high until the next reset
+   * - ``marked_o``
+     - out
+     - the directory has recorded a marked set or marks the whole slice
    * - ``op_valid_i``, ``op_i``, ``op_grant_o``
      - in, in, out
      - tracker operations and the one-hot grant
@@ -148,6 +151,8 @@ Operations that may read data issue in consecutive cycles. The data array starts
 These operations reserve a writeback entry at issue, because they may need one for a victim. A ``TP_WRITEBACK`` needs one only when its line is LLC-absent, which the issue stage cannot tell, so every WriteBack is treated so in the non-inclusive policy, the only one in which absent lines exist. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
 
 The maintenance walker's ``TP_WALK`` obeys the same rules and is granted only in a cycle in which no move or tracker operation is eligible. Once ``walk_urgent_i`` is set (the walker has waited 32 cycles), it masks the tracker grant until the walker is granted. The chapter on maintenance describes the operation.
+
+The scan modes of ``TP_WALK`` (``WALK_DIR`` and ``WALK_TAGS``) pick the lowest candidate of the row at or after the index in the operation. The candidates are formed from the decoded row in the decision stage, and the pick is one ``first_way`` with a 16 to 1 multiplexer of the candidate's tag, the same shape as the pointer mode. The directory mode takes its row from ``op.line`` like the pointer mode, and the tag mode from ``op.set`` like the entry mode.
 
 Forwarding
 ~~~~~~~~~~
