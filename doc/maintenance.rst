@@ -251,7 +251,39 @@ A scan read is bounded like the set/way walker operation, at 33 cycles, and take
 
    J = 33 \cdot 17 \cdot (\mathrm{DIR\_SETS} + \mathrm{LLC\_SETS}) + 16 \cdot (\mathrm{DIR\_SETS} + \mathrm{LLC\_SETS}) \cdot (2M + S + 128)
 
-cycles, because each row holds at most 16 candidates. At full size (4,096 sets, 2,048 directory sets of 16 entries) the scans alone take up to 104,448 reads, and a full cache needs one request per line, 65,536 per slice, plus one per LLC-absent entry. A whole-cache clean-and-invalidate of a full cache of dirty lines therefore lasts millions of cycles, several milliseconds at 575 MHz. The slices run their walkers in parallel, so the whole cache takes as long as its fullest slice.
+cycles, because each row holds at most 16 candidates. At full size (4,096 sets, 2,048 directory sets of 16 entries) the scans alone take up to 104,448 reads, and a full cache needs one request per line, 65,536 per slice, plus one per LLC-absent entry. The slices run their walkers in parallel, so the whole cache takes as long as its fullest slice.
+
+The table below estimates the duration of a slice at full size from about 8 cycles per scan read, about 20 cycles per request that writes nothing to memory and about 120 cycles per request that writes a line (an 86-cycle memory). These figures are estimates and have not been measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job and contents of the slice
+     - requests
+     - cycles
+     - time at 575 MHz
+   * - ``JOB_CACHE`` clean-and-invalidate, every way valid and dirty, no holders
+     - 65,536
+     - about 8.4 million
+     - about 15 ms
+   * - ``JOB_CACHE`` clean-and-invalidate, every way valid and clean, no holders
+     - 65,536
+     - about 1.9 million
+     - about 3.3 ms
+   * - ``JOB_FLUSH`` of a slice going offline
+     - as ``JOB_CACHE``
+     - as ``JOB_CACHE``
+     - as ``JOB_CACHE``
+   * - ``JOB_FLUSH`` from 4 to 8 slices, every way valid and dirty
+     - 32,768
+     - about 4.5 million
+     - about 8 ms
+   * - ``JOB_ABSENT``, every directory entry LLC-absent and clean
+     - 32,768
+     - about 1 million
+     - about 2 ms
+
+Durations of this order are a weakness of this release (design-review row M2), because every core request waits at the port during the full quiesce.
 
 Reconfiguration
 ---------------
