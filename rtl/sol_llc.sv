@@ -110,11 +110,20 @@ module sol_llc
   logic        [NUM_SLICES-1:0][1:0]             slc_walk_spend;
   logic                                          retire_start;
   logic                                          retire_busy;
-  // the job outputs wait for the full quiesce sequence
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          full_req;
+  quiesce_jobs_t                                 full_jobs;
+  logic                                          full_ready;
+  logic                                          full_err;
+  logic                                          hold;
+  logic                                          ingress_idle;
+  logic        [NUM_SLICES-1:0]                  slice_empty;
+  logic        [NUM_SLICES-1:0]                  slice_marked;
+  logic                                          job_start;
+  walk_job_e                                     job;
+  maint_op_e                                     job_op;
+  slice_count_e                                  job_slices;
   logic                                          job_busy;
   logic                                          job_err;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // reset
   sol_rst_sync u_rst_sync (
@@ -131,6 +140,8 @@ module sol_llc
       .rst_ni             (rst_n),
       .cfg_i              (cfg),
       .init_done_i        (init_done),
+      .hold_i             (hold),
+      .idle_o             (ingress_idle),
       .core_req_valid_i   (core_req_valid_i),
       .core_req_ready_o   (core_req_ready_o),
       .core_req_i         (core_req_i),
@@ -180,6 +191,8 @@ module sol_llc
         .cfg_i          (cfg),
         .quiesce_i      (quiesce),
         .idle_o         (slice_idle[s]),
+        .empty_o        (slice_empty[s]),
+        .marked_o       (slice_marked[s]),
         .init_done_o    (slice_init_done[s]),
         .req_valid_i    (slc_req_valid[s]),
         .req_i          (slc_req[s]),
@@ -259,12 +272,32 @@ module sol_llc
       .retire_start_i(retire_start),
       .retired_i  (cfg.retired),
       .retire_busy_o(retire_busy),
-      .job_start_i(1'b0),
-      .job_i      (JOB_NONE),
-      .job_op_i   (MAINT_NONE),
-      .job_slices_i(cfg.slices),
+      .job_start_i(job_start),
+      .job_i      (job),
+      .job_op_i   (job_op),
+      .job_slices_i(job_slices),
       .job_busy_o (job_busy),
       .job_err_o  (job_err)
+  );
+
+  // full quiesce
+  sol_quiesce u_quiesce (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .req_i         (full_req),
+      .jobs_i        (full_jobs),
+      .ready_o       (full_ready),
+      .err_o         (full_err),
+      .hold_o        (hold),
+      .ingress_idle_i(ingress_idle),
+      .slice_empty_i (slice_empty),
+      .internal_req_i(slc_maint_valid),
+      .job_start_o   (job_start),
+      .job_o         (job),
+      .job_op_o      (job_op),
+      .job_slices_o  (job_slices),
+      .job_busy_i    (job_busy),
+      .job_err_i     (job_err)
   );
 
   // registers
@@ -284,6 +317,11 @@ module sol_llc
       .cfg_o            (cfg),
       .quiesce_o        (quiesce),
       .slice_idle_i     (slice_idle),
+      .full_req_o       (full_req),
+      .full_jobs_o      (full_jobs),
+      .full_ready_i     (full_ready),
+      .full_err_i       (full_err),
+      .slice_marked_i   (slice_marked),
       .slice_init_done_i(slice_init_done),
       .maint_cmd_valid_o(maint_cmd_valid),
       .maint_cmd_o      (maint_cmd),
