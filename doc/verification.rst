@@ -147,7 +147,7 @@ The top level carries concurrent assertions at every core, AXI and APB port. Val
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 
-The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + F + 64 with F = (LLC_SETS + DIR_SETS) (2M + S + 129). A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy.
+The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy.
 
 Cover points
 ------------

@@ -314,14 +314,19 @@ package sol_tb_pkg;
   bit full_quiesce_seen;
   longint unsigned full_quiesce_end;
 
+  // 2B + 2M + J + 64, with J the duration of one walker job at one request in flight per slice
   function automatic longint unsigned full_quiesce_bound();
     longint unsigned worst_s;
-    longint unsigned flush;
+    longint unsigned worst_m;
+    longint unsigned rows;
+    longint unsigned job;
     worst_s = 0;
     for (int c = 0; c < NUM_CORES; c++)
       if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
-    flush = 64'(LLC_SETS + DIR_SETS) * (2 * 64'(mem_ctl.worst_time()) + worst_s + 129);
-    return 2 * completion_bound() + flush + 64;
+    worst_m = 64'(mem_ctl.worst_time());
+    rows = 64'(LLC_SETS + DIR_SETS);
+    job = 33 * 17 * rows + 16 * rows * (2 * worst_m + worst_s + 128);
+    return 2 * completion_bound() + 2 * worst_m + job + 64;
   endfunction
 
   function automatic void full_quiesce_begin();

@@ -3579,7 +3579,7 @@ package sol_tests_pkg;
     // One commit of the slice count under traffic. Core 15 parks dirty lines that change slice in
     // the LLC and owns others in M, and core 14 sends WriteBacks of eight such lines just before
     // the commit is written. Lines that keep their slice must keep their owner.
-    task slice_step(slice_count_e to, line_t region, inout int unsigned raced);
+    task slice_step(slice_count_e to, line_t region, inout int unsigned raced, output bit ok);
       line_t parked[$];
       line_t owned[$];
       line_t racing[$];
@@ -3619,13 +3619,14 @@ package sol_tests_pkg;
       commit_start(cfg, full, start);
       writebacks_in_flight(in_flight);
       commit_wait(cfg, full, start, refused);
-      check(full && !refused, $sformatf("commit of %s refused", where));
-      if (!refused) reg_expect(REG_ACTIVE_CFG, cfg, 32'h37, where);
+      ok = full && !refused;
+      check(ok, $sformatf("commit of %s refused", where));
+      if (ok) reg_expect(REG_ACTIVE_CFG, cfg, 32'h37, where);
       wait_core(14);
       wait_core(15);
       raced += in_flight.size();
       $display("COVER slices %s: %0d WriteBacks in flight at the commit", where, in_flight.size());
-      if (refused) begin
+      if (!ok) begin
         set_random(1'b1);
         return;
       end
@@ -3681,7 +3682,8 @@ package sol_tests_pkg;
       wait_cycles(3000);
       foreach (steps[i]) begin
         wait_relocated($sformatf("before slice change %0d", i), count);
-        slice_step(steps[i], line_t'(42'h6_8000_0000) + line_t'(i * 65536), raced);
+        slice_step(steps[i], line_t'(42'h6_8000_0000) + line_t'(i * 65536), raced, ok);
+        if (!ok) return;
       end
       require(raced > 0, "a WriteBack in flight to a slice that loses its line when the commit is written");
       set_random(1'b0);
