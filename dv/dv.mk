@@ -3,6 +3,7 @@
 DV_BUILD := $(BUILD)/dv
 DV_TB    := $(DV_BUILD)/obj/tb
 DV_JOBS  ?= 4
+DV_COV_FLAGS ?= --coverage-line
 DV_SRCS  := dv/tb/sol_tb_pkg.sv dv/tb/sol_ref_model.sv dv/tb/sol_tb_if.sv dv/tb/sol_apb_bfm.sv \
             dv/tb/sol_core_model.sv dv/tb/sol_checker.sv dv/tb/sol_axi_mem.sv dv/tb/sol_perf_mon.sv \
             dv/tests/sol_tests.sv dv/tb/tb_top.sv
@@ -67,9 +68,18 @@ $(DV_BUILD)/run/%.pass: $(DV_TB)
 	@rm -f $@
 	@seed=$(subst .,,$(suffix $*)); \
 	$(DV_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	  +verilator+error+limit+100000 > $(DV_BUILD)/run/$*.log 2>&1; rc=$$?; \
+	  +verilator+error+limit+100000 +verilator+coverage+file+$(DV_BUILD)/run/$*.dat > $(DV_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_BUILD)/run/$*.log | head -20 | sed 's/^/$*: /'; \
 	test $$rc -eq 0 && touch $@
+
+# Line and branch coverage of the RTL merged over the tests of DV_TESTS, and the cover bins that
+# no test hit. The simulation models of the macros are left out, because they are not the design.
+.PHONY: coverage
+coverage: $(DV_PASS)
+	@verilator_coverage --write-info $(DV_BUILD)/coverage.info $(DV_PASS:.pass=.dat) > $(DV_BUILD)/coverage.log 2>&1 \
+	  || { cat $(DV_BUILD)/coverage.log; exit 1; }
+	@python3 dv/tb/cov_report.py $(DV_BUILD)/coverage.info dv/tb/cover_exclusions.tsv $(DV_PASS:.pass=.log) \
+	  | tee $(DV_BUILD)/coverage.txt | grep -E '^cover'
 
 # Slice throughput before and during a retirement walk, in a build of 1,024 sets per slice so
 # that the walk spans thousands of cycles. The test fails below 60% of the throughput before.
