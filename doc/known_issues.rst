@@ -43,7 +43,7 @@ Targets
    * - 0.4 streaming miss lines per cycle per slice
      - missed after three designs. The best figures are 0.359 with clean victims (the design before the eviction share) and 0.225 with dirty victims. This release measures 0.343 and 0.225 (``make test``, tests ``r12_stream`` and ``r10_dirty_stream``), with read lookups in every cycle, the read queue in the data array, the two-stage allocation and the early free of Evict and WriteBack trackers. The chapter on performance gives the phases and the sizing they imply (``make perf-stream``, measured on the release before these changes). The clean stream is limited by credits: a miss holds its tracker about 109 cycles and an eviction its credit about 14, where 47 credits at 0.4 lines per cycle allow 117.5 for both, and the eviction share leaves reads 43 of them. Credits of their own for Evict and WriteBack (design-review row E1) are the remaining fix. The dirty stream is limited to 0.25 by the data array's single write port (row Q7).
    * - at least 60% of a slice's throughput during a retirement walk
-     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
+     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run. On this release its build was started beside the top-level regression on the shared machine. Verilator was stopped once by the out-of-memory killer, and the second build was stopped at about 15% of its C++ compile to leave the machine to the regression. The test commits no policy of its own, so it now measures the walk in the relocating policy.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized.
 
@@ -91,6 +91,7 @@ Weaknesses
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
+* With relocating as the reset policy, 42 of the 69 runs of ``DV_TESTS`` were run and pass (chapter on verification, section Results). The other 27, the known failures and every unit test except the CSR unit test have not been run on that RTL.
 * The slice unit test and every top-level test of ``make test`` ran on the integrated RTL of this release in ``bash .ci/run``. The tag pipeline unit test still drives the classic policy only.
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
