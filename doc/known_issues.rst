@@ -91,7 +91,7 @@ Weaknesses
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
-* With relocating as the reset policy, 42 of the 69 runs of ``DV_TESTS`` were run and pass (chapter on verification, section Results). The other 27, the known failures and every unit test except the CSR unit test have not been run on that RTL.
+* With relocating as the reset policy, 44 of the 69 runs of ``DV_TESTS`` were run and pass (chapter on verification, section Results). The other 25, the known failures and every unit test except the CSR unit test have not been run on that RTL.
 * The slice unit test and every top-level test of ``make test`` ran on the integrated RTL of this release in ``bash .ci/run``. The tag pipeline unit test still drives the classic policy only.
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.

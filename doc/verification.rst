@@ -601,7 +601,7 @@ The current version of ``policy_cycle``, in which core 15 holds the relocated li
 
 After the port assertions of the top level, the shared RAM backdoor and the review tests S1 to S3 were added, the tests were run again, first on an intermediate build. There every directed, error and race test, ``reset_traffic`` 1, ``r2_victim_race`` 1, ``hit_latency`` (15 cycles) and ``s2_victim_reread`` passed. ``r2_victim_race`` 2 failed on the port check for reset at the first clock edge of power-up, and ``random`` 1 on an error of the first version of the cancel monitor. Both checks were corrected. The final build passes ``r2_victim_race`` 2 (40,627 checks), ``pipe_cancel_forward`` 1 and 2 (54,151 and 53,982 checks, with 2,330 and 2,248 cancels, of which 1,171 and 1,115 were followed on the same set and 1,159 and 1,132 on the paired directory set), ``s2_victim_reread`` (3 and 15 dirty victims waiting for AW behind a full write table), ``err_dir_marked_writeback`` (224 checks, the design keeps the owner's WriteBack through the private bit of the LLC copy) and ``smoke``. ``random``, ``reset_traffic`` 2, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r10_dirty_stream`` and ``r12_stream`` have not been run on this release.
 
-With relocating as the reset policy, the tests of ``DV_TESTS`` were run again in the order below with the binary and arguments of ``make test``. The 42 runs in the table passed. ``incl_victims``, ``random`` and ``r2_victim_race`` now commit the classic policy at their start. The relocation, non-inclusive, use case, partition, repartition and retirement tests, ``maint_reloc``, ``maint_set_way``, ``maint_quarantine`` and the known failures were not run on this RTL. Of the unit tests only the CSR unit test (seeds 1 and 9) was run.
+With relocating as the reset policy, the tests of ``DV_TESTS`` were run again in the order below with the binary and arguments of ``make test``. The 44 runs in the table passed. ``incl_victims``, ``random`` and ``r2_victim_race`` now commit the classic policy at their start. The relocation, non-inclusive, use case 1 classic and non-inclusive, partition, repartition and retirement tests, ``maint_reloc``, ``maint_set_way``, ``maint_quarantine`` and the known failures were not run on this RTL. Of the unit tests only the CSR unit test (seeds 1 and 9) was run.
 
 .. list-table::
    :header-rows: 1
@@ -633,6 +633,9 @@ With relocating as the reset policy, the tests of ``DV_TESTS`` were run again in
    * - ``hit_latency``
      - 385
      - pass, first beat 15 cycles after acceptance
+   * - ``uc1_relocating`` 1, 2
+     - 1,028,425, 1,032,688
+     - pass
    * - every other directed, race, error and maintenance-by-address test of the list before ``uc1_relocating``
      - 88 to 55,488 each
      - pass
