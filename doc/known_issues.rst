@@ -41,7 +41,7 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.453, and 0.454 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``). The release before the read queue measured 0.458 and 0.454.
+     - 0.455, and 0.455 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass``). The release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
      - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.419 with clean victims and 0.226 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk

@@ -88,7 +88,7 @@ The unit keeps two kinds of credit, general credits on ``credit_o`` and eviction
 
 The credit of an Evict or WriteBack depends on the queue. When fewer than 16 acknowledgements (``ACK_EARLY``) are queued at its push, the credit is owed at the free like any other. Otherwise the acknowledgement keeps the credit, with a flag for its kind, and it is owed when the acknowledgement is sent.
 
-The eviction trackers are sized from the streaming phases in the chapter on performance. At 0.4 lines per cycle a streamed line brings one Evict or WriteBack, and an Evict holds its eviction credit for about 18 cycles (14 from allocation to free and 4 for the credit to return and be spent). That is 7.2 credits on average. With 12 the pool is full in only a few percent of cycles, so evictions rarely spill into the general credits, which the reads of the stream need almost entirely (0.4 times a miss hold of about 113 cycles with the credit loop).
+The number of eviction trackers follows from the streaming phases in the chapter on performance (section Sizing). In the clean stream at 0.42 lines per cycle the ingress never ran out of eviction credits.
 
 An internal request (maintenance by address, ``maint_valid_i``) takes the kept general tracker, never an eviction tracker. While it waits, neither credit register is set, and the request is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The tracker of an internal request adds nothing to the owed count when it frees, so the kept tracker is free again. The sequence of an internal request is given in the chapter on maintenance.
 
