@@ -74,6 +74,7 @@ Checks
 * The mutant table holds 25 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and no rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the acknowledgement queue and the read queue of the data array).
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
+* The eviction trackers ran at the top level in ``r12_stream``, ``r10_dirty_stream``, ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``smoke``, ``random``, ``race_evict``, ``race_writeback``, ``stale_writeback`` and ``r1_credit_writeback`` (seed 1 each), which pass except the known failure of ``r10_dirty_stream``, and in the slice unit test (seeds 1 to 8), the ingress unit test (seeds 1 and 2), ``make unit-formal`` and the ``ingress_credit`` and ``tracker_cam`` proofs of ``make formal``, which pass. ``random`` 2, ``r2_victim_race`` 1 and ``reset_traffic`` 1 were stopped unfinished for time. ``uc1_relocating``, ``noninc_writeback``, ``maint_random`` and the other top-level tests have not run on it, nor has ``make lint`` beyond its Verilator step on the reduced build.
 * The read queue of the data array ran at the top level in ``hit_latency``, ``smoke``, ``r12_stream``, ``r10_dirty_stream``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``reloc_pointer_hit`` and ``race_evict`` (seed 1 each), on a build whose queue could also start a younger queued read, which the start rule of the data array chapter shows never happens. The other top-level tests have not run on it.
 
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.
