@@ -35,7 +35,7 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.453, and 0.454 with one core stalled, met with little margin (``make test``, tests ``r8_hit_rate`` and ``r9_hit_rate_stall``). The release before the read queue measured 0.458 and 0.454.
+     - 0.455, and 0.455 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass``). The release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
      - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.419 with clean victims and 0.226 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
@@ -68,6 +68,7 @@ Checks
 * The mutant table holds 25 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and no rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the acknowledgement queue and the read queue of the data array).
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
+* The eviction trackers ran at the top level in ``r12_stream``, ``r10_dirty_stream``, ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``smoke``, ``random``, ``race_evict``, ``race_writeback``, ``stale_writeback`` and ``r1_credit_writeback`` (seed 1 each), which pass except the known failure of ``r10_dirty_stream``, and in the slice unit test (seeds 1 to 8), the ingress unit test (seeds 1 and 2), ``make unit-formal`` and the ``ingress_credit`` and ``tracker_cam`` proofs of ``make formal``, which pass. ``random`` 2, ``r2_victim_race`` 1 and ``reset_traffic`` 1 were stopped unfinished for time. ``uc1_relocating``, ``noninc_writeback``, ``maint_random`` and the other top-level tests have not run on it, nor has ``make lint`` beyond its Verilator step on the reduced build.
 * The read queue of the data array ran at the top level in ``hit_latency``, ``smoke``, ``r12_stream``, ``r10_dirty_stream``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``reloc_pointer_hit`` and ``race_evict`` (seed 1 each), on a build whose queue could also start a younger queued read, which the start rule of the data array chapter shows never happens. The other top-level tests have not run on it.
 
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.
