@@ -47,7 +47,14 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized.
+     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized as a whole. The fill path now starts at a register in the tracker and the snoop timeout compare runs between registers, but only ``sol_snoop`` has been measured since (``make synth-unit-sol_snoop``, chapter on timing). These paths still fail or are unmeasured:
+
+       * the decision stage of the tag pipeline, -719.4 ps, which needs the decision of a move split from that of core operations,
+       * the read data beat on ``rdata_o``, -649.0 ps from the tracker entry state against the output budget of ``sol_slice``, which needs each core's next pick and its beat 0 registered one cycle ahead of the grant,
+       * the snoop sent on ``snp_o``, -103.9 ps from the priority register of a core's pick arbiter against the output budget of ``sol_snoop``, which needs each core's next snoop registered one cycle ahead of the grant in the same way,
+       * ``u_data`` at -111.8 ps and ``u_mem`` at -34.5 ps on paths the full run did not list, neither synthesized since the read queue and the AR queue were added,
+       * the relocation slots at -169.8 and -217.4 ps and the input paths of the ingress port blocks at -175.1 ps,
+       * the tracker after the fill change, whose unit run did not finish.
 
 Failing tests
 -------------

@@ -62,4 +62,29 @@ The figures below come from one ``make synth`` run of the RTL with the relocatio
 
 Hold slack is +39.7 ps for the whole design before clock tree synthesis. In the whole design the port paths of the units meet their real neighbours instead of the 30% budget, so the slice's output paths, which fail by 649.0 ps against that budget alone, are covered by the whole-design figure.
 
-The run before the relocation unit measured -404.5 ps on the same fill path and -30.6 ps in the tag pipeline's decision stage, so the move operations cost the decision stage about 690 ps. Splitting the decision of a move (the placement's way choice and partition rule) from the decision of core operations, or moving the placement's way choice into the lookup stage, is the fix the tag pipeline needs. The fill path needs the AXI R tracker index registered before it selects the line buffer row.
+The run before the relocation unit measured -404.5 ps on the same fill path and -30.6 ps in the tag pipeline's decision stage, so the move operations cost the decision stage about 690 ps. Splitting the decision of a move (the placement's way choice and partition rule) from the decision of core operations, or moving the placement's way choice into the lookup stage, is the fix the tag pipeline needs.
+
+Fill path and snoop timeout
+---------------------------
+
+The fill path now starts at a register. ``sol_mem`` passes the R beat to ``fill_o`` in the cycle it arrives, and ``sol_tracker`` registers the beat together with its line buffer row and beat decoded one-hot, so the write enables of the line buffers come from flops and a miss takes as many cycles as before. In ``sol_snoop`` the timeout threshold is registered and every timer is compared with it one cycle ahead into a flag per record, so the compare runs between registers.
+
+The snoop unit was synthesized alone after the change with ``make synth-unit-sol_snoop``. The figure before the change is that of the full run above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sol_snoop``
+     - cells
+     - worst setup (ps)
+     - worst path
+   * - before, ``make synth``
+     - 48,411
+     - -534.5
+     - snoop timeout compare from ``cfg_i`` to the error record
+   * - after, ``make synth-unit-sol_snoop``
+     - 49,189
+     - -103.9 (registers +206.3, inputs to registers +507.6, inputs to outputs +7.1)
+     - priority register of a core's pick arbiter (``u_pick_arb``) through the pick and the record multiplexer to ``snp_o``, an output path timed against 70% of the period
+
+``make synth-unit-sol_tracker`` was started on the RTL before and after the fill change, but neither run had finished mapping the line compare (``u_cam``) on the shared machine by the end of this release, so the tracker has no unit figure. ``sol_mem`` and ``sol_data`` were not synthesized.
