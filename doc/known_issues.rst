@@ -47,7 +47,7 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run yet, because its build did not fit beside the other builds of this release.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized.
+     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The tag pipeline alone gives -678.5 ps on the RTL of this release before the split of its way classes (``make synth-unit-sol_tagpipe``), and the split RTL has not been timed as a whole unit. The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized.
 
 Failing tests
 -------------
@@ -98,5 +98,5 @@ Weaknesses
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. ``uc4_partition`` does not reach this case.
-* The partition rule of a placement (one way of every partition's mask kept free of relocated lines) sits in the lookup stage, and the lookup and decision stages with the move operations added have not been synthesized and timed.
+* The lookup stage of the tag pipeline does not fit in 1,739 ps. ``make synth-unit-sol_tagpipe`` gives -678.5 ps into ``dec_q`` before the split of the way classes, and the lookup timed alone arrives 339 ps earlier after it, so about -340 ps remain (chapter on timing). The unit run of the split RTL did not finish in this release. Two steps are left. The partition rule of a placement still follows the ECC decode in the lookup and must move into the decision stage, formed from the relocated ways and the candidate vectors registered in ``dec_q``, with the occupant of the placed way read out apart from the miss victim so that the rule stays off the victim path of a miss (the decision had +272.0 ps into ``chk_q``). The bank select of the tag and directory rows, about 400 ps from ``cmp_op_q`` today, must be registered one-hot in the output stage from the operation there.
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.
