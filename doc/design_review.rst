@@ -474,7 +474,7 @@ Findings
      - The way choice is rebuilt for timing, but the tag pipeline testbench drives no move operation and runs the classic policy only, and the slice and top-level tests check data, grants and invariants, never the way a placement takes or the RRPV values it writes. A different legal way or different replacement state passes every test.
      - moderate
      - The former serial choice, with the partition rule in front, is kept as a simulation-only reference in ``sol_tagpipe_lookup``, which has every input of it. Assertions require, for every operation in the lookup stage, that the invalid way, the victim way and the SRRIP state aged from the vector and step handed to the decision equal the reference. The decision ages through the same package function.
-     - tag pipeline unit test (seeds 1 and 2), slice unit test (seeds 1 to 8), top-level tests ``uc1_relocating`` (seeds 1 and 2), ``reloc_partition_full``, ``reloc_return`` and ``reloc_target_in_flight``. ``retire_walk`` has not run with it
+     - tag pipeline unit test (seeds 1 and 2), slice unit test (seeds 1 to 8), top-level tests ``uc1_relocating`` (seeds 1 and 2), ``reloc_partition_full``, ``reloc_return``, ``reloc_target_in_flight`` and ``retire_walk``
    * - D2
      - A home placement whose only free way is the last usable way of some partition would find no way if the partition rule applied to it, and the returning line would go to memory or be dropped.
      - minor

@@ -71,7 +71,7 @@ Checks
 ------
 
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of this release took about 20 minutes with its compiler cache warm (128 checks passed). A run with a cold cache on the shared machine had not finished its top-level tests after 36 minutes. The top-level testbench build alone takes 20 to 30 minutes cold, and ``make elab`` about eight minutes on one core.
-* The split of the tag pipeline's way classes passed the tag pipeline unit test (seeds 1 and 2), the slice unit test (seeds 1 to 8), the relocation unit test (seeds 1 and 2) and the top-level tests ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``smoke``, ``uc1_relocating`` (seeds 1 and 2), ``uc1_classic``, ``reloc_pointer_hit``, ``reloc_return``, ``reloc_race_evict``, ``reloc_dir_victim``, ``reloc_target_in_flight``, ``reloc_partition_full``, ``reloc_data_error``, ``noninc_drop`` and ``noninc_writeback`` (seed 1 where not stated). ``uc1_noninclusive``, ``retire_walk``, ``maint_reloc`` and ``random`` had not finished on it before this release, and ``make lint`` had not finished either.
+* The split of the tag pipeline's way classes passed the tag pipeline unit test (seeds 1 and 2), the slice unit test (seeds 1 to 8), the relocation unit test (seeds 1 and 2) and the top-level tests ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``smoke``, ``uc1_relocating`` (seeds 1 and 2), ``uc1_classic``, ``reloc_pointer_hit``, ``reloc_return``, ``reloc_race_evict``, ``reloc_dir_victim``, ``reloc_target_in_flight``, ``reloc_partition_full``, ``reloc_data_error``, ``noninc_drop``, ``noninc_writeback``, ``uc1_noninclusive``, ``retire_walk`` and ``maint_reloc`` (seed 1 where not stated). ``random`` had not finished on it before this release, and ``make lint`` had passed its first full-size Verilator pass but not finished.
 * The mutant table holds 25 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and no rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the acknowledgement queue and the read queue of the data array).
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
