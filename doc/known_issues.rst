@@ -41,14 +41,13 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run. On this release its build was started beside the top-level regression on the shared machine. Verilator was stopped once by the out-of-memory killer, and the second build was stopped at about 15% of its C++ compile to leave the machine to the regression. The test commits no policy of its own, so it now measures the walk in the relocating policy.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL with the relocation unit and maintenance by address gives -745.7 ps worst setup slack for the whole design, on the path from the fill tracker index of the AXI R channel to the write enables of the tracker line buffers, and -719.4 ps into the tag pipeline's decision stage, which the move operations lengthened from -30.6 ps (the chapter on timing lists each block and the fix each path needs). The changes of this release (two-stage allocation compare, registered credit, acknowledgement queue, AR queue, read queue of the data array, non-inclusive policy and maintenance walker) have not been synthesized as a whole. The fill path now starts at a register in the tracker and the snoop timeout compare runs between registers, but only ``sol_snoop`` has been measured since (``make synth-unit-sol_snoop``, chapter on timing). These paths still fail or are unmeasured:
+     - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
 
-       * the decision stage of the tag pipeline, -719.4 ps, which needs the decision of a move split from that of core operations,
-       * the read data beat on ``rdata_o``, -649.0 ps from the tracker entry state against the output budget of ``sol_slice``, which needs each core's next pick and its beat 0 registered one cycle ahead of the grant,
-       * the snoop sent on ``snp_o``, -103.9 ps from the priority register of a core's pick arbiter against the output budget of ``sol_snoop``, which needs each core's next snoop registered one cycle ahead of the grant in the same way,
-       * ``u_data`` at -111.8 ps and ``u_mem`` at -34.5 ps on paths the full run did not list, neither synthesized since the read queue and the AR queue were added,
-       * the relocation slots at -169.8 and -217.4 ps and the input paths of the ingress port blocks at -175.1 ps,
-       * the tracker after the fill change, whose unit run did not finish.
+       * the lookup stage of the tag pipeline, -678.5 ps alone before the split of its way classes and about -340 ps expected after it (see the weaknesses below for the remaining fix),
+       * the read data beat on ``rdata_o``, -674.8 ps from the tracker entry state against the output budget of ``sol_slice``, which needs each core's next pick and its beat 0 registered one cycle ahead of the grant,
+       * the snoop sent on ``snp_o``, -103.9 ps from the priority register of a core's pick arbiter against the output budget of ``sol_snoop`` (``make synth-unit-sol_snoop``), which needs each core's next snoop registered one cycle ahead of the grant in the same way,
+       * ``u_tracker`` at -414.6 ps, ``u_data`` at -113.6 ps and ``u_mem`` at -71.9 ps on paths the full run did not list, and the input paths of the ingress port blocks at -205.4 ps,
+       * the tracker with the registered fill beat and the 12 eviction trackers, whose unit runs did not finish, and the full quiesce and walker jobs, which have not been synthesized.
 
 Failing tests
 -------------
@@ -72,6 +71,7 @@ Checks
 ------
 
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of this release took about 20 minutes with its compiler cache warm (128 checks passed). A run with a cold cache on the shared machine had not finished its top-level tests after 36 minutes. The top-level testbench build alone takes 20 to 30 minutes cold, and ``make elab`` about eight minutes on one core.
+* The split of the tag pipeline's way classes passed the tag pipeline unit test (seeds 1 and 2), the slice unit test (seeds 1 to 8), the relocation unit test (seeds 1 and 2) and the top-level tests ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``smoke``, ``uc1_relocating`` (seeds 1 and 2), ``uc1_classic``, ``reloc_pointer_hit``, ``reloc_return``, ``reloc_race_evict``, ``reloc_dir_victim``, ``reloc_target_in_flight``, ``reloc_partition_full``, ``reloc_data_error``, ``noninc_drop``, ``noninc_writeback``, ``uc1_noninclusive``, ``retire_walk`` and ``maint_reloc`` (seed 1 where not stated). ``random`` had not finished on it before this release, and ``make lint`` had passed its first full-size Verilator pass but not finished.
 * The mutant table holds 25 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and no rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the acknowledgement queue and the read queue of the data array).
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
@@ -104,6 +104,6 @@ Weaknesses
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. ``uc4_partition`` does not reach this case.
-* The partition rule of a placement (one way of every partition's mask kept free of relocated lines) sits in the lookup stage, and the lookup and decision stages with the move operations added have not been synthesized and timed.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
+* The lookup stage of the tag pipeline does not fit in 1,739 ps. ``make synth-unit-sol_tagpipe`` gives -678.5 ps into ``dec_q`` before the split of the way classes, and the lookup timed alone arrives 339 ps earlier after it, so about -340 ps remain (chapter on timing). The unit run of the split RTL did not finish in this release. Two steps are left. The partition rule of a placement still follows the ECC decode in the lookup and must move into the decision stage, formed from the relocated ways and the candidate vectors registered in ``dec_q``, with the occupant of the placed way read out apart from the miss victim so that the rule stays off the victim path of a miss (the decision had +272.0 ps into ``chk_q``). The bank select of the tag and directory rows, about 400 ps from ``cmp_op_q`` today, must be registered one-hot in the output stage from the operation there.
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.

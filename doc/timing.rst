@@ -6,7 +6,7 @@ Timing
 Results
 -------
 
-The figures below come from one ``make synth`` run of the RTL with the relocation unit and maintenance by address, before the read queue of the data array, the two-stage allocation of the tracker, its acknowledgement queue, the AR queue of ``sol_mem``, the non-inclusive policy and the maintenance walker were added. None of these later changes has been synthesized.
+The figures below come from one ``make synth`` run of the RTL at the start of this release, which has the read queue of the data array, the two-stage allocation of the tracker, its acknowledgement queue, the AR queue of ``sol_mem``, the non-inclusive policy and the maintenance walker. The changes made since (the eviction trackers, the registered fill beat, the registered snoop timeout, the split of the tag pipeline's way classes, the full quiesce and the walker jobs) are not in it. The sections after the table give the unit runs of the changed blocks.
 
 .. list-table::
    :header-rows: 1
@@ -16,53 +16,73 @@ The figures below come from one ``make synth`` run of the RTL with the relocatio
      - worst setup (ps)
      - worst path
    * - whole design, ``sol_llc``
-     - 1,675,426 (one slice, ingress, registers)
-     - -745.7
-     - fill tracker index of the AXI R channel (``u_mem``) to the tracker line buffer write enable
-   * - ``u_tracker``
-     - 428,365
-     - -745.7
-     - as above
+     - 1,724,210 (one slice, ingress, registers)
+     - -608.0
+     - operation in the lookup stage (``cmp_op_q``) through the tag row select, the SECDED decode and the victim choice into ``dec_q`` of the tag pipeline
    * - ``u_tagpipe``
-     - 164,996
-     - -719.4
-     - into the decision stage register (``dec_q``), which now takes the move operations and the partition rule of a placement
-   * - ``u_snoop``
-     - 48,411
-     - -534.5 from an input port, timed alone
-     - snoop timeout compare from ``cfg_i`` to the error record
-   * - relocation slots ``u_reloc.gen_slot[0]`` and ``[1]``
-     - 3,128 and 3,116
-     - -169.8 and -217.4
+     - 175,861
+     - -608.0
+     - as above
+   * - ``u_tracker``
+     - 452,152
+     - -414.6
      - not listed by the run
+   * - ``u_snoop``
+     - 47,993
+     - -490.7 from an input port, timed alone
+     - snoop timeout compare from ``cfg_i`` to the error record
    * - ``u_data``
-     - 422,217
-     - -111.8
+     - 424,226
+     - -113.6
      - not listed by the run
    * - ``u_mem``
-     - 103,360
-     - -34.5
+     - 105,927
+     - -71.9
      - not listed by the run
+   * - relocation slots ``u_reloc.gen_slot[0]`` and ``[1]``
+     - 3,138 and 3,121
+     - +484.7
+     -
+   * - relocation bitmap ``u_reloc.u_bitmap``
+     - 31,463
+     - +512.0
+     -
    * - slice outputs (``sol_slice`` alone)
      -
-     - -649.0
+     - -674.8
      - tracker entry state to the read data beat on ``rdata_o``
    * - ``u_ingress``
      - 445,521
-     - -175.1 in the whole design
+     - -205.4 in the whole design
      - input port paths of the port blocks
    * - ``sol_csr``
-     - 16,248
-     - +466.4
-     -
-   * - relocation bitmap ``u_reloc.u_bitmap``
-     - 31,415
-     - +531.1
+     - 17,240
+     - +213.2 in the whole design
      -
 
-Hold slack is +39.7 ps for the whole design before clock tree synthesis. In the whole design the port paths of the units meet their real neighbours instead of the 30% budget, so the slice's output paths, which fail by 649.0 ps against that budget alone, are covered by the whole-design figure.
+Hold slack is +40.9 ps for the whole design before clock tree synthesis. In the whole design the port paths of the units meet their real neighbours instead of the 30% budget, so the slice's output paths, which fail by 674.8 ps against that budget alone, are covered by the whole-design figure. The fill path from the tracker index of the AXI R channel, -745.7 ps in the run of the release before, is not among the worst paths of this run, and the tracker's own worst slack is -414.6 ps. The eviction trackers widen every per-tracker structure from 48 to 60 entries and have not been synthesized (design-review row C3).
 
-The run before the relocation unit measured -404.5 ps on the same fill path and -30.6 ps in the tag pipeline's decision stage, so the move operations cost the decision stage about 690 ps. Splitting the decision of a move (the placement's way choice and partition rule) from the decision of core operations, or moving the placement's way choice into the lookup stage, is the fix the tag pipeline needs.
+Tag pipeline alone
+------------------
+
+``make synth-unit-sol_tagpipe`` synthesizes the tag pipeline alone at full size and times it with the same constraints. Its port paths therefore meet the 30% budget rather than their neighbours. The whole-design figure above comes from ``make synth`` on the RTL before the split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - worst setup (ps)
+     - worst path
+   * - before the split of the way classes
+     - -678.5 into ``dec_q``, +272.0 into ``chk_q``
+     - from the operation in the lookup stage (``cmp_op_q``) through the bank select of the tag row (about 400 ps), the SECDED decode (615 ps) and the classes and replacement choice (1,290 ps) into the victim way of ``dec_q``
+   * - after the split
+     - not measured
+     - the unit run did not finish before this release
+
+The ``chk_q`` figure was read with ``report_checks`` on the netlist of the same run, because the watched-register patterns of ``syn/syn.mk`` name the instance inside ``sol_llc`` and match nothing when the tag pipeline is the top. The lookup alone was compared on the same two RTL versions. ``make synth-unit-sol_tagpipe_lookup`` synthesizes it, but its timing step stops with an error, because the unit has no registers to group paths on, so its netlists were timed with ``report_checks`` and the same constraints. From a row input at 521.7 ps the latest output arrives at 2,422.2 ps before and 2,083.0 ps after the split, 339 ps earlier. The decision stage into ``dec_q`` is therefore expected near -340 ps, which still fails.
+
+The run before the relocation unit measured -30.6 ps into ``dec_q``, so the move operations cost the lookup stage about 600 to 690 ps. The register ``dec_q`` is loaded at the end of the lookup stage, so the moves lengthened the lookup and not the decision. Its classes are now split, with the placement classes formed beside those of the core operations and the SRRIP victim picked per RRPV level in parallel (chapter on the tag pipeline). The rest of the fix is listed in the known issues.
 
 Fill path and snoop timeout
 ---------------------------
