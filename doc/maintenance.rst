@@ -390,7 +390,7 @@ JOB_ABSENT runs ahead of JOB_FLUSH when a commit asks for both. A walker job run
 Commit and command side
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-A commit needs the full quiesce when the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES (JOB_FLUSH with the shadow count) or when the active policy is non-inclusive and the shadow one is not (JOB_ABSENT). The choice is made when COMMIT is written and kept until the load. The register block then raises the request once no maintenance command runs, and raises its pipeline quiesce (``quiesce_o``) only when the sequencer is ready, because the walkers need the tag pipelines while a job runs. The pipeline quiesce and the load then run as for any commit, and the request is withdrawn in the cycle after the load, so the core ports accept requests again one cycle after the slices see the new values. A shadow write during the commit that needs a job that did not run (another slice count, or leaving the non-inclusive policy without JOB_ABSENT) refuses the load, and so does an error of JOB_FLUSH. The sequencer keeps the error of every job it ran until the next request. Every other commit runs only the pipeline quiesce.
+A commit needs the full quiesce when the shadow CFG.SLICES differs from ACTIVE_CFG.SLICES (JOB_FLUSH with the shadow count) or when the active policy is non-inclusive and the shadow one is not (JOB_ABSENT). The choice is made when COMMIT is written and kept until the load. The register block then raises the request once no maintenance command runs, and raises its pipeline quiesce (``quiesce_o``) only when the sequencer is ready, because the walkers need the tag pipelines while a job runs. The pipeline quiesce and the load then run as for any commit, and the request is withdrawn in the cycle after the load, so the core ports accept requests again one cycle after the slices see the new values. A shadow write during the commit that needs a job that did not run (another slice count, or leaving the non-inclusive policy without JOB_ABSENT) refuses the load, and so does an error of JOB_FLUSH. The sequencer gathers the errors of the jobs it ran and keeps them until it returns to ``QUIESCE_IDLE``. Every other commit runs only the pipeline quiesce.
 
 A whole-cache command raises the request with JOB_CACHE and the command's operation once initialization has ended, and MAINT_STATUS.BUSY is set as for the other commands. When the sequencer is ready, BUSY is cleared, DONE and IRQ_STATUS.MAINT_DONE are set and the request is withdrawn, so the hold ends one cycle later. ERROR is set when the job reported an error or a slice reported AXI_WRITE while the command ran. No other traffic runs at that point, so every such report belongs to the command's own writes. A COMMIT written while a whole-cache command runs sets COMMIT_BUSY and waits until the command has completed.
 

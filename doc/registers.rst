@@ -402,7 +402,7 @@ A commit runs as follows.
 
 With idle slices the quiesce request therefore lasts exactly two cycles. A load takes the shadow values present in the load cycle, so a shadow write that completes before it is included. Software should wait until COMMIT_BUSY is clear before it writes the shadows for the next commit. A write to COMMIT while COMMIT_BUSY is set has no effect and completes without error.
 
-A commit whose shadow CFG.SLICES differs from ACTIVE_CFG.SLICES, or whose shadow CFG.INCL leaves the active non-inclusive policy, runs the full quiesce of the chapter on maintenance (section Full quiesce and slice count change) before step 1. The core ports accept no request from the cycle after the write of COMMIT until the cycle after the load, the lines that change slice are flushed, and the LLC-absent entries are removed before the classic or relocating policy takes effect. COMMIT_BUSY stays set throughout. Which jobs the full quiesce runs is decided from the shadows when COMMIT is written. A commit written while a whole-cache command runs waits until the command has completed.
+A commit whose shadow CFG.SLICES differs from ACTIVE_CFG.SLICES, or whose shadow CFG.INCL leaves the active non-inclusive policy, runs the full quiesce of the chapter on maintenance (section Full quiesce and slice count change) before step 1. The core ports accept no request from the third cycle after the write of COMMIT until the second cycle after the load, the lines that change slice are flushed, and the LLC-absent entries are removed before the classic or relocating policy takes effect. COMMIT_BUSY stays set throughout. Which jobs the full quiesce runs is decided from the shadows when COMMIT is written. A commit written while a whole-cache command runs waits until the command has completed.
 
 The reset policy stays classic, so the relocating policy takes effect only after software commits it. A commit is refused in these cases:
 
