@@ -72,7 +72,7 @@ Checks
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
 * The read queue of the data array ran at the top level in ``hit_latency``, ``smoke``, ``r12_stream``, ``r10_dirty_stream``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``reloc_pointer_hit`` and ``race_evict`` (seed 1 each), on a build whose queue could also start a younger queued read, which the start rule of the data array chapter shows never happens. The other top-level tests have not run on it.
 
-* The full quiesce with the walker jobs ran at the top level in ``slices_8_4_8`` and ``smoke`` (seed 1 each, both pass) on a testbench compiled without optimization. ``maint_whole_cache.1`` and ``policy_cycle.1`` were started on it and had not ended within the time of this release, and ``slices_8_2_8``, ``reset_mid_quiesce``, ``registers``, ``reset_mid_commit``, ``repartition``, ``random``, ``maint_set_way`` and ``retire_walk`` have not run on it. The register, ingress and slice unit tests pass (seeds 1 and 9, 1 and 2, 1 and 5), and ``make lint`` ran clean on the full quiesce before the walker jobs were merged. Only the slang steps of the lint ran after the merge.
+* The full quiesce with the walker jobs ran at the top level in ``slices_8_4_8``, ``maint_whole_cache`` and ``smoke`` (seed 1 each, all pass) on a testbench compiled without optimization. ``policy_cycle.1`` was started on it and had not ended within the time of this release, and ``slices_8_2_8``, ``reset_mid_quiesce``, ``registers``, ``reset_mid_commit``, ``repartition``, ``random``, ``maint_set_way`` and ``retire_walk`` have not run on it. The register, ingress and slice unit tests pass (seeds 1 and 9, 1 and 2, 1 and 5), and ``make lint`` ran clean on the full quiesce before the walker jobs were merged. Only the slang steps of the lint ran after the merge.
 
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.
 
