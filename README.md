@@ -42,7 +42,7 @@ What is built and tested today:
 - Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
 - SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains and the relocation bitmap search, with each property also run in Verilator (`make formal`).
 
-Built, with unit tests only so far: the full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load), which serves commits that change the active slice count or leave the non-inclusive policy and maintenance of the whole cache. `doc/known_issues.rst` lists the top-level tests of these that have not passed and every other failing test.
+Built, and run at the top level only in `slices_8_4_8`, `maint_whole_cache` and `smoke` so far: the full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load), which serves commits that change the active slice count or leave the non-inclusive policy and maintenance of the whole cache. `doc/known_issues.rst` lists the top-level tests of these that have not passed and every other failing test.
 
 ## Measured results
 
