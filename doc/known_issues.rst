@@ -78,6 +78,8 @@ Checks
 * The eviction trackers ran at the top level in ``r12_stream``, ``r10_dirty_stream``, ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``smoke``, ``random``, ``race_evict``, ``race_writeback``, ``stale_writeback`` and ``r1_credit_writeback`` (seed 1 each), which pass except the known failure of ``r10_dirty_stream``, and in the slice unit test (seeds 1 to 8), the ingress unit test (seeds 1 and 2), ``make unit-formal`` and the ``ingress_credit`` and ``tracker_cam`` proofs of ``make formal``, which pass. ``random`` 2, ``r2_victim_race`` 1 and ``reset_traffic`` 1 were stopped unfinished for time. ``uc1_relocating``, ``noninc_writeback``, ``maint_random`` and the other top-level tests have not run on it, nor has ``make lint`` beyond its Verilator step on the reduced build.
 * The read queue of the data array ran at the top level in ``hit_latency``, ``smoke``, ``r12_stream``, ``r10_dirty_stream``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``reloc_pointer_hit`` and ``race_evict`` (seed 1 each), on a build whose queue could also start a younger queued read, which the start rule of the data array chapter shows never happens. The other top-level tests have not run on it.
 
+* The full quiesce with the walker jobs ran at the top level in ``slices_8_4_8``, ``maint_whole_cache`` and ``smoke`` (seed 1 each, all pass) on a testbench compiled without optimization. ``policy_cycle.1`` was started on it and had not ended within the time of this release, and ``slices_8_2_8``, ``reset_mid_quiesce``, ``registers``, ``reset_mid_commit``, ``repartition``, ``random``, ``maint_set_way`` and ``retire_walk`` have not run on it. The register, ingress and slice unit tests pass (seeds 1 and 9, 1 and 2, 1 and 5), and ``make lint`` ran clean on the full quiesce before the walker jobs were merged. Only the slang steps of the lint ran after the merge.
+
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.
 
 Weaknesses
