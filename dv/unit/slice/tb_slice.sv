@@ -23,6 +23,11 @@ module tb_slice;
 
   cfg_t                          cfg;
   logic                          idle;
+  // the full quiesce reports are checked at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          empty;
+  logic                          marked;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          init_done;
   logic                          req_valid;
   slc_req_t                      req;
@@ -79,6 +84,8 @@ module tb_slice;
       .cfg_i          (cfg),
       .quiesce_i      (1'b0),
       .idle_o         (idle),
+      .empty_o        (empty),
+      .marked_o       (marked),
       .init_done_o    (init_done),
       .req_valid_i    (req_valid),
       .req_i          (req),

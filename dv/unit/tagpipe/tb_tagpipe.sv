@@ -28,6 +28,7 @@ module tb_tagpipe;
   cfg_t                         cfg;
   logic                         quiesce;
   logic                         idle;
+  logic                         slice_marked;
   logic                         init_done;
   logic          [TRACKERS-1:0] op_valid;
   tp_op_t        [TRACKERS-1:0] op;
@@ -67,6 +68,7 @@ module tb_tagpipe;
       .cfg_i           (cfg),
       .quiesce_i       (quiesce),
       .idle_o          (idle),
+      .marked_o        (slice_marked),
       .init_done_o     (init_done),
       .op_valid_i      (op_valid),
       .op_i            (op),
@@ -198,11 +200,7 @@ module tb_tagpipe;
   endfunction
 
   function automatic bit dir_marked(dir_set_t dset);
-    if (marked[dset]) return 1'b1;
-    for (int e = 0; e < DIR_WAYS; e++) begin
-      if (dir[dset][e].quar) return 1'b1;
-    end
-    return 1'b0;
+    return marked[dset] || dir_quarantined(dset);
   endfunction
 
   // core model
@@ -507,6 +505,7 @@ module tb_tagpipe;
   int unsigned count_lost;
   int unsigned count_scanned;
   int unsigned count_flagged;
+  bit          any_marked;
   int unsigned count_err;
   int unsigned count_forward;
   int unsigned count_injected;
@@ -1865,6 +1864,9 @@ module tb_tagpipe;
       scan_row(1'b0, set_t'(ACTIVE[i]));
     end
     check(count_scanned > 20, $sformatf("scans found %0d lines", count_scanned));
+    any_marked = 1'b0;
+    for (int d = 0; d < DIR_SETS; d++) any_marked |= dir_marked(dir_set_t'(d));
+    check(slice_marked == any_marked, $sformatf("marked report %0d", slice_marked));
     check(count_lost > 0 && count_poison > 0 && count_injected >= 14 && count_err == count_injected,
           $sformatf(
           "error cases: lost %0d poison %0d injected %0d reported %0d",
