@@ -59,9 +59,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``, ``r12_stream.1``
      - measured throughput below the target (see the targets above)
      - missed target
-   * - ``maint_whole_cache.1``, ``slices_8_2_8.1``, ``reset_mid_quiesce.1``
+   * - ``slices_8_2_8.1``, ``reset_mid_quiesce.1``
      - no result yet on the build with the walker jobs
-     - The first was started and had not finished. The others have not run
+     - not run
    * - ``policy_cycle.1``, ``policy_cycle.2``
      - relocated lines present before switch 1 (case not exercised)
      - In the first version of the test every relocated line had returned home during the 1,500 cycles of classic traffic, so the switches back to relocating had no relocated line in place. Core 15 now holds the lines found before each switch. This version has not been run yet
@@ -94,7 +94,7 @@ Weaknesses
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
 * The slice unit test and every top-level test of ``make test`` ran on the integrated RTL of this release in ``bash .ci/run``. The tag pipeline unit test still drives the classic policy only.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
-* The walker jobs have run only through their row scans in the tag pipeline unit test (``make unit-tagpipe``, seeds 1 and 2, before the full quiesce sequence was merged). On the build with the full quiesce sequence, ``slices_8_4_8.1`` and ``maint_set_way.1`` pass, and ``maint_whole_cache.1`` had not finished on the shared machine when this release was cut. ``slices_8_2_8``, ``policy_cycle``, ``reset_mid_quiesce``, the maintenance tests ``maint_quarantine.1``, ``maint_reloc.1``, ``noninc_maint.1``, ``retire_walk.1`` and ``retire_walk.2``, and the slice unit test have not run on it.
+* The walker jobs have run only through their row scans in the tag pipeline unit test (``make unit-tagpipe``, seeds 1 and 2, before the full quiesce sequence was merged). On the build with the full quiesce sequence, ``slices_8_4_8.1``, ``maint_whole_cache.1`` and ``maint_set_way.1`` pass. ``slices_8_2_8``, ``policy_cycle``, ``reset_mid_quiesce``, the maintenance tests ``maint_quarantine.1``, ``maint_reloc.1``, ``noninc_maint.1``, ``retire_walk.1`` and ``retire_walk.2``, and the slice unit test have not run on it.
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
