@@ -62,7 +62,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``policy_cycle.1``, ``policy_cycle.2``
      - relocated lines present before switch 1 (case not exercised), in the first version of the test
      - In the first version every relocated line had returned home during the 1,500 cycles of classic traffic, so the switches back to relocating had no relocated line in place. Core 15 now holds the lines found before each switch, and the cycle now passes through the non-inclusive policy. This version has not completed a run (see the chapter on verification, section Results)
-   * - ``slices_8_4_8.1``, ``slices_8_2_8.1``, ``reset_mid_quiesce.1``, ``maint_whole_cache.1``
+   * - ``slices_8_2_8.1``, ``reset_mid_quiesce.1``, ``maint_whole_cache.1``
      - on the RTL before the full quiesce, ``commit of 8 to 4 slices refused`` and ``whole-cache MAINT_CLEAN refused with PSLVERR``
      - new tests of the full quiesce. On the RTL with the full quiesce they have not completed a run yet
 
