@@ -23,11 +23,7 @@ module tb_slice;
 
   cfg_t                          cfg;
   logic                          idle;
-  // the full quiesce reports are checked at the top level
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          empty;
-  logic                          marked;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                          init_done;
   logic                          req_valid;
   slc_req_t                      req;
