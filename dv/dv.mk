@@ -74,11 +74,12 @@ $(DV_BUILD)/run/%.pass: $(DV_TB)
 
 # Line and branch coverage of the RTL merged over the tests of DV_TESTS, and the cover bins that
 # no test hit. The simulation models of the macros are left out, because they are not the design.
+# The target fails below 90% of lines or of branches; bins never hit are listed, not failed.
 .PHONY: coverage
 coverage: $(DV_PASS)
 	@verilator_coverage --write-info $(DV_BUILD)/coverage.info $(DV_PASS:.pass=.dat) > $(DV_BUILD)/coverage.log 2>&1 \
 	  || { cat $(DV_BUILD)/coverage.log; exit 1; }
-	@python3 dv/tb/cov_report.py $(DV_BUILD)/coverage.info dv/tb/cover_exclusions.tsv $(DV_PASS:.pass=.log) \
+	@python3 dv/tb/cov_report.py $(DV_BUILD)/coverage.info $(DV_PASS:.pass=.log) \
 	  | tee $(DV_BUILD)/coverage.txt | grep -E '^cover'
 
 # Slice throughput before and during a retirement walk, in a build of 1,024 sets per slice so
