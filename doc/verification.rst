@@ -606,7 +606,7 @@ The non-inclusive policy was tested on a build whose issue stage still made ever
      - 1,035,563, 1,032,665, 1,034,542
      - pass
 
-The tests of the full quiesce (``slices_8_4_8``, ``slices_8_2_8``, ``reset_mid_quiesce``, ``maint_whole_cache`` and ``policy_cycle`` with the non-inclusive step) were first run on the RTL before the full quiesce, from a build without C++ optimization because the machine had no compiler cache. ``slices_8_4_8`` 1 passed 387,556 checks and failed on the refused commit, and ``maint_whole_cache`` 1 passed 609 and failed on PSLVERR for SCOPE 2, as that RTL specifies. A run of ``policy_cycle`` 1 on that RTL was stopped after 57 minutes without a result. On the RTL with the full quiesce, ``slices_8_4_8`` 1 passes with 594,798 checks, with 5 and 4 WriteBacks in flight when COMMIT was written (413 microseconds simulated, 1,420 s of wall time), ``maint_whole_cache`` 1 had not ended when these results were written, and the other tests were not run.
+The tests of the full quiesce (``slices_8_4_8``, ``slices_8_2_8``, ``reset_mid_quiesce``, ``maint_whole_cache`` and ``policy_cycle`` with the non-inclusive step) were first run on the RTL before the full quiesce, from a build without C++ optimization because the machine had no compiler cache. ``slices_8_4_8`` 1 passed 387,556 checks and failed on the refused commit, and ``maint_whole_cache`` 1 passed 609 and failed on PSLVERR for SCOPE 2, as that RTL specifies. A run of ``policy_cycle`` 1 on that RTL was stopped after 57 minutes without a result. On the RTL with the full quiesce, ``slices_8_4_8`` 1 passes with 594,798 checks, with 5 and 4 WriteBacks in flight when COMMIT was written (413 microseconds simulated, 1,420 s of wall time), ``maint_whole_cache`` 1 was stopped unfinished after 26 minutes at the deadline, and the other tests were not run.
 
 After the port assertions of the top level, the shared RAM backdoor and the review tests S1 to S3 were added, the tests were run again, first on an intermediate build. There every directed, error and race test, ``reset_traffic`` 1, ``r2_victim_race`` 1, ``hit_latency`` (15 cycles) and ``s2_victim_reread`` passed. ``r2_victim_race`` 2 failed on the port check for reset at the first clock edge of power-up, and ``random`` 1 on an error of the first version of the cancel monitor. Both checks were corrected. The final build passes ``r2_victim_race`` 2 (40,627 checks), ``pipe_cancel_forward`` 1 and 2 (54,151 and 53,982 checks, with 2,330 and 2,248 cancels, of which 1,171 and 1,115 were followed on the same set and 1,159 and 1,132 on the paired directory set), ``s2_victim_reread`` (3 and 15 dirty victims waiting for AW behind a full write table), ``err_dir_marked_writeback`` (224 checks, the design keeps the owner's WriteBack through the private bit of the LLC copy) and ``smoke``. ``random``, ``reset_traffic`` 2, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r10_dirty_stream`` and ``r12_stream`` have not been run on this release.
 
