@@ -30,7 +30,6 @@ module tb_tagpipe;
   logic                         idle;
   logic                         slice_marked;
   logic                         init_done;
-  logic                         marked;
   logic          [TRACKERS-1:0] op_valid;
   tp_op_t        [TRACKERS-1:0] op;
   logic          [TRACKERS-1:0] op_grant;
@@ -71,7 +70,6 @@ module tb_tagpipe;
       .idle_o          (idle),
       .marked_o        (slice_marked),
       .init_done_o     (init_done),
-      .marked_o        (marked),
       .op_valid_i      (op_valid),
       .op_i            (op),
       .op_grant_o      (op_grant),
