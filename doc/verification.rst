@@ -176,6 +176,11 @@ The cover groups live in the reference model and are sampled by the core models 
      - every error kind in the log, error response, poisoned response
      - when a test reads the log, at every response
 
+Coverage
+--------
+
+The top-level testbench is built with Verilator's line coverage, so every run of ``make test`` writes a coverage file beside its log. ``make coverage`` merges the files of the tests in ``DV_TESTS`` with ``verilator_coverage`` and counts, per RTL file, the coverage points that at least one test hit. Verilator places a line point on every statement block, each arm of an ``if`` or ``case`` included, and a branch point on each arm of a condition. The simulation models of the SRAM macros in ``rtl/sim`` are left out, because they are not part of the design. The target fails when fewer than 90% of the line points or of the branch points are hit. It also lists the cover bins that no test hit, which it does not fail on. ``make coverage`` runs in CI after the tests.
+
 Tests
 -----
 
@@ -676,4 +681,3 @@ Not covered
 * A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
 * In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.
 * A directory set marked after an uncorrectable error is tested with one ReadShared and with a WriteBack of the owner only.
-* The cover groups are sampled and their bins printed per test. No merged coverage figure is produced, and line and branch coverage of the RTL is not measured.

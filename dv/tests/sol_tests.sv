@@ -893,7 +893,7 @@ package sol_tests_pkg;
       logic [31:0] params;
       logic [11:0] undefined[$];
       bit refused;
-      params = {8'(TRACKERS), 4'($clog2(LLC_WAYS)), 4'(LLC_SET_BITS), 8'(NUM_SLICES), 8'(NUM_CORES)};
+      params = {8'(GENERAL_TRACKERS), 4'($clog2(LLC_WAYS)), 4'(LLC_SET_BITS), 8'(NUM_SLICES), 8'(NUM_CORES)};
       regs.push_back('{REG_ID, ACC_RO, 32'h534F_4C4C, '1, 0});
       regs.push_back('{REG_VERSION, ACC_RO, 32'h0001_0000, '1, 0});
       regs.push_back('{REG_PARAMS, ACC_RO, params, '1, 0});
@@ -1363,7 +1363,7 @@ package sol_tests_pkg;
           wait_cycles(50);
           pending = 0;
           foreach (parked[i]) if (write_pending(parked[i])) pending++;
-        end while (pending < TRACKERS && cycle - start < 2000);
+        end while (pending < WRITE_TABLE && cycle - start < 2000);
         wait_cycles(100);
 
         // victims that left the LLC but have no write at the memory
@@ -1376,7 +1376,7 @@ package sol_tests_pkg;
         end
         $display("COVER s2_victim_reread round %0d writes awaiting B %0d, victims awaiting AW %0d", round, pending,
                  waiting.size());
-        require(pending == TRACKERS, $sformatf("round %0d: write table full", round));
+        require(pending == WRITE_TABLE, $sformatf("round %0d: write table full", round));
         require(waiting.size() > 0, $sformatf("round %0d: dirty victim waiting for AW", round));
 
         // read them while they wait, from cores that never held them
