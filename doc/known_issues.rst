@@ -21,8 +21,6 @@ Features not built
      - The marks of the directory sets are cleared only by reset. Clearing them needs a clear path into the marked-set records of ``sol_dir``, a rule for marks raised during the job, and, in the non-inclusive policy, a way to reach lines whose absent entry was lost (design-review row J4).
    * - marked directory sets
      - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3). It is kept only while the LLC copy is still marked private, which ``err_dir_marked_writeback`` covers.
-   * - coverage
-     - ``make coverage`` does not exist yet, so the RTL's line and branch coverage against the 90% target has not been collected. A top-level testbench build with Verilator's line coverage was started but did not complete beside the other builds on the shared machine. ``make formal`` exists and runs in CI (chapter on verification, section Formal). Its lock and wait-chain proofs are bounded and at reduced sizes.
 
 Targets
 -------
@@ -39,7 +37,7 @@ Targets
    * - 0.4 streaming miss lines per cycle per slice
      - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.419 with clean victims and 0.226 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
-     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. It has not been run. On this release its build was started beside the top-level regression on the shared machine. Verilator was stopped once by the out-of-memory killer, and the second build was stopped at about 15% of its C++ compile to leave the machine to the regression. The test commits no policy of its own, so it now measures the walk in the relocating policy.
+     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. On this release it was built and started, but its run had not ended after 25 minutes on the shared machine, in a build without C++ optimization. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
 
@@ -63,28 +61,22 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - measured throughput 0.226 below the target of 0.4 (see the targets above)
      - missed target
-   * - ``slices_8_2_8.1``, ``reset_mid_quiesce.1``
-     - no result yet on the build with the walker jobs
-     - not run
+   * - ``slices_8_2_8.1``
+     - ``lookup of line 0x0060000042d takes a row or a claim from a cancelled operation`` at cycle 22227, an assertion of the design
+     - a design failure in the change from 8 to 2 slices and back, not yet analysed. It may be a hang or corruption, so the slice-count change to two slices is not released
    * - ``policy_cycle.1``, ``policy_cycle.2``
-     - relocated lines present before switch 1 (case not exercised), in the first version of the test
-     - In the first version every relocated line had returned home during the 1,500 cycles of classic traffic, so the switches back to relocating had no relocated line in place. Core 15 now holds the lines found before each switch, and the cycle now passes through the non-inclusive policy. This version has not completed a run (see the chapter on verification, section Results)
-   * - ``slices_8_2_8.1``, ``reset_mid_quiesce.1``, ``maint_whole_cache.1``
-     - on the RTL before the full quiesce, ``commit of 8 to 4 slices refused`` and ``whole-cache MAINT_CLEAN refused with PSLVERR``
-     - new tests of the full quiesce. On the RTL with the full quiesce they have not completed a run yet
+     - ``case not exercised: relocated lines released in the classic policy`` (seed 1, cycle 30642) and ``case not exercised: relocated lines present before switch 1`` (seed 2, cycle 22015)
+     - Both seeds stop on the test's own precondition, so the cycle through the three policies with relocated lines and LLC-absent entries present has not been shown under traffic. The test needs a way to keep relocated lines in place across the classic phase.
 
 Checks
 ------
 
-* The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of this release took about 20 minutes with its compiler cache warm (128 checks passed). A run with a cold cache on the shared machine had not finished its top-level tests after 36 minutes. The top-level testbench build alone takes 20 to 30 minutes cold, and ``make elab`` about eight minutes on one core.
-* The split of the tag pipeline's way classes passed the tag pipeline unit test (seeds 1 and 2), the slice unit test (seeds 1 to 8), the relocation unit test (seeds 1 and 2) and the top-level tests ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``smoke``, ``uc1_relocating`` (seeds 1 and 2), ``uc1_classic``, ``reloc_pointer_hit``, ``reloc_return``, ``reloc_race_evict``, ``reloc_dir_victim``, ``reloc_target_in_flight``, ``reloc_partition_full``, ``reloc_data_error``, ``noninc_drop``, ``noninc_writeback``, ``uc1_noninclusive``, ``retire_walk`` and ``maint_reloc`` (seed 1 where not stated). ``random`` had not finished on it before this release, and ``make lint`` had passed its first full-size Verilator pass but not finished.
-* The mutant table holds 25 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and no rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the acknowledgement queue and the read queue of the data array).
+* The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
+* ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
+* The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
-* The eviction trackers ran at the top level in ``r12_stream``, ``r10_dirty_stream``, ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``smoke``, ``random``, ``race_evict``, ``race_writeback``, ``stale_writeback`` and ``r1_credit_writeback`` (seed 1 each), which pass except the known failure of ``r10_dirty_stream``, and in the slice unit test (seeds 1 to 8), the ingress unit test (seeds 1 and 2), ``make unit-formal`` and the ``ingress_credit`` and ``tracker_cam`` proofs of ``make formal``, which pass. ``random`` 2, ``r2_victim_race`` 1 and ``reset_traffic`` 1 were stopped unfinished for time. ``uc1_relocating``, ``noninc_writeback``, ``maint_random`` and the other top-level tests have not run on it, nor has ``make lint`` beyond its Verilator step on the reduced build.
-* The read queue of the data array ran at the top level in ``hit_latency``, ``smoke``, ``r12_stream``, ``r10_dirty_stream``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``reloc_pointer_hit`` and ``race_evict`` (seed 1 each), on a build whose queue could also start a younger queued read, which the start rule of the data array chapter shows never happens. The other top-level tests have not run on it.
 
-* The full quiesce with the walker jobs ran at the top level in ``slices_8_4_8``, ``maint_whole_cache`` and ``smoke`` (seed 1 each, all pass) on a testbench compiled without optimization. ``policy_cycle.1`` was started on it and had not ended within the time of this release, and ``slices_8_2_8``, ``reset_mid_quiesce``, ``registers``, ``reset_mid_commit``, ``repartition``, ``random``, ``maint_set_way`` and ``retire_walk`` have not run on it. The register, ingress and slice unit tests pass (seeds 1 and 9, 1 and 2, 1 and 5), and ``make lint`` ran clean on the full quiesce before the walker jobs were merged. Only the slang steps of the lint ran after the merge.
 
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.
 
@@ -104,10 +96,8 @@ Weaknesses
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
-* With relocating as the reset policy, 44 of the 69 runs of ``DV_TESTS`` were run and pass (chapter on verification, section Results). The other 25, the known failures and every unit test except the CSR unit test have not been run on that RTL.
-* The slice unit test and every top-level test of ``make test`` ran on the integrated RTL of this release in ``bash .ci/run``. The tag pipeline unit test still drives the classic policy only.
+* The tag pipeline unit test drives the classic policy only.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
-* The walker jobs have run only through their row scans in the tag pipeline unit test (``make unit-tagpipe``, seeds 1 and 2, before the full quiesce sequence was merged). On the build with the full quiesce sequence, ``slices_8_4_8.1``, ``maint_whole_cache.1`` and ``maint_set_way.1`` pass. ``slices_8_2_8``, ``policy_cycle``, ``reset_mid_quiesce``, the maintenance tests ``maint_quarantine.1``, ``maint_reloc.1``, ``noninc_maint.1``, ``retire_walk.1`` and ``retire_walk.2``, and the slice unit test have not run on it.
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.

@@ -43,7 +43,7 @@ What is built and tested today:
 - Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
 - SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains and the relocation bitmap search, with each property also run in Verilator (`make formal`).
 
-Built, and run at the top level only in `slices_8_4_8`, `maint_whole_cache` and `smoke` so far: the full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load), which serves commits that change the active slice count or leave the non-inclusive policy and maintenance of the whole cache. `doc/known_issues.rst` lists the top-level tests of these that have not passed and every other failing test.
+The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `maint_whole_cache` and `reset_mid_quiesce` pass. The change to two slices (`slices_8_2_8`) fails an assertion and the policy cycle test (`policy_cycle`) stops on its own precondition, so neither is released yet. `doc/known_issues.rst` lists these and every other failing test.
 
 ## Measured results
 
@@ -51,16 +51,17 @@ Built, and run at the top level only in `slices_8_4_8`, `maint_whole_cache` and 
 |---|---|---|---|
 | read hit, acceptance to first beat | at most 16 cycles | 15 cycles | `make test` (`hit_latency`) |
 | read hit through a relocation pointer | at most 16 cycles | 15 cycles | `make test` (`reloc_pointer_hit`) |
-| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.459 | `make test` (`r8_hit_rate`) |
-| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.452 | `make test` (`r9_hit_rate_stall`) |
-| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.343, missed | `make test` (`r12_stream`, known issue); phases in `make perf-stream` |
-| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.225, missed | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
+| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.455 | `make test` (`r8_hit_rate`) |
+| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.455 | `make test` (`r9_hit_rate_stall`) |
+| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.419 | `make test` (`r12_stream`); phases in `make perf-stream` |
+| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.226, missed (single array write port) | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
 | inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 101 and 93 relocations | `make test` (`uc1_relocating`, seeds 1 and 2) |
 | the same seeds in the classic policy | back-invalidations seen | 1,201 and 1,244 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
-| slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (not run) |
-| 575 MHz on ASAP7 | no negative slack | not met, -745.7 ps on the RTL before this release's tracker, data array and walker changes (see `doc/timing.rst`) | `make synth` |
+| slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (its run did not finish within this release) |
+| line and branch coverage of the RTL | at least 90% | 98.4% of lines, 99.0% of branches | `make coverage` |
+| 575 MHz on ASAP7 | no negative slack | not met, -608.0 ps into the tag pipeline's lookup stage, on the RTL before this release's eviction trackers, timing fixes and full quiesce (see `doc/timing.rst`) | `make synth` |
 
 The throughput and relocation figures are from the reduced build (16 LLC sets per slice). The use case 1 tests give each group of four cores a partition of four ways, because at that size one directory set covers two LLC sets, so with full way masks a set never has every way held while its directory set has room, and no relocation would be needed.
 
