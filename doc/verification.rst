@@ -179,7 +179,25 @@ The cover groups live in the reference model and are sampled by the core models 
 Coverage
 --------
 
-The top-level testbench is built with Verilator's line coverage, so every run of ``make test`` writes a coverage file beside its log. ``make coverage`` merges the files of the tests in ``DV_TESTS`` with ``verilator_coverage`` and counts, per RTL file, the coverage points that at least one test hit. Verilator places a line point on every statement block, each arm of an ``if`` or ``case`` included, and a branch point on each arm of a condition. The simulation models of the SRAM macros in ``rtl/sim`` are left out, because they are not part of the design. The target fails when fewer than 90% of the line points or of the branch points are hit. It also lists the cover bins that no test hit, which it does not fail on. ``make coverage`` runs in CI after the tests.
+The top-level testbench is built with Verilator's line coverage, so every run of ``make test`` writes a coverage file beside its log. ``make coverage`` merges the files of the tests in ``DV_TESTS`` with ``verilator_coverage`` and counts, per RTL file, the coverage points that at least one test hit. Verilator places a line point on every statement block, each arm of an ``if`` or ``case`` included, and a branch point on each arm of a condition. The simulation models of the SRAM macros in ``rtl/sim`` are left out, because they are not part of the design. The target fails when fewer than 90% of the line points or of the branch points are hit, or when a cover bin is hit by no test and is not excluded below. ``make coverage`` runs in CI after the tests.
+
+Six bins of ``cg_req`` cannot be reached by a core that obeys the interface, because of the core state in which each request is sent (chapter on the interface, section Requests) and the way the sample is taken. They are excluded in ``dv/tb/cov_report.py``, which prints each with its reason and fails if a test ever hits one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bin
+     - reason
+   * - Evict, other owner
+     - An Evict is sent by a clean holder, so no other core owns the line at the send. An owner that appears later has snooped the sender, and that Evict is sampled as no holder.
+   * - ReadShared and ReadUnique, requester holds
+     - A read is sent only from I, and the sample leaves the requester out.
+   * - Upgrade, no holder
+     - An Upgrade is sent by a sharer, so a sample that finds no other holder is counted as requester holds.
+   * - WriteBack, no holder
+     - A WriteBack is sent by the owner, so a sample that finds no other holder is counted as requester holds.
+   * - WriteBack, sharers
+     - A WriteBack is sent from M, and no other core can share a line that one core owns.
 
 Tests
 -----

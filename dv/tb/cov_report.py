@@ -41,6 +41,23 @@ branch_pct = 100.0 * total[2] / total[3]
 print(f"coverage: lines {line_pct:.1f}% ({total[0]}/{total[1]}), branches {branch_pct:.1f}% ({total[2]}/{total[3]})")
 
 # a bin counts as hit when some test hit it; every test must report its empty bins
+# bins that a core obeying the interface cannot reach, each with its reason
+EXCLUDED = {
+    "cg_req.Evict.other_owner":
+        "an Evict comes from a clean holder, so no other core owns the line when it is sent, "
+        "and an owner that appears later has snooped the sender, which is sampled as no_holder",
+    "cg_req.ReadShared.requester_holds":
+        "a core reads only a line it does not hold, and the sample leaves the requester out",
+    "cg_req.ReadUnique.requester_holds":
+        "a core reads only a line it does not hold (a sharer sends Upgrade), and the sample leaves the requester out",
+    "cg_req.Upgrade.no_holder":
+        "an Upgrade comes from a sharer, so a sample without other holders is requester_holds",
+    "cg_req.WriteBack.no_holder":
+        "a WriteBack comes from the owner, so a sample without other holders is requester_holds",
+    "cg_req.WriteBack.sharers":
+        "a WriteBack comes from the owner in M, and no core shares a line that another owns",
+}
+
 missed = None
 for log in logs:
     reports = [t for t in open(log) if t.startswith("COVER empty bins:")]
@@ -48,10 +65,17 @@ for log in logs:
         sys.exit(f"coverage: {log} has no COVER empty bins line")
     empty = set(reports[-1].split(":", 1)[1].split()) - {"none"}
     missed = empty if missed is None else missed & empty
-for name in sorted(missed or ()):
+missed = missed or set()
+for name, reason in sorted(EXCLUDED.items()):
+    print(f"cover bin excluded: {name} ({reason})")
+hit_excluded = sorted(set(EXCLUDED) - missed)
+for name in hit_excluded:
+    print(f"cover bin excluded but hit: {name}")
+unhit = sorted(missed - set(EXCLUDED))
+for name in unhit:
     print(f"cover bin never hit: {name}")
-print(f"coverage: {len(missed or ())} cover bins never hit by any test")
+print(f"coverage: {len(unhit)} cover bins never hit by any test, {len(EXCLUDED)} excluded")
 
-ok = line_pct >= TARGET and branch_pct >= TARGET
-print(f"coverage: {'PASS' if ok else 'FAIL'} (target {TARGET:.0f}% of lines and of branches)")
+ok = line_pct >= TARGET and branch_pct >= TARGET and not unhit and not hit_excluded
+print(f"coverage: {'PASS' if ok else 'FAIL'} (target {TARGET:.0f}% of lines and of branches, every bin hit or excluded)")
 sys.exit(0 if ok else 1)
