@@ -12,7 +12,7 @@ Files
    * - file
      - contents
    * - ``sol_tagpipe_pkg.sv``
-     - row geometry, stage types, tree-PLRU and RRPV helpers
+     - row geometry, stage types, tree-PLRU and RRPV helpers, the shared start of a decision and its error report
    * - ``sol_tagpipe.sv``
      - stage registers, tag RAM banks, forwarding, line compare, result, row write, initialization, events and errors
    * - ``sol_tagpipe_issue.sv``
@@ -22,7 +22,15 @@ Files
    * - ``sol_tagpipe_lookup.sv``
      - tag ECC, tag compare, candidate classes and replacement choice
    * - ``sol_tagpipe_decide.sv``
-     - decision and row composition
+     - facts of the rows shared by every operation, choice among the operation families, error report
+   * - ``sol_tagpipe_decide_read.sv``
+     - decision of ``TP_READ``: hits, misses, victims, LLC-absent lines and directory entries
+   * - ``sol_tagpipe_decide_notice.sv``
+     - decision of ``TP_EVICT``, ``TP_WRITEBACK``, ``TP_DIR_RELEASE`` and ``TP_UNDO``
+   * - ``sol_tagpipe_decide_move.sv``
+     - decision of ``TP_MOVE_PLACE``, ``TP_MOVE_POINTER`` and ``TP_MOVE_TAKE``
+   * - ``sol_tagpipe_decide_maint.sv``
+     - decision of ``TP_MAINT`` and ``TP_WALK``, with the walker's row scans
    * - ``sol_dir.sv``
      - directory RAM banks, directory forwarding, ECC, compare, classes and marked sets
 

@@ -93,6 +93,43 @@ package sol_tagpipe_pkg;
     err_rec_t     err;
   } decision_t;
 
+  // facts of the operation's rows shared by every operation family of the decision
+  typedef struct packed {
+    set_t                 set;
+    dir_set_t             dir_set;
+    core_vec_t            requester;
+    tag_entry_t           hit_entry;
+    dir_entry_t           dir_entry;
+    core_vec_t            holders;
+    core_vec_t            others;
+    logic                 owned;
+    logic                 lost;
+    logic                 unknown_holders;
+    core_vec_t            maint_snoops;
+    logic                 maint_dirty;
+    logic                 victim_priv;
+    logic                 victim_dirty;
+    line_t                victim_line;
+    logic                 victim_dir_found;
+    dir_way_t             victim_dir_way;
+    logic                 ptr_hit;
+    logic                 found;
+    logic                 found_dirty;
+    way_t                 found_way;
+    set_t                 found_set;
+    logic                 slot_any;
+    slot_id_t             slot_pick;
+    logic                 reloc_slot_any;
+    slot_id_t             reloc_slot_pick;
+    logic                 absent;
+    logic                 absent_read;
+    logic                 absent_lost;
+    logic                 writeback_lost;
+    logic                 alloc_valid;
+    way_t                 alloc_way;
+    logic                 alloc_from_victim;
+  } decide_facts_t;
+
   // what a written row still claims while its tracker has not loaded the record
   typedef struct packed {
     logic     valid;
@@ -310,6 +347,66 @@ package sol_tagpipe_pkg;
     next            = dir_clear_pointer(entry);
     next.llc_absent = 1'b1;
     return next;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // decision before any operation acts, the rows written back as read
+  function automatic decision_t decision_init(tp_op_t op, tag_look_t tag, dir_look_t dir);
+    decision_t d;
+    d                = '0;
+    d.res.src        = op.src;
+    d.res.tracker    = op.tracker;
+    d.res.data_set   = line_set(row_line(op));
+    d.res.status     = RES_DONE;
+    d.res.snp_op     = SNP_INVALIDATE;
+    d.res.grant      = GRANT_E;
+    d.tag_entries    = tag.entries;
+    d.tag_quarantine = tag.quarantine;
+    d.repl           = tag.repl;
+    d.dir_entries    = dir.entries;
+    d.dir_quarantine = dir.quarantine;
+    d.plru           = dir.plru;
+    d.mark_set       = dir.err.valid && dir.err.uncorrectable;
+    return d;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // one error reported per pass, uncorrectable ones first and tags ahead of the directory
+  function automatic err_rec_t row_error(row_err_t tag, row_err_t dir, set_t set,
+                                         dir_set_t dir_set);
+    err_rec_t err;
+    err      = '0;
+    err.set  = set;
+    err.line = '0;
+    err.core = '0;
+    if (tag.valid && tag.uncorrectable) begin
+      err.valid    = 1'b1;
+      err.kind     = ERR_TAG_UE;
+      err.way      = tag.way;
+      err.syndrome = tag.syndrome;
+    end else if (dir.valid && dir.uncorrectable) begin
+      err.valid    = 1'b1;
+      err.kind     = ERR_DIR_UE;
+      err.set      = set_t'(dir_set);
+      err.way      = dir.way;
+      err.syndrome = dir.syndrome;
+    end else if (tag.valid) begin
+      err.valid    = 1'b1;
+      err.kind     = ERR_TAG_CE;
+      err.way      = tag.way;
+      err.syndrome = tag.syndrome;
+    end else if (dir.valid) begin
+      err.valid    = 1'b1;
+      err.kind     = ERR_DIR_CE;
+      err.set      = set_t'(dir_set);
+      err.way      = dir.way;
+      err.syndrome = dir.syndrome;
+    end else begin
+      err.kind = ERR_NONE;
+    end
+    return err;
   endfunction
 
 endpackage

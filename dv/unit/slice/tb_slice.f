@@ -12,6 +12,10 @@ rtl/sol_snoop.sv
 rtl/sol_tagpipe_issue.sv
 rtl/sol_tagpipe_lock.sv
 rtl/sol_tagpipe_lookup.sv
+rtl/sol_tagpipe_decide_read.sv
+rtl/sol_tagpipe_decide_notice.sv
+rtl/sol_tagpipe_decide_move.sv
+rtl/sol_tagpipe_decide_maint.sv
 rtl/sol_tagpipe_decide.sv
 rtl/sol_dir.sv
 rtl/sol_tagpipe.sv

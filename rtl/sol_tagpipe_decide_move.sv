@@ -1,0 +1,166 @@
+`include "sol_assert.svh"
+
+module sol_tagpipe_decide_move
+  import sol_pkg::*;
+  import sol_tagpipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic          valid_i,
+    input  tp_op_t        op_i,
+    input  tag_look_t     tag_i,
+    input  dir_look_t     dir_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  decide_facts_t facts_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  repl_policy_e  repl_i,
+    output decision_t     decision_o
+);
+
+  localparam logic [RRPV_W-1:0] RRPV_INSERT = RRPV_W'(2);
+
+  logic     victim_dirty;
+  line_t    victim_line;
+  logic     slot_any;
+  slot_id_t slot_pick;
+  logic     reloc_slot_any;
+  slot_id_t reloc_slot_pick;
+
+  assign victim_dirty    = facts_i.victim_dirty;
+  assign victim_line     = facts_i.victim_line;
+  assign slot_any        = facts_i.slot_any;
+  assign slot_pick       = facts_i.slot_pick;
+  assign reloc_slot_any  = facts_i.reloc_slot_any;
+  assign reloc_slot_pick = facts_i.reloc_slot_pick;
+
+  always_comb begin
+    decision_t  d;
+    tag_entry_t tag_new;
+    dir_entry_t dir_new;
+    way_t       way;
+    logic       from_victim;
+
+    d           = decision_init(op_i, tag_i, dir_i);
+    tag_new     = '0;
+    dir_new     = '0;
+    way         = '0;
+    from_victim = 1'b0;
+
+    unique case (op_i.op)
+
+      // placement of a slot's line into the set the slot found, or back into its home set
+      TP_MOVE_PLACE: begin
+        if (tag_i.invalid_valid || tag_i.victim_valid) begin
+          way           = tag_i.invalid_valid ? tag_i.invalid_way : tag_i.victim_way;
+          from_victim   = !tag_i.invalid_valid;
+          tag_new.valid = 1'b1;
+          tag_new.part  = op_i.part;
+          tag_new.tag   = line_llc_tag(op_i.line);
+          tag_new.home  = line_set(op_i.line);
+          if (op_i.place == PLACE_HOME) begin
+            tag_new.dirty = op_i.dirty;
+          end else begin
+            tag_new.relocated = 1'b1;
+            tag_new.priv      = 1'b1;
+          end
+          if (from_victim) begin
+            d.cam_llc        = 1'b1;
+            d.victim_line    = victim_line;
+            d.victim_read    = victim_dirty;
+            d.victim_release = victim_dirty;
+          end
+          d.tag_entries[way] = tag_new;
+          d.res.way          = way;
+          d.res.way_valid    = 1'b1;
+          d.repl             = repl_insert(repl_i, tag_i, from_victim, way, RRPV_INSERT);
+
+          // no room at home, a dirty line goes to memory through an entry the slot fills
+        end else if (op_i.place == PLACE_HOME) begin
+          d.wb_only     = op_i.dirty;
+          d.victim_line = op_i.line;
+        end else begin
+          d.res.status = RES_REPLAY;
+        end
+
+        // a drop placement never touches the row
+        if (op_i.place == PLACE_DROP) begin
+          d.tag_entries    = tag_i.entries;
+          d.repl           = tag_i.repl;
+          d.res.status     = RES_DONE;
+          d.res.way        = '0;
+          d.res.way_valid  = 1'b0;
+          d.cam_llc        = 1'b0;
+          d.victim_read    = 1'b0;
+          d.victim_release = 1'b0;
+          d.wb_only        = op_i.dirty;
+          d.victim_line    = op_i.line;
+        end
+      end
+
+      // pointer of a finished relocation into the line's entry
+      TP_MOVE_POINTER: begin
+        dir_new                     = dir_i.entries[op_i.dir_way];
+        dir_new.ptr_valid           = 1'b1;
+        dir_new.ptr_set             = op_i.set;
+        dir_new.ptr_way             = op_i.way;
+        dir_new.reloc_dirty         = op_i.dirty;
+        d.dir_entries[op_i.dir_way] = dir_new;
+        d.count_relocation          = 1'b1;
+      end
+
+      // a relocated line whose last holder left is taken out of its way into a slot
+      TP_MOVE_TAKE: begin
+        // A take of an evacuation moves the line to a slot that may relocate, keeping its entry.
+        // Any other take of an internal request drops the line.
+        if (op_i.maint != MAINT_NONE && op_i.evacuate) begin
+          if (reloc_slot_any) begin
+            d.tag_entries[op_i.way] = '0;
+            d.take_valid            = 1'b1;
+            d.take.slot             = reloc_slot_pick;
+            d.take.kind             = MOVE_RELOCATE;
+            d.take.line             = op_i.line;
+            d.take.part             = tag_i.entries[op_i.way].part;
+            d.take.dirty            = op_i.dirty;
+            d.take.dir_way          = op_i.dir_way;
+            d.reloc_read            = 1'b1;
+            d.res.way               = op_i.way;
+            d.res.rel_valid         = 1'b1;
+            d.res.vic_line          = op_i.line;
+          end else begin
+            d.res.status = RES_REPLAY;
+          end
+        end else if (op_i.maint != MAINT_NONE) begin
+          d.tag_entries[op_i.way]    = '0;
+          d.tag_quarantine[op_i.way] = 1'b0;
+          d.res.way                  = op_i.way;
+        end else if (slot_any) begin
+          d.tag_entries[op_i.way] = '0;
+          d.take_valid            = 1'b1;
+          d.take.slot             = slot_pick;
+          d.take.kind             = MOVE_RETURN;
+          d.take.line             = op_i.line;
+          d.take.part             = tag_i.entries[op_i.way].part;
+          d.take.dirty            = op_i.dirty;
+          d.take.drop             = tag_i.quarantine[op_i.way];
+          d.reloc_read            = 1'b1;
+          d.res.way               = op_i.way;
+          d.res.rel_valid         = 1'b1;
+          d.res.vic_line          = op_i.line;
+        end else begin
+          d.res.status = RES_REPLAY;
+        end
+      end
+
+      default: ;
+    endcase
+
+    decision_o = d;
+  end
+
+  `SOL_ASSERT(
+      pointer_leaves_tags,
+      valid_i && op_i.op == TP_MOVE_POINTER |-> decision_o.tag_entries == tag_i.entries && decision_o.repl == tag_i.repl,
+      clk_i, rst_ni)
+
+endmodule
