@@ -1,17 +1,38 @@
 `ifndef SOL_LLC_SET_BITS
 `define SOL_LLC_SET_BITS 12
 `endif
+`ifndef SOL_DIR_SET_BITS
+`define SOL_DIR_SET_BITS (`SOL_LLC_SET_BITS - 1)
+`endif
+`ifndef SOL_NUM_CORES
+`define SOL_NUM_CORES 16
+`endif
+`ifndef SOL_GENERAL_TRACKERS
+`define SOL_GENERAL_TRACKERS 48
+`endif
+`ifndef SOL_EVICT_TRACKERS
+`define SOL_EVICT_TRACKERS 12
+`endif
+`ifndef SOL_WB_ENTRIES
+`define SOL_WB_ENTRIES 16
+`endif
+`ifndef SOL_WRITE_TABLE
+`define SOL_WRITE_TABLE 48
+`endif
+`ifndef SOL_DATA_QUEUE
+`define SOL_DATA_QUEUE 8
+`endif
 
 package sol_pkg;
 
   // sizes
-  localparam int unsigned NUM_CORES = 16;
+  localparam int unsigned NUM_CORES = `SOL_NUM_CORES;
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
   localparam int unsigned NUM_SLICES = 8;
   localparam int unsigned SLICE_W = $clog2(NUM_SLICES);
   localparam int unsigned LLC_SET_BITS = `SOL_LLC_SET_BITS;
   localparam int unsigned LLC_SETS = 1 << LLC_SET_BITS;
-  localparam int unsigned DIR_SET_BITS = LLC_SET_BITS - 1;
+  localparam int unsigned DIR_SET_BITS = `SOL_DIR_SET_BITS;
   localparam int unsigned DIR_SETS = 1 << DIR_SET_BITS;
   localparam int unsigned LLC_WAYS = 16;
   localparam int unsigned WAY_W = $clog2(LLC_WAYS);
@@ -20,14 +41,14 @@ package sol_pkg;
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_W = $clog2(BANKS);
   // trackers that take any request, then those that take only Evict and WriteBack
-  localparam int unsigned GENERAL_TRACKERS = 48;
-  localparam int unsigned EVICT_TRACKERS = 12;
+  localparam int unsigned GENERAL_TRACKERS = `SOL_GENERAL_TRACKERS;
+  localparam int unsigned EVICT_TRACKERS = `SOL_EVICT_TRACKERS;
   localparam int unsigned TRACKERS = GENERAL_TRACKERS + EVICT_TRACKERS;
   localparam int unsigned TRK_W = $clog2(TRACKERS);
-  localparam int unsigned WB_ENTRIES = 16;
+  localparam int unsigned WB_ENTRIES = `SOL_WB_ENTRIES;
   localparam int unsigned WB_W = $clog2(WB_ENTRIES);
-  localparam int unsigned WRITE_TABLE = 48;
-  localparam int unsigned DATA_QUEUE = 8;
+  localparam int unsigned WRITE_TABLE = `SOL_WRITE_TABLE;
+  localparam int unsigned DATA_QUEUE = `SOL_DATA_QUEUE;
   localparam int unsigned DATA_QUEUE_W = $clog2(DATA_QUEUE);
   localparam int unsigned WT_W = $clog2(WRITE_TABLE);
   localparam int unsigned NUM_PARTS = 16;
