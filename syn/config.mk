@@ -5,7 +5,9 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 # source tree holding rtl/, normally this checkout
 SOL_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 SOL_SRC     ?= $(abspath $(SOL_SYN_DIR)/..)
-SOL_LLC_SET_BITS ?= 12
+
+# package sizes given as defines, the package defaults (full size) when empty
+SOL_SIZES ?=
 
 # synthesis file list with the nested list expanded in place
 SOL_FILE_LIST := $(shell cd $(SOL_SRC) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' rtl/sol_llc.f | grep -v '^+')
@@ -15,7 +17,7 @@ ifeq ($(DESIGN_NAME),sol_pnr_slice)
   VERILOG_FILES += $(SOL_SYN_DIR)/sol_pnr_slice.sv
 endif
 export VERILOG_INCLUDE_DIRS = $(SOL_SRC)/rtl
-export VERILOG_DEFINES      = -DSOL_LLC_SET_BITS=$(SOL_LLC_SET_BITS)
+export VERILOG_DEFINES      = $(addprefix -D,$(SOL_SIZES))
 export SDC_FILE             = $(SOL_SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -46,6 +48,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
+
+# per-corner slack and unrouted nets of the final layout for make pnr-report
+export POST_FINAL_REPORT_TCL = $(SOL_SYN_DIR)/pnr_signoff.tcl
 
 # layout
 export CORE_UTILIZATION = 40

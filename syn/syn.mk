@@ -54,21 +54,42 @@ synth-unit-%:
 	$(SYN_FLOW) DESIGN_NAME=$* synth
 	$(call syn_sta,$*,$(call syn_netlist,$*))
 
-# Layout takes slice 0 at 128 sets, its ingress and the registers through the flow, on
-# a copy of rtl/ taken when the run starts.
-PNR_DIR      := $(BUILD)/pnr
-PNR_SET_BITS ?= 7
+# Layout takes slice 0 at reduced size with its ingress and the registers through the
+# flow, on a copy of rtl/ taken when the run starts.
+PNR_DIR   := $(BUILD)/pnr
+PNR_CORES ?= 3
 
-PNR_FLOW     = $(SYN_FLOW) DESIGN_NAME=sol_pnr_slice SOL_LLC_SET_BITS=$(PNR_SET_BITS)
+PNR_FLOW = $(SYN_FLOW) DESIGN_NAME=sol_pnr_slice "SOL_SIZES=$(PNR_SIZES)" NUM_CORES=$(PNR_CORES)
+PNR_REPORTS = $(abspath $(PNR_DIR))/reports/asap7/sol_pnr_slice/base
+PNR_LOGS    = $(abspath $(PNR_DIR))/logs/asap7/sol_pnr_slice/base
 
-pnr: FLOW_WORK = $(PNR_DIR)
-pnr: FLOW_SRC = $(PNR_DIR)/src
-pnr:
+.PHONY: pnr-src pnr-synth pnr-finish pnr-report
+pnr-src:
 	rm -rf $(PNR_DIR)/src
 	mkdir -p $(PNR_DIR)/src
 	cp -r rtl $(PNR_DIR)/src
 	date -u +%FT%TZ > $(PNR_DIR)/src/snapshot_time.txt
+
+pnr-synth: FLOW_WORK = $(PNR_DIR)
+pnr-synth: FLOW_SRC = $(PNR_DIR)/src
+pnr-synth: pnr-src
+	$(PNR_FLOW) synth
+	@awk '/^=== design hierarchy ===/ { hier = 1 } hier && $$NF == "sol_pnr_slice" { print "cells after synthesis: " $$1; found = 1 } \
+	  END { exit !found }' $(PNR_REPORTS)/synth_stat.txt
+
+pnr: pnr-src
+	$(MAKE) --no-print-directory pnr-finish
+
+# the flow from where it stopped, on the copy already taken
+pnr-finish: FLOW_WORK = $(PNR_DIR)
+pnr-finish: FLOW_SRC = $(PNR_DIR)/src
+pnr-finish:
 	$(PNR_FLOW) finish || { $(PNR_FLOW) elapsed; exit 1; }
+	$(MAKE) --no-print-directory pnr-report
+
+# figures of the finished layout, failing on a missing report or a line it cannot read
+pnr-report:
+	syn/pnr_report.sh $(PNR_REPORTS) $(PNR_LOGS)
 
 # The layout netlist, started from X in Icarus with the library's cell models, must leave
 # reset with every output known. Three specify paths of the flop models are not supported
@@ -81,7 +102,7 @@ GATE_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 gate-reset:
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make pnr first"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	iverilog -g2012 -DSOL_LLC_SET_BITS=$(PNR_SET_BITS) -s sol_gate_reset_tb -o $(GATE_DIR)/reset.vvp \
+	iverilog -g2012 $(addprefix -D,$(PNR_SIZES)) -s sol_gate_reset_tb -o $(GATE_DIR)/reset.vvp \
 	  $(PNR_DIR)/src/rtl/sol_pkg.sv dv/gate/sol_gate_reset_tb.sv dv/gate/sol_gate_macros.sv \
 	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v > $(GATE_DIR)/build.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/build.log; exit 1; }

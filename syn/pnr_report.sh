@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# usage: syn/pnr_report.sh REPORTS_DIR LOGS_DIR
+set -euo pipefail
+
+reports=$1
+logs=$2
+status=0
+
+fail() {
+  echo "FAIL $*"
+  status=1
+}
+
+need() {
+  [[ -s $1 ]] || { echo "FAIL missing report $1"; exit 1; }
+}
+
+need "$reports/synth_stat.txt"
+need "$reports/6_signoff.rpt"
+need "$logs/5_2_route.log"
+
+# cells after synthesis, the total of the hierarchy when the top was mapped by module
+cells=$(awk '/^=== design hierarchy ===/ { hier = 1 } hier && $NF == "sol_pnr_slice" && $1 ~ /^[0-9]+$/ { print $1; exit }' \
+  "$reports/synth_stat.txt")
+[[ -n $cells ]] || cells=$(awk '/^ *[0-9]+ +[0-9.eE+]+ +cells$/ { n = $1 } END { if (n != "") print n }' \
+  "$reports/synth_stat.txt")
+[[ $cells =~ ^[0-9]+$ ]] || { echo "FAIL no cell count in $reports/synth_stat.txt"; exit 1; }
+echo "cells after synthesis: $cells"
+
+# router violations after the last iteration of the detailed router
+drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\.*$/\1/p' "$logs/5_2_route.log" | tail -1)
+[[ $drc =~ ^[0-9]+$ ]] || { echo "FAIL no violation count in $logs/5_2_route.log"; exit 1; }
+echo "router DRC violations: $drc"
+((drc == 0)) || fail "router DRC violations $drc"
+
+# routing and slack per corner
+corners=0
+seen_end=0
+while read -r key rest; do
+  case $key in
+    signal_nets)
+      [[ $rest =~ ^[0-9]+$ ]] || { echo "FAIL unreadable line: $key $rest"; exit 1; }
+      echo "signal nets: $rest"
+      ;;
+    unrouted_nets)
+      [[ $rest =~ ^[0-9]+$ ]] || { echo "FAIL unreadable line: $key $rest"; exit 1; }
+      echo "unrouted nets: $rest"
+      ((rest == 0)) || fail "unrouted nets $rest"
+      ;;
+    corner)
+      number='-?[0-9]+\.[0-9]+'
+      pattern="^([A-Z]+) setup_ws ($number) setup_tns ($number) hold_ws ($number) hold_tns ($number)$"
+      [[ $rest =~ $pattern ]] || { echo "FAIL unreadable line: $key $rest"; exit 1; }
+      name=${BASH_REMATCH[1]}
+      setup=${BASH_REMATCH[2]}
+      hold=${BASH_REMATCH[4]}
+      echo "corner $name: setup worst ${setup} ps (total ${BASH_REMATCH[3]} ps), hold worst ${hold} ps (total ${BASH_REMATCH[5]} ps)"
+      [[ $setup == -* ]] && fail "negative setup slack at $name"
+      [[ $hold == -* ]] && fail "negative hold slack at $name"
+      corners=$((corners + 1))
+      ;;
+    end)
+      seen_end=1
+      ;;
+    *)
+      echo "FAIL unreadable line: $key $rest"
+      exit 1
+      ;;
+  esac
+done < "$reports/6_signoff.rpt"
+
+((seen_end == 1)) || { echo "FAIL $reports/6_signoff.rpt is cut off"; exit 1; }
+((corners == 2)) || fail "expected two corners, found $corners"
+
+exit $status
