@@ -27,7 +27,7 @@ The sub-banks use the wrapper's distribution stage (parameter ``DISTRIBUTE``), b
    * - code
      - SECDED (72,64) Hsiao code of ``sol_data_ecc_enc`` and ``sol_data_ecc_dec``
    * - poison
-     - the word's check bits XORed with the fixed mark pattern (8'hff)
+     - the word's check bits XORed with the mark syndrome 8'h7f
 
 Ports
 ~~~~~
@@ -145,10 +145,14 @@ Every word of the beat in the wrapper register is decoded in the cycle it is pre
      - poison bit set
      - none
      - unchanged
+   * - poison mark and a single-bit error
+     - poison bit set
+     - ``ERR_DATA_UE``
+     - rewritten with the poison mark
 
 An error record is registered and follows its beat by one cycle. It holds the kind, set, way and syndrome of one word: an uncorrectable word before a correctable one, and the lowest word first. Further errors in the same beat are corrected or poisoned in the response but not recorded. The line, core and unused fields are zero.
 
-The mark is an even syndrome, so no single-bit error produces it, but 8 of the 2,556 double-bit error patterns of a word do. Such a word is returned poisoned and is not recorded. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as a corrected word and loses its poison.
+The mark is the syndrome 8'h7f, which has odd weight and is not a column of the code. Every double-bit error has an even syndrome and every single-bit error the syndrome of one column, so neither reaches the mark, and every double-bit error is recorded as ``ERR_DATA_UE``. A poisoned word with one flipped bit has an even syndrome other than zero and is therefore an uncorrectable word, which stays poisoned and is recorded. A poisoned word with two flipped bits has the syndrome of a triple error and is outside what the code detects. In 1,326 of its 2,556 patterns it decodes as a corrected word without poison.
 
 Scrub
 ~~~~~

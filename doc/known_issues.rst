@@ -83,7 +83,7 @@ Checks
 Weaknesses
 ----------
 
-* Eight of the 2,556 double-bit error patterns of a data word decode as the poison mark, so such a word is returned poisoned but no uncorrectable error is logged. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as corrected and loses its poison. The tag and directory codes have the same property for their quarantine mark (25 of 1,596 and 12 of 2,850 double-bit patterns).
+* A poisoned data word or a quarantined tag or directory entry that takes two flipped bits has the syndrome of a triple error and decodes as a corrected word in most patterns (1,326 of 2,556 data, 1,440 of 1,596 tag and 1,614 of 2,850 directory patterns), so it loses its mark. Every odd syndrome that could serve as a mark is the sum of three columns of its code, and an even mark would be reached by double-bit errors of intact words, so no other mark avoids this.
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
 * ``r1_credit_writeback`` no longer reaches a WriteBack that waits without a credit, because its reads take only general credits and the WriteBack finds an eviction credit. That case is now exercised only by the ingress unit test (uncredited WriteBack).
 * A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 59 credits of a slice (its 12 eviction credits and 47 general ones) and stop the requests of every core there until it accepts (design-review row C1). A limit per port on the evictions whose acknowledgement the core has not taken would bound this, and is not built.

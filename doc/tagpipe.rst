@@ -314,7 +314,7 @@ A node bit of 1 points to the upper half. Under SRRIP only the replaceable ways 
 ECC and quarantine
 ------------------
 
-Tag entries carry 7 check bits and directory entries 8. The lookup decodes all 32 entries of an operation.
+Tag entries carry 7 check bits and directory entries 8. The lookup decodes all 32 entries of an operation. A quarantined entry is written with its check bits XORed with the quarantine mark, which is the syndrome 7'h7f for a tag entry and 8'h7f for a directory entry. Each mark has odd weight and is not a column of its code, so no single-bit or double-bit error of an entry reads as quarantined. A quarantined entry with one flipped bit reads as a double-bit error, which quarantines it again and is reported. With two flipped bits it has the syndrome of a triple error and in 1,440 of the 1,596 tag patterns and 1,614 of the 2,850 directory patterns decodes as a corrected entry.
 
 A single-bit error is corrected, and the corrected entry is written back by the operation. A double-bit error is treated as quarantined at once and written back with the quarantine mark, so it decodes as marked from then on and is reported once. One error is reported per operation, in this order: tag UE, directory UE, tag CE, directory CE, lowest way first. When one row holds more than one error, the others are corrected or quarantined in the same write without a report of their own. An operation that is cancelled reports nothing and writes nothing, so its replay finds and reports the error again.
 

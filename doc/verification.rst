@@ -428,7 +428,7 @@ A watched item (a location, a set or a pair of trackers) is loaded from free inp
      - depth
    * - ``secded_data``, ``secded_tag``, ``secded_dir``
      - ``sol_secded_enc`` and ``sol_secded_dec`` at the data, tag and directory widths
-     - a word without error decodes unchanged with its mark, one flipped bit is corrected, and two flipped bits are detected
+     - a word without error decodes unchanged with its mark, one flipped bit is corrected, two flipped bits are uncorrectable and never read as the mark, and a marked word with one flipped bit is uncorrectable
      - ``smtbmc bitwuzla``
      - 1 (combinational)
    * - ``fifo_registered``, ``fifo_fall_through``
@@ -469,6 +469,8 @@ The credit harness plays one slice model per slice that owes all 48 general and 
 The tracker harness allocates only trackers that are not busy, starts a tracker on ``start_o`` and frees only running trackers. Secondary lines, lines held by the memory unit and the relocation slots, the victim check and the writeback match are tied off, so a released waiter reaches its start through the recheck arbiter without a memory line. The unit's own assertions are compiled out in this task (``SOL_NO_ASSERT``) to keep the depth within the time of ``make formal``. With the allocation in two stages, a tracker between its compare and its decision (``pending_o``) is the tail of its line only provisionally, and the decision starts it in the cycle in which its predecessor frees, as an allocation in the free cycle always did. The tail and order properties allow exactly these two cases. The first form of the harness, written for the single-stage allocation, failed on both at depth 3. Depth 7 covers an allocation, a second allocation on the same line, the free of the first tracker and the start of the second through the recheck arbiter, with a cycle to spare. The simulation allocates all 48 trackers.
 
 The bitmap proof has one group at its size, so the choice among groups is checked only in simulation, where the first 4,096 cycles clear all but four sets of each group to make failed searches and their retries occur.
+
+The common unit testbench (``make unit-common``) checks the three codes through their wrappers on four entries each (all zeros, all ones and two random ones), unmarked and marked. Every single-bit and every double-bit pattern is decoded. On an unmarked word a single-bit error must be corrected and a double-bit error must be uncorrectable and never read as the mark. On a marked word the mark must read back with syndrome 8'h7f (data and directory) or 7'h7f (tag), a single-bit error must be uncorrectable and, for data, stay poisoned, and a double-bit error must not read as intact or as the mark. The testbench prints how many of the double-bit patterns on marked words read as correctable (1,326 of 2,556 data, 1,440 of 1,596 tag and 1,614 of 2,850 directory patterns per word). Seeds 1 and 7 pass.
 
 All ten tasks pass. ``make -j2 formal`` took 279 s and 342 s of wall time in two runs on a shared machine. The longest tasks are ``ingress_credit`` (144 s and 221 s), ``tracker_cam`` (102 s and 151 s) and ``tagpipe_lock`` (72 s and 65 s). ``make unit-formal`` passes on seeds 1 and 2. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
 

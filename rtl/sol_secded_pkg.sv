@@ -7,10 +7,10 @@ package sol_secded_pkg;
   typedef logic [MAX_ECC_W-1:0] column_t;
   typedef column_t [MAX_DATA_W-1:0] columns_t;
 
-  // enough odd columns of weight three or more for the data bits
+  // enough odd columns of weight three or more for the data bits, and one left for the mark
   function automatic bit widths_supported(int unsigned data_w, int unsigned ecc_w);
     return ecc_w >= 4 && ecc_w <= MAX_ECC_W && data_w >= 1 && data_w <= MAX_DATA_W &&
-        data_w <= (1 << (ecc_w - 1)) - ecc_w;
+        data_w < (1 << (ecc_w - 1)) - ecc_w;
   endfunction
 
   // hsiao columns: whole weight classes in order, then the partial class
@@ -92,58 +92,29 @@ package sol_secded_pkg;
     return columns;
   endfunction
 
-  // double-bit errors, check bits included, whose syndrome is the given one
-  function automatic int unsigned double_aliases(columns_t columns, int unsigned data_w,
-                                                 int unsigned ecc_w, column_t syndrome);
-    logic        [MAX_SYNDROMES-1:0] member;
-    int unsigned                     hits;
-
-    member = '0;
-    for (int unsigned bit_index = 0; bit_index < data_w; bit_index++) begin
-      member[columns[bit_index]] = 1'b1;
-    end
-    for (int unsigned row = 0; row < ecc_w; row++) begin
-      member[1<<row] = 1'b1;
-    end
-
-    hits = 0;
-    for (int unsigned bit_index = 0; bit_index < data_w; bit_index++) begin
-      hits += int'(member[columns[bit_index]^syndrome]);
-    end
-    for (int unsigned row = 0; row < ecc_w; row++) begin
-      hits += int'(member[column_t'(1<<row)^syndrome]);
-    end
-    return hits / 2;
-  endfunction
-
-  // The mark is an even syndrome, so a single-bit error never looks like it. An even
-  // syndrome that no double-bit error reaches exists only for at most 2**(ecc_w-2) - ecc_w
-  // data bits, which rules it out at 64+8, 50+7 and 68+8. The mark is therefore the even
-  // syndrome reached by the fewest double-bit errors, preferring the heaviest and then the
-  // lowest. This gives 8'hff for 64+8 (8 of 2,556 double-bit errors), 7'h3f for 50+7 (25 of
-  // 1,596) and 8'hff for 68+8 (12 of 2,850). Those double-bit errors are reported as marked,
-  // which still keeps the word from being used. In the same few cases a marked word that
-  // also takes a single-bit error decodes as a corrected error and loses its mark.
+  // The mark is an odd syndrome that is neither a data column nor a check bit, the heaviest
+  // and then the lowest. Every double-bit error has an even syndrome and every single-bit
+  // error a column, so neither reaches the mark, and a marked word with one flipped bit has
+  // an even syndrome other than zero and decodes as uncorrectable.
   function automatic column_t mark_syndrome(columns_t columns, int unsigned data_w,
                                             int unsigned ecc_w);
-    column_t     best;
-    int unsigned best_hits;
-    int unsigned best_weight;
-    int unsigned hits;
-    int unsigned weight;
+    logic        [MAX_SYNDROMES-1:0] used;
+    column_t                         best;
+    int unsigned                     best_weight;
+    int unsigned                     weight;
+
+    used = '0;
+    for (int unsigned bit_index = 0; bit_index < data_w; bit_index++) begin
+      used[columns[bit_index]] = 1'b1;
+    end
 
     best = '0;
-    best_hits = 0;
     best_weight = 0;
     for (int unsigned value = 1; value < (1 << ecc_w); value++) begin
       weight = $countones(value);
-      if (weight % 2 == 0) begin
-        hits = double_aliases(columns, data_w, ecc_w, column_t'(value));
-        if (best == '0 || hits < best_hits || (hits == best_hits && weight > best_weight)) begin
-          best = column_t'(value);
-          best_hits = hits;
-          best_weight = weight;
-        end
+      if (weight % 2 == 1 && weight >= 3 && !used[value] && weight > best_weight) begin
+        best = column_t'(value);
+        best_weight = weight;
       end
     end
     return best;

@@ -1,6 +1,7 @@
 `include "sol_assert.svh"
 
-// Every code word with no error, the poison mark, one flipped bit or two flipped bits.
+// Every code word with no error, the poison mark, one flipped bit or two flipped bits, and
+// every marked word with one flipped bit.
 // Each property is checked in one expression so the proof and the simulation share it.
 module fv_secded #(
     parameter int unsigned DATA_W = 64,
@@ -66,19 +67,21 @@ module fv_secded #(
       .mark_o    (mark)
   );
 
-  // one or two set bits in the pattern, and no error on a marked word
-  assign legal = errors_i != 2'd3 && (errors_i == 2'd0 || (lowest != '0 && !mark_i)) &&
+  // one or two set bits in the pattern, and at most one on a marked word
+  assign legal = errors_i != 2'd3 && (errors_i == 2'd0 || lowest != '0) &&
+      (errors_i != 2'd2 || !mark_i) &&
       (errors_i != 2'd1 || rest == '0) &&
       (errors_i != 2'd2 || (rest != '0 && (rest & (rest - 1'b1)) == '0));
 
   // an intact word decodes to its data, and to the mark exactly when marked
   assign clean_ok = errors_i != 2'd0 || (data == data_i && !single && !double && mark == mark_i);
 
-  // one flipped bit is corrected and reported
-  assign single_ok = errors_i != 2'd1 || (data == word && single && !double && !mark);
+  // one flipped bit is corrected and reported, and on a marked word is uncorrectable
+  assign single_ok = errors_i != 2'd1 ||
+      (mark_i ? !single && double && !mark : data == word && single && !double && !mark);
 
-  // two flipped bits are never corrected and always end poisoned (double or mark)
-  assign double_ok = errors_i != 2'd2 || (syndrome != '0 && !single && (double || mark));
+  // two flipped bits are never corrected and never read as the mark
+  assign double_ok = errors_i != 2'd2 || (syndrome != '0 && !single && double && !mark);
 
 `ifdef FORMAL
   always_comb begin

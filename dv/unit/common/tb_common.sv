@@ -21,13 +21,10 @@ module tb_common;
 
   localparam int unsigned UNIT_TESTS = RAM_1P_TESTS + RAM_1R1W_TESTS + FIFO_TESTS + ARB_TESTS;
 
-  // expected marks and the double-bit errors that read as marked
-  localparam logic [TAG_ECC_W-1:0] TAG_MARK = 7'h3f;
-  localparam logic [DIR_ECC_W-1:0] DIR_MARK = 8'hff;
-  localparam logic [DATA_ECC_W-1:0] DATA_MARK = 8'hff;
-  localparam int unsigned TAG_MARK_ALIASES = 25;
-  localparam int unsigned DIR_MARK_ALIASES = 12;
-  localparam int unsigned DATA_MARK_ALIASES = 8;
+  // marks of the three codes, as the chapters on the tag pipeline and the data array give them
+  localparam logic [TAG_ECC_W-1:0] TAG_MARK = 7'h7f;
+  localparam logic [DIR_ECC_W-1:0] DIR_MARK = 8'h7f;
+  localparam logic [DATA_ECC_W-1:0] DATA_MARK = 8'h7f;
   localparam int unsigned CODE_TRIALS = 4;
 
   logic        clk;
@@ -206,118 +203,127 @@ module tb_common;
     return {random_bits(), random_bits()};
   endfunction
 
-  // trial 0 is all zeros, trial 1 all ones, the rest random
+  // Every single and double-bit pattern on clean and quarantined entries. Trial 0 is all
+  // zeros, trial 1 all ones, the rest random.
   task automatic check_tag_code(output int unsigned errors);
-    int unsigned aliases;
-    errors  = 0;
-    aliases = 0;
+    int unsigned lost_marks;
+    errors = 0;
+    lost_marks = 0;
     for (int unsigned trial = 0; trial < CODE_TRIALS; trial++) begin
-      tag_entry = trial == 0 ? '0 : trial == 1 ? '1 : TAG_ENTRY_W'(random_bits());
-      tag_quarantine = 1'b0;
-      #1 tag_stored = tag_code;
-      #1;
-      if (tag_single || tag_double || tag_quarantined || tag_read !== tag_entry ||
-          tag_syndrome != '0) begin
-        errors++;
-        $display("tag code: clean entry %h flagged", tag_entry);
-      end
-
-      for (int unsigned position = 0; position < TAG_CODE_W; position++) begin
-        tag_stored = tag_code ^ (TAG_CODE_W'(1) << position);
+      for (int unsigned marked = 0; marked < 2; marked++) begin
+        tag_entry = trial == 0 ? '0 : trial == 1 ? '1 : TAG_ENTRY_W'(random_bits());
+        tag_quarantine = marked == 1;
+        #1 tag_stored = tag_code;
         #1;
-        if (!tag_single || tag_double || tag_quarantined || tag_read !== tag_entry) begin
+        if (tag_single || tag_double || tag_quarantined != tag_quarantine ||
+            tag_read !== tag_entry || tag_syndrome != (tag_quarantine ? TAG_MARK : '0)) begin
           errors++;
-          $display("tag code: bit %0d of %h not corrected", position, tag_code);
+          $display("tag code: entry %h with mark %0d reads as syndrome %h", tag_entry, marked,
+                   tag_syndrome);
         end
-      end
 
-      for (int unsigned first = 0; first < TAG_CODE_W; first++) begin
-        for (int unsigned second = first + 1; second < TAG_CODE_W; second++) begin
-          tag_stored = tag_code ^ (TAG_CODE_W'(1) << first) ^ (TAG_CODE_W'(1) << second);
+        // one flipped bit is corrected, and on a marked entry is uncorrectable
+        for (int unsigned position = 0; position < TAG_CODE_W; position++) begin
+          tag_stored = tag_code ^ (TAG_CODE_W'(1) << position);
           #1;
-          if (tag_single || tag_double == tag_quarantined) begin
+          if (marked == 0 && (!tag_single || tag_double || tag_quarantined ||
+                              tag_read !== tag_entry)) begin
             errors++;
-            $display("tag code: bits %0d and %0d of %h not detected", first, second, tag_code);
+            $display("tag code: bit %0d of %h not corrected", position, tag_code);
           end
-          if (trial == 0 && tag_quarantined) begin
-            aliases++;
+          if (marked == 1 && (tag_single || !tag_double || tag_quarantined)) begin
+            errors++;
+            $display("tag code: bit %0d of marked %h not uncorrectable", position, tag_code);
+          end
+        end
+
+        // Two flipped bits on a clean entry are uncorrectable and never read as the mark. On a
+        // marked entry they act as a triple error, which must not read as intact or marked.
+        for (int unsigned first = 0; first < TAG_CODE_W; first++) begin
+          for (int unsigned second = first + 1; second < TAG_CODE_W; second++) begin
+            tag_stored = tag_code ^ (TAG_CODE_W'(1) << first) ^ (TAG_CODE_W'(1) << second);
+            #1;
+            if (marked == 0 && (tag_single || !tag_double || tag_quarantined)) begin
+              errors++;
+              $display("tag code: bits %0d and %0d of %h not uncorrectable", first, second,
+                       tag_code);
+            end
+            if (marked == 1 && (tag_quarantined || !(tag_single || tag_double))) begin
+              errors++;
+              $display("tag code: bits %0d and %0d of marked %h read as intact or marked", first,
+                       second, tag_code);
+            end
+            if (marked == 1 && tag_single) lost_marks++;
           end
         end
       end
-
-      tag_quarantine = 1'b1;
-      #1 tag_stored = tag_code;
-      #1;
-      if (!tag_quarantined || tag_single || tag_double || tag_read !== tag_entry ||
-          tag_syndrome != TAG_MARK) begin
-        errors++;
-        $display("tag code: quarantine of %h reads as syndrome %h", tag_entry, tag_syndrome);
-      end
     end
-    if (aliases != TAG_MARK_ALIASES) begin
-      errors++;
-      $display("tag code: %0d double-bit errors read as quarantined", aliases);
-    end
+    $display("tag code: %0d double-bit patterns on marked entries read as correctable", lost_marks);
   endtask
 
+  // Every single and double-bit pattern on clean and quarantined entries. Trial 0 is all
+  // zeros, trial 1 all ones, the rest random.
   task automatic check_dir_code(output int unsigned errors);
-    int unsigned aliases;
-    errors  = 0;
-    aliases = 0;
+    int unsigned lost_marks;
+    errors = 0;
+    lost_marks = 0;
     for (int unsigned trial = 0; trial < CODE_TRIALS; trial++) begin
-      dir_entry = trial == 0 ? '0 : trial == 1 ? '1 : DIR_ENTRY_W'(random_bits());
-      dir_quarantine = 1'b0;
-      #1 dir_stored = dir_code;
-      #1;
-      if (dir_single || dir_double || dir_quarantined || dir_read !== dir_entry ||
-          dir_syndrome != '0) begin
-        errors++;
-        $display("dir code: clean entry %h flagged", dir_entry);
-      end
-
-      for (int unsigned position = 0; position < DIR_CODE_W; position++) begin
-        dir_stored = dir_code ^ (DIR_CODE_W'(1) << position);
+      for (int unsigned marked = 0; marked < 2; marked++) begin
+        dir_entry = trial == 0 ? '0 : trial == 1 ? '1 : DIR_ENTRY_W'(random_bits());
+        dir_quarantine = marked == 1;
+        #1 dir_stored = dir_code;
         #1;
-        if (!dir_single || dir_double || dir_quarantined || dir_read !== dir_entry) begin
+        if (dir_single || dir_double || dir_quarantined != dir_quarantine ||
+            dir_read !== dir_entry || dir_syndrome != (dir_quarantine ? DIR_MARK : '0)) begin
           errors++;
-          $display("dir code: bit %0d of %h not corrected", position, dir_code);
+          $display("dir code: entry %h with mark %0d reads as syndrome %h", dir_entry, marked,
+                   dir_syndrome);
         end
-      end
 
-      for (int unsigned first = 0; first < DIR_CODE_W; first++) begin
-        for (int unsigned second = first + 1; second < DIR_CODE_W; second++) begin
-          dir_stored = dir_code ^ (DIR_CODE_W'(1) << first) ^ (DIR_CODE_W'(1) << second);
+        // one flipped bit is corrected, and on a marked entry is uncorrectable
+        for (int unsigned position = 0; position < DIR_CODE_W; position++) begin
+          dir_stored = dir_code ^ (DIR_CODE_W'(1) << position);
           #1;
-          if (dir_single || dir_double == dir_quarantined) begin
+          if (marked == 0 && (!dir_single || dir_double || dir_quarantined ||
+                              dir_read !== dir_entry)) begin
             errors++;
-            $display("dir code: bits %0d and %0d of %h not detected", first, second, dir_code);
+            $display("dir code: bit %0d of %h not corrected", position, dir_code);
           end
-          if (trial == 0 && dir_quarantined) begin
-            aliases++;
+          if (marked == 1 && (dir_single || !dir_double || dir_quarantined)) begin
+            errors++;
+            $display("dir code: bit %0d of marked %h not uncorrectable", position, dir_code);
+          end
+        end
+
+        // Two flipped bits on a clean entry are uncorrectable and never read as the mark. On a
+        // marked entry they act as a triple error, which must not read as intact or marked.
+        for (int unsigned first = 0; first < DIR_CODE_W; first++) begin
+          for (int unsigned second = first + 1; second < DIR_CODE_W; second++) begin
+            dir_stored = dir_code ^ (DIR_CODE_W'(1) << first) ^ (DIR_CODE_W'(1) << second);
+            #1;
+            if (marked == 0 && (dir_single || !dir_double || dir_quarantined)) begin
+              errors++;
+              $display("dir code: bits %0d and %0d of %h not uncorrectable", first, second,
+                       dir_code);
+            end
+            if (marked == 1 && (dir_quarantined || !(dir_single || dir_double))) begin
+              errors++;
+              $display("dir code: bits %0d and %0d of marked %h read as intact or marked", first,
+                       second, dir_code);
+            end
+            if (marked == 1 && dir_single) lost_marks++;
           end
         end
       end
-
-      dir_quarantine = 1'b1;
-      #1 dir_stored = dir_code;
-      #1;
-      if (!dir_quarantined || dir_single || dir_double || dir_read !== dir_entry ||
-          dir_syndrome != DIR_MARK) begin
-        errors++;
-        $display("dir code: quarantine of %h reads as syndrome %h", dir_entry, dir_syndrome);
-      end
     end
-    if (aliases != DIR_MARK_ALIASES) begin
-      errors++;
-      $display("dir code: %0d double-bit errors read as quarantined", aliases);
-    end
+    $display("dir code: %0d double-bit patterns on marked entries read as correctable", lost_marks);
   endtask
 
   task automatic check_data_code(output int unsigned errors);
     int unsigned word;
-    int unsigned aliases;
-    errors  = 0;
-    aliases = 0;
+    int unsigned lost_marks;
+    errors = 0;
+    lost_marks = 0;
     for (int unsigned trial = 0; trial < CODE_TRIALS; trial++) begin
       beat = trial == 0 ? '0 : trial == 1 ? '1 : random_beat();
       beat_poison = '0;
@@ -348,13 +354,10 @@ module tb_common;
                 (DATA_ROW_W'(1) << (target * DATA_CODE_W + second));
             #1;
             if (beat_single != '0 || beat_poisoned != (WORDS'(1) << target) ||
-                (beat_double & ~(WORDS'(1) << target)) != '0) begin
+                beat_double != (WORDS'(1) << target)) begin
               errors++;
               $display("data code: bits %0d and %0d of word %0d not detected", first, second,
                        target);
-            end
-            if (trial == 0 && target == 0 && !beat_double[0]) begin
-              aliases++;
             end
           end
         end
@@ -395,11 +398,41 @@ module tb_common;
           end
         end
       end
+
+      // Every word poisoned, one or two flipped bits in each word in turn. One bit makes the
+      // word uncorrectable and keeps its poison. Two bits act as a triple error, which must
+      // not read as intact or as the mark.
+      beat_poison = '1;
+      #1;
+      for (int unsigned target = 0; target < WORDS; target++) begin
+        for (int unsigned first = 0; first < DATA_CODE_W; first++) begin
+          beat_stored = beat_code ^ (DATA_ROW_W'(1) << (target * DATA_CODE_W + first));
+          #1;
+          if (beat_single != '0 || beat_double != (WORDS'(1) << target) ||
+              beat_poisoned != '1) begin
+            errors++;
+            $display("data code: bit %0d of poisoned word %0d not uncorrectable", first, target);
+          end
+          for (int unsigned second = first + 1; second < DATA_CODE_W; second++) begin
+            beat_stored = beat_code ^ (DATA_ROW_W'(1) << (target * DATA_CODE_W + first)) ^
+                (DATA_ROW_W'(1) << (target * DATA_CODE_W + second));
+            #1;
+            if ((beat_single & ~(WORDS'(1) << target)) != '0 ||
+                (beat_double & ~(WORDS'(1) << target)) != '0 ||
+                (beat_poisoned | (WORDS'(1) << target)) != '1 ||
+                !(beat_single[target] || beat_double[target]) ||
+                beat_syndrome[target] == DATA_MARK) begin
+              errors++;
+              $display("data code: bits %0d and %0d of poisoned word %0d read as intact or marked",
+                       first, second, target);
+            end
+            if (beat_single[target]) lost_marks++;
+          end
+        end
+      end
     end
-    if (aliases != DATA_MARK_ALIASES) begin
-      errors++;
-      $display("data code: %0d double-bit errors read as poisoned", aliases);
-    end
+    $display("data code: %0d double-bit patterns on poisoned words read as correctable",
+             lost_marks);
   endtask
 
   // asynchronous assertion, release on the second rising edge

@@ -11,12 +11,6 @@ module tb_sol_data;
   localparam int unsigned WAIT_LIMIT = 4;
   localparam int unsigned CYCLE_LIMIT = 40000;
 
-  // the word code as its package defines it, to tell which double-bit errors alias the mark
-  localparam sol_secded_pkg::columns_t COLUMNS = sol_secded_pkg::hsiao_columns(WORD_W, DATA_ECC_W);
-  localparam sol_secded_pkg::column_t MARK = sol_secded_pkg::mark_syndrome(
-      COLUMNS, WORD_W, DATA_ECC_W
-  );
-
   typedef enum logic [3:0] {
     CHECK_TIMING,
     CHECK_DATA,
@@ -128,7 +122,6 @@ module tb_sol_data;
   int unsigned                  since_reset;
   int unsigned                  scrub_writes;
   int unsigned                  error_count;
-  int unsigned                  aliased;
   int                           hold_bank;
   int unsigned                  read_percent;
   int unsigned                  inject_percent;
@@ -224,18 +217,6 @@ module tb_sol_data;
     endcase
   endtask
 
-  function automatic logic [DATA_ECC_W-1:0] flip_syndrome(int unsigned location, int unsigned word);
-    logic [DATA_ROW_W-1:0] difference = peek(location) ^ clean_code[location];
-    logic [DATA_ECC_W-1:0] syndrome = '0;
-    for (int unsigned position = 0; position < DATA_CODE_W; position++) begin
-      if (difference[word*DATA_CODE_W+position]) begin
-        syndrome ^= position < WORD_W ? COLUMNS[position][DATA_ECC_W-1:0] :
-            DATA_ECC_W'(1) << (position - WORD_W);
-      end
-    end
-    return syndrome;
-  endfunction
-
   function automatic int unsigned word_flips(int unsigned location, int unsigned word);
     logic [DATA_ROW_W-1:0] difference = peek(location) ^ clean_code[location];
     return $countones(difference[word*DATA_CODE_W+:DATA_CODE_W]);
@@ -303,16 +284,14 @@ module tb_sol_data;
         pending.delete(index);
         for (int unsigned word = 0; word < WORDS; word++) begin
           int unsigned flips = word_flips(location, word);
-          bit          marked = flips == 2 && flip_syndrome(location, word) == MARK[DATA_ECC_W-1:0];
           expected.single[word] = flips == 1;
-          expected.double[word] = flips == 2 && !marked;
+          expected.double[word] = flips == 2;
           // a write taken after the read reached the wrapper pins replaces the poisoned word
           if (flips == 2) begin
             if (write_count[location] == expected.writes) model_poison[location][word] = 1'b1;
             expected.poison[word] = 1'b1;
           end
           if (flips != 0) scrub_allowed[location] = 1'b1;
-          if (marked) aliased++;
         end
         expected.due = cycle + 2;
         responses_due.push_back(expected);
@@ -688,8 +667,7 @@ module tb_sol_data;
       if (good) groups_passed++;
       else groups_failed++;
     end
-    $display("errors found %0d, scrub writes %0d, double-bit errors read as poison %0d",
-             error_count, scrub_writes, aliased);
+    $display("errors found %0d, scrub writes %0d", error_count, scrub_writes);
     $display("reads started %0d, queued reads passed %0d, queue peak %0d, writes behind a queued read %0d",
              starts, out_of_order, queue_peak, same_line_waits);
     $display("%0d passed, %0d failed", groups_passed, groups_failed);

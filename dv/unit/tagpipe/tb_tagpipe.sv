@@ -1596,15 +1596,10 @@ module tb_tagpipe;
     end
 
     if (double_error) begin
-      sol_secded_pkg::column_t mark = is_tag ? TAG_MARK : DIR_MARK;
       do begin
         first  = rand_range(0, entry_w - 1);
         second = rand_range(0, entry_w - 1);
-      end while (first == second || (column_of(
-          first, is_tag
-      ) ^ column_of(
-          second, is_tag
-      )) == SYNDROME_W'(mark));
+      end while (first == second);
       syndrome = column_of(first, is_tag) ^ column_of(second, is_tag);
     end else begin
       first    = rand_range(0, width - 1);
