@@ -37,7 +37,7 @@ Targets
    * - 0.4 streaming miss lines per cycle per slice
      - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.419 with clean victims and 0.226 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
-     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. On this release it was built and started, but its run had not ended after 25 minutes on the shared machine, in a build without C++ optimization. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
+     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. Its build is now optimized (``-O2``), because the run did not end in a build without C++ optimization. On this release the optimized build was started on a shared machine under heavy load. Verilator took 409 s of processor time, and the C++ compile had finished 20 of its 474 files after 40 minutes of wall time when it was stopped, so the run was not made. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
 

@@ -84,8 +84,8 @@ coverage: $(DV_PASS)
 
 # Slice throughput before and during a retirement walk, in a build of 1,024 sets per slice so
 # that the walk spans thousands of cycles. The test fails below 60% of the throughput before.
-# The C++ is compiled without optimization, which halves the build time, because the figures
-# are counted in cycles.
+# The C++ is optimized because the run simulates hundreds of thousands of cycles of the full
+# slice width, which an unoptimized build does not finish.
 DV_RATE_BUILD := $(BUILD)/dv_rate
 DV_RATE_TB    := $(DV_RATE_BUILD)/obj/tb
 
@@ -97,7 +97,7 @@ $(DV_RATE_TB): $(DV_DEPS)
 	  -Idv/tb $(DV_SRCS) $(CURDIR)/dv/tb/sol_tb_dpi.cpp \
 	  --top-module tb_top --Mdir $(DV_RATE_BUILD)/obj -o tb > $(DV_RATE_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(DV_RATE_BUILD)/build.log; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(DV_RATE_BUILD)/obj -f Vtb_top.mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS)) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+	+@$(MAKE) --no-print-directory -C $(DV_RATE_BUILD)/obj -f Vtb_top.mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS)) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2 \
 	  >> $(DV_RATE_BUILD)/build.log 2>&1 || { tail -40 $(DV_RATE_BUILD)/build.log; exit 1; }
 
 dv-retire-rate: $(DV_RATE_TB)
