@@ -31,11 +31,19 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := r10_dirty_stream.1 policy_cycle.1 policy_cycle.2 slices_8_2_8.1
 
-DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
+# test.seed of either list that run longest, started ahead of the others so that none of them
+# is left to start near the end of a parallel run
+DV_FIRST := slices_8_4_8.1 maint_whole_cache.1 policy_cycle.1 policy_cycle.2 slices_8_2_8.1 \
+            reset_mid_quiesce.1 reset_mid_commit.1 reset_mid_commit.2 uc1_relocating.1 uc1_relocating.2 \
+            uc1_classic.1 uc1_classic.2 uc1_noninclusive.1
 
-.PHONY: dv-build dv-test dv-known dv-lint perf-stream
-test: dv-test dv-known
+DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
+DV_FIRST_RUNS := $(foreach run,$(filter $(DV_TESTS) $(DV_KNOWN),$(DV_FIRST)),$(DV_BUILD)/run/$(run)$(if $(filter $(run),$(DV_KNOWN)),.known,.pass))
+
+.PHONY: dv-build dv-first dv-test dv-known dv-lint perf-stream
+test: dv-first dv-test dv-known
 dv-build: $(DV_TB)
+dv-first: $(DV_FIRST_RUNS)
 dv-test: $(DV_PASS)
 
 dv-known: $(addprefix $(DV_BUILD)/run/,$(addsuffix .known,$(DV_KNOWN)))

@@ -59,7 +59,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | the same seeds in the classic policy | back-invalidations seen | 1,201 and 1,244 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
-| slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (its run did not finish within this release) |
+| slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (its optimized build did not complete within this release) |
 | line and branch coverage of the RTL | at least 90% | 98.4% of lines, 99.0% of branches | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -608.0 ps into the tag pipeline's lookup stage, on the RTL before this release's eviction trackers, timing fixes and full quiesce (see `doc/timing.rst`) | `make synth` |
 
@@ -101,7 +101,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make synth` | ASAP7 synthesis and timing of every unit at full size (not part of CI) |
 | `make pnr` | layout of slice 0 at 128 sets with its ingress and registers (not part of CI; has not completed, see the known issues) |
 
-CI runs `bash .ci/run`, which runs `make lint test elab formal mutants` in one make with a job per core.
+CI runs `bash .ci/run`, which runs `make dv-build elab lint test coverage formal mutants` in one make with a job per core. The longest top-level runs (`DV_FIRST` in `dv/dv.mk`) start first. The targets `make dv-retire-rate`, `make perf-stream`, `make model`, `make synth` and `make pnr` run outside CI.
 
 ## Known issues
 
