@@ -37,7 +37,7 @@ Targets
    * - 0.4 streaming miss lines per cycle per slice
      - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.419 with clean victims and 0.226 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
-     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. On this release it was built and started, but its run had not ended after 25 minutes on the shared machine, in a build without C++ optimization. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
+     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. Its build is now optimized (``-O2``), because the run did not end in a build without C++ optimization. On this release the optimized build was started on a shared machine under heavy load. Verilator took 409 s of processor time, and the C++ compile had finished 20 of its 474 files after 40 minutes of wall time when it was stopped, so the run was not made. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
 
@@ -83,7 +83,7 @@ Checks
 Weaknesses
 ----------
 
-* Eight of the 2,556 double-bit error patterns of a data word decode as the poison mark, so such a word is returned poisoned but no uncorrectable error is logged. A poisoned word that takes a further single-bit error in 16 of its 72 bits decodes as corrected and loses its poison. The tag and directory codes have the same property for their quarantine mark (25 of 1,596 and 12 of 2,850 double-bit patterns).
+* A poisoned data word or a quarantined tag or directory entry that takes two flipped bits has the syndrome of a triple error and decodes as a corrected word in most patterns (1,326 of 2,556 data, 1,440 of 1,596 tag and 1,614 of 2,850 directory patterns), so it loses its mark. Every odd syndrome that could serve as a mark is the sum of three columns of its code, and an even mark would be reached by double-bit errors of intact words, so no other mark avoids this.
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
 * ``r1_credit_writeback`` no longer reaches a WriteBack that waits without a credit, because its reads take only general credits and the WriteBack finds an eviction credit. That case is now exercised only by the ingress unit test (uncredited WriteBack).
 * A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 59 credits of a slice (its 12 eviction credits and 47 general ones) and stop the requests of every core there until it accepts (design-review row C1). A limit per port on the evictions whose acknowledgement the core has not taken would bound this, and is not built.

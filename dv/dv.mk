@@ -31,11 +31,19 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
 # test.seed that fail today, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := r10_dirty_stream.1 policy_cycle.1 policy_cycle.2 slices_8_2_8.1
 
-DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
+# test.seed of either list that run longest, started ahead of the others so that none of them
+# is left to start near the end of a parallel run
+DV_FIRST := slices_8_4_8.1 maint_whole_cache.1 policy_cycle.1 policy_cycle.2 slices_8_2_8.1 \
+            reset_mid_quiesce.1 reset_mid_commit.1 reset_mid_commit.2 uc1_relocating.1 uc1_relocating.2 \
+            uc1_classic.1 uc1_classic.2 uc1_noninclusive.1
 
-.PHONY: dv-build dv-test dv-known dv-lint perf-stream
-test: dv-test dv-known
+DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
+DV_FIRST_RUNS := $(foreach run,$(filter $(DV_TESTS) $(DV_KNOWN),$(DV_FIRST)),$(DV_BUILD)/run/$(run)$(if $(filter $(run),$(DV_KNOWN)),.known,.pass))
+
+.PHONY: dv-build dv-first dv-test dv-known dv-lint perf-stream
+test: dv-first dv-test dv-known
 dv-build: $(DV_TB)
+dv-first: $(DV_FIRST_RUNS)
 dv-test: $(DV_PASS)
 
 dv-known: $(addprefix $(DV_BUILD)/run/,$(addsuffix .known,$(DV_KNOWN)))
@@ -84,8 +92,8 @@ coverage: $(DV_PASS)
 
 # Slice throughput before and during a retirement walk, in a build of 1,024 sets per slice so
 # that the walk spans thousands of cycles. The test fails below 60% of the throughput before.
-# The C++ is compiled without optimization, which halves the build time, because the figures
-# are counted in cycles.
+# The C++ is optimized because the run simulates hundreds of thousands of cycles of the full
+# slice width, which an unoptimized build does not finish.
 DV_RATE_BUILD := $(BUILD)/dv_rate
 DV_RATE_TB    := $(DV_RATE_BUILD)/obj/tb
 
@@ -97,7 +105,7 @@ $(DV_RATE_TB): $(DV_DEPS)
 	  -Idv/tb $(DV_SRCS) $(CURDIR)/dv/tb/sol_tb_dpi.cpp \
 	  --top-module tb_top --Mdir $(DV_RATE_BUILD)/obj -o tb > $(DV_RATE_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(DV_RATE_BUILD)/build.log; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(DV_RATE_BUILD)/obj -f Vtb_top.mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS)) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+	+@$(MAKE) --no-print-directory -C $(DV_RATE_BUILD)/obj -f Vtb_top.mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS)) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2 \
 	  >> $(DV_RATE_BUILD)/build.log 2>&1 || { tail -40 $(DV_RATE_BUILD)/build.log; exit 1; }
 
 dv-retire-rate: $(DV_RATE_TB)
