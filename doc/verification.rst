@@ -335,15 +335,24 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``uc4_partition``
      - 1, 2
      - use case 4: cores 0 to 3 in partition 1 (ways 0 to 3) load and store 512 lines, four per LLC set and slice, so the lines fit the four ways. The same 1,500 accesses per core run first alone and then while cores 4 to 15 stream in partition 2 (ways 4 to 15), every other one with stores. A miss is an AXI read of a protected line, and the hit rate is one less the misses over the data responses to the protected cores. The two rates must differ by at most one percentage point. Seed 1 runs the relocating policy and seed 2 the classic one
+   * - ``uc4_isolation``
+     - 1, 2, 3, 4
+     - use case 4 with a protected working set larger than its ways: cores 0 to 3 in partition 1 (ways 0 to 3) read six lines in each of four LLC sets per slice, each core owning one of the sets in every slice. Each access is a ReadShared followed by an Evict, with one request in flight per core, so every access is an LLC lookup and each set sees the same sequence of 100 accesses per core in both phases. Each phase starts after a whole-cache clean-and-invalidate and measures the hit rate as ``uc4_partition`` does, first alone and then while cores 4 to 15 stream in partition 2 (ways 4 to 15). The rate alone must be below 90%, and the two rates must differ by at most one percentage point. Seeds 1 and 2 run the classic policy with tree-PLRU and SRRIP, seeds 3 and 4 the relocating policy with tree-PLRU and SRRIP
    * - ``repartition``
      - 1, 2
      - the four partitions of ``uc1_relocating`` give up two of their ways to a neighbour in a commit under traffic, and take them back in a second one. Lines left outside their partition's new mask must still be in their way after the commit, and reading them must cause no memory read. After each commit the cores move to lines they never used before, and every such line in its home set must lie in a way of its partition's new mask
    * - ``policy_cycle``
      - 1, 2
-     - relocating, classic, non-inclusive, relocating, twice, under traffic in the partitions of ``uc1_relocating``. Before each switch out of relocating or classic the backdoor must show a relocated line, and core 15 leaves the random traffic and holds up to eight such lines, which no other core picks, so they are still relocated at the switch. Before each switch out of non-inclusive the backdoor must show an LLC-absent entry (relocated lines are counted there but not required, because the policy can drop them). After a switch to classic or non-inclusive at most one relocation per slice may complete, and after a switch to classic inclusion victims must occur. In classic the relocated lines are then read through their pointers, and once every holder of half of them has left, those must be back home or gone. After a switch to relocating, relocations must occur again and the quiesce check finds no LLC-absent entry
+     - relocating, classic, non-inclusive, relocating, twice, under traffic in the partitions of ``uc1_relocating``. Before each switch core 15 leaves the random traffic and reads up to eight relocated lines found by backdoor, and every footprint loses the lines of their home directory sets, because a directory victim would send such a line home in any policy. Out of relocating, the test waits until core 15 holds four such lines, and before every switch out of relocating or classic the backdoor must show at least one. Before each switch out of non-inclusive it must show an LLC-absent entry (relocated lines are counted there but not required). After a switch to classic or non-inclusive at most one relocation per slice may complete, and after a switch to classic inclusion victims must occur. In classic the relocated lines are then read through their pointers, and once every holder of half of them has left, those must be back home or gone. After a switch to relocating the footprints are restored, relocations must occur again and the quiesce check finds no LLC-absent entry
    * - ``reset_mid_commit``
      - 1, 2
      - eight resets under traffic, 0 to 3 cycles after the write of COMMIT (inclusion policy, replacement policy and partition masks changed) or 2 to 98 cycles after the write of MAINT_CMD (clean or clean-and-invalidate of a line that core 0 has stored to). After each reset the configuration, status, interrupt and maintenance registers must hold their reset values, and traffic runs. A commit and a clean follow at the end
+   * - ``reset_mid_walk``
+     - 1
+     - six resets under traffic, alternately 0 to 300 cycles after a commit that retires ways 2 and 9 and 0 to 40 cycles after the write of a set/way clean-and-invalidate on a valid way where one is found. The reset lasts 1 to 11 cycles and a store of every core waits at its port through it. Every store must transfer in the first cycle its port is ready, an APB read in the first cycle after reset must return ID, and after initialization the registers, STATUS.RETIRE_BUSY, RETIRE and ACTIVE_RETIRE must hold their reset values. After 1,500 cycles of traffic a new retirement commit must finish its walk and leave no line in the retired ways. At least one reset must find RETIRE_BUSY set and one MAINT_STATUS.BUSY set
+   * - ``counters``
+     - 1
+     - every counter of every slice against the count a directed step must give, from zero after COUNTER_CTRL.CLEAR: 12 ReadShared hits on parked lines and 12 misses (checked against the memory reads), 4 inclusion victims from misses into a held classic set, 3 directory victims from the other LLC set of a full directory set, 3 relocations in three slices, and 2 data, 1 tag and 1 directory single-bit errors in CORRECTED. The two victim steps also compare with the back-invalidated lines that the reference model counts. After a data double-bit error as fifth record, ERR_COUNT must be 5 with VALID and OVERFLOW set and the first record logged, and clearing the log must clear ERR_COUNT. Every other counter must stay zero in each step
    * - ``first_cycle_after_reset``
      - 1
      - six resets of 1 to 15 cycles after traffic, with a load or store of every core waiting at its port through initialization: all on one line, on 16 lines of one slice, or spread over the slices. Every request must transfer in the first cycle in which its port is ready. In the last three rounds MAINT_CMD (clean), CFG and COMMIT are written right after the reset, and the command must complete and the classic policy become active
@@ -397,6 +406,10 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
      - ``uc4_partition``
      - at most 1.0
      - difference in percentage points between the protected partition's hit rates alone and beside the stream, both also printed as ``MEASURED uc4_protected_hit_rate_alone_pct`` and ``uc4_protected_hit_rate_streaming_pct``
+   * - ``uc4_isolation_hit_rate_change_pct``
+     - ``uc4_isolation``
+     - at most 1.0
+     - as above for the larger working set, with the rates printed as ``uc4_isolation_hit_rate_alone_pct`` and ``uc4_isolation_hit_rate_streaming_pct``
 
 Planned cases
 -------------
@@ -675,7 +688,7 @@ The testbench takes the reading given here wherever the interface specification 
 Not covered
 -----------
 
-* In ``uc4_partition`` the protected lines fill their four ways exactly, so no protected miss is expected in either phase and the test fails only when the stream takes a protected way. The streaming partition has twelve ways, so no relocation occurs, and a relocation that leaves its mask after RELOC_LIMIT failed placements is not exercised there.
+* In ``uc4_partition`` the protected lines fill their four ways exactly, so no protected miss is expected in either phase and the test fails only when the stream takes a protected way. ``uc4_isolation`` makes replacement choose among protected lines. In both tests the streaming partition has twelve ways and its cores hold at most 32 lines each, so a streaming victim with holders is rare, and a relocation that leaves its mask after RELOC_LIMIT failed placements is not forced.
 * The per-transaction watchdog enforces B also while a commit of the pipeline quiesce runs, which is stricter than the B + 64 that the specification allows there.
 * Partition ids other than 0 are sent only by the use case 1, use case 4, reconfiguration and relocation tests.
 * A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.

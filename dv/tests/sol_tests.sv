@@ -3030,6 +3030,20 @@ package sol_tests_pkg;
       end
     endtask
 
+    // the random traffic of uc1_relocating in four partitions, started and run for 3,000 cycles
+    task partitioned_traffic(line_t base, output bit ok);
+      logic [15:0] masks[4];
+      masks = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      four_partitions(masks, base);
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) return;
+      set_random(1'b1);
+      wait_cycles(3000);
+    endtask
+
     task commit_now(output bit ok);
       logic [31:0] status;
       int unsigned polls;
@@ -3077,6 +3091,63 @@ package sol_tests_pkg;
         wait_cycles(400);
       end
       count = found.size();
+      if (needed) require(count > 0, $sformatf("relocated lines present %s", where));
+    endtask
+
+    // Core 15 leaves the random traffic and takes up to eight relocated lines, and every footprint
+    // loses the lines of their home directory sets. No policy keeps a pointer's entry from being a
+    // directory victim, and such a victim sends the line home, so traffic in those sets would
+    // release the lines within a few hundred cycles. Searching stops once core 15 holds the wanted
+    // count, or after one snapshot when they are not needed.
+    task keep_relocated(string where, int unsigned wanted, bit needed, output int unsigned count);
+      line_t found[$];
+      line_t kept[$];
+      line_t remaining[$];
+      bit listed[line_t];
+      bit fenced[int unsigned];
+      core_ctl[15].random_on = 1'b0;
+      wait_core(15);
+      count = 0;
+      for (int unsigned tries = 0; tries < (needed ? 40 : 1); tries++) begin
+        relocated_lines(found);
+
+        // room in core 15's cache, so that its loads evict no relocated line
+        listed.delete();
+        foreach (found[i]) listed[found[i]] = 1'b1;
+        foreach (agents[15].cache[line]) if (!listed.exists(line)) core_ctl[15].push(CMD_EVICT, line);
+        wait_core(15);
+
+        kept.delete();
+        foreach (found[i]) if (ref_state(15, found[i]) != MESI_I) kept.push_back(found[i]);
+        foreach (found[i])
+          if (kept.size() < 8 && ref_state(15, found[i]) == MESI_I) begin
+            core_ctl[15].push(CMD_LOAD, found[i]);
+            kept.push_back(found[i]);
+          end
+        wait_core(15);
+
+        foreach (kept[i]) fenced[home_slice(kept[i]) * DIR_SETS + int'(line_dir_set(kept[i]))] = 1'b1;
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          remaining.delete();
+          foreach (core_ctl[c].footprint[i]) begin
+            line_t line;
+            int unsigned key;
+            line = core_ctl[c].footprint[i];
+            key = home_slice(line) * DIR_SETS + int'(line_dir_set(line));
+            if (fenced.exists(key)) continue;
+            remaining.push_back(line);
+          end
+          core_ctl[c].footprint = remaining;
+        end
+
+        relocated_lines(found);
+        count = 0;
+        foreach (found[i]) if (ref_state(15, found[i]) != MESI_I) count++;
+        if (count >= wanted || (!needed && count > 0)) break;
+        wait_cycles(400);
+      end
+      $display("COVER policy_cycle %s: core 15 keeps %0d relocated lines, %0d directory sets left without traffic",
+               where, count, fenced.size());
       if (needed) require(count > 0, $sformatf("relocated lines present %s", where));
     endtask
 
@@ -3185,6 +3256,104 @@ package sol_tests_pkg;
       $display("COVER uc4 policy %0d relocations %0d inclusion_victims %0d memory reads %0d", incl_policy, relocations,
                incl, mem_ctl.reads);
       measured("uc4_hit_rate_change_pct", rate[1] > rate[0] ? rate[1] - rate[0] : rate[0] - rate[1], 1.0, 1'b1);
+    endtask
+
+    // Use case 4 with a protected working set of six lines in each of four sets per slice, two
+    // more than its four ways hold. Every (slice, set) belongs to one protected core, which reads
+    // and evicts one line at a time, so each set sees the same sequence in both phases. Each phase
+    // starts from an empty cache after a whole-cache clean-and-invalidate, which fills the ways in
+    // the same order, so with isolation both phases miss on exactly the same accesses.
+    task test_uc4_isolation();
+      line_t owned[UC4_CORES][$];
+      line_t all[$];
+      line_t pick[UC4_CORES][$];
+      real rate[2];
+      string phase_name;
+      logic [31:0] cfg;
+      longint unsigned responses;
+      longint unsigned misses;
+      longint unsigned relocations;
+      longint unsigned incl;
+      int unsigned accesses;
+      int unsigned incl_policy;
+      bit plru;
+      bit refused;
+      bit ok;
+      if (!$value$plusargs("UC4_ACCESSES=%d", accesses)) accesses = 100;
+      incl_policy = seed % 4 == 3 || seed % 4 == 0 ? INCL_RELOCATING : INCL_CLASSIC;
+      plru = seed % 2 == 1;
+      quiet_settings();
+      busy_settings();
+      set_part_mask(1, 16'h000F);
+      set_part_mask(2, 16'hFFF0);
+      reg_read(REG_ACTIVE_CFG, cfg);
+      cfg[1:0] = 2'(incl_policy);
+      cfg[2] = plru;
+      commit_cfg(cfg, refused);
+      reg_expect(REG_ACTIVE_CFG, cfg, 32'h37, "use case 4 isolation settings");
+      if (refused) return;
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].part = part_t'(c < UC4_CORES ? 1 : 2);
+      for (int unsigned c = 0; c < UC4_CORES; c++) core_ctl[c].max_outstanding = 1;
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT);
+
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned j = 0; j < 4; j++)
+          for (int unsigned i = 0; i < 6; i++) begin
+            owned[j].push_back(make_line(s, 2 + 4 * j, i, 44));
+            all.push_back(make_line(s, 2 + 4 * j, i, 44));
+          end
+      for (int unsigned c = 0; c < UC4_CORES; c++)
+        for (int unsigned k = 0; k < accesses; k++) pick[c].push_back(owned[c][$urandom_range(owned[c].size() - 1)]);
+
+      for (int unsigned phase = 0; phase < 2; phase++) begin
+        maint_whole(MAINT_CLEAN_INVALIDATE, ok);
+        if (!ok) return;
+        if (phase == 1) begin
+          for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
+            core_ctl[c].stream_on = 1'b1;
+            core_ctl[c].stream_dirty = c % 2 == 1;
+            core_ctl[c].stream_step = 1;
+            core_ctl[c].stream_next = line_t'(42'h100_0000) * line_t'(c) + line_t'(42'h48_0000);
+            core_ctl[c].issue_pct = 100;
+            core_ctl[c].max_outstanding = 16;
+            core_ctl[c].random_on = 1'b1;
+          end
+          wait_cycles(1500);
+        end
+        responses = 0;
+        for (int unsigned c = 0; c < UC4_CORES; c++) responses -= core_ctl[c].lines_received;
+        misses = reads_of(all);
+        for (int unsigned c = 0; c < UC4_CORES; c++)
+          foreach (pick[c][k]) begin
+            core_ctl[c].push(CMD_READ_SHARED, pick[c][k]);
+            core_ctl[c].push(CMD_EVICT, pick[c][k]);
+          end
+        for (int unsigned c = 0; c < UC4_CORES; c++) wait_core(c);
+        for (int unsigned c = 0; c < UC4_CORES; c++) responses += core_ctl[c].lines_received;
+        misses = reads_of(all) - misses;
+        for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
+          core_ctl[c].random_on = 1'b0;
+          core_ctl[c].stream_on = 1'b0;
+        end
+        rate[phase] = responses == 0 ? 0.0 : 100.0 * (1.0 - real'(misses) / real'(responses));
+        if (phase == 0) phase_name = "alone";
+        else phase_name = "streaming";
+        $display("MEASURED uc4_isolation_hit_rate_%s_pct %0.3f, %0d responses, %0d misses", phase_name, rate[phase],
+                 responses, misses);
+        check(responses == 64'(UC4_CORES * accesses), $sformatf("%0d responses to %0d protected reads", responses,
+                                                               UC4_CORES * accesses));
+        flush_all();
+        quiesce_check($sformatf("use case 4 isolation, phase %0d", phase), 1'b1);
+      end
+
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+      require(rate[0] < 90.0, "a protected working set larger than its ways");
+      counter_sum(CNT_RELOCATIONS, relocations);
+      counter_sum(CNT_INCL_VICTIMS, incl);
+      $display("COVER uc4_isolation policy %0d plru %0d relocations %0d inclusion_victims %0d memory reads %0d",
+               incl_policy, plru, relocations, incl, mem_ctl.reads);
+      measured("uc4_isolation_hit_rate_change_pct", rate[1] > rate[0] ? rate[1] - rate[0] : rate[0] - rate[1], 1.0,
+               1'b1);
     endtask
 
     // the four partitions swap half their ways under traffic and back again
@@ -3320,21 +3489,16 @@ package sol_tests_pkg;
                        INCL_RELOCATING};
       masks = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
       base = line_t'(42'h7_0000_0000);
-      quiet_settings();
-      busy_settings();
-      set_mix(45, 30, 25, 60, 8);
-      four_partitions(masks, base);
-      set_policy(INCL_RELOCATING, ok);
+      partitioned_traffic(base, ok);
       if (!ok) return;
-      set_random(1'b1);
-      wait_cycles(3000);
 
       foreach (cycle_policy[turn]) begin
         leaving_noninc = turn > 0 && cycle_policy[turn-1] == INCL_NON_INCLUSIVE;
 
-        // Relocated lines cannot arise in the non-inclusive policy, and those that core 15 holds
-        // can be dropped there, so they are counted but not required when leaving it.
-        wait_relocated($sformatf("before switch %0d", turn), count, !leaving_noninc);
+        // Relocated lines cannot arise outside the relocating policy, so core 15 gathers four while
+        // it runs. Those it keeps are counted but not required when leaving the non-inclusive policy.
+        keep_relocated($sformatf("before switch %0d", turn),
+                       turn == 0 || cycle_policy[turn-1] == INCL_RELOCATING ? 4 : 1, !leaving_noninc, count);
         absent = 0;
         if (leaving_noninc) wait_absent($sformatf("before switch %0d", turn), absent);
         set_policy(cycle_policy[turn], ok);
@@ -3527,6 +3691,275 @@ package sol_tests_pkg;
       quiesce_check("first cycle after reset, flushed", 1'b1);
     endtask
 
+    // A reset at a random point of a retirement walk or of a set/way command under traffic. After
+    // it the walk must not resume, a request goes in the first cycle its port is ready, and a new
+    // retirement commit walks to the end.
+    task test_reset_mid_walk();
+      tag_entry_t entry;
+      line_t line;
+      logic [31:0] cfg;
+      logic [31:0] status;
+      logic [31:0] id;
+      longint unsigned took;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned way;
+      int unsigned busy_resets[2];
+      int unsigned left;
+      bit refused;
+      bit ended;
+      logic err;
+      busy_resets = '{0, 0};
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      for (int unsigned c = 0; c < NUM_CORES; c++) set_footprint(c, line_t'(42'h7_4000_0000), 2048, 32, 8);
+
+      for (int unsigned round = 0; round < 6; round++) begin
+        set_random(1'b1);
+        wait_cycles(1500 + $urandom_range(1000));
+        if (round % 2 == 0) begin
+          // retirement walk
+          reg_write(REG_RETIRE, 32'(RETIRE_WAYS));
+          reg_read(REG_ACTIVE_CFG, cfg);
+          commit_cfg(cfg, refused);
+          check(!refused, $sformatf("round %0d: retirement commit refused", round));
+          wait_cycles($urandom_range(300));
+          reg_read(REG_STATUS, status);
+          if (status[3]) busy_resets[0]++;
+          $display("COVER reset_mid_walk round %0d: reset with RETIRE_BUSY %0d", round, status[3]);
+        end else begin
+          // set/way command on a valid way when one is found
+          snapshot(1'b0);
+          slice = $urandom_range(NUM_SLICES - 1);
+          set = $urandom_range(LLC_SETS - 1);
+          way = $urandom_range(LLC_WAYS - 1);
+          for (int unsigned k = 0; k < LLC_WAYS; k++) begin
+            entry = arrays.tag_entry(slice, set, (way + k) % LLC_WAYS);
+            if (entry.valid) begin
+              way = (way + k) % LLC_WAYS;
+              break;
+            end
+          end
+          entry = arrays.tag_entry(slice, set, way);
+          line = entry.relocated ? {entry.tag, entry.home} : {entry.tag, set_t'(set)};
+          reg_write(REG_MAINT_TARGET, (32'(slice) << 24) | (32'(way) << 16) | 32'(set));
+          if (entry.valid) ref_model.maint_issue(line, MAINT_CLEAN_INVALIDATE);
+          reg_write(REG_MAINT_CMD, 32'(MAINT_CLEAN_INVALIDATE) | (32'h1 << 4));
+          wait_cycles($urandom_range(40));
+          reg_read(REG_MAINT_STATUS, status);
+          if (status[0]) busy_resets[1]++;
+          $display("COVER reset_mid_walk round %0d: reset with MAINT_STATUS 0x%0h, way %0s", round, status,
+                   entry.valid ? "valid" : "invalid");
+        end
+
+        // reset, then a request on every port and an APB read in the first cycle
+        set_random(1'b0);
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].req_valid_pct = 100;
+        reset_dut(1 + round * 2);
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].push(CMD_STORE, make_line(c % NUM_SLICES, c, round, 45));
+        @(posedge vif.clk);
+        apb.read(REG_ID, id, err);
+        check(id == 32'h534F_4C4C && !err, $sformatf("round %0d: APB read in the first cycle out of reset: 0x%08h err %0d",
+                                                    round, id, err));
+        wait_init();
+        wait_idle();
+        for (int unsigned c = 0; c < NUM_CORES; c++)
+          check(core_ctl[c].req_ready_first_cycle == first_ready[c],
+                $sformatf("round %0d core %0d: first request taken in cycle %0d, port first ready in cycle %0d", round,
+                          c, core_ctl[c].req_ready_first_cycle, first_ready[c]));
+        expect_reset_registers($sformatf("after reset %0d", round));
+        reg_expect(REG_STATUS, 32'h1, 32'hF, $sformatf("RETIRE_BUSY after reset %0d", round));
+        reg_expect(REG_RETIRE, 32'h0, '1, $sformatf("after reset %0d", round));
+        reg_expect(REG_ACTIVE_RETIRE, 32'h0, '1, $sformatf("after reset %0d", round));
+        busy_settings();
+
+        // traffic, then a new retirement walk to its end
+        set_random(1'b1);
+        wait_cycles(1500);
+        retire_ways(RETIRE_WAYS, 200000, took, ended);
+        $display("COVER reset_mid_walk round %0d: walk after the reset took %0d cycles", round, took);
+        wait_cycles(500);
+        set_random(1'b0);
+        quiesce_check($sformatf("reset mid walk, round %0d", round), 1'b1);
+        left = lines_in_retired(RETIRE_WAYS);
+        check(left == 0, $sformatf("round %0d: %0d valid lines left in retired ways after the walk", round, left));
+      end
+
+      require(busy_resets[0] > 0, "a reset while RETIRE_BUSY was set");
+      require(busy_resets[1] > 0, "a reset while a set/way command was busy");
+      flush_all();
+      quiesce_check("reset mid walk, flushed", 1'b1);
+    endtask
+
+    // Every counter and the error count against what a directed sequence must produce. Counters
+    // are cleared after each set-up, so only the requests of the step are counted.
+    longint unsigned counter_expected[NUM_SLICES][6];
+    longint unsigned episodes_before;
+
+    task counters_expect(string step);
+      longint unsigned value;
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned index = 0; index < 6; index++) begin
+          slice_counter(s, index, value);
+          check(value == counter_expected[s][index], $sformatf("%s: slice %0d counter %0d is %0d, expected %0d", step,
+                                                               s, index, value, counter_expected[s][index]));
+        end
+    endtask
+
+    task counters_clear();
+      wait_idle();
+      reg_write(REG_COUNTER_CTRL, 32'h1);
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned index = 0; index < 6; index++) counter_expected[s][index] = 0;
+      episodes_before = 0;
+      foreach (ref_model.victim_episodes[s]) episodes_before += ref_model.victim_episodes[s];
+    endtask
+
+    function longint unsigned episodes_since_clear();
+      longint unsigned total;
+      total = 0;
+      foreach (ref_model.victim_episodes[s]) total += ref_model.victim_episodes[s];
+      return total - episodes_before;
+    endfunction
+
+    task test_counters();
+      longint unsigned reads_before;
+      line_t parked[$];
+      line_t fresh[$];
+      line_t lines[$];
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      logic [31:0] count;
+      logic [31:0] status;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      int way;
+      int dir_way;
+      int unsigned slice;
+      int unsigned kind;
+      bit ok;
+      quiet_settings();
+
+      // hits and misses: reads of lines parked in the LLC and of lines it does not hold
+      for (int unsigned i = 0; i < 12; i++) begin
+        parked.push_back(make_line(i % NUM_SLICES, (3 * i) % LLC_SETS, i / NUM_SLICES, 46));
+        fresh.push_back(make_line((i + 3) % NUM_SLICES, (5 * i + 1) % LLC_SETS, i / NUM_SLICES, 47));
+      end
+      foreach (parked[i]) park_line(parked[i], i % 2 == 0, i % NUM_CORES);
+      counters_clear();
+      reads_before = reads_of(parked) + reads_of(fresh);
+      foreach (parked[i]) begin
+        do_cmd((i + 5) % NUM_CORES, CMD_READ_SHARED, parked[i]);
+        counter_expected[home_slice(parked[i])][CNT_HITS]++;
+      end
+      foreach (fresh[i]) begin
+        do_cmd((i + 7) % NUM_CORES, i % 3 == 0 ? CMD_READ_UNIQUE : CMD_READ_SHARED, fresh[i]);
+        counter_expected[home_slice(fresh[i])][CNT_MISSES]++;
+      end
+      wait_idle();
+      check(reads_of(fresh) == 64'(fresh.size()) && reads_of(parked) + reads_of(fresh) - reads_before == 64'(fresh.size()),
+            $sformatf("%0d memory reads for %0d reads of lines the LLC did not hold and %0d of parked lines",
+                      reads_of(parked) + reads_of(fresh) - reads_before, fresh.size(), parked.size()));
+      counters_expect("hits and misses");
+      foreach (parked[i]) do_cmd((i + 5) % NUM_CORES, CMD_EVICT, parked[i]);
+      foreach (fresh[i]) do_cmd((i + 7) % NUM_CORES, CMD_EVICT, fresh[i]);
+
+      // inclusion victims: four misses into a classic set whose sixteen ways are held
+      set_policy(INCL_CLASSIC, ok);
+      if (!ok) return;
+      slice = 5;
+      lines.delete();
+      for (int unsigned i = 0; i < LLC_WAYS + 4; i++) lines.push_back(make_line(slice, 9, i, 48));
+      for (int unsigned i = 0; i < LLC_WAYS; i++) do_cmd(i % NUM_CORES, i % 4 == 1 ? CMD_STORE : CMD_READ_SHARED, lines[i]);
+      counters_clear();
+      for (int unsigned i = LLC_WAYS; i < LLC_WAYS + 4; i++) do_cmd(i % NUM_CORES, CMD_READ_SHARED, lines[i]);
+      wait_idle();
+      counter_expected[slice][CNT_MISSES] = 4;
+      counter_expected[slice][CNT_INCL_VICTIMS] = 4;
+      counters_expect("inclusion victims");
+      check(episodes_since_clear() == 4, $sformatf("inclusion victims: the reference model saw %0d back-invalidated lines, expected 4",
+                                                      episodes_since_clear()));
+      quiesce_check("counters, inclusion victims", 1'b1);
+      flush_all();
+
+      // directory victims: three lines of the other LLC set of a full directory set
+      slice = 2;
+      lines.delete();
+      for (int unsigned i = 0; i < DIR_WAYS; i++) lines.push_back(make_line(slice, 5, i, 49));
+      for (int unsigned i = 0; i < 3; i++) lines.push_back(make_line(slice, 5 + DIR_SETS, i, 49));
+      for (int unsigned i = 0; i < DIR_WAYS; i++) do_cmd(i % NUM_CORES, CMD_READ_SHARED, lines[i]);
+      counters_clear();
+      for (int unsigned i = DIR_WAYS; i < DIR_WAYS + 3; i++) do_cmd((i + 1) % NUM_CORES, CMD_READ_SHARED, lines[i]);
+      wait_idle();
+      counter_expected[slice][CNT_MISSES] = 3;
+      counter_expected[slice][CNT_DIR_VICTIMS] = 3;
+      counters_expect("directory victims");
+      check(episodes_since_clear() == 3, $sformatf("directory victims: the reference model saw %0d back-invalidated lines, expected 3",
+                                                      episodes_since_clear()));
+      quiesce_check("counters, directory victims", 1'b1);
+      flush_all();
+
+      // relocations: one in each of three slices, in the two ways of the relocation partition
+      reloc_setup(ok);
+      if (!ok) return;
+      counters_clear();
+      for (int unsigned k = 0; k < 3; k++) begin
+        slice = 1 + 3 * k;
+        reloc_prepare(slice, 7 + k, 50, 4 * k, 1'b0, 1'b0, pair, third);
+        counter_expected[slice][CNT_MISSES] += 2;
+        reloc_trigger(pair, third, 4 * k, moved, kept, ok);
+        counter_expected[slice][CNT_MISSES]++;
+        counter_expected[slice][CNT_RELOCATIONS]++;
+      end
+      wait_idle();
+      counters_expect("relocations");
+      quiesce_check("counters, relocations", 1'b1);
+      flush_all();
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].part = '0;
+
+      // corrected errors and the error count: two data, one tag and one directory single-bit
+      // error, then one data double-bit error that only the error count takes
+      lines.delete();
+      for (int unsigned i = 0; i < 5; i++) lines.push_back(make_line(i + 2, 11, i, 51));
+      for (int unsigned i = 0; i < 4; i++) park_line(lines[i], i == 1, 0);
+      do_cmd(0, CMD_READ_SHARED, lines[3]);
+      do_cmd(2, CMD_READ_SHARED, lines[3]);
+      park_line(lines[4], 1'b1, 0);
+      counters_clear();
+      clear_error_log();
+      flip_data(lines[0], 0, 1, 9);
+      flip_data(lines[1], 1, 2, 33);
+      flip_tag(lines[2], tag_field_bit(0), -1, way);
+      flip_dir(lines[3], dir_field_bit(0), -1, dir_way);
+      ref_model.mark_bad(lines[4], line_poison_t'(1) << (WORDS + 2), 1'b1);
+      flip_data(lines[4], 1, 2, 3, 50);
+      for (int unsigned i = 0; i < 5; i++) begin
+        do_cmd(1, CMD_READ_SHARED, lines[i]);
+        counter_expected[home_slice(lines[i])][CNT_HITS]++;
+        if (i < 4) counter_expected[home_slice(lines[i])][CNT_CORRECTED]++;
+      end
+      wait_idle();
+      counters_expect("corrected errors");
+      reg_read(REG_ERR_COUNT, count);
+      check(count == 5, $sformatf("ERR_COUNT %0d after five error records, expected 5", count));
+      reg_read(REG_ERR_STATUS, status);
+      check(status[1:0] == 2'b11, $sformatf("ERR_STATUS 0x%0h after five error records, expected VALID and OVERFLOW",
+                                            status));
+      read_error_log(kind, info, set, logged);
+      check(kind == int'(ERR_DATA_CE) && int'(info[6:4]) == home_slice(lines[0]),
+            $sformatf("first of five errors logged as kind %0d in slice %0d, expected DATA_CE in slice %0d", kind,
+                      info[6:4], home_slice(lines[0])));
+      clear_error_log();
+      reg_expect(REG_ERR_COUNT, 32'h0, '1, "ERR_COUNT after clearing the log");
+      for (int unsigned i = 0; i < 5; i++)
+        for (int unsigned c = 0; c < 3; c++) if (ref_state(c, lines[i]) != MESI_I) do_cmd(c, CMD_EVICT, lines[i]);
+      quiesce_check("counters, errors", 1'b1);
+    endtask
+
     // slice count changes
 
     function bit changes_slice(line_t line, slice_count_e to);
@@ -3672,24 +4105,14 @@ package sol_tests_pkg;
 
     // 8 to the given count and back under traffic in the partitions of uc1_relocating
     task slices_cycle(slice_count_e low);
-      logic [15:0] masks[4];
       slice_count_e steps[2];
-      line_t base;
       int unsigned count;
       int unsigned raced;
       bit ok;
-      masks = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
-      base = line_t'(42'h6_0000_0000);
       steps = '{low, SLICES_8};
       raced = 0;
-      quiet_settings();
-      busy_settings();
-      set_mix(45, 30, 25, 60, 8);
-      four_partitions(masks, base);
-      set_policy(INCL_RELOCATING, ok);
+      partitioned_traffic(line_t'(42'h6_0000_0000), ok);
       if (!ok) return;
-      set_random(1'b1);
-      wait_cycles(3000);
       foreach (steps[i]) begin
         wait_relocated($sformatf("before slice change %0d", i), count);
         slice_step(steps[i], line_t'(42'h6_8000_0000) + line_t'(i * 65536), raced, ok);
@@ -4081,9 +4504,12 @@ package sol_tests_pkg;
         "retire_walk": test_retire_walk();
         "r17_retire_rate": test_r17_retire_rate();
         "uc4_partition": test_uc4_partition();
+        "uc4_isolation": test_uc4_isolation();
         "repartition": test_repartition();
         "policy_cycle": test_policy_cycle();
         "reset_mid_commit": test_reset_mid_commit();
+        "reset_mid_walk": test_reset_mid_walk();
+        "counters": test_counters();
         "first_cycle_after_reset": test_first_cycle_after_reset();
         "slices_8_4_8": test_slices_8_4_8();
         "slices_8_2_8": test_slices_8_2_8();
