@@ -65,8 +65,17 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - ``lookup of line 0x0060000042d takes a row or a claim from a cancelled operation`` at cycle 22227, an assertion of the design
      - a design failure in the change from 8 to 2 slices and back, not yet analysed. It may be a hang or corruption, so the slice-count change to two slices is not released
    * - ``policy_cycle.1``, ``policy_cycle.2``
-     - ``case not exercised: relocated lines released in the classic policy`` (seed 1, cycle 30642) and ``case not exercised: relocated lines present before switch 1`` (seed 2, cycle 22015)
-     - Both seeds stop on the test's own precondition, so the cycle through the three policies with relocated lines and LLC-absent entries present has not been shown under traffic. The test needs a way to keep relocated lines in place across the classic phase.
+     - before the change of its set-up, ``case not exercised: relocated lines released in the classic policy`` (seed 1, cycle 30642) and ``case not exercised: relocated lines present before switch 1`` (seed 2, cycle 22015)
+     - The relocated lines that core 15 kept were lost to directory victims, which may take an entry with a pointer in every policy and send its line home, and no relocation replaces them outside the relocating policy. The test now takes the home directory sets of the kept lines out of every footprint and gathers four such lines before leaving the relocating policy. It has not been run with that set-up, so the policy cycle under traffic is still not shown
+   * - ``uc4_isolation.1`` to ``uc4_isolation.4``
+     - not run
+     - new test of use case 4 with a working set larger than the protected ways, written in this release. Its testbench build did not complete on the shared machine in the time available, so it stays here until it has run
+   * - ``reset_mid_walk.1``
+     - not run
+     - new test of a reset during a retirement walk and a set/way command (design-review row W12), not run for the same reason
+   * - ``counters.1``
+     - not run
+     - new test of every counter and the error count against a directed sequence, not run for the same reason
 
 Checks
 ------
@@ -101,7 +110,7 @@ Weaknesses
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
-* Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. ``uc4_partition`` does not reach this case.
+* Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
 * The lookup stage of the tag pipeline does not fit in 1,739 ps. ``make synth-unit-sol_tagpipe`` gives -678.5 ps into ``dec_q`` before the split of the way classes, and the lookup timed alone arrives 339 ps earlier after it, so about -340 ps remain (chapter on timing). The unit run of the split RTL did not finish in this release. Two steps are left. The partition rule of a placement still follows the ECC decode in the lookup and must move into the decision stage, formed from the relocated ways and the candidate vectors registered in ``dec_q``, with the occupant of the placed way read out apart from the miss victim so that the rule stays off the victim path of a miss (the decision had +272.0 ps into ``chk_q``). The bank select of the tag and directory rows, about 400 ps from ``cmp_op_q`` today, must be registered one-hot in the output stage from the operation there.
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.
