@@ -685,6 +685,7 @@ The testbench takes the reading given here wherever the interface specification 
 * The completion bound leaves M, S and R to the environment. The testbench derives them from its own settings as given under Checkers.
 * The core drops a line when it queues the Evict or WriteBack, which can be cycles before it raises valid (``req_gate`` makes this long on purpose). A snoop in between is answered as for a notice in flight. The specification says the line is dropped "when sent", which the testbench reads as the moment the notice is committed to the channel. To the block the two are the same as a notice that waits at a port that is not ready.
 * A read that meets a write of its line still waiting for its response must wait for that response. The core model fails a first data beat presented before the response, also when the data would be correct, because the specification gives no exception for data served from the write table.
+* HITS and MISSES count requests whose lookup found or missed the line. The register chapter does not say whether Evict, WriteBack and Upgrade count, so ``counters`` clears the counters after its set-up and counts ReadShared and ReadUnique only. It expects one count per request, also when the request replays after a directory victim.
 * At power-up a synchronized reset that starts low has no falling edge in simulation, so the port outputs are checked from the third cycle of the first reset on, and the design's assertions are switched off for the first clock edge. A reset in mid-traffic is checked from its first cycle.
 
 Not covered
