@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draw mutant lines and append them to the mutant table.
-# usage: draw.sh SEED COUNT TEST FILE...
+# usage: draw.sh SEED COUNT TEST FILE[:FIRST-LAST]...
 # Half of the draw comes from control lines (handshakes, state, decisions), half from the rest.
+# CONTROL=N takes N control lines instead, and a line range limits a file to one part of it.
 set -euo pipefail
 seed=$1 count=$2 test=$3
 shift 3
@@ -14,8 +15,13 @@ olds=(' == ' ' != ' ' && ' ' || ' "1'b1" "1'b0" ' + ' ' - ' ' & ' ' | ' ' ^ ' "'
 news=(' != ' ' == ' ' || ' ' && ' "1'b0" "1'b1" ' - ' ' + ' ' | ' ' & ' ' & ' "'1" '' '')
 
 candidates() {
-  for f in "$@"; do
-    awk -v f="$f" '
+  for spec in "$@"; do
+    f=${spec%%:*} first=1 last=0
+    if [[ "$spec" == *:* ]]; then
+      range=${spec#*:} first=${range%-*} last=${range#*-}
+    fi
+    awk -v f="$f" -v first="$first" -v last="$last" '
+      NR < first || (last > 0 && NR > last) { next }
       /^[[:space:]]*(\/\/|`|logic|input|output|localparam|parameter|typedef|import|module|endmodule|end|begin|else[[:space:]]*begin|\)|\(|[a-z_]+[[:space:]]*:[[:space:]]*assert)/ { next }
       /(rst_n|for \(|SOL_ASSERT|\$display|\$error|\|->|\|=>|\$past|\$stable|\$onehot)/ { next }
       /(==|!=|&&|\|\||1'"'"'b[01]| \+ | - | & | \| | \^ |'"'"'0|!|~)/ { print f "\t" NR "\t" $0 }
@@ -32,7 +38,7 @@ pick() {
 all=$(candidates "$@")
 control=$(grep -E $'\t.*(valid|ready|state|grant|busy|full|empty|pending|credit|if \\(|case)' <<<"$all" || true)
 other=$(grep -v -E $'\t.*(valid|ready|state|grant|busy|full|empty|pending|credit|if \\(|case)' <<<"$all" || true)
-half=$(( count / 2 ))
+half=${CONTROL:-$(( count / 2 ))}
 drawn=$( { pick "$half" <<<"$control"; pick $(( count - half )) <<<"$other"; } )
 
 while IFS=$'\t' read -r file line text; do
