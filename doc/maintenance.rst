@@ -437,3 +437,18 @@ Reset
 A reset in mid-command discards the command, set/way commands included, with the rest of the cache. It also ends a retirement walk, and ACTIVE_RETIRE returns to its reset value, so no walk resumes. MAINT_STATUS reads not busy and not done after reset, STATUS.RETIRE_BUSY is clear, and IRQ_STATUS.MAINT_DONE is clear. A write of the command that the AXI master had already sent may still reach memory, which is reset at the same time as the block. A command written before initialization has ended starts after it.
 
 A reset during a full quiesce returns ``sol_quiesce`` to ``QUIESCE_IDLE``, which releases the hold, and ends the walkers' job. The active copies return to their reset values, so the cache restarts with eight slices and the reset policy, whatever job was running, and neither the commit nor a whole-cache command resumes. Lines that a flush had not reached yet are lost with the rest of the cache.
+
+Unit tests
+----------
+
+The sequencer has a self-checking Verilator testbench of its own in ``dv/unit/quiesce``, run by ``make test`` on seeds 1 and 2. It ends with ``N passed, M failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - what is checked
+   * - ``tb_quiesce``
+     - package sizes
+     - 400 requests with random job sets (none, JOB_ABSENT, JOB_FLUSH, both, or JOB_CACHE with its operation), ingress and slice reports that stay busy for a random time after each phase starts, random internal requests, walkers that rise in the cycle after each start, stay busy for 1 to 24 cycles and report an error in 30% of jobs, a request withdrawn 0 to 5 cycles after ready, and resets in mid-sequence. A reference model of the state table above predicts the hold, ready, error and job start of every cycle and the job, operation and slice count at each start. The testbench also checks that each requested job starts exactly once, JOB_ABSENT ahead of JOB_FLUSH, and that the error at ready is the OR of the job errors.

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/sol_pkg.sv
+rtl/sol_quiesce.sv
+dv/unit/quiesce/tb_quiesce.sv
