@@ -59,7 +59,7 @@ test: unit
 
 # mutants: the table's rows whose test is listed, each built and run against its test.
 # A mutant waits for its unit's own build, so the compiler cache holds every file it leaves alone.
-MUTANT_TESTS ?= unit-common unit-csr unit-tagpipe unit-ingress unit-data unit-mem unit-slice unit-reloc unit-quiesce
+MUTANT_TESTS ?= unit-common unit-csr unit-tagpipe unit-ingress unit-data unit-mem unit-slice unit-reloc unit-quiesce unit-maint
 MUTANT_ROWS  := $(shell awk -F'\t' -v tests=" $(MUTANT_TESTS) " 'NR > 1 && index(tests, " " $$7 " ") { print $$1 ":" $$7 }' dv/mutants/mutants.tsv)
 mutants: $(foreach row,$(MUTANT_ROWS),mutant-$(firstword $(subst :, ,$(row))))
 	@BUILD=$(BUILD) dv/mutants/run.sh summary $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))

@@ -1,6 +1,6 @@
 # unit testbenches: dv/unit/NAME/tb_NAME.f with top module tb_NAME, unless UNIT_FILE_NAME and UNIT_TOP_NAME say otherwise
 
-UNITS            ?= common csr ingress tagpipe slice mem data reloc reloc_full formal quiesce
+UNITS            ?= common csr ingress tagpipe slice mem data reloc reloc_full formal quiesce maint
 UNIT_SEEDS_common = 1 7
 UNIT_SEEDS_csr    = 1 9
 UNIT_SEEDS_tagpipe = 1 2
@@ -17,6 +17,7 @@ UNIT_EXTRA_csr    = -CFLAGS -I$(CURDIR)/sw/include
 UNIT_EXTRA_data   = dv/unit/mem/tb_data.vlt
 UNIT_SEEDS_reloc  = 1 2
 UNIT_SEEDS_quiesce = 1 2
+UNIT_SEEDS_maint  = 1 2
 UNIT_FILE_reloc_full = dv/unit/reloc/tb_reloc_full.f
 UNIT_TOP_reloc_full = tb_reloc
 UNIT_SEEDS_reloc_full = 3
