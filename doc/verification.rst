@@ -461,6 +461,11 @@ A watched item (a location, a set or a pair of trackers) is loaded from free inp
      - a found set has its bit set and is not the home set, and when a set other than the home set has its bit set, a failed search is followed by a successful one for the same home unless a bit changed in between
      - ``abc pdr``
      - unbounded
+   * - ``tagpipe_decide``
+     - ``sol_tagpipe_decide`` with ``SOL_LLC_SET_BITS`` = 4, every operation, policy and row
+     - every exclusive directory entry of the new row lists at most one core, a read that completes in an unmarked set with grant E leaves its entry exclusive to the requester and every other listed holder invalidated, and one with grant S leaves its entry shared, lists the requester and snoops a previous exclusive holder
+     - ``smtbmc bitwuzla``
+     - 1 (combinational, so the one-step check is complete)
 
 The lock harness owns the location records. A record takes a location only from a lock result that shows it free, and queries on one directory row are at least three cycles apart, as the issue rule keeps them. Depth 8 covers a take and a second take of the same location from the next query on that row. The claims that the tag pipeline takes from its write register and its copy, and the slot records, are outside the unit and are not covered.
 
@@ -468,9 +473,11 @@ The credit harness plays one slice model per slice that owes all 48 general and 
 
 The tracker harness allocates only trackers that are not busy, starts a tracker on ``start_o`` and frees only running trackers. Secondary lines, lines held by the memory unit and the relocation slots, the victim check and the writeback match are tied off, so a released waiter reaches its start through the recheck arbiter without a memory line. The unit's own assertions are compiled out in this task (``SOL_NO_ASSERT``) to keep the depth within the time of ``make formal``. With the allocation in two stages, a tracker between its compare and its decision (``pending_o``) is the tail of its line only provisionally, and the decision starts it in the cycle in which its predecessor frees, as an allocation in the free cycle always did. The tail and order properties allow exactly these two cases. The first form of the harness, written for the single-stage allocation, failed on both at depth 3. Depth 7 covers an allocation, a second allocation on the same line, the free of the first tracker and the start of the second through the recheck arbiter, with a cycle to spare. The simulation allocates all 48 trackers.
 
+The decision harness drives every input port of the unit from free values and uses only those ports. Its input rules are the directory and lookup rules of the specification: an exclusive entry lists one core at most, a row holds at most one entry per line, a directory hit names a valid entry of the line, a line with an entry is reached from its home tag or through the entry's pointer, never both, or the entry is LLC-absent with neither (a quarantined tag in the set may stand for the home tag), the free entry is invalid, and ``TP_READ`` carries ReadShared, ReadUnique or Upgrade. The grant properties leave out marked sets, where the holders are unknown and every other core is snooped, and the row property covers them. The first form of the harness, without the rule on home tags and pointers, failed in step 0 on a read whose entry had neither, which breaks the inclusion invariant. The unit's own assertions are compiled out in the proof (``SOL_NO_ASSERT``). The simulation draws rows and requests that obey the same rules for ``TP_READ``, ``TP_EVICT``, ``TP_WRITEBACK`` and ``TP_MAINT`` only, because the unit's own assertions hold the move and release operations to rules of their callers that random rows do not keep. On seeds 1 and 2 it saw 1,980 and 1,917 exclusive grants and 903 and 983 shared grants to a line that other cores held.
+
 The bitmap proof has one group at its size, so the choice among groups is checked only in simulation, where the first 4,096 cycles clear all but four sets of each group to make failed searches and their retries occur.
 
-All ten tasks pass. ``make -j2 formal`` took 279 s and 342 s of wall time in two runs on a shared machine. The longest tasks are ``ingress_credit`` (144 s and 221 s), ``tracker_cam`` (102 s and 151 s) and ``tagpipe_lock`` (72 s and 65 s). ``make unit-formal`` passes on seeds 1 and 2. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
+The ten tasks before ``tagpipe_decide`` pass. ``make -j2 formal`` took 279 s and 342 s of wall time in two runs on a shared machine before that task was added. The longest tasks are ``ingress_credit`` (144 s and 221 s), ``tracker_cam`` (102 s and 151 s) and ``tagpipe_lock`` (72 s and 65 s). ``make formal-tagpipe_decide`` passes in 116 s of wall time (11 s of processor time, most of the rest in reading the design), and the ten other tasks were not run again after it was added. ``make unit-formal`` passes on seeds 1 and 2 with the decision harness. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
 
 Lint
 ----

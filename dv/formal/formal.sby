@@ -9,6 +9,7 @@ tagpipe_lock bounded
 ingress_credit sequential
 tracker_cam bounded
 reloc_bitmap sequential
+tagpipe_decide code
 
 [options]
 code: mode bmc
@@ -46,6 +47,8 @@ tracker_cam: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_rr_arb.sv so
 tracker_cam: prep -top fv_tracker_cam_four
 reloc_bitmap: read_slang -DFORMAL -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_reloc_bitmap.sv fv_reloc_bitmap.sv fv_tops.sv --top fv_reloc_bitmap_sets
 reloc_bitmap: prep -top fv_reloc_bitmap_sets
+tagpipe_decide: read_slang -DFORMAL -DSOL_NO_ASSERT -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_tagpipe_pkg.sv sol_tagpipe_decide.sv fv_tagpipe_decide.sv --top fv_tagpipe_decide
+tagpipe_decide: prep -top fv_tagpipe_decide
 
 [files]
 rtl/sol_assert.svh
@@ -61,6 +64,8 @@ rtl/sol_ingress_reqxbar.sv
 rtl/sol_tracker_pkg.sv
 rtl/sol_tracker_cam.sv
 rtl/sol_reloc_bitmap.sv
+rtl/sol_tagpipe_pkg.sv
+rtl/sol_tagpipe_decide.sv
 dv/formal/fv_secded.sv
 dv/formal/fv_fifo.sv
 dv/formal/fv_rr_arb.sv
@@ -68,4 +73,5 @@ dv/formal/fv_tagpipe_lock.sv
 dv/formal/fv_ingress_credit.sv
 dv/formal/fv_tracker_cam.sv
 dv/formal/fv_reloc_bitmap.sv
+dv/formal/fv_tagpipe_decide.sv
 dv/formal/fv_tops.sv

@@ -62,6 +62,16 @@ module tb_formal;
   set_t                                          search_home;
   set_t                                          bitmap_watch;
 
+  sol_tagpipe_pkg::tag_look_t                    decide_tag;
+  sol_tagpipe_pkg::dir_look_t                    decide_dir;
+  tp_op_t                                        decide_op;
+  repl_policy_e                                  decide_repl;
+  incl_policy_e                                  decide_incl;
+  way_vec_t                                      decide_retired;
+  logic [RELOC_SLOTS-1:0]                        decide_slot_free;
+  int unsigned                                   decide_exclusive_snooped;
+  int unsigned                                   decide_shared_downgraded;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -162,6 +172,18 @@ module tb_formal;
       .watch_set_i   (bitmap_watch)
   );
 
+  fv_tagpipe_decide u_tagpipe_decide (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .op_i       (decide_op),
+      .tag_i      (decide_tag),
+      .dir_i      (decide_dir),
+      .repl_i     (decide_repl),
+      .incl_i     (decide_incl),
+      .retired_i  (decide_retired),
+      .slot_free_i(decide_slot_free)
+  );
+
   assign granted = u_rr_arb.u_check.grant;
 
   function automatic logic [127:0] random_wide();
@@ -254,6 +276,98 @@ module tb_formal;
     search_home = set_t'($urandom_range(3)) | (set_t'($urandom_range(1)) << 6);
   endtask
 
+  // A row and request that obey the lookup's rules, for the operations that read and write the
+  // directory. The unit's own assertions also hold the move and release operations to rules
+  // of their callers, so those are left to the proof.
+  task automatic drive_decide();
+    logic [3:0] pick;
+    line_t      line;
+    bit         used;
+    bit         nonheld;
+    way_t       victim;
+
+    decide_op = tp_op_t'({random_wide(), random_wide()});
+    pick = 4'($urandom_range(3));
+    decide_op.op = pick == 0 ? TP_EVICT : pick == 1 ? TP_WRITEBACK : pick == 2 ? TP_MAINT : TP_READ;
+    if (decide_op.op == TP_READ) decide_op.req = req_op_e'($urandom_range(2));
+    if (decide_op.op == TP_MAINT) decide_op.maint = maint_op_e'($urandom_range(3, 1));
+    if (decide_op.op == TP_EVICT) decide_op.req = REQ_EVICT;
+    if (decide_op.op == TP_WRITEBACK) decide_op.req = REQ_WRITEBACK;
+    line = decide_op.line;
+
+    decide_tag = sol_tagpipe_pkg::tag_look_t'({random_wide(), random_wide(), random_wide(), random_wide(),
+        random_wide(), random_wide(), random_wide(), random_wide()});
+    decide_tag.quarantine = '0;
+    decide_tag.quarantine_any = 1'b0;
+    decide_tag.lock = '0;
+    decide_tag.err = '0;
+    decide_tag.hit = 1'($urandom_range(1));
+    if (decide_tag.hit) begin
+      decide_tag.entries[decide_tag.hit_way].valid = 1'b1;
+      decide_tag.entries[decide_tag.hit_way].tag = line_llc_tag(line);
+    end
+
+    // free, non-held and held victims as the lookup classes them
+    used = 1'b1;
+    nonheld = 1'b0;
+    victim = way_t'($urandom());
+    for (int w = LLC_WAYS - 1; w >= 0; w--) begin
+      if (!decide_tag.entries[w].valid) begin
+        used = 1'b0;
+        decide_tag.invalid_way = way_t'(w);
+      end else if (!decide_tag.entries[w].priv && !(decide_tag.hit && decide_tag.hit_way == way_t'(w))) begin
+        nonheld = 1'b1;
+        victim = way_t'(w);
+      end
+    end
+    decide_tag.invalid_valid = !used;
+    decide_tag.nonheld_valid = nonheld;
+    decide_tag.victim_valid = 1'b1;
+    decide_tag.victim_way = victim;
+
+    decide_dir = sol_tagpipe_pkg::dir_look_t'({random_wide(), random_wide(), random_wide(), random_wide(),
+        random_wide(), random_wide(), random_wide(), random_wide(), random_wide(), random_wide()});
+    decide_dir.quarantine = '0;
+    decide_dir.lock = '0;
+    decide_dir.err = '0;
+    decide_dir.marked = $urandom_range(9) == 0;
+    for (int e = 0; e < DIR_WAYS; e++) begin
+      if (decide_dir.entries[e].state == DIR_EXCLUSIVE) begin
+        decide_dir.entries[e].sharers = core_vec_t'(1) << $urandom_range(NUM_CORES - 1);
+      end else if ($urandom_range(3) == 0) begin
+        decide_dir.entries[e].sharers[decide_op.core] = 1'b1;
+      end
+    end
+    decide_dir.hit = $urandom_range(2) != 0;
+    if (decide_dir.hit) begin
+      decide_dir.entries[decide_dir.hit_way].valid = 1'b1;
+      decide_dir.entries[decide_dir.hit_way].tag = line_dir_tag(line);
+      decide_dir.entries[decide_dir.hit_way].llc_absent = 1'b0;
+      decide_dir.entries[decide_dir.hit_way].ptr_valid = 1'b0;
+      if (!decide_tag.hit) begin
+        if ($urandom_range(1) == 0) decide_dir.entries[decide_dir.hit_way].llc_absent = 1'b1;
+        else decide_dir.entries[decide_dir.hit_way].ptr_valid = 1'b1;
+      end
+    end
+    if (decide_dir.free_valid) begin
+      if (decide_dir.hit && decide_dir.free_way == decide_dir.hit_way) decide_dir.free_valid = 1'b0;
+      else decide_dir.entries[decide_dir.free_way].valid = 1'b0;
+    end
+
+    decide_repl = repl_policy_e'($urandom_range(1));
+    decide_incl = incl_policy_e'($urandom_range(2));
+    decide_retired = way_vec_t'($urandom());
+    decide_slot_free = RELOC_SLOTS'($urandom());
+  endtask
+
+  // count the grants that needed snoops, so the properties are seen to be exercised
+  task automatic count_decide();
+    if (u_tagpipe_decide.read_done && u_tagpipe_decide.old_others != '0) begin
+      if (u_tagpipe_decide.decision.res.grant == GRANT_E) decide_exclusive_snooped++;
+      else decide_shared_downgraded++;
+    end
+  endtask
+
   // inputs change away from the sampling edge
   task automatic drive();
     data_word = WORD_W'(random_wide());
@@ -290,10 +404,14 @@ module tb_formal;
     lock_watch_dir_way = dir_way_t'($urandom_range(3));
     drive_cam();
     drive_bitmap(0);
+    drive_decide();
+    decide_exclusive_snooped = 0;
+    decide_shared_downgraded = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
+      count_decide();
       query_before = query_last;
       query_last = query_set;
       #1 drive();
@@ -301,9 +419,16 @@ module tb_formal;
       drive_credit();
       drive_cam();
       drive_bitmap(cycle);
+      drive_decide();
       #1 served = advance ? granted : '0;
     end
-    $display("10 passed, 0 failed");
+    $display("decision: %0d exclusive grants over other holders, %0d shared grants beside them",
+             decide_exclusive_snooped, decide_shared_downgraded);
+    if (decide_exclusive_snooped < 100 || decide_shared_downgraded < 100) begin
+      $display("0 passed, 1 failed");
+    end else begin
+      $display("11 passed, 0 failed");
+    end
     $finish;
   end
 

@@ -6,3 +6,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/formal/fv_*"
 // the unit packages size the whole ingress and tracker, of which a harness takes one block
 lint_off -rule UNUSEDPARAM -file "*rtl/sol_ingress_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/sol_tracker_pkg.sv"
+
+// the decision harness takes the pipeline package for its row types only
+lint_off -rule UNUSEDPARAM -file "*rtl/sol_tagpipe_pkg.sv"
