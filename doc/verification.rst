@@ -466,6 +466,11 @@ A watched item (a location, a set or a pair of trackers) is loaded from free inp
      - every exclusive directory entry of the new row lists at most one core, a read that completes in an unmarked set with grant E leaves its entry exclusive to the requester and every other listed holder invalidated, and one with grant S leaves its entry shared, lists the requester and snoops a previous exclusive holder
      - ``smtbmc bitwuzla``
      - 1 (combinational, so the one-step check is complete)
+   * - ``quiesce_bound``
+     - ``sol_quiesce`` with walker jobs of 1 to 4 cycles
+     - ready follows a request within 2 (W + 2) + 5 = 17 cycles when the cache drains at once and each job is busy for at most W = 4 cycles
+     - ``abc pdr``
+     - unbounded
 
 The lock harness owns the location records. A record takes a location only from a lock result that shows it free, and queries on one directory row are at least three cycles apart, as the issue rule keeps them. Depth 8 covers a take and a second take of the same location from the next query on that row. The claims that the tag pipeline takes from its write register and its copy, and the slot records, are outside the unit and are not covered.
 
@@ -473,11 +478,72 @@ The credit harness plays one slice model per slice that owes all 48 general and 
 
 The tracker harness allocates only trackers that are not busy, starts a tracker on ``start_o`` and frees only running trackers. Secondary lines, lines held by the memory unit and the relocation slots, the victim check and the writeback match are tied off, so a released waiter reaches its start through the recheck arbiter without a memory line. The unit's own assertions are compiled out in this task (``SOL_NO_ASSERT``) to keep the depth within the time of ``make formal``. With the allocation in two stages, a tracker between its compare and its decision (``pending_o``) is the tail of its line only provisionally, and the decision starts it in the cycle in which its predecessor frees, as an allocation in the free cycle always did. The tail and order properties allow exactly these two cases. The first form of the harness, written for the single-stage allocation, failed on both at depth 3. Depth 7 covers an allocation, a second allocation on the same line, the free of the first tracker and the start of the second through the recheck arbiter, with a cycle to spare. The simulation allocates all 48 trackers.
 
-The decision harness drives every input port of the unit from free values and uses only those ports. Its input rules are the directory and lookup rules of the specification: an exclusive entry lists one core at most, a row holds at most one entry per line, a directory hit names a valid entry of the line, a line with an entry is reached from its home tag or through the entry's pointer, never both, or the entry is LLC-absent with neither (a quarantined tag in the set may stand for the home tag), the free entry is invalid, and ``TP_READ`` carries ReadShared, ReadUnique or Upgrade. The grant properties leave out marked sets, where the holders are unknown and every other core is snooped, and the row property covers them. The first form of the harness, without the rule on home tags and pointers, failed in step 0 on a read whose entry had neither, which breaks the inclusion invariant. The unit's own assertions are compiled out in the proof (``SOL_NO_ASSERT``). The simulation draws rows and requests that obey the same rules for ``TP_READ``, ``TP_EVICT``, ``TP_WRITEBACK`` and ``TP_MAINT`` only, because the unit's own assertions hold the move and release operations to rules of their callers that random rows do not keep. On seeds 1 and 2 it saw 1,980 and 1,917 exclusive grants and 903 and 983 shared grants to a line that other cores held.
+The decision harness drives every input port of the unit from free values and uses only those ports. Its input rules are the directory and lookup rules of the specification: an exclusive entry lists one core at most, a row holds at most one entry per line, a directory hit names a valid entry of the line, a line with an entry is reached from its home tag or through the entry's pointer, never both, or the entry is LLC-absent with neither (a quarantined tag in the set may stand for the home tag), the free entry is invalid, and ``TP_READ`` carries ReadShared, ReadUnique or Upgrade. The grant properties leave out marked sets, where the holders are unknown and every other core is snooped, and the row property covers them. The first form of the harness, without the rule on home tags and pointers, failed in step 0 on a read whose entry had neither, which breaks the inclusion invariant. The unit's own assertions are compiled out in the proof (``SOL_NO_ASSERT``). The simulation draws rows and requests that obey the same rules for ``TP_READ``, ``TP_EVICT``, ``TP_WRITEBACK`` and ``TP_MAINT`` only, because the unit's own assertions hold the move and release operations to rules of their callers that random rows do not keep. On seeds 1 and 2 it saw 2,039 and 1,938 exclusive grants and 963 and 950 shared grants to a line that other cores held.
+
+The quiesce harness plays the walkers, busy from the cycle after each start for one to four cycles, and the register block, which holds the request and its jobs until ready and sends a whole-cache job alone with its operation. The ingress and slice reports are free while a job runs and show a drained cache otherwise, so the bound is the sequencer's own share of the full quiesce (the drain and the settle take two cycles each, every job its start cycle, its walk and one cycle to see the end, and at most two jobs run). The bound is exact, because the same harness with 16 cycles fails. Each additional cycle of drain, settle or walk adds one cycle to it. The simulation saw 2,564 and 2,725 cycles at ready on seeds 1 and 2.
 
 The bitmap proof has one group at its size, so the choice among groups is checked only in simulation, where the first 4,096 cycles clear all but four sets of each group to make failed searches and their retries occur.
 
-The ten tasks before ``tagpipe_decide`` pass. ``make -j2 formal`` took 279 s and 342 s of wall time in two runs on a shared machine before that task was added. The longest tasks are ``ingress_credit`` (144 s and 221 s), ``tracker_cam`` (102 s and 151 s) and ``tagpipe_lock`` (72 s and 65 s). ``make formal-tagpipe_decide`` passes in 116 s of wall time (11 s of processor time, most of the rest in reading the design), and the ten other tasks were not run again after it was added. ``make unit-formal`` passes on seeds 1 and 2 with the decision harness. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
+The ten tasks before ``tagpipe_decide`` and ``quiesce_bound`` pass. ``make -j2 formal`` took 279 s and 342 s of wall time in two runs on a shared machine before those tasks were added. The longest tasks are ``ingress_credit`` (144 s and 221 s), ``tracker_cam`` (102 s and 151 s) and ``tagpipe_lock`` (72 s and 65 s). ``make formal-tagpipe_decide`` passes in 116 s of wall time (11 s of processor time, most of the rest in reading the design) and ``make formal-quiesce_bound`` in 3 s. The ten other tasks were not run again after these two were added. ``make unit-formal`` passes on seeds 1 and 2 with both new harnesses. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) lists deliberate test bugs, one line each. A row gives the file, the line number at the draw, the class (control or data), the old and the new text, the unit test that must catch it, its status and the whole statement. ``dv/mutants/draw.sh`` draws lines with shuf from a stream seeded by its first argument, half of them from control lines (handshakes, states, grants, credits and conditions) unless ``CONTROL`` gives the number, and applies the first operator of its fixed list that the line contains. A file may be limited to a range of lines. ``make mutants`` applies every row whose test is in ``MUTANT_TESTS`` to a copy of the tree, builds that unit test in the copy and runs it on its seeds. A row is killed when its test fails on a check, an assertion of the design or the testbench's cycle watchdog. A build error or a wall-clock time-out is never a kill, and the target fails unless every row is killed or waived.
+
+The table holds 30 rows. Rows 1 to 27 less the four whose lines are gone (8, 11, 16 and 20) were drawn first, and 21 of them are killed. Rows 23 and 27 survive and are waived with the reasons given in the table. Rows 28 to 34 were drawn in one pass for the units that had none, one draw each with seeds 101 to 106, and committed before any of them ran. The read queue of the data array was drawn from lines 143 to 224 of ``rtl/sol_data.sv``, the acknowledgement queue from lines 188 to 272 of ``rtl/sol_tracker_out.sv``, and the eviction trackers from their credit logic in the request crossbar (lines 65 to 112 of ``rtl/sol_ingress_reqxbar.sv``), because ``rtl/sol_tracker.sv`` is being split into several files. Each new row was run with ``make mutant-N`` on this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - file
+     - class
+     - fault
+     - test
+     - result
+   * - 28
+     - ``rtl/sol_quiesce.sv``
+     - control
+     - the error flag is cleared in every state but ``QUIESCE_IDLE``
+     - ``unit-quiesce``
+     - killed
+   * - 29
+     - ``rtl/sol_maint.sv``
+     - data
+     - a walker request completes only outside ``PORT_FLIGHT``
+     - ``unit-maint``
+     - killed
+   * - 30
+     - ``rtl/sol_maint_walk.sv``
+     - control
+     - ``done_o`` is set in every state but ``WALK_FINISH``
+     - ``unit-maint``
+     - killed
+   * - 31
+     - ``rtl/sol_maint_walk.sv``
+     - data
+     - a set/way command is pending after reset
+     - ``unit-maint``
+     - killed
+   * - 32
+     - ``rtl/sol_data.sv``
+     - control
+     - the last slot of the read queue is marked valid by a pop
+     - ``unit-data``
+     - killed
+   * - 33
+     - ``rtl/sol_tracker_out.sv``
+     - data
+     - the count of queued acknowledgements resets to all ones
+     - ``unit-slice``
+     - RESULT33
+   * - 34
+     - ``rtl/sol_ingress_reqxbar.sv``
+     - control
+     - an eviction credit is spent whenever one is held, by reads too
+     - ``unit-ingress``
+     - killed
 
 Lint
 ----

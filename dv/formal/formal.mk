@@ -2,7 +2,8 @@
 
 FORMAL_DIR   := $(BUILD)/formal
 FORMAL_TASKS := secded_data secded_tag secded_dir fifo_registered fifo_fall_through rr_arb \
-                tagpipe_lock ingress_credit tracker_cam reloc_bitmap tagpipe_decide
+                tagpipe_lock ingress_credit tracker_cam reloc_bitmap tagpipe_decide \
+                quiesce_bound
 SBY          ?= sby
 
 .PHONY: formal

@@ -10,6 +10,7 @@ ingress_credit sequential
 tracker_cam bounded
 reloc_bitmap sequential
 tagpipe_decide code
+quiesce_bound sequential
 
 [options]
 code: mode bmc
@@ -49,6 +50,8 @@ reloc_bitmap: read_slang -DFORMAL -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_reloc_
 reloc_bitmap: prep -top fv_reloc_bitmap_sets
 tagpipe_decide: read_slang -DFORMAL -DSOL_NO_ASSERT -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_tagpipe_pkg.sv sol_tagpipe_decide.sv fv_tagpipe_decide.sv --top fv_tagpipe_decide
 tagpipe_decide: prep -top fv_tagpipe_decide
+quiesce_bound: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_quiesce.sv fv_quiesce.sv --top fv_quiesce
+quiesce_bound: prep -top fv_quiesce
 
 [files]
 rtl/sol_assert.svh
@@ -66,6 +69,7 @@ rtl/sol_tracker_cam.sv
 rtl/sol_reloc_bitmap.sv
 rtl/sol_tagpipe_pkg.sv
 rtl/sol_tagpipe_decide.sv
+rtl/sol_quiesce.sv
 dv/formal/fv_secded.sv
 dv/formal/fv_fifo.sv
 dv/formal/fv_rr_arb.sv
@@ -74,4 +78,5 @@ dv/formal/fv_ingress_credit.sv
 dv/formal/fv_tracker_cam.sv
 dv/formal/fv_reloc_bitmap.sv
 dv/formal/fv_tagpipe_decide.sv
+dv/formal/fv_quiesce.sv
 dv/formal/fv_tops.sv

@@ -7,6 +7,7 @@ rtl/sol_tracker_cam.sv
 rtl/sol_reloc_bitmap.sv
 rtl/sol_tagpipe_pkg.sv
 rtl/sol_tagpipe_decide.sv
+rtl/sol_quiesce.sv
 dv/formal/fv_secded.sv
 dv/formal/fv_fifo.sv
 dv/formal/fv_rr_arb.sv
@@ -15,5 +16,6 @@ dv/formal/fv_ingress_credit.sv
 dv/formal/fv_tracker_cam.sv
 dv/formal/fv_reloc_bitmap.sv
 dv/formal/fv_tagpipe_decide.sv
+dv/formal/fv_quiesce.sv
 dv/formal/fv_tops.sv
 dv/formal/tb_formal.sv

@@ -72,6 +72,15 @@ module tb_formal;
   int unsigned                                   decide_exclusive_snooped;
   int unsigned                                   decide_shared_downgraded;
 
+  logic                                          quiesce_req;
+  quiesce_jobs_t                                 quiesce_jobs;
+  logic                                          quiesce_idle;
+  logic [NUM_SLICES-1:0]                         quiesce_empty;
+  logic [NUM_SLICES-1:0]                         quiesce_internal;
+  logic                                          quiesce_walk_stop;
+  logic                                          quiesce_job_err;
+  int unsigned                                   quiesce_readies;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -182,6 +191,18 @@ module tb_formal;
       .incl_i     (decide_incl),
       .retired_i  (decide_retired),
       .slot_free_i(decide_slot_free)
+  );
+
+  fv_quiesce u_quiesce (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .req_i         (quiesce_req),
+      .jobs_i        (quiesce_jobs),
+      .ingress_idle_i(quiesce_idle),
+      .slice_empty_i (quiesce_empty),
+      .internal_req_i(quiesce_internal),
+      .walk_stop_i   (quiesce_walk_stop),
+      .job_err_i     (quiesce_job_err)
   );
 
   assign granted = u_rr_arb.u_check.grant;
@@ -360,12 +381,44 @@ module tb_formal;
     decide_slot_free = RELOC_SLOTS'($urandom());
   endtask
 
+  // The request and its jobs change only while the hold is clear, and the reports show a
+  // drained cache whenever no job runs.
+  task automatic drive_quiesce();
+    int unsigned kind;
+    if (!u_quiesce.hold) begin
+      quiesce_req = $urandom_range(3) == 0;
+      kind = $urandom_range(4);
+      quiesce_jobs = '0;
+      quiesce_jobs.absent = kind == 1 || kind == 3;
+      quiesce_jobs.flush = kind == 2 || kind == 3;
+      quiesce_jobs.cache = kind == 4;
+      quiesce_jobs.op = maint_op_e'(kind == 4 ? $urandom_range(3, 1) : $urandom_range(3));
+      quiesce_jobs.slices = slice_count_e'($urandom_range(2));
+    end else if (u_quiesce.ready) begin
+      quiesce_req = $urandom_range(2) != 0;
+    end else begin
+      quiesce_req = 1'b1;
+    end
+    if (u_quiesce.walk_q) begin
+      quiesce_idle = 1'($urandom_range(1));
+      quiesce_empty = NUM_SLICES'($urandom());
+      quiesce_internal = NUM_SLICES'($urandom());
+    end else begin
+      quiesce_idle = 1'b1;
+      quiesce_empty = '1;
+      quiesce_internal = '0;
+    end
+    quiesce_walk_stop = $urandom_range(2) == 0;
+    quiesce_job_err = 1'($urandom_range(1));
+  endtask
+
   // count the grants that needed snoops, so the properties are seen to be exercised
   task automatic count_decide();
     if (u_tagpipe_decide.read_done && u_tagpipe_decide.old_others != '0) begin
       if (u_tagpipe_decide.decision.res.grant == GRANT_E) decide_exclusive_snooped++;
       else decide_shared_downgraded++;
     end
+    if (u_quiesce.ready && u_quiesce.req_i) quiesce_readies++;
   endtask
 
   // inputs change away from the sampling edge
@@ -407,6 +460,9 @@ module tb_formal;
     drive_decide();
     decide_exclusive_snooped = 0;
     decide_shared_downgraded = 0;
+    quiesce_readies = 0;
+    quiesce_req = 1'b0;
+    drive_quiesce();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -420,14 +476,16 @@ module tb_formal;
       drive_cam();
       drive_bitmap(cycle);
       drive_decide();
+      drive_quiesce();
       #1 served = advance ? granted : '0;
     end
     $display("decision: %0d exclusive grants over other holders, %0d shared grants beside them",
              decide_exclusive_snooped, decide_shared_downgraded);
-    if (decide_exclusive_snooped < 100 || decide_shared_downgraded < 100) begin
+    $display("quiesce: %0d cycles at ready", quiesce_readies);
+    if (decide_exclusive_snooped < 100 || decide_shared_downgraded < 100 || quiesce_readies < 100) begin
       $display("0 passed, 1 failed");
     end else begin
-      $display("11 passed, 0 failed");
+      $display("12 passed, 0 failed");
     end
     $finish;
   end

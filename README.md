@@ -41,7 +41,7 @@ What is built and tested today:
 - SECDED on tag and directory entries with correction and quarantine of uncorrectable entries.
 - APB4 registers with shadow configuration committed at a pipeline quiesce point, an error log, an interrupt and per-slice counters, and a C register header checked against the RTL by a test.
 - Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
-- SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains, the relocation bitmap search and exclusive ownership in the directory decision, with each property also run in Verilator (`make formal`).
+- SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains, the relocation bitmap search, exclusive ownership in the directory decision and the cycle bound of the full quiesce sequencer, with each property also run in Verilator (`make formal`).
 
 The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `maint_whole_cache` and `reset_mid_quiesce` pass. The change to two slices (`slices_8_2_8`) fails an assertion and the policy cycle test (`policy_cycle`) stops on its own precondition, so neither is released yet. `doc/known_issues.rst` lists these and every other failing test.
 
