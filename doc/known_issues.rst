@@ -97,7 +97,7 @@ Weaknesses
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
 * The tag pipeline unit test drives the classic policy only.
-* The maintenance unit test (``tb_maint``) drives commands by address, set/way commands and retirement walks, but no walker job, so the jobs of the full quiesce are exercised only by the top-level tests. Retirement walks run there without commands beside them.
+* The maintenance unit test (``tb_maint``) runs retirement walks and walker jobs only between commands, never beside them, and checks the order of the scan reads only through the lines they find.
 * The formal proof of the directory decision checks the grant of a read only in sets that are not marked. In a marked set it checks only that no exclusive entry lists two cores.
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).

@@ -454,4 +454,4 @@ The sequencer and the maintenance controller with its walkers have self-checking
      - 400 requests with random job sets (none, JOB_ABSENT, JOB_FLUSH, both, or JOB_CACHE with its operation), ingress and slice reports that stay busy for a random time after each phase starts, random internal requests, walkers that rise in the cycle after each start, stay busy for 1 to 24 cycles and report an error in 30% of jobs, a request withdrawn 0 to 5 cycles after ready, and resets in mid-sequence. A reference model of the state table above predicts the hold, ready, error and job start of every cycle and the job, operation and slice count at each start. The testbench also checks that each requested job starts exactly once, JOB_ABSENT ahead of JOB_FLUSH, and that the error at ready is the OR of the job errors.
    * - ``tb_maint``
      - reduced (``SOL_LLC_SET_BITS`` = 4)
-     - ``sol_maint`` with its eight walkers against a tag model of every slice and a model of each slice's internal-request port. 600 commands alternate at random between commands by address under a random slice count and set/way commands, some on quarantined ways with relocated lines pointing at them and a release that is refused in 30% of cases. The tag pipeline model grants at random (always once ``walk_urgent_o`` is set), answers six cycles after the grant and replays 10% of operations, and the port model takes requests with random ready and completes them after 0 to 12 cycles, with an error in 25% of those that write memory. Every granted walker operation and every request is checked against the step the command has reached under the rules above (home slice, operation, line, mode, set, way and row), ``done_o`` must come exactly once per command within four cycles of its last step with the expected error flag, and nothing may be issued without a command. Three retirement walks run between the commands, each over a random retired mask, and must evacuate every line of the retired ways of every slice before ``retire_busy_o`` falls. Resets are applied in mid-command. Walker jobs are not driven by this testbench and are covered by the top-level tests only.
+     - ``sol_maint`` with its eight walkers against a tag model of every slice and a model of each slice's internal-request port. 600 commands alternate at random between commands by address under a random slice count and set/way commands, some on quarantined ways with relocated lines pointing at them and a release that is refused in 30% of cases. The tag pipeline model grants at random (always once ``walk_urgent_o`` is set), answers six cycles after the grant and replays 10% of operations, and the port model takes requests with random ready and completes them after 0 to 12 cycles, with an error in 25% of those that write memory. Every granted walker operation and every request is checked against the step the command has reached under the rules above (home slice, operation, line, mode, set, way and row), ``done_o`` must come exactly once per command within four cycles of its last step with the expected error flag, and nothing may be issued without a command. Three retirement walks run between the commands, each over a random retired mask, and must evacuate every line of the retired ways of every slice before ``retire_busy_o`` falls. Resets are applied in mid-command. Twelve walker jobs of random kind, operation and slice counts run between the commands on rows that hold LLC-absent, quarantined, relocated and private entries. Every scan operation must come from an active slice with the job's operation, every request must name a line that the job acts on under the job table above, in its own slice and only once, and when ``job_busy_o`` falls every such line must have been served and ``job_err_o`` must equal the OR of the request errors and of the flagged rows of the strict walkers.

@@ -6,6 +6,7 @@ module tb_maint;
 
   localparam int unsigned COMMANDS = 600;
   localparam int unsigned RETIRE_WALKS = 3;
+  localparam int unsigned JOBS = 12;
   localparam int unsigned CYCLE_LIMIT = 400000;
   localparam int unsigned PRINT_LIMIT = 40;
   localparam int unsigned RESULT_DELAY = 6;
@@ -144,6 +145,12 @@ module tb_maint;
   int    ptr_set    [NUM_SLICES][DIR_SETS][POINTERS];
   int    ptr_way    [NUM_SLICES][DIR_SETS][POINTERS];
   line_t ptr_line   [NUM_SLICES][DIR_SETS][POINTERS];
+  bit    tag_reloc  [NUM_SLICES][LLC_SETS][LLC_WAYS];
+  bit    tag_priv   [NUM_SLICES][LLC_SETS][LLC_WAYS];
+  bit    dir_valid  [NUM_SLICES][DIR_SETS][DIR_WAYS];
+  bit    dir_quar   [NUM_SLICES][DIR_SETS][DIR_WAYS];
+  bit    dir_absent [NUM_SLICES][DIR_SETS][DIR_WAYS];
+  line_t dir_line   [NUM_SLICES][DIR_SETS][DIR_WAYS];
 
   task automatic fill_slice(int s);
     for (int set = 0; set < LLC_SETS; set++) begin
@@ -153,6 +160,17 @@ module tb_maint;
         tag_refuse[s][set][way] = chance(30);
         tag_line[s][set][way]   = random_line();
         tag_line[s][set][way][LLC_SET_BITS-1:0] = LLC_SET_BITS'(set);
+        tag_reloc[s][set][way]  = chance(10);
+        tag_priv[s][set][way]   = chance(40);
+      end
+    end
+    for (int row = 0; row < DIR_SETS; row++) begin
+      for (int e = 0; e < DIR_WAYS; e++) begin
+        dir_valid[s][row][e]  = chance(50);
+        dir_quar[s][row][e]   = chance(3);
+        dir_absent[s][row][e] = chance(30);
+        dir_line[s][row][e]   = random_line();
+        dir_line[s][row][e][DIR_SET_BITS-1:0] = DIR_SET_BITS'(row);
       end
     end
     for (int row = 0; row < DIR_SETS; row++) begin
@@ -177,6 +195,12 @@ module tb_maint;
   // a completed request removes its line unless it only cleans
   task automatic apply_request(int s, maint_req_t done_req);
     if (done_req.op == MAINT_CLEAN) return;
+    for (int row = 0; row < DIR_SETS; row++) begin
+      for (int e = 0; e < DIR_WAYS; e++) begin
+        if (dir_valid[s][row][e] && !dir_quar[s][row][e] && dir_line[s][row][e] == done_req.line)
+          dir_valid[s][row][e] = 1'b0;
+      end
+    end
     for (int set = 0; set < LLC_SETS; set++) begin
       for (int way = 0; way < LLC_WAYS; way++) begin
         if (tag_valid[s][set][way] && !tag_quar[s][set][way] && tag_line[s][set][way] == done_req.line)
@@ -217,6 +241,28 @@ module tb_maint;
         result.llc_hit    = tag_valid[s][set][way] && !tag_quar[s][set][way];
         result.vic_line   = tag_line[s][set][way];
         result.poison_err = tag_quar[s][set][way];
+      end
+      WALK_DIR: begin
+        for (int e = DIR_WAYS - 1; e >= 0; e--) begin
+          result.poison_err |= dir_valid[s][row][e] && dir_quar[s][row][e];
+          if (e >= int'(op.dir_way) && dir_valid[s][row][e] && !dir_quar[s][row][e]) begin
+            result.llc_hit  = 1'b1;
+            result.dir_way  = dir_way_t'(e);
+            result.vic_line = dir_line[s][row][e];
+            result.absent   = dir_absent[s][row][e];
+          end
+        end
+      end
+      WALK_TAGS: begin
+        for (int w = LLC_WAYS - 1; w >= 0; w--) begin
+          result.poison_err |= tag_quar[s][set][w];
+          if (w >= way && tag_valid[s][set][w] && !tag_quar[s][set][w] && !tag_reloc[s][set][w] &&
+              !tag_priv[s][set][w]) begin
+            result.llc_hit  = 1'b1;
+            result.way      = way_t'(w);
+            result.vic_line = tag_line[s][set][w];
+          end
+        end
       end
       WALK_POINTER: begin
         for (int k = POINTERS - 1; k >= 0; k--) begin
@@ -279,6 +325,20 @@ module tb_maint;
   line_t      retire_line[NUM_SLICES];
   bit         stop;
 
+  // walker jobs
+
+  bit         job_on;
+  walk_job_e  job_kind;
+  maint_op_e  job_operation;
+  int         job_old_count;
+  int         job_new_count;
+  bit         job_strict[NUM_SLICES];
+  bit         job_expect_err;
+  int         job_lines[line_t];
+  int         jobs_run;
+  int         job_requests;
+  int         job_flagged;
+
   task automatic start_command();
     cmd_kind   = chance(50) ? CMD_ADDRESS : CMD_SET_WAY;
     cmd_op     = maint_op_e'(rand_range(1, 3));
@@ -320,8 +380,65 @@ module tb_maint;
     commands++;
   endtask
 
+  function automatic int active_count(slice_count_e count);
+    return count == SLICES_2 ? 2 : count == SLICES_4 ? 4 : NUM_SLICES;
+  endfunction
+
+  function automatic bit job_acts(int s, line_t line, bit absent);
+    unique case (job_kind)
+      JOB_CACHE: return 1'b1;
+      JOB_ABSENT: return absent;
+      default: return home_slice(line, slice_count_e'(job_new_count == 8 ? 0 : job_new_count == 4 ? 1 : 2)) != s;
+    endcase
+  endfunction
+
+  // every line the job must act on, and the flags its rows raise, from the model before it starts
+  task automatic start_job();
+    bit flagged;
+    job_on        = 1'b1;
+    job_kind      = walk_job_e'(rand_range(1, 3));
+    job_operation = job_kind == JOB_CACHE ? maint_op_e'(rand_range(1, 3)) : MAINT_CLEAN_INVALIDATE;
+    slices        = slice_count_e'(rand_range(0, 2));
+    job_slices    = slice_count_e'(rand_range(0, 2));
+    job_old_count = active_count(slices);
+    job_new_count = active_count(job_slices);
+    job_start     = 1'b1;
+    job           = job_kind;
+    job_op        = job_kind == JOB_CACHE ? job_operation : maint_op_e'(rand_range(0, 3));
+    job_expect_err = 1'b0;
+    job_lines.delete();
+    for (int s = 0; s < job_old_count; s++) begin
+      job_strict[s] = job_kind != JOB_FLUSH || !(s < job_new_count && job_new_count <= job_old_count);
+      flagged = 1'b0;
+      for (int row = 0; row < DIR_SETS; row++) begin
+        for (int e = 0; e < DIR_WAYS; e++) begin
+          flagged |= dir_valid[s][row][e] && dir_quar[s][row][e];
+          if (dir_valid[s][row][e] && !dir_quar[s][row][e] &&
+              job_acts(s, dir_line[s][row][e], dir_absent[s][row][e]))
+            job_lines[dir_line[s][row][e]] = s;
+        end
+      end
+      if (job_kind != JOB_ABSENT) begin
+        for (int set = 0; set < LLC_SETS; set++) begin
+          for (int way = 0; way < LLC_WAYS; way++) begin
+            flagged |= tag_quar[s][set][way];
+            if (tag_valid[s][set][way] && !tag_quar[s][set][way] && !tag_reloc[s][set][way] &&
+                !tag_priv[s][set][way] && job_acts(s, tag_line[s][set][way], 1'b0))
+              job_lines[tag_line[s][set][way]] = s;
+          end
+        end
+      end
+      if (flagged) job_flagged++;
+      job_expect_err |= flagged && job_strict[s];
+    end
+    jobs_run++;
+  endtask
+
   function automatic bit walk_expected(int s, tp_op_t op);
     bit ok;
+    if (job_on) begin
+      return s < job_old_count && op.maint == job_operation && op.walk inside {WALK_DIR, WALK_TAGS};
+    end
     if (retire_on) begin
       ok = op.walk == WALK_ENTRY && op.maint == MAINT_CLEAN && retire_mask[op.way];
       return ok;
@@ -339,7 +456,7 @@ module tb_maint;
 
   // the result the walker takes at this edge moves the command on
   task automatic take_result(int s, tp_res_t result);
-    if (result.status == RES_REPLAY) return;
+    if (result.status == RES_REPLAY || job_on) return;
     if (retire_on) begin
       retire_reads++;
       if (result.llc_hit && !(retire_last_valid[s] && retire_last_line[s] == result.vic_line)) begin
@@ -387,6 +504,10 @@ module tb_maint;
   endtask
 
   function automatic bit request_expected(int s, maint_req_t offered);
+    if (job_on) begin
+      return offered.op == job_operation && !offered.evacuate && job_lines.exists(offered.line) &&
+          job_lines[offered.line] == s;
+    end
     if (retire_on) begin
       return offered.op == MAINT_CLEAN_INVALIDATE && offered.evacuate && offered.line == retire_line[s];
     end
@@ -396,6 +517,10 @@ module tb_maint;
 
   task automatic request_done(int s, maint_req_t done_req, bit fault);
     apply_request(s, done_req);
+    if (job_on) begin
+      job_expect_err |= fault;
+      return;
+    end
     if (retire_on) begin
       retire_moves++;
       retire_last_valid[s] = 1'b1;
@@ -423,6 +548,7 @@ module tb_maint;
     retire_start = 1'b0;
     retired      = '0;
     job_start    = 1'b0;
+    job_on       = 1'b0;
     job          = JOB_NONE;
     job_op       = MAINT_NONE;
     job_slices   = SLICES_8;
@@ -449,17 +575,20 @@ module tb_maint;
 
     cmd_valid    = 1'b0;
     retire_start = 1'b0;
+    job_start    = 1'b0;
     walk_res_valid = '0;
     slice_done   = '0;
     slice_err    = '0;
     walk_spend   = '0;
     start_retire = 1'b0;
 
-    if (cmd_kind == CMD_NONE && !retire_on) begin
+    if (cmd_kind == CMD_NONE && !retire_on && !job_on) begin
       if (gap > 0) begin
         gap--;
-      end else if (commands == COMMANDS && retire_walks == RETIRE_WALKS) begin
+      end else if (commands == COMMANDS && retire_walks == RETIRE_WALKS && jobs_run == JOBS) begin
         stop = 1'b1;
+      end else if (commands * JOBS >= (jobs_run + 1) * COMMANDS) begin
+        start_job();
       end else if (commands * RETIRE_WALKS >= (retire_walks + 1) * COMMANDS) begin
         start_retire = 1'b1;
       end else begin
@@ -522,7 +651,11 @@ module tb_maint;
         port_wait[s]  = rand_range(0, 12);
         port_req[s]   = req[s];
         port_fault[s] = req[s].op != MAINT_INVALIDATE && chance(25);
-        if (!retire_on) step = STEP_WAIT;
+        if (!retire_on && !job_on) step = STEP_WAIT;
+        if (job_on && job_lines.exists(req[s].line)) begin
+          job_lines.delete(req[s].line);
+          job_requests++;
+        end
       end
       if (slice_done[s]) request_done(s, port_req[s], slice_err[s]);
     end
@@ -543,6 +676,17 @@ module tb_maint;
       end
     end else begin
       check(!done, "done without a command");
+    end
+
+    if (job_on) begin
+      check(!done, "done during a job");
+      if (!job_start && !job_busy) begin
+        check(job_lines.num() == 0, $sformatf("%0d lines not served by the job", job_lines.num()));
+        check(job_err == job_expect_err, $sformatf("job error %0b, expected %0b", job_err, job_expect_err));
+        job_on = 1'b0;
+        gap = rand_range(1, 6);
+        for (int s = 0; s < NUM_SLICES; s++) fill_slice(s);
+      end
     end
 
     if (retire_on) begin
@@ -597,9 +741,12 @@ module tb_maint;
     check(count_pointer > 20 && count_release > 10 && count_refused > 2, "coverage: quarantined ways");
     check(count_replay > 10 && resets > 3, "coverage: replays and resets");
     check(retire_moves > 50, "coverage: evacuations");
+    check(jobs_run == JOBS && job_requests > 200 && job_flagged > 0, "coverage: walker jobs");
     $display("seed %0d: %0d commands (%0d by address, %0d by set and way), %0d pointer reads, %0d releases (%0d refused), %0d replays, %0d resets, %0d retirement walks with %0d reads and %0d evacuations",
              seed, commands, count_kind[int'(CMD_ADDRESS)], count_kind[int'(CMD_SET_WAY)], count_pointer,
              count_release, count_refused, count_replay, resets, retire_walks, retire_reads, retire_moves);
+    $display("seed %0d: %0d walker jobs with %0d requests, %0d slices with flagged rows", seed, jobs_run,
+             job_requests, job_flagged);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
