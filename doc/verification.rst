@@ -484,7 +484,7 @@ The quiesce harness plays the walkers, busy from the cycle after each start for 
 
 The bitmap proof has one group at its size, so the choice among groups is checked only in simulation, where the first 4,096 cycles clear all but four sets of each group to make failed searches and their retries occur.
 
-The ten tasks before ``tagpipe_decide`` and ``quiesce_bound`` pass. ``make -j2 formal`` took 279 s and 342 s of wall time in two runs on a shared machine before those tasks were added. The longest tasks are ``ingress_credit`` (144 s and 221 s), ``tracker_cam`` (102 s and 151 s) and ``tagpipe_lock`` (72 s and 65 s). ``make formal-tagpipe_decide`` passes in 116 s of wall time (11 s of processor time, most of the rest in reading the design) and ``make formal-quiesce_bound`` in 3 s. The ten other tasks were not run again after these two were added. ``make unit-formal`` passes on seeds 1 and 2 with both new harnesses. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
+The ten tasks before ``tagpipe_decide`` and ``quiesce_bound`` pass. ``make -j2 formal`` took 279 s and 342 s of wall time in two runs on a shared machine before those tasks were added. The longest tasks are ``ingress_credit`` (144 s and 221 s), ``tracker_cam`` (102 s and 151 s) and ``tagpipe_lock`` (72 s and 65 s). ``make formal-tagpipe_decide`` passed alone in 116 s of wall time (11 s of processor time, most of the rest in reading the design) and ``make formal-quiesce_bound`` in 3 s. A full ``make -j2 formal`` with both then passed all twelve tasks in 200 s of wall time. ``make unit-formal`` passes on seeds 1 and 2 with both new harnesses. A property that fails on the design stays in its harness and is listed in the known issues. None fails.
 
 Mutants
 -------
