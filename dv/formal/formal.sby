@@ -9,6 +9,8 @@ tagpipe_lock bounded
 ingress_credit sequential
 tracker_cam bounded
 reloc_bitmap sequential
+tagpipe_decide code
+quiesce_bound sequential
 
 [options]
 code: mode bmc
@@ -46,6 +48,10 @@ tracker_cam: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_rr_arb.sv so
 tracker_cam: prep -top fv_tracker_cam_four
 reloc_bitmap: read_slang -DFORMAL -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_reloc_bitmap.sv fv_reloc_bitmap.sv fv_tops.sv --top fv_reloc_bitmap_sets
 reloc_bitmap: prep -top fv_reloc_bitmap_sets
+tagpipe_decide: read_slang -DFORMAL -DSOL_NO_ASSERT -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_tagpipe_pkg.sv sol_tagpipe_decide_read.sv sol_tagpipe_decide_notice.sv sol_tagpipe_decide_move.sv sol_tagpipe_decide_maint.sv sol_tagpipe_decide.sv fv_tagpipe_decide.sv --top fv_tagpipe_decide
+tagpipe_decide: prep -top fv_tagpipe_decide
+quiesce_bound: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_quiesce.sv fv_quiesce.sv --top fv_quiesce
+quiesce_bound: prep -top fv_quiesce
 
 [files]
 rtl/sol_assert.svh
@@ -61,6 +67,13 @@ rtl/sol_ingress_reqxbar.sv
 rtl/sol_tracker_pkg.sv
 rtl/sol_tracker_cam.sv
 rtl/sol_reloc_bitmap.sv
+rtl/sol_tagpipe_pkg.sv
+rtl/sol_tagpipe_decide_read.sv
+rtl/sol_tagpipe_decide_notice.sv
+rtl/sol_tagpipe_decide_move.sv
+rtl/sol_tagpipe_decide_maint.sv
+rtl/sol_tagpipe_decide.sv
+rtl/sol_quiesce.sv
 dv/formal/fv_secded.sv
 dv/formal/fv_fifo.sv
 dv/formal/fv_rr_arb.sv
@@ -68,4 +81,6 @@ dv/formal/fv_tagpipe_lock.sv
 dv/formal/fv_ingress_credit.sv
 dv/formal/fv_tracker_cam.sv
 dv/formal/fv_reloc_bitmap.sv
+dv/formal/fv_tagpipe_decide.sv
+dv/formal/fv_quiesce.sv
 dv/formal/fv_tops.sv

@@ -41,7 +41,7 @@ What is built and tested today:
 - SECDED on tag and directory entries with correction and quarantine of uncorrectable entries.
 - APB4 registers with shadow configuration committed at a pipeline quiesce point, an error log, an interrupt and per-slice counters, and a C register header checked against the RTL by a test.
 - Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
-- SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains and the relocation bitmap search, with each property also run in Verilator (`make formal`).
+- SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains, the relocation bitmap search, exclusive ownership in the directory decision and the cycle bound of the full quiesce sequencer, with each property also run in Verilator (`make formal`).
 
 The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `maint_whole_cache` and `reset_mid_quiesce` pass. The change to two slices (`slices_8_2_8`) fails an assertion, and the policy cycle test (`policy_cycle`) has a new set-up that keeps relocated lines in place and has not yet run, so neither is released yet. `doc/known_issues.rst` lists these and every other failing test.
 
@@ -60,6 +60,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
 | slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (its optimized build did not complete within this release) |
+| one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 98.4% of lines, 99.0% of branches | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -608.0 ps into the tag pipeline's lookup stage, on the RTL before this release's eviction trackers, timing fixes and full quiesce (see `doc/timing.rst`) | `make synth` |
 
