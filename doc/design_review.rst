@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7) and the walker jobs (rows J1 to J7) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7) and the decode of the tag and directory rows in the output stage (rows P1 and P2) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -540,6 +540,16 @@ Findings
      - minor
      - Not adopted, because an uncorrected bit that reads 1 can also remove the last usable way of a partition and so loosen the rule. The rule stays after the decode but is kept off the miss path (placement classes formed beside the others). Moving it into the decision stage, from the relocated ways and candidate vectors registered at the end of the lookup, is the remaining fix (known issues).
      - ``make synth-unit-sol_tagpipe`` (chapter on timing)
+   * - P1
+     - Operation A on set S is granted at c, nothing is granted at c+1 (or that operation is cancelled), and B on S is granted at c+4. In B's lookup the history register holds A but the write register is empty. If the history select were gated with the write register's valid bit of the lookup cycle, B would take the stale RAM row and write it back over A's update.
+     - minor
+     - The write-register select is gated with the write register's valid bit in the lookup. The history select keeps the valid bit of the write register from the cycle in which its match was formed (``fwd_hist_q``), and the claimed ways are gated the same way. The decoded copies follow the same selects as the encoded rows did.
+     - tag pipeline unit test (forwarded rows after cancels, seeds 1 and 2); top-level tests ``pipe_cancel_forward`` (seeds 1 and 2)
+   * - P2
+     - The register and fan-out figures of the proposal used a tag row of 896 bits. A row is 16 x 57 + 32 = 944 bits (``TAG_ROW_W``) and a directory row 1,231 bits, so the net saving is about 1,210 flops on the tag side and 1,550 on the directory side.
+     - minor
+     - The widths and figures are corrected in the chapter on timing. The estimate of the stage is unchanged.
+     - none needed (figures only)
    * - F1
      - A held line of the non-inclusive policy whose LLC-absent entry was quarantined is protected only by the mark of its directory set. JOB_ABSENT cannot read the entry, the classic policy is loaded, a read of the line in the marked set snoops nobody and is granted E from stale memory while the owner still holds it in M.
      - serious

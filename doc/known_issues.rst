@@ -41,7 +41,7 @@ Targets
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
 
-       * the lookup stage of the tag pipeline, -678.5 ps alone before the split of its way classes and about -340 ps expected after it (see the weaknesses below for the remaining fix),
+       * the lookup stage of the tag pipeline, -678.5 ps alone before the split of its way classes, since redesigned with the row decode in the output stage and not yet measured (see the weaknesses below),
        * the read data beat on ``rdata_o``, -674.8 ps from the tracker entry state against the output budget of ``sol_slice``, which needs each core's next pick and its beat 0 registered one cycle ahead of the grant,
        * the snoop sent on ``snp_o``, -103.9 ps from the priority register of a core's pick arbiter against the output budget of ``sol_snoop`` (``make synth-unit-sol_snoop``), which needs each core's next snoop registered one cycle ahead of the grant in the same way,
        * ``u_tracker`` at -414.6 ps, ``u_data`` at -113.6 ps and ``u_mem`` at -71.9 ps on paths the full run did not list, and the input paths of the ingress port blocks at -205.4 ps,
@@ -73,6 +73,7 @@ Checks
 
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
+* The top-level tests have not run on the split decision stage of the tag pipeline or on the row decode in its output stage. ``make dv-build`` was started on the split and stopped after about 25 minutes, when 10 of its 528 C++ files were compiled on the shared machine, so neither ``smoke``, ``random``, ``uc1_relocating``, ``noninc_drop``, ``maint_set_way`` and ``retire_walk`` (seed 1) nor ``hit_latency``, ``reloc_pointer_hit``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``err_tag``, ``err_dir``, ``noninc_read_absent``, ``maint_quarantine`` and ``pipe_cancel_forward`` have a result on this RTL. The tag pipeline and slice unit tests pass on both. An equivalence check of the split against the decision stage before it, a Yosys SAT miter of the two modules at full size (1.8 million variables), did not decide within its 40-minute limit, so the split has no proof of equivalence. A Verilator comparison of the two modules on 2,000,000 random inputs found no difference, and the same comparison finds a planted change of the Evict rule within 100 inputs. Neither check is part of the repository.
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
@@ -103,5 +104,5 @@ Weaknesses
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. ``uc4_partition`` does not reach this case.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
-* The lookup stage of the tag pipeline does not fit in 1,739 ps. ``make synth-unit-sol_tagpipe`` gives -678.5 ps into ``dec_q`` before the split of the way classes, and the lookup timed alone arrives 339 ps earlier after it, so about -340 ps remain (chapter on timing). The unit run of the split RTL did not finish in this release. Two steps are left. The partition rule of a placement still follows the ECC decode in the lookup and must move into the decision stage, formed from the relocated ways and the candidate vectors registered in ``dec_q``, with the occupant of the placed way read out apart from the miss victim so that the rule stays off the victim path of a miss (the decision had +272.0 ps into ``chk_q``). The bank select of the tag and directory rows, about 400 ps from ``cmp_op_q`` today, must be registered one-hot in the output stage from the operation there.
+* The tag pipeline has not been timed since its rows are decoded in the output stage. Before the split of the way classes ``make synth-unit-sol_tagpipe`` gave -678.5 ps into ``dec_q``. With the decode, the bank select and the forwarded rows moved ahead of the lookup stage, the estimate of the chapter on timing is about +640 ps into ``dec_q`` (+440 ps on the placement class) and +520 ps or more into the decoded row registers. ``make synth-unit-sol_tagpipe`` was started on this RTL but had not finished its synthesis when this release closed, so the stage is unmeasured and may still fail. If it fails, the next step is the partition rule of a placement in the decision stage, formed from the relocated ways and the candidate vectors registered in ``dec_q`` (the decision had +272.0 ps into ``chk_q``).
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.

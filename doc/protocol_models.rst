@@ -361,7 +361,8 @@ An operation issued in cycle u passes these stages.
    * - u+1
      - tag and directory rows read at the closing edge
    * - u+2
-     - wrapper output register
+     - row decoded and registered, taken from the RAM as it stood after the
+       edge ending u+1 and before the write that lands on the edge ending u+2
    * - u+3
      - compare, with forwarding from the write register (operation issued
        in u-3) or the write-history register (issued in u-4)
@@ -759,15 +760,19 @@ on the load.
      - ``race_writeback_relocated_take``
    * - ``sol_pipe``
      - 1,974,686
-     - 146 s
+     - 115 s
      - no error
    * - ``sol_pipe_plan``
      - 1,795
      - under 1 s
      - ``race_directory_row_back_to_back``
 
-The pipeline model did not change, and the figures of ``sol_pipe`` come
-from the run before the message model changed. The other counterexamples
+The pipeline model takes the RAM row in the output stage, where the
+design now decodes and registers it, instead of at the read edge. Nothing
+can change the row in between, so the state count is the same as before.
+The figures of ``sol_pipe`` come from one ``make model-sol_pipe`` run of
+that model (115 s of processor time, 797 s on the shared machine). The
+other runs were not repeated. The other counterexamples
 are found with the constants named in each finding, in fewer than 60,000
 states and a few seconds. After the acknowledgement queue and the
 WriteBack re-allocation were added, ``race_writeback_second_snoop`` and

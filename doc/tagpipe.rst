@@ -19,8 +19,10 @@ Files
      - issue arbiter
    * - ``sol_tagpipe_lock.sv``
      - locked-way and locked-entry masks from the location records
+   * - ``sol_tag_row_dec.sv``, ``sol_dir_row_dec.sv``
+     - SECDED decode of a tag or directory row, quarantine vector and error record
    * - ``sol_tagpipe_lookup.sv``
-     - tag ECC, tag compare, candidate classes and replacement choice
+     - tag compare, candidate classes and replacement choice
    * - ``sol_tagpipe_decide.sv``
      - facts of the rows shared by every operation, choice among the operation families, error report
    * - ``sol_tagpipe_decide_read.sv``
@@ -109,7 +111,7 @@ The ports of ``sol_tagpipe`` are those of its instance in ``sol_slice``.
 Pipeline
 --------
 
-An operation granted in cycle u passes these stages. The stage registers double as the RAM wrappers' input registers, so the RAM read adds no cycle.
+An operation granted in cycle u passes these stages. The stage registers double as the RAM wrappers' input registers, so the RAM read adds no cycle. The tag and directory banks are built without the wrapper's output register (``OUT_REG`` clear). The output stage selects the bank that was read with a one-hot register loaded in the read stage, decodes the row and registers it decoded, so the lookup starts from registered entries.
 
 .. list-table::
    :header-rows: 1
@@ -125,10 +127,10 @@ An operation granted in cycle u passes these stages. The stage registers double 
      - tag and directory RAM read, location records compared with the set
    * - u+2
      - output
-     - RAM wrapper output register, lock masks merged, forwarding sets compared
+     - bank selected, SECDED decode of 32 entries with the quarantine vectors and error records, decoded rows registered, lock masks merged, forwarding sets compared
    * - u+3
      - lookup
-     - forwarding, SECDED decode of 32 entries, tag and directory compare, candidate classes of core operations and of placements, one replacement choice per class
+     - forwarding, tag and directory compare, candidate classes of core operations and of placements, one replacement choice per class
    * - u+4
      - decision
      - hit or miss, grant, snoops, victims, SRRIP ageing of the victim class, new rows
@@ -165,7 +167,7 @@ The scan modes of ``TP_WALK`` (``WALK_DIR`` and ``WALK_TAGS``) pick the lowest c
 Forwarding
 ~~~~~~~~~~
 
-An operation reads the RAM at the edge ending u+1. Operations on the same row granted at u-3 and u-4 write their rows after that edge, so the lookup stage takes their rows from the write register (granted at u-3) and from its one-cycle-old copy (granted at u-4). Operations granted at u-5 cannot share the bank, and older ones have written before the read. At most one of the two registers can match, because operations on one directory row are at least three cycles apart. The set compares that choose the forwarded row and the claimed ways are made in the output stage, against the operation in the check stage and the write register, which hold these two operations one cycle later. The lookup stage then only gates them with the write register's valid bit. A cancelled operation does not load the write register, so it forwards nothing. The rows are forwarded encoded and pass the same decoder as RAM data.
+An operation reads the RAM at the edge ending u+1. Operations on the same row granted at u-3 and u-4 write their rows after that edge, so the lookup stage takes their rows from the write register (granted at u-3) and from its one-cycle-old copy (granted at u-4). Operations granted at u-5 cannot share the bank, and older ones have written before the read. At most one of the two registers can match, because operations on one directory row are at least three cycles apart. The set compares that choose the forwarded row and the claimed ways are made in the output stage, against the operation in the check stage and the write register, which hold these two operations one cycle later. In the lookup the row of the write register is taken only while its valid bit is set. The history row is taken on its match alone, because that match already holds the valid bit the write register had when it was formed. The claimed ways are gated the same way. A cancelled operation does not load the write register, so it forwards nothing. Both registers keep the written rows decoded as well as encoded (entries, quarantine marks and replacement state), and the lookup takes the decoded copy. A row encoded from these entries decodes to them with no error, so a forwarded row never carries an error record, and a simulation check compares the copy with the decode of the encoded row.
 
 Locks
 ~~~~~
@@ -322,7 +324,7 @@ A node bit of 1 points to the upper half. Under SRRIP only the replaceable ways 
 ECC and quarantine
 ------------------
 
-Tag entries carry 7 check bits and directory entries 8. The lookup decodes all 32 entries of an operation.
+Tag entries carry 7 check bits and directory entries 8. The output stage decodes all 32 entries of an operation.
 
 A single-bit error is corrected, and the corrected entry is written back by the operation. A double-bit error is treated as quarantined at once and written back with the quarantine mark, so it decodes as marked from then on and is reported once. One error is reported per operation, in this order: tag UE, directory UE, tag CE, directory CE, lowest way first. When one row holds more than one error, the others are corrected or quarantined in the same write without a report of their own. An operation that is cancelled reports nothing and writes nothing, so its replay finds and reports the error again.
 
@@ -407,6 +409,6 @@ Not built
 Verification
 ------------
 
-The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, a model of the data array's read queue that drains at a random rate below one read every two cycles and must never overflow, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds passed before the read queue, and seeds 1 and 2 pass with it.
+The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, a model of the data array's read queue that drains at a random rate below one read every two cycles and must never overflow, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, and further single-bit errors while half of the line compares answer with a hit, where at least one error must be reported only after a cancelled pass over it. It changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds passed before the read queue, and seeds 1 and 2 pass with it and with the row decode in the output stage.
 
 The lookup keeps the former serial way choice, with the partition rule in front of the classes, as a simulation-only reference. Two assertions (``classes_match_reference``, ``aging_matches_reference``) require the invalid way, the victim way and the aged SRRIP state of every operation to equal it, because no testbench checks which legal way is chosen. They run in every simulation of the unit, so the slice test and the top-level tests check the placements of the relocating policy as well. The timing of the lookup and decision stages is given in the chapter on timing.

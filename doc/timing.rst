@@ -79,10 +79,38 @@ Tag pipeline alone
    * - after the split
      - not measured
      - the unit run did not finish before this release
+   * - after the row decode moved to the output stage
+     - not measured
+     - the unit run was started on this RTL and had not finished its synthesis when this release closed (estimate below)
 
 The ``chk_q`` figure was read with ``report_checks`` on the netlist of the same run, because the watched-register patterns of ``syn/syn.mk`` name the instance inside ``sol_llc`` and match nothing when the tag pipeline is the top. The lookup alone was compared on the same two RTL versions. ``make synth-unit-sol_tagpipe_lookup`` synthesizes it, but its timing step stops with an error, because the unit has no registers to group paths on, so its netlists were timed with ``report_checks`` and the same constraints. From a row input at 521.7 ps the latest output arrives at 2,422.2 ps before and 2,083.0 ps after the split, 339 ps earlier. The decision stage into ``dec_q`` is therefore expected near -340 ps, which still fails.
 
 The run before the relocation unit measured -30.6 ps into ``dec_q``, so the move operations cost the lookup stage about 600 to 690 ps. The register ``dec_q`` is loaded at the end of the lookup stage, so the moves lengthened the lookup and not the decision. Its classes are now split, with the placement classes formed beside those of the core operations and the SRRIP victim picked per RRPV level in parallel (chapter on the tag pipeline). The rest of the fix is listed in the known issues.
+
+Row decode in the output stage
+------------------------------
+
+The tag and directory rows are decoded in the output stage (u+2) instead of the lookup stage. Their banks are built without the RAM wrapper's output register. The read stage registers the bank of the row one-hot, the output stage selects the bank's read data with it, decodes the 16 tag and 16 directory entries and registers them decoded, with the quarantine vectors, the replacement state and the error records. The write register and its copy keep the written rows decoded as well, so a forwarded row needs no decode. The lookup stage therefore starts from registered entries and performs only the row select among the RAM row and the two forwarded rows, the compares, the classes, the partition rule of a placement and the replacement choices. No stage is added, so the hit latency and the issue rules are unchanged.
+
+The estimate below uses the figures of the earlier runs in this chapter and a clock-to-output of about 220 ps for the fakeram7 macros. A tag row is 944 bits (16 entries of 57 bits and 32 bits of replacement state) and a directory row 1,231 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - path
+     - estimate (ps)
+   * - output
+     - macro clock to output 220, wrapper row select 80, bank select with a registered one-hot select over 944 bits 120, SECDED decode 615, error way and syndrome select in parallel with the correction, setup 30
+     - 1,065 to 1,215, slack +524 to +674
+   * - lookup
+     - row select with registered selects 120, classes and choice 946 (2,083.0 - 521.7 - 615 from the lookup timed alone after the split), setup 30
+     - about 1,100, slack about +640, and about +440 on the placement class with its partition rule
+   * - decision
+     - unchanged
+     - +272.0 into ``chk_q`` measured before the split
+
+The four per-bank output registers of the tag side (4 x 944 bits) are replaced by one decoded register of 862 bits, and the write register and its copy gain decoded copies of 848 bits each, about 1,210 flops fewer. The directory side saves about 1,550.
 
 Fill path and snoop timeout
 ---------------------------

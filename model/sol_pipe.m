@@ -14,6 +14,7 @@ const
   DRAIN_CHECK: false;
 
   READ_AGE: 1;
+  DECODE_AGE: 2;
   COMPARE_AGE: 3;
   DECIDE_AGE: 4;
   CHECK_AGE: 5;
@@ -433,6 +434,15 @@ ruleset w: WayId; e: EntryId do
   ==>
   var picked: boolean;
   begin
+    -- The row read at the edge ending u+1 is decoded and registered in u+2, before the write
+    -- that lands on the edge ending u+2.
+    for t: TrackerId do
+      if AtAge(t, DECODE_AGE) then
+        tracker[t].tags := tagRam[SetOf(t)];
+        tracker[t].entries := directoryRam[RowOf(SetOf(t))];
+      endif;
+    endfor;
+
     for t: TrackerId do
       if AtAge(t, COMPARE_AGE) then
         Forward(t);
@@ -462,8 +472,6 @@ ruleset w: WayId; e: EntryId do
         assert !exists o: TrackerId do
           AtAge(o, WRITE_AGE) & RowOf(SetOf(o)) = RowOf(SetOf(t))
         endexists "read and write of one bank on one edge";
-        tracker[t].tags := tagRam[SetOf(t)];
-        tracker[t].entries := directoryRam[RowOf(SetOf(t))];
       endif;
     endfor;
 

@@ -48,8 +48,10 @@ module sol_dir
   logic mark_q;
   dir_row_t wr_row_q;
   dir_row_t hist_row_q;
+  dir_dec_row_t wr_dec_q;
+  dir_dec_row_t hist_dec_q;
   dir_row_t write_row;
-  dir_row_t look_row;
+  dir_dec_row_t look_row;
   dir_set_t look_dir_set;
   dir_row_t [BANKS-1:0] bank_rdata;
   marked_t [MARKED_SETS-1:0] marked_q;
@@ -74,8 +76,9 @@ module sol_dir
     assign wdata = init ? '0 : wr_row_q;
 
     sol_ram_1p #(
-        .WIDTH(DIR_ROW_W),
-        .DEPTH(DIR_ROWS)
+        .WIDTH  (DIR_ROW_W),
+        .DEPTH  (DIR_ROWS),
+        .OUT_REG(1'b0)
     ) u_dir_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -87,6 +90,44 @@ module sol_dir
     );
 
     `SOL_ASSERT(no_read_while_written, !(read && (write || init)), clk_i, rst_ni)
+  end
+
+  // bank select registered one-hot, decode before the output register
+  logic         [BANKS-1:0] bank_select_q;
+  logic                     out_valid_q;
+  dir_row_t                 ram_row;
+  dir_dec_row_t             ram_dec;
+  dir_dec_row_t             ram_dec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_select_q <= '0;
+      out_valid_q   <= 1'b0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        bank_select_q[b] <= read_valid_i && read_dir_set_i[BANK_W-1:0] == bank_t'(b);
+      end
+      out_valid_q <= read_valid_i;
+    end
+  end
+
+  always_comb begin
+    ram_row = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      ram_row |= bank_select_q[b] ? bank_rdata[b] : '0;
+    end
+  end
+
+  sol_dir_row_dec u_row_dec (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(out_valid_q),
+      .row_i  (ram_row),
+      .row_o  (ram_dec)
+  );
+
+  always_ff @(posedge clk_i) begin
+    ram_dec_q <= ram_dec;
   end
 
   // Forwarding from the two rows written after this row was read. The sets are compared a
@@ -106,43 +147,27 @@ module sol_dir
 
   always_comb begin
     if (wr_q.valid && fwd_wr_q) begin
-      look_row = wr_row_q;
+      look_row = wr_dec_q;
     end else if (fwd_hist_q) begin
-      look_row = hist_row_q;
+      look_row = hist_dec_q;
     end else begin
-      look_row = bank_rdata[look_dir_set[BANK_W-1:0]];
+      look_row = ram_dec_q;
     end
   end
 
-  // decode
   dir_entries_t entries;
-  dir_way_vec_t single;
-  dir_way_vec_t double;
-  dir_way_vec_t marked;
   dir_way_vec_t quarantine;
   dir_way_vec_t hit;
   dir_way_vec_t free_candidates;
   dir_way_vec_t victim_candidates;
-  logic [DIR_WAYS-1:0][DIR_ECC_W-1:0] syndrome;
   dir_plru_t plru;
-  dir_way_t err_way;
   logic set_marked;
 
-  assign plru = look_row[DIR_WAYS*DIR_CODE_W+:DIR_REPL_W];
-
-  for (genvar e = 0; e < DIR_WAYS; e++) begin : gen_entry
-    sol_dir_ecc_dec u_dec (
-        .code_i       (look_row[e*DIR_CODE_W+:DIR_CODE_W]),
-        .entry_o      (entries[e]),
-        .syndrome_o   (syndrome[e]),
-        .single_o     (single[e]),
-        .double_o     (double[e]),
-        .quarantined_o(marked[e])
-    );
-  end
+  assign entries    = look_row.entries;
+  assign quarantine = look_row.quarantine;
+  assign plru       = look_row.plru;
 
   // compare and classes
-  assign quarantine = marked | double;
 
   always_comb begin
     for (int e = 0; e < DIR_WAYS; e++) begin
@@ -160,8 +185,6 @@ module sol_dir
       set_marked |= marked_q[m].valid && marked_q[m].dir_set == look_dir_set;
     end
   end
-
-  assign err_way                  = |double ? first_way(double) : first_way(single);
 
   assign look_o.entries           = entries;
   assign look_o.quarantine        = quarantine;
@@ -181,10 +204,7 @@ module sol_dir
       marked_o |= marked_q[m].valid;
     end
   end
-  assign look_o.err.valid         = |double || |single;
-  assign look_o.err.uncorrectable = |double;
-  assign look_o.err.way           = err_way;
-  assign look_o.err.syndrome      = SYNDROME_W'(syndrome[err_way]);
+  assign look_o.err               = look_row.err;
 
   // encode
   for (genvar e = 0; e < DIR_WAYS; e++) begin : gen_encode
@@ -209,11 +229,17 @@ module sol_dir
     end
   end
 
+  // the written row is kept decoded as well, without an error since it was encoded from it
   always_ff @(posedge clk_i) begin
     if (write_valid_i) begin
-      wr_row_q <= write_row;
+      wr_row_q            <= write_row;
+      wr_dec_q.entries    <= write_entries_i;
+      wr_dec_q.quarantine <= write_quarantine_i;
+      wr_dec_q.plru       <= write_plru_i;
+      wr_dec_q.err        <= '0;
     end
     hist_row_q <= wr_row_q;
+    hist_dec_q <= wr_dec_q;
   end
 
   // marked sets, cleared only by reset until whole-cache maintenance exists
@@ -275,6 +301,23 @@ module sol_dir
       clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+  // the decoded copy of the write register must be the decode of its encoded row
+  dir_dec_row_t wr_check;
+
+  sol_dir_row_dec u_wr_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(wr_q.valid),
+      .row_i  (wr_row_q),
+      .row_o  (wr_check)
+  );
+
+  `SOL_ASSERT(forwarded_copy_decodes,
+              wr_q.valid |-> wr_check.entries == wr_dec_q.entries &&
+                  wr_check.quarantine == wr_dec_q.quarantine && wr_check.plru == wr_dec_q.plru &&
+                  !wr_check.err.valid,
+              clk_i, rst_ni)
+
   // a forwarded row must be exactly what the bank now holds
   for (genvar b = 0; b < BANKS; b++) begin : gen_forward_check
     `SOL_ASSERT(forwarded_row_in_ram,

@@ -4,7 +4,8 @@ module sol_ram_1p #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 256,
     parameter bit DISTRIBUTE = 1'b0,
-    parameter int unsigned GROUP_ROWS = 8
+    parameter int unsigned GROUP_ROWS = 8,
+    parameter bit OUT_REG = 1'b1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -223,7 +224,6 @@ module sol_ram_1p #(
   end else if (USE_MACROS) begin : g_store
     logic                               read;
     logic                               read_q;
-    logic [       WIDTH-1:0]            rdata_q;
     logic [       ROW_W-1:0]            row;
     logic [       ROW_W-1:0]            row_q;
     logic [MACRO_ADDR_W-1:0]            macro_addr;
@@ -243,8 +243,6 @@ module sol_ram_1p #(
         read_q <= read;
       end
     end
-
-    assign rdata_o = rdata_q;
 
     if (ROWS > 1) begin : g_row_select
       assign row = ROW_W'(array_addr[ADDR_W-1:MACRO_ADDR_W]);
@@ -317,16 +315,28 @@ module sol_ram_1p #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (read_q) begin
-        rdata_q <= row_rdata[row_q];
+    // Without the output register the read data is valid only in the cycle after the read,
+    // and the reader registers it.
+    if (OUT_REG) begin : g_out
+      logic [WIDTH-1:0] rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_q) begin
+          rdata_q <= row_rdata[row_q];
+        end
       end
+
+      assign rdata_o = rdata_q;
+    end else begin : g_out
+      logic unused_read;
+
+      assign unused_read = read_q;
+      assign rdata_o     = row_rdata[row_q];
     end
 
   end else begin : g_store
     logic              read;
     logic              read_q;
-    logic [ WIDTH-1:0] rdata_q;
     logic [ WIDTH-1:0] mem     [DEPTH];
     logic [ADDR_W-1:0] addr_q;
 
@@ -339,8 +349,6 @@ module sol_ram_1p #(
         read_q <= read;
       end
     end
-
-    assign rdata_o = rdata_q;
 
     always_ff @(posedge clk_i) begin
       if (array_req && array_we) begin
@@ -355,10 +363,21 @@ module sol_ram_1p #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (read_q) begin
-        rdata_q <= mem[addr_q];
+    if (OUT_REG) begin : g_out
+      logic [WIDTH-1:0] rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_q) begin
+          rdata_q <= mem[addr_q];
+        end
       end
+
+      assign rdata_o = rdata_q;
+    end else begin : g_out
+      logic unused_read;
+
+      assign unused_read = read_q;
+      assign rdata_o     = mem[addr_q];
     end
 
 `ifndef SYNTHESIS
@@ -393,6 +412,7 @@ module sol_ram_1p #(
   `SOL_ASSERT_INIT(width_nonzero, WIDTH >= 1)
   `SOL_ASSERT_INIT(groups_power_of_two,
                    !DISTRIBUTE || (GROUP_ROWS != 0 && (GROUP_ROWS & (GROUP_ROWS - 1)) == 0))
+  `SOL_ASSERT_INIT(distributed_has_out_reg, !DISTRIBUTE || OUT_REG)
   `SOL_ASSERT_INIT(distributed_depth_power_of_two, !DISTRIBUTE || DEPTH == 1 << ADDR_W)
 
   `SOL_ASSERT_KNOWN(req_known, req_i, clk_i, rst_ni)

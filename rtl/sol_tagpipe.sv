@@ -189,6 +189,8 @@ module sol_tagpipe
   claim_t hist_q;
   tag_row_t wr_row_q;
   tag_row_t hist_row_q;
+  tag_dec_row_t wr_dec_q;
+  tag_dec_row_t hist_dec_q;
 
   // tag banks
   tag_row_t init_tag_row;
@@ -222,8 +224,9 @@ module sol_tagpipe
     assign addr  = init_busy_q ? init_row_q : write ? wr_q.set[LLC_SET_BITS-1:BANK_W] : read_set[LLC_SET_BITS-1:BANK_W];
 
     sol_ram_1p #(
-        .WIDTH(TAG_ROW_W),
-        .DEPTH(TAG_ROWS)
+        .WIDTH  (TAG_ROW_W),
+        .DEPTH  (TAG_ROWS),
+        .OUT_REG(1'b0)
     ) u_tag_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -235,6 +238,42 @@ module sol_tagpipe
     );
 
     `SOL_ASSERT(no_read_while_written, !(read && (write || init_busy_q)), clk_i, rst_ni)
+  end
+
+  // The bank read is selected with a one-hot register and decoded in the output stage, so the
+  // lookup starts from registered entries.
+  logic         [BANKS-1:0] bank_select_q;
+  tag_row_t                 ram_row;
+  tag_dec_row_t             ram_dec;
+  tag_dec_row_t             ram_dec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_select_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        bank_select_q[b] <= read_valid_q && set_bank(read_set) == bank_t'(b);
+      end
+    end
+  end
+
+  always_comb begin
+    ram_row = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      ram_row |= bank_select_q[b] ? bank_rdata[b] : '0;
+    end
+  end
+
+  sol_tag_row_dec u_row_dec (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(out_valid_q),
+      .row_i  (ram_row),
+      .row_o  (ram_dec)
+  );
+
+  always_ff @(posedge clk_i) begin
+    ram_dec_q <= ram_dec;
   end
 
   // Matches against the write register and its copy, compared a cycle early against the
@@ -263,7 +302,7 @@ module sol_tagpipe
   end
 
   // lookup, with the rows written after this one was read forwarded in
-  tag_row_t     look_row;
+  tag_dec_row_t look_row;
   way_vec_t     claim_llc_lock;
   dir_way_vec_t claim_dir_lock;
   way_vec_t     alloc_mask;
@@ -272,11 +311,11 @@ module sol_tagpipe
 
   always_comb begin
     if (wr_q.valid && fwd_wr_q) begin
-      look_row = wr_row_q;
+      look_row = wr_dec_q;
     end else if (fwd_hist_q) begin
-      look_row = hist_row_q;
+      look_row = hist_dec_q;
     end else begin
-      look_row = bank_rdata[set_bank(cmp_set)];
+      look_row = ram_dec_q;
     end
   end
 
@@ -567,11 +606,18 @@ module sol_tagpipe
     end
   end
 
+  // The written row is also kept decoded for forwarding. It was encoded from these entries, so
+  // it holds no error.
   always_ff @(posedge clk_i) begin
     if (commit) begin
-      wr_row_q <= write_row;
+      wr_row_q            <= write_row;
+      wr_dec_q.entries    <= chk_q.decision.tag_entries;
+      wr_dec_q.quarantine <= chk_q.decision.tag_quarantine;
+      wr_dec_q.repl       <= chk_q.decision.repl;
+      wr_dec_q.err        <= '0;
     end
     hist_row_q <= wr_row_q;
+    hist_dec_q <= wr_dec_q;
   end
 
   // events and errors
@@ -626,6 +672,23 @@ module sol_tagpipe
   `SOL_ASSERT_INIT(tag_rows_cover_dir_rows, TAG_ROWS >= DIR_ROWS)
 
 `ifndef SYNTHESIS
+  // the decoded copy of the write register must be the decode of its encoded row
+  tag_dec_row_t wr_check;
+
+  sol_tag_row_dec u_wr_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(wr_q.valid),
+      .row_i  (wr_row_q),
+      .row_o  (wr_check)
+  );
+
+  `SOL_ASSERT(forwarded_copy_decodes,
+              wr_q.valid |-> wr_check.entries == wr_dec_q.entries &&
+                  wr_check.quarantine == wr_dec_q.quarantine && wr_check.repl == wr_dec_q.repl &&
+                  !wr_check.err.valid,
+              clk_i, rst_ni)
+
   // a forwarded row must be exactly what the bank now holds
   for (genvar b = 0; b < BANKS; b++) begin : gen_forward_check
     `SOL_ASSERT(forwarded_row_in_ram,

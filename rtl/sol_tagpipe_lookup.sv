@@ -8,7 +8,7 @@ module sol_tagpipe_lookup
     input logic rst_ni,
 
     input  logic         valid_i,
-    input  tag_row_t     row_i,
+    input  tag_dec_row_t row_i,
     input  line_t        line_i,
     input  way_vec_t     lock_i,
     input  way_vec_t     alloc_mask_i,
@@ -22,9 +22,6 @@ module sol_tagpipe_lookup
 );
 
   tag_entries_t                               entries;
-  way_vec_t                                   single;
-  way_vec_t                                   double;
-  way_vec_t                                   marked;
   way_vec_t                                   quarantine;
   way_vec_t                                   hit;
   way_vec_t                                   allowed;
@@ -35,7 +32,6 @@ module sol_tagpipe_lookup
   way_vec_t                                   guarded;
   way_vec_t                                   place_invalid;
   way_vec_t                                   place_candidates;
-  logic         [LLC_WAYS-1:0][TAG_ECC_W-1:0] syndrome;
   repl_state_t                                repl;
   rrpv_levels_t                               valid_levels;
   rrpv_levels_t                               nonheld_levels;
@@ -44,24 +40,13 @@ module sol_tagpipe_lookup
   way_t                                       nonheld_way;
   way_t                                       place_way;
   logic                                       nonheld_first;
-  way_t                                       err_way;
 
-  assign repl = row_i[LLC_WAYS*TAG_CODE_W+:TAG_REPL_W];
-
-  // decode
-  for (genvar w = 0; w < LLC_WAYS; w++) begin : gen_way
-    sol_tag_ecc_dec u_dec (
-        .code_i       (row_i[w*TAG_CODE_W+:TAG_CODE_W]),
-        .entry_o      (entries[w]),
-        .syndrome_o   (syndrome[w]),
-        .single_o     (single[w]),
-        .double_o     (double[w]),
-        .quarantined_o(marked[w])
-    );
-  end
+  // the row arrives decoded from the output stage or forwarded from a row write
+  assign entries    = row_i.entries;
+  assign quarantine = row_i.quarantine;
+  assign repl       = row_i.repl;
 
   // compare and classes
-  assign quarantine = marked | double;
 
   always_comb begin
     for (int w = 0; w < LLC_WAYS; w++) begin
@@ -138,9 +123,6 @@ module sol_tagpipe_lookup
     end
   end
 
-  // errors, uncorrectable ones reported first
-  assign err_way = |double ? first_way(double) : first_way(single);
-
   assign look_o.entries = entries;
   assign look_o.quarantine = quarantine;
   assign look_o.repl = repl;
@@ -149,10 +131,7 @@ module sol_tagpipe_lookup
   assign look_o.nonheld_valid = |nonheld_candidates;
   assign look_o.quarantine_any = |quarantine;
   assign look_o.lock = lock_i;
-  assign look_o.err.valid = |double || |single;
-  assign look_o.err.uncorrectable = |double;
-  assign look_o.err.way = err_way;
-  assign look_o.err.syndrome = SYNDROME_W'(syndrome[err_way]);
+  assign look_o.err = row_i.err;
 
   `SOL_ASSERT(single_tag_hit, valid_i |-> $onehot0(hit), clk_i, rst_ni)
   `SOL_ASSERT(victim_is_candidate,

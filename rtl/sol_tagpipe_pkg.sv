@@ -28,6 +28,21 @@ package sol_tagpipe_pkg;
     logic [SYNDROME_W-1:0] syndrome;
   } row_err_t;
 
+  // rows after the SECDED decode, registered at the end of the output stage
+  typedef struct packed {
+    tag_entries_t entries;
+    way_vec_t     quarantine;
+    repl_state_t  repl;
+    row_err_t     err;
+  } tag_dec_row_t;
+
+  typedef struct packed {
+    dir_entries_t entries;
+    dir_way_vec_t quarantine;
+    dir_plru_t    plru;
+    row_err_t     err;
+  } dir_dec_row_t;
+
   // tag row after compare and ECC
   typedef struct packed {
     tag_entries_t entries;

@@ -11,6 +11,8 @@ rtl/sol_tracker.sv
 rtl/sol_snoop.sv
 rtl/sol_tagpipe_issue.sv
 rtl/sol_tagpipe_lock.sv
+rtl/sol_tag_row_dec.sv
+rtl/sol_dir_row_dec.sv
 rtl/sol_tagpipe_lookup.sv
 rtl/sol_tagpipe_decide_read.sv
 rtl/sol_tagpipe_decide_notice.sv

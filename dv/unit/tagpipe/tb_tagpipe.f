@@ -4,6 +4,8 @@
 rtl/sol_tagpipe_pkg.sv
 rtl/sol_tagpipe_issue.sv
 rtl/sol_tagpipe_lock.sv
+rtl/sol_tag_row_dec.sv
+rtl/sol_dir_row_dec.sv
 rtl/sol_tagpipe_lookup.sv
 rtl/sol_tagpipe_decide_read.sv
 rtl/sol_tagpipe_decide_notice.sv

@@ -522,6 +522,8 @@ module tb_tagpipe;
   } expected_err_t;
 
   expected_err_t expected_err;
+  bit            err_cancelled;
+  int unsigned   count_err_replayed;
 
   // result checking
 
@@ -654,9 +656,13 @@ module tb_tagpipe;
     check(trk[t].state == T_PIPE, $sformatf("result for tracker %0d that has nothing issued", t));
     check(r.tracker == o.tracker, "result tracker");
 
-    // error report of this pass
+    // error report of this pass, and a cancelled pass over the injected error
     expect_err_now = expected_err.valid && !cancelled &&
         (expected_err.tag_row ? expected_err.llc_set == set : expected_err.dir_set == dset);
+    if (expected_err.valid && cancelled &&
+        (expected_err.tag_row ? expected_err.llc_set == set : expected_err.dir_set == dset)) begin
+      err_cancelled = 1'b1;
+    end
     if (expect_err_now) begin
       check(
           err.valid && err.kind == expected_err.kind && err.set == expected_err.set &&
@@ -671,6 +677,7 @@ module tb_tagpipe;
           ));
       expected_err.valid = 1'b0;
       count_err++;
+      if (err_cancelled) count_err_replayed++;
     end else begin
       check(!err.valid, $sformatf(
             "unexpected error report kind %0d set %0d way %0d", err.kind, err.set, err.way));
@@ -1633,6 +1640,7 @@ module tb_tagpipe;
     end
 
     count_injected++;
+    err_cancelled = 1'b0;
     expected_err.valid = 1'b1;
     expected_err.kind     = is_tag ? (double_error ? ERR_TAG_UE : ERR_TAG_CE) :
                                      (double_error ? ERR_DIR_UE : ERR_DIR_CE);
@@ -1845,6 +1853,15 @@ module tb_tagpipe;
       inject(1'b0, 1'b1);
       run_traffic(1500, 0);
     end
+
+    // Errors under frequent cancels. A cancelled pass over the error must report nothing and
+    // write nothing, and the replay or a later operation on the row reports it once.
+    spurious_percent = 50;
+    for (int i = 0; i < 8; i++) begin
+      inject(i % 2 == 0, 1'b0);
+      run_traffic(300, 0);
+    end
+    spurious_percent = 3;
     for (int i = 0; i < 2; i++) begin
       inject(1'b1, 1'b1);
       run_traffic(1500, 0);
@@ -1867,6 +1884,7 @@ module tb_tagpipe;
     any_marked = 1'b0;
     for (int d = 0; d < DIR_SETS; d++) any_marked |= dir_marked(dir_set_t'(d));
     check(slice_marked == any_marked, $sformatf("marked report %0d", slice_marked));
+    check(count_err_replayed > 0, "no error was reported after a cancelled pass over it");
     check(count_lost > 0 && count_poison > 0 && count_injected >= 14 && count_err == count_injected,
           $sformatf(
           "error cases: lost %0d poison %0d injected %0d reported %0d",
@@ -1899,7 +1917,8 @@ module tb_tagpipe;
              count_replay, count_cancel, count_stale, count_stale_last, count_undo, count_poison);
     $display("lost entries %0d", count_lost);
     $display("scanned lines %0d flagged rows %0d", count_scanned, count_flagged);
-    $display("forwarded rows %0d errors reported %0d", count_forward, count_err);
+    $display("forwarded rows %0d errors reported %0d, after a cancelled pass %0d", count_forward,
+             count_err, count_err_replayed);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
