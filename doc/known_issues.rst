@@ -41,7 +41,7 @@ Targets
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
 
-       * the lookup stage of the tag pipeline, -678.5 ps alone before the split of its way classes, since redesigned with the row decode in the output stage and not yet measured (see the weaknesses below),
+       * the tag pipeline alone, +140.0 ps between registers with the row decode in the output stage but -306.4 ps on the port path from ``op_i`` through the issue arbiter to ``op_grant_o`` (``make synth-unit-sol_tagpipe``, see the weaknesses below),
        * the read data beat on ``rdata_o``, -674.8 ps from the tracker entry state against the output budget of ``sol_slice``, which needs each core's next pick and its beat 0 registered one cycle ahead of the grant,
        * the snoop sent on ``snp_o``, -103.9 ps from the priority register of a core's pick arbiter against the output budget of ``sol_snoop`` (``make synth-unit-sol_snoop``), which needs each core's next snoop registered one cycle ahead of the grant in the same way,
        * ``u_tracker`` at -414.6 ps, ``u_data`` at -113.6 ps and ``u_mem`` at -71.9 ps on paths the full run did not list, and the input paths of the ingress port blocks at -205.4 ps,
@@ -104,5 +104,5 @@ Weaknesses
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. ``uc4_partition`` does not reach this case.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
-* The tag pipeline has not been timed since its rows are decoded in the output stage. Before the split of the way classes ``make synth-unit-sol_tagpipe`` gave -678.5 ps into ``dec_q``. With the decode, the bank select and the forwarded rows moved ahead of the lookup stage, the estimate of the chapter on timing is about +640 ps into ``dec_q`` (+440 ps on the placement class) and +520 ps or more into the decoded row registers. ``make synth-unit-sol_tagpipe`` was started on this RTL but had not finished its synthesis when this release closed, so the stage is unmeasured and may still fail. If it fails, the next step is the partition rule of a placement in the decision stage, formed from the relocated ways and the candidate vectors registered in ``dec_q`` (the decision had +272.0 ps into ``chk_q``).
+* ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. These paths were not changed here and have not been timed against their real neighbours, because ``make synth`` was not run on this RTL. If they fail there too, the grant must be formed from requests registered a cycle earlier.
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.

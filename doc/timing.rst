@@ -80,8 +80,8 @@ Tag pipeline alone
      - not measured
      - the unit run did not finish before this release
    * - after the row decode moved to the output stage
-     - not measured
-     - the unit run was started on this RTL and had not finished its synthesis when this release closed (estimate below)
+     - +140.0 between registers (``clk_i`` group), -115.6 from inputs to registers, -306.4 from inputs to outputs, hold +16.9, 187,263 cells
+     - between registers, from ``dec_q`` through the shared facts and the read decision into ``chk_q``, so every path into ``dec_q`` has at least +140.0. The port paths run from ``op_i`` through the issue arbiter (``u_issue``) to ``op_grant_o`` and to the walk charge register ``walk_spend_o``, timed against 70% of the period
 
 The ``chk_q`` figure was read with ``report_checks`` on the netlist of the same run, because the watched-register patterns of ``syn/syn.mk`` name the instance inside ``sol_llc`` and match nothing when the tag pipeline is the top. The lookup alone was compared on the same two RTL versions. ``make synth-unit-sol_tagpipe_lookup`` synthesizes it, but its timing step stops with an error, because the unit has no registers to group paths on, so its netlists were timed with ``report_checks`` and the same constraints. From a row input at 521.7 ps the latest output arrives at 2,422.2 ps before and 2,083.0 ps after the split, 339 ps earlier. The decision stage into ``dec_q`` is therefore expected near -340 ps, which still fails.
 
@@ -92,7 +92,7 @@ Row decode in the output stage
 
 The tag and directory rows are decoded in the output stage (u+2) instead of the lookup stage. Their banks are built without the RAM wrapper's output register. The read stage registers the bank of the row one-hot, the output stage selects the bank's read data with it, decodes the 16 tag and 16 directory entries and registers them decoded, with the quarantine vectors, the replacement state and the error records. The write register and its copy keep the written rows decoded as well, so a forwarded row needs no decode. The lookup stage therefore starts from registered entries and performs only the row select among the RAM row and the two forwarded rows, the compares, the classes, the partition rule of a placement and the replacement choices. No stage is added, so the hit latency and the issue rules are unchanged.
 
-The estimate below uses the figures of the earlier runs in this chapter and a clock-to-output of about 220 ps for the fakeram7 macros. A tag row is 944 bits (16 entries of 57 bits and 32 bits of replacement state) and a directory row 1,231 bits.
+``make synth-unit-sol_tagpipe`` on this RTL (table above) meets the clock between registers with +140.0 ps, and the decision stage into ``chk_q`` is now the worst register path. The estimate below, made before that run, uses the figures of the earlier runs in this chapter and a clock-to-output of about 220 ps for the fakeram7 macros. A tag row is 944 bits (16 entries of 57 bits and 32 bits of replacement state) and a directory row 1,231 bits.
 
 .. list-table::
    :header-rows: 1
