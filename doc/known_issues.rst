@@ -72,10 +72,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - new test of use case 4 with a working set larger than the protected ways, written in this release. Its testbench build did not complete on the shared machine in the time available, so it stays here until it has run
    * - ``reset_mid_walk.1``
      - not run
-     - new test of a reset during a retirement walk and a set/way command (design-review row W12), not run for the same reason
-   * - ``counters.1``
-     - not run
-     - new test of every counter and the error count against a directed sequence, not run for the same reason
+     - new test of a reset during a retirement walk and a set/way command (design-review row W12), not run to its end for the same reason
 
 Checks
 ------
