@@ -678,6 +678,15 @@ The last changes to the tests change the set-up of ``policy_cycle`` after its tw
    * - ``counters`` 1
      - 8,610
      - pass, every counter of every slice equal to its expected count in each step (12 hits and 12 misses, 4 inclusion victims, 3 directory victims, 3 relocations, 4 corrected errors), ERR_COUNT 5 with VALID and OVERFLOW, 129 CPU-seconds
+   * - ``uc4_isolation`` 1 (classic, tree-PLRU)
+     - 791,847
+     - pass, protected hit rate 49.250% alone and 49.250% beside the stream (400 data responses and 203 misses in each phase), change 0.000 points, 266 CPU-seconds
+   * - ``uc4_isolation`` 2 (classic, SRRIP)
+     - 781,351
+     - pass, 51.250% and 51.250% (195 misses in each phase), change 0.000 points
+   * - ``uc4_isolation`` 3 (relocating, tree-PLRU)
+     - 819,911
+     - pass, 47.250% and 47.250% (211 misses in each phase), change 0.000 points, no relocation
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
