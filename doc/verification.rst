@@ -688,6 +688,8 @@ The last changes to the tests change the set-up of ``policy_cycle`` after its tw
      - 819,911
      - pass, 47.250% and 47.250% (211 misses in each phase), change 0.000 points, no relocation
 
+``policy_cycle`` 1 and 2 were started with the new set-up and stopped unfinished after 361 s of wall time (about one CPU-minute each), because at that share of the machine they could not end in the time left. ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1 were not run on the shared set-up task.
+
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
 Questions on the specification
