@@ -687,6 +687,9 @@ The last changes to the tests change the set-up of ``policy_cycle`` after its tw
    * - ``uc4_isolation`` 3 (relocating, tree-PLRU)
      - 819,911
      - pass, 47.250% and 47.250% (211 misses in each phase), change 0.000 points, no relocation
+   * - ``uc4_isolation`` 4 (relocating, SRRIP)
+     - 762,002
+     - pass, 53.000% and 53.000% (188 misses in each phase), change 0.000 points, no relocation
 
 ``policy_cycle`` 1 and 2 were started with the new set-up and stopped unfinished after 361 s of wall time (about one CPU-minute each), because at that share of the machine they could not end in the time left. ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1 were not run on the shared set-up task.
 

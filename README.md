@@ -59,7 +59,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | the same seeds in the classic policy | back-invalidations seen | 1,201 and 1,244 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
-| the same with a protected working set of six lines per set, larger than its four ways | within one percentage point of its rate alone | 49.25%, 51.25% and 47.25% alone and the same beside the stream, change 0.0 points | `make test` (`uc4_isolation`, seeds 1 to 3) |
+| the same with a protected working set of six lines per set, larger than its four ways | within one percentage point of its rate alone | 49.25%, 51.25%, 47.25% and 53.00% alone and the same beside the stream, change 0.0 points | `make test` (`uc4_isolation`, seeds 1 to 4) |
 | slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (its run did not finish within this release) |
 | line and branch coverage of the RTL | at least 90% | 98.4% of lines, 99.0% of branches | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -608.0 ps into the tag pipeline's lookup stage, on the RTL before this release's eviction trackers, timing fixes and full quiesce (see `doc/timing.rst`) | `make synth` |
