@@ -667,7 +667,7 @@ With relocating as the reset policy, the tests of ``DV_TESTS`` were run again in
      - 88 to 55,488 each
      - pass
 
-The last changes to the tests change the set-up of ``policy_cycle`` after its two failed runs, move the set-up that ``policy_cycle``, ``slices_8_4_8`` and ``slices_8_2_8`` share into one task, which keeps the calls of the slice-count tests in the same order, and add ``uc4_isolation``, ``reset_mid_walk`` and ``counters``. Their testbench was built without C++ optimization, because the machine had no compiler cache and was shared with several other builds, and the runs below used the binary and arguments of ``make test``. ``uc4_isolation`` ran with ``+UC4_ACCESSES=100``, the default of the test. On that machine a run received about a fifth of a processor.
+The last changes to the tests change the set-up of ``policy_cycle`` after its two failed runs, move the set-up that ``policy_cycle``, ``slices_8_4_8`` and ``slices_8_2_8`` share into one task, which keeps the calls of the slice-count tests in the same order, and add ``uc4_isolation``, ``reset_mid_walk`` and ``counters``. Their testbench was built without C++ optimization, because the machine had no compiler cache and was shared with several other builds, and the runs below used the binary and arguments of ``make test``. The binary was built before the test's default access count was lowered from 400 to 100, so ``uc4_isolation`` ran with ``+UC4_ACCESSES=100``, which is that default. On that machine a run received about a fifth of a processor.
 
 .. list-table::
    :header-rows: 1
