@@ -329,7 +329,7 @@ Findings
      - A reset in mid-walk or in a set/way command is not specified.
      - minor
      - The reset section states that the walk and the command end and that no walk resumes.
-     - ``reset_mid_walk`` (written, not yet run)
+     - ``reset_mid_walk``
    * - W13
      - The order of a set/way command against a running walk, and the retry of a refused release, are not specified.
      - minor

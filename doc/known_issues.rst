@@ -67,9 +67,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``policy_cycle.1``, ``policy_cycle.2``
      - before the change of its set-up, ``case not exercised: relocated lines released in the classic policy`` (seed 1, cycle 30642) and ``case not exercised: relocated lines present before switch 1`` (seed 2, cycle 22015)
      - The relocated lines that core 15 kept were lost to directory victims, which may take an entry with a pointer in every policy and send its line home, and no relocation replaces them outside the relocating policy. The test now takes the home directory sets of the kept lines out of every footprint and gathers four such lines before leaving the relocating policy. It has not been run with that set-up, so the policy cycle under traffic is still not shown
-   * - ``reset_mid_walk.1``
-     - not run to its end
-     - new test of a reset during a retirement walk and a set/way command (design-review row W12). Its run on the shared machine had not ended when the time for this release ran out, so it stays here until it has run
 
 Checks
 ------

@@ -690,6 +690,9 @@ The last changes to the tests change the set-up of ``policy_cycle`` after its tw
    * - ``uc4_isolation`` 4 (relocating, SRRIP)
      - 762,002
      - pass, 53.000% and 53.000% (188 misses in each phase), change 0.000 points, no relocation
+   * - ``reset_mid_walk`` 1
+     - 1,698,196
+     - pass, one reset with RETIRE_BUSY set (round 0) and three with MAINT_STATUS.BUSY set on a valid way, each walk after a reset completed in 2,295 to 2,700 cycles with no line left in the retired ways, 810 CPU-seconds
 
 ``policy_cycle`` 1 and 2 were started with the new set-up and stopped unfinished after 361 s of wall time (about one CPU-minute each), because at that share of the machine they could not end in the time left. ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1 were not run on the shared set-up task.
 
@@ -716,6 +719,7 @@ Not covered
 -----------
 
 * In ``uc4_partition`` the protected lines fill their four ways exactly, so no protected miss is expected in either phase and the test fails only when the stream takes a protected way. ``uc4_isolation`` makes replacement choose among protected lines. In both tests the streaming partition has twelve ways and its cores hold at most 32 lines each, so a streaming victim with holders is rare, and a relocation that leaves its mask after RELOC_LIMIT failed placements is not forced.
+* ``reset_mid_walk`` resets during a walk only in its first round. Each round ends with a retirement commit whose walk completes, so in rounds 2 and 4 the retired ways are already active, the commit adds none and starts no walk, and the reset finds RETIRE_BUSY clear. Committing RETIRE = 0 first in those rounds would start a walk in each.
 * The per-transaction watchdog enforces B also while a commit of the pipeline quiesce runs, which is stricter than the B + 64 that the specification allows there.
 * Partition ids other than 0 are sent only by the use case 1, use case 4, reconfiguration and relocation tests.
 * A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
