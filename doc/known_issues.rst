@@ -66,11 +66,12 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - a design failure in the change from 8 to 2 slices and back, not yet analysed. It may be a hang or corruption, so the slice-count change to two slices is not released
    * - ``policy_cycle.1``, ``policy_cycle.2``
      - before the change of its set-up, ``case not exercised: relocated lines released in the classic policy`` (seed 1, cycle 30642) and ``case not exercised: relocated lines present before switch 1`` (seed 2, cycle 22015)
-     - The relocated lines that core 15 kept were lost to directory victims, which may take an entry with a pointer in every policy and send its line home, and no relocation replaces them outside the relocating policy. The test now takes the home directory sets of the kept lines out of every footprint and gathers four such lines before leaving the relocating policy. It has not been run with that set-up, so the policy cycle under traffic is still not shown
+     - The relocated lines that core 15 kept were lost to directory victims, which may take an entry with a pointer in every policy and send its line home, and no relocation replaces them outside the relocating policy. The test now takes the home directory sets of the kept lines out of every footprint and gathers four such lines before leaving the relocating policy. Both seeds were started with that set-up and stopped unfinished after about one CPU-minute on the shared machine, so the policy cycle under traffic is still not shown
 
 Checks
 ------
 
+* ``slices_8_4_8.1`` has not been run again since its set-up moved into the task it shares with ``policy_cycle``. The task makes the same calls in the same order.
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
