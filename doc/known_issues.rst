@@ -66,20 +66,12 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - a design failure in the change from 8 to 2 slices and back, not yet analysed. It may be a hang or corruption, so the slice-count change to two slices is not released
    * - ``policy_cycle.1``, ``policy_cycle.2``
      - before the change of its set-up, ``case not exercised: relocated lines released in the classic policy`` (seed 1, cycle 30642) and ``case not exercised: relocated lines present before switch 1`` (seed 2, cycle 22015)
-     - The relocated lines that core 15 kept were lost to directory victims, which may take an entry with a pointer in every policy and send its line home, and no relocation replaces them outside the relocating policy. The test now takes the home directory sets of the kept lines out of every footprint and gathers four such lines before leaving the relocating policy. It has not been run with that set-up, so the policy cycle under traffic is still not shown
-   * - ``uc4_isolation.1`` to ``uc4_isolation.4``
-     - not run
-     - new test of use case 4 with a working set larger than the protected ways, written in this release. Its testbench build did not complete on the shared machine in the time available, so it stays here until it has run
-   * - ``reset_mid_walk.1``
-     - not run
-     - new test of a reset during a retirement walk and a set/way command (design-review row W12), not run for the same reason
-   * - ``counters.1``
-     - not run
-     - new test of every counter and the error count against a directed sequence, not run for the same reason
+     - The relocated lines that core 15 kept were lost to directory victims, which may take an entry with a pointer in every policy and send its line home, and no relocation replaces them outside the relocating policy. The test now takes the home directory sets of the kept lines out of every footprint and gathers four such lines before leaving the relocating policy. Both seeds were started with that set-up and stopped unfinished after about one CPU-minute on the shared machine, so the policy cycle under traffic is still not shown
 
 Checks
 ------
 
+* ``slices_8_4_8.1`` has not been run again since its set-up moved into the task it shares with ``policy_cycle``. The task makes the same calls in the same order.
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195).
 * The top-level tests have not run on the split decision stage of the tag pipeline or on the row decode in its output stage. ``make dv-build`` was started on the split and stopped after about 30 minutes, when 10 of its 528 C++ files were compiled on the shared machine, so neither ``smoke``, ``random``, ``uc1_relocating``, ``noninc_drop``, ``maint_set_way`` and ``retire_walk`` (seed 1) nor ``hit_latency``, ``reloc_pointer_hit``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``err_tag``, ``err_dir``, ``noninc_read_absent``, ``maint_quarantine`` and ``pipe_cancel_forward`` have a result on this RTL. The tag pipeline and slice unit tests pass on both. An equivalence check of the split against the decision stage before it, a Yosys SAT miter of the two modules at full size (1.8 million variables), did not decide within its 40-minute limit, so the split has no proof of equivalence. A Verilator comparison of the two modules on 2,000,000 random inputs found no difference, and the same comparison finds a planted change of the Evict rule within 100 inputs. Neither check is part of the repository.

@@ -760,7 +760,34 @@ With relocating as the reset policy, the tests of ``DV_TESTS`` were run again in
      - 88 to 55,488 each
      - pass
 
-The last changes to the tests were not run. They change the set-up of ``policy_cycle`` after its two failed runs, move the set-up that ``policy_cycle``, ``slices_8_4_8`` and ``slices_8_2_8`` share into one task, which keeps the calls of the slice-count tests in the same order, and add ``uc4_isolation``, ``reset_mid_walk`` and ``counters``. Their testbench passed the Verilator step, but its C++ build, started without a compiler cache on a machine shared with several other builds, had compiled fewer than one fifth of its files when the time for this release ran out. The new tests and ``policy_cycle`` are therefore listed as known issues and ``slices_8_4_8`` 1 was not run again.
+The last changes to the tests change the set-up of ``policy_cycle`` after its two failed runs, move the set-up that ``policy_cycle``, ``slices_8_4_8`` and ``slices_8_2_8`` share into one task, which keeps the calls of the slice-count tests in the same order, and add ``uc4_isolation``, ``reset_mid_walk`` and ``counters``. Their testbench was built without C++ optimization, because the machine had no compiler cache and was shared with several other builds, and the runs below used the binary and arguments of ``make test``. The binary was built before the test's default access count was lowered from 400 to 100, so ``uc4_isolation`` ran with ``+UC4_ACCESSES=100``, which is that default. On that machine a run received about a fifth of a processor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``counters`` 1
+     - 8,610
+     - pass, every counter of every slice equal to its expected count in each step (12 hits and 12 misses, 4 inclusion victims, 3 directory victims, 3 relocations, 4 corrected errors), ERR_COUNT 5 with VALID and OVERFLOW, 129 CPU-seconds
+   * - ``uc4_isolation`` 1 (classic, tree-PLRU)
+     - 791,847
+     - pass, protected hit rate 49.250% alone and 49.250% beside the stream (400 data responses and 203 misses in each phase), change 0.000 points, 266 CPU-seconds
+   * - ``uc4_isolation`` 2 (classic, SRRIP)
+     - 781,351
+     - pass, 51.250% and 51.250% (195 misses in each phase), change 0.000 points
+   * - ``uc4_isolation`` 3 (relocating, tree-PLRU)
+     - 819,911
+     - pass, 47.250% and 47.250% (211 misses in each phase), change 0.000 points, no relocation
+   * - ``uc4_isolation`` 4 (relocating, SRRIP)
+     - 762,002
+     - pass, 53.000% and 53.000% (188 misses in each phase), change 0.000 points, no relocation
+   * - ``reset_mid_walk`` 1
+     - 1,698,196
+     - pass, one reset with RETIRE_BUSY set (round 0) and three with MAINT_STATUS.BUSY set on a valid way, each walk after a reset completed in 2,295 to 2,700 cycles with no line left in the retired ways, 810 CPU-seconds
+
+``policy_cycle`` 1 and 2 were started with the new set-up and stopped unfinished after 361 s of wall time (about one CPU-minute each), because at that share of the machine they could not end in the time left. ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1 were not run on the shared set-up task.
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
@@ -785,6 +812,7 @@ Not covered
 -----------
 
 * In ``uc4_partition`` the protected lines fill their four ways exactly, so no protected miss is expected in either phase and the test fails only when the stream takes a protected way. ``uc4_isolation`` makes replacement choose among protected lines. In both tests the streaming partition has twelve ways and its cores hold at most 32 lines each, so a streaming victim with holders is rare, and a relocation that leaves its mask after RELOC_LIMIT failed placements is not forced.
+* ``reset_mid_walk`` resets during a walk only in its first round. Each round ends with a retirement commit whose walk completes, so in rounds 2 and 4 the retired ways are already active, the commit adds none and starts no walk, and the reset finds RETIRE_BUSY clear. Committing RETIRE = 0 first in those rounds would start a walk in each.
 * The per-transaction watchdog enforces B also while a commit of the pipeline quiesce runs, which is stricter than the B + 64 that the specification allows there.
 * Partition ids other than 0 are sent only by the use case 1, use case 4, reconfiguration and relocation tests.
 * A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
