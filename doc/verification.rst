@@ -501,6 +501,47 @@ Lint
      - reference model
      - a cover group becomes a class whose members repeat its sample arguments
 
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs the Debian packages that are missing, then runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order and the longest runs (``slices_8_4_8``, ``maint_whole_cache``, ``policy_cycle``, ``reset_mid_quiesce``, ``reset_mid_commit`` and the use case 1 runs) used to be listed last.
+
+A run of ``bash .ci/run`` on a clean clone with an empty HOME took about 34 minutes of wall time on eight cores, and 42 minutes on a loaded machine. ``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle`` each took about 20 minutes of wall time. ``.ci/run`` was not run whole again. The steps below were timed one by one on a shared machine with a load of 20 to 28 on its eight cores, with at most two jobs and under ``nice``, so the wall times are several times the processor times. Builds were cold, without a compiler cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - processor time
+     - wall time, loaded
+     - command
+   * - tool install (``apt-get update`` and the one missing package, ccache)
+     - 2.3 s
+     - 6.0 s
+     - the install part of ``.ci/run``
+   * - top-level testbench, Verilator
+     - 603 s (two threads)
+     - 2,093 s
+     - ``make dv-build``
+   * - top-level testbench, C++ compile of 528 files
+     - 1,597 s
+     - 1,805 s
+     - ``make dv-build``
+   * - Verilator lint of the reduced build
+     - 207 s
+     - 1,014 s
+     - ``make lint-verilator-small``
+   * - ``unit-common`` build and two seeds
+     - 89 s
+     - 68 s
+     - ``make unit-common``
+   * - ``unit-data``, ``unit-tagpipe`` and ``unit-formal`` builds and seeds, with the three SECDED proofs
+     - 319 s
+     - 491 s
+     - ``make -j2 unit-data unit-tagpipe unit-formal formal-secded_data formal-secded_tag formal-secded_dir``
+
+The long runs were not timed again and no full-length or shortened top-level run was timed beyond those in the table of results below. From these figures, the build takes about 8 minutes on eight free cores (Verilator about 5 minutes, and 1,597 s of compile spread over eight jobs), and the critical path is the build followed by the longest single run. In the earlier order the long runs started only after most of the 80 other runs had taken their job slots, which gave the 34 minutes. With ``DV_FIRST`` they start as soon as the build is done, so the estimate for eight free cores is about 8 + 20 minutes plus the coverage merge, just under 30 minutes. This estimate was not checked by a run of ``.ci/run``. The traffic lengths of the random tests are unchanged in CI.
+
 Results
 -------
 
