@@ -540,7 +540,36 @@ A run of ``bash .ci/run`` on a clean clone with an empty HOME took about 34 minu
      - 491 s
      - ``make -j2 unit-data unit-tagpipe unit-formal formal-secded_data formal-secded_tag formal-secded_dir``
 
-The long runs were not timed again and no full-length or shortened top-level run was timed beyond those in the table of results below. From these figures, the build takes about 8 minutes on eight free cores (Verilator about 5 minutes, and 1,597 s of compile spread over eight jobs), and the critical path is the build followed by the longest single run. In the earlier order the long runs started only after most of the 80 other runs had taken their job slots, which gave the 34 minutes. With ``DV_FIRST`` they start as soon as the build is done, so the estimate for eight free cores is about 8 + 20 minutes plus the coverage merge, just under 30 minutes. This estimate was not checked by a run of ``.ci/run``. The traffic lengths of the random tests are unchanged in CI.
+The long runs were not timed again. From these figures, the build takes about 8 minutes on eight free cores (Verilator about 5 minutes, and 1,597 s of compile spread over eight jobs), and the critical path is the build followed by the longest single run. In the earlier order the long runs started only after most of the 80 other runs had taken their job slots, which gave the 34 minutes. With ``DV_FIRST`` they start as soon as the build is done, so the estimate for eight free cores is about 8 + 20 minutes plus the coverage merge, just under 30 minutes. This estimate was not checked by a run of ``.ci/run``.
+
+The random tests, the use case 1 tests and ``maint_random`` run in CI at a third of the length they were written with (``+RANDOM_CYCLES=8000`` and ``+MAINT_COMMANDS=16``, set per test in ``DV_ARGS`` of ``dv/dv.mk``), with every check, and ``make dv-long`` runs them at 24,000 cycles and 48 commands. The figures of use case 1 come from the full length. At the CI length every one of the eleven runs passes, with these times on the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - processor time
+     - wall time, loaded
+   * - ``random`` 1, 2, 3
+     - 40 s, 40 s, 44 s
+     - 63 s, 64 s, 88 s
+   * - ``uc1_relocating`` 1, 2 (36 relocations on seed 1)
+     - 44 s, 42 s
+     - 82 s, 89 s
+   * - ``uc1_classic`` 1, 2
+     - 40 s, 46 s
+     - 86 s, 104 s
+   * - ``uc1_noninclusive`` 1
+     - 46 s
+     - 103 s
+   * - ``maint_random`` 1, 2, 3
+     - 32 s, 29 s, 32 s
+     - 55 s, 50 s, 37 s
+   * - ``err_data`` 1, ``err_tag`` 1, ``err_dir`` 1, ``reloc_data_error`` 1
+     - 4.4 s, 3.5 s, 3.0 s, 4.3 s
+     - 8.0 s, 6.2 s, 5.9 s, 5.7 s
+
+The full-length runs were not timed here. ``make coverage`` was not run again at the CI length.
 
 Results
 -------

@@ -37,10 +37,25 @@ DV_FIRST := slices_8_4_8.1 maint_whole_cache.1 policy_cycle.1 policy_cycle.2 sli
             reset_mid_quiesce.1 reset_mid_commit.1 reset_mid_commit.2 uc1_relocating.1 uc1_relocating.2 \
             uc1_classic.1 uc1_classic.2 uc1_noninclusive.1
 
+# Random traffic length of a test in make test, and in make dv-long, which runs the tests of
+# DV_LONG outside CI at the length they were written with. Both lengths make every check.
+DV_ARGS_random           := +RANDOM_CYCLES=8000
+DV_ARGS_uc1_relocating   := +RANDOM_CYCLES=8000
+DV_ARGS_uc1_classic      := +RANDOM_CYCLES=8000
+DV_ARGS_uc1_noninclusive := +RANDOM_CYCLES=8000
+DV_ARGS_maint_random     := +MAINT_COMMANDS=16
+DV_LONG := random.1 random.2 random.3 uc1_relocating.1 uc1_relocating.2 uc1_classic.1 uc1_classic.2 \
+           uc1_noninclusive.1 maint_random.1 maint_random.2 maint_random.3
+DV_LONG_ARGS_random           := +RANDOM_CYCLES=24000
+DV_LONG_ARGS_uc1_relocating   := +RANDOM_CYCLES=24000
+DV_LONG_ARGS_uc1_classic      := +RANDOM_CYCLES=24000
+DV_LONG_ARGS_uc1_noninclusive := +RANDOM_CYCLES=24000
+DV_LONG_ARGS_maint_random     := +MAINT_COMMANDS=48
+
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
 DV_FIRST_RUNS := $(foreach run,$(filter $(DV_TESTS) $(DV_KNOWN),$(DV_FIRST)),$(DV_BUILD)/run/$(run)$(if $(filter $(run),$(DV_KNOWN)),.known,.pass))
 
-.PHONY: dv-build dv-first dv-test dv-known dv-lint perf-stream
+.PHONY: dv-build dv-first dv-test dv-known dv-long dv-lint perf-stream
 test: dv-first dv-test dv-known
 dv-build: $(DV_TB)
 dv-first: $(DV_FIRST_RUNS)
@@ -53,7 +68,7 @@ $(DV_BUILD)/run/%.known: $(DV_TB)
 	@mkdir -p $(@D)
 	@seed=$(subst .,,$(suffix $*)); log=$(DV_BUILD)/run/$*.log; \
 	if timeout 600 $(DV_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	     +verilator+error+limit+100000 > $$log 2>&1; then \
+	     +verilator+error+limit+100000 $(DV_ARGS_$(basename $*)) > $$log 2>&1; then \
 	  echo "known issue $*: now passes, move it to DV_TESTS"; \
 	else \
 	  echo "known issue $*: fails ($$(grep -m1 -E 'FAIL|Error|failed' $$log | cut -c1-120))"; \
@@ -76,8 +91,22 @@ $(DV_BUILD)/run/%.pass: $(DV_TB)
 	@rm -f $@
 	@seed=$(subst .,,$(suffix $*)); \
 	$(DV_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	  +verilator+error+limit+100000 +verilator+coverage+file+$(DV_BUILD)/run/$*.dat > $(DV_BUILD)/run/$*.log 2>&1; rc=$$?; \
+	  +verilator+error+limit+100000 +verilator+coverage+file+$(DV_BUILD)/run/$*.dat $(DV_ARGS_$(basename $*)) \
+	  > $(DV_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_BUILD)/run/$*.log | head -20 | sed 's/^/$*: /'; \
+	test $$rc -eq 0 && touch $@
+
+# the long versions, outside CI
+dv-long: $(addprefix $(DV_BUILD)/long/,$(addsuffix .pass,$(DV_LONG)))
+
+$(DV_BUILD)/long/%.pass: $(DV_TB)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@seed=$(subst .,,$(suffix $*)); \
+	$(DV_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  +verilator+error+limit+100000 +verilator+coverage+file+$(DV_BUILD)/long/$*.dat $(DV_LONG_ARGS_$(basename $*)) \
+	  > $(DV_BUILD)/long/$*.log 2>&1; rc=$$?; \
+	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_BUILD)/long/$*.log | head -20 | sed 's/^/$*: /'; \
 	test $$rc -eq 0 && touch $@
 
 # Line and branch coverage of the RTL merged over the tests of DV_TESTS, and the cover bins that

@@ -55,9 +55,9 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.455 | `make test` (`r9_hit_rate_stall`) |
 | streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.419 | `make test` (`r12_stream`); phases in `make perf-stream` |
 | dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.226, missed (single array write port) | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
-| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 101 and 93 relocations | `make test` (`uc1_relocating`, seeds 1 and 2) |
-| the same seeds in the classic policy | back-invalidations seen | 1,201 and 1,244 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2) |
-| inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`) |
+| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 101 and 93 relocations | `make dv-long` (`uc1_relocating`, seeds 1 and 2) |
+| the same seeds in the classic policy | back-invalidations seen | 1,201 and 1,244 inclusion victims | `make dv-long` (`uc1_classic`, seeds 1 and 2) |
+| inclusion victims in the non-inclusive policy | zero | 0 | `make dv-long` (`uc1_noninclusive`) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
 | slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (its optimized build did not complete within this release) |
 | line and branch coverage of the RTL | at least 90% | 98.4% of lines, 99.0% of branches | `make coverage` |
@@ -96,12 +96,13 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make mutants` | the mutant table's rows for units whose tests pass, each against its test |
 | `make formal` | SymbiYosys proofs of the harnesses in `dv/formal/` (the same properties run in Verilator as the unit test `formal`) |
 | `make perf-stream` | the two streaming tests with the phase and utilization tables of slice 0 |
+| `make dv-long` | the random and use case 1 tests and `maint_random` at their full length (24,000 cycles of traffic and 48 commands), which `make test` runs at 8,000 cycles and 16 commands (not part of CI) |
 | `make dv-retire-rate` | the retirement-walk throughput test in a build of 1,024 sets per slice (not part of CI) |
 | `make model` | the two rumur models (not part of CI) |
 | `make synth` | ASAP7 synthesis and timing of every unit at full size (not part of CI) |
 | `make pnr` | layout of slice 0 at 128 sets with its ingress and registers (not part of CI; has not completed, see the known issues) |
 
-CI runs `bash .ci/run`, which runs `make dv-build elab lint test coverage formal mutants` in one make with a job per core. The longest top-level runs (`DV_FIRST` in `dv/dv.mk`) start first. The targets `make dv-retire-rate`, `make perf-stream`, `make model`, `make synth` and `make pnr` run outside CI.
+CI runs `bash .ci/run`, which runs `make dv-build elab lint test coverage formal mutants` in one make with a job per core. The longest top-level runs (`DV_FIRST` in `dv/dv.mk`) start first. The tests of `make dv-long` run in CI at their shorter length. The full-length runs of `make dv-long` and the targets `make dv-retire-rate`, `make perf-stream`, `make model`, `make synth` and `make pnr` run outside CI.
 
 ## Known issues
 
