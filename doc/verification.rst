@@ -504,7 +504,7 @@ Lint
 Continuous integration
 ----------------------
 
-``bash .ci/run`` installs the Debian packages that are missing, then runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order and the longest runs (``slices_8_4_8``, ``maint_whole_cache``, ``policy_cycle``, ``reset_mid_quiesce``, ``reset_mid_commit`` and the use case 1 runs) used to be listed last.
+``bash .ci/run`` installs the Debian packages that are missing, then runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order, and the longest runs (``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle``) are at the end of their lists.
 
 A run of ``bash .ci/run`` on a clean clone with an empty HOME took about 34 minutes of wall time on eight cores, and 42 minutes on a loaded machine. ``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle`` each took about 20 minutes of wall time. ``.ci/run`` was not run whole again. The steps below were timed one by one on a shared machine with a load of 20 to 28 on its eight cores, with at most two jobs and under ``nice``, so the wall times are several times the processor times. Builds were cold, without a compiler cache.
 
