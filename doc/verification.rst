@@ -540,7 +540,7 @@ A run of ``bash .ci/run`` on a clean clone with an empty HOME took about 34 minu
      - 491 s
      - ``make -j2 unit-data unit-tagpipe unit-formal formal-secded_data formal-secded_tag formal-secded_dir``
 
-The long runs were not timed again. From these figures, the build takes about 8 minutes on eight free cores (Verilator about 5 minutes, and 1,597 s of compile spread over eight jobs), and the critical path is the build followed by the longest single run. In the earlier order the long runs started only after most of the 80 other runs had taken their job slots, which gave the 34 minutes. With ``DV_FIRST`` they start as soon as the build is done, so the estimate for eight free cores is about 8 + 20 minutes plus the coverage merge, just under 30 minutes. This estimate was not checked by a run of ``.ci/run``.
+On the current RTL and build, ``slices_8_4_8`` 1 passes with 590,027 checks in 180 s of processor time (235 s of wall time, loaded) and ``maint_whole_cache`` 1 with 514,324 checks in 261 s (337 s), far below the 20 minutes of the earlier runs. ``policy_cycle`` was not timed, and each of its two runs is cut at the 600 s time-out of a known issue. From these figures the build takes about 8 minutes on eight free cores (Verilator about 5 minutes, and 1,597 s of compile spread over eight jobs), and with ``DV_FIRST`` the longest single chain is the build followed by a ``policy_cycle`` run, at most about 18 minutes. The rest of the 34 minutes is therefore set by the total processor time of the runs, mutants and proofs shared over eight cores, which was not measured here. No figure for the whole of ``.ci/run`` after these changes was measured, so the 30-minute target is not shown to be met.
 
 The random tests, the use case 1 tests and ``maint_random`` run in CI at a third of the length they were written with (``+RANDOM_CYCLES=8000`` and ``+MAINT_COMMANDS=16``, set per test in ``DV_ARGS`` of ``dv/dv.mk``), with every check, and ``make dv-long`` runs them at 24,000 cycles and 48 commands. The figures of use case 1 come from the full length. At the CI length every one of the eleven runs passes, with these times on the loaded machine.
 
