@@ -73,6 +73,7 @@ Checks
 
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
+* The time of ``bash .ci/run`` after the runs of ``DV_FIRST`` were moved ahead and the random tests shortened has not been measured, so the half hour that the requirements aim at is not shown to be met (chapter on verification, section Continuous integration).
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
 * ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
 * ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
