@@ -576,7 +576,7 @@ Results
 
 Every test of the list was run on its seeds with the binary and arguments of ``make test``, against the RTL of this release with the relocation unit before its last change (a quarantined way found by a take is now handed over for a drop placement, which no test reaches). All pass. On the RTL with that change, the seven relocation tests and seed 1 of both use case 1 tests were run again and gave the same check counts and figures. The other tests and seed 2 were not run on it. The two streaming measurements were not run again with this RTL and are listed in the known issues with their last figures.
 
-On the RTL with the odd-weight error marks, ``err_data`` 1 (376 checks), ``err_tag`` 1 (200), ``err_dir`` 1 (167) and ``reloc_data_error`` 1 (423) pass with the binary and arguments of ``make test``, and so do ``unit-common`` (seeds 1 and 7), ``unit-data`` (1 and 6), ``unit-tagpipe`` (1 and 2), ``unit-formal`` (1 and 2) and the proofs ``secded_data``, ``secded_tag`` and ``secded_dir``. The other top-level tests were not run on that RTL.
+On the RTL with the odd-weight error marks, ``err_data`` 1 (376 checks), ``err_tag`` 1 (200), ``err_dir`` 1 (167) and ``reloc_data_error`` 1 (423) pass with the binary and arguments of ``make test``, and so do ``unit-common`` (seeds 1 and 7), ``unit-data`` (1 and 6), ``unit-tagpipe`` (1 and 2), ``unit-formal`` (1 and 2) and the proofs ``secded_data``, ``secded_tag`` and ``secded_dir``. Mutants 6 and 7 of the table, both in ``sol_secded_dec``, are still killed by ``unit-common``. The other top-level tests and mutants were not run on that RTL.
 
 .. list-table::
    :header-rows: 1
