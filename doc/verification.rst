@@ -605,10 +605,82 @@ Lint
      - reference model
      - a cover group becomes a class whose members repeat its sample arguments
 
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs the Debian packages that are missing, then runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order, and the longest runs (``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle``) are at the end of their lists.
+
+A run of ``bash .ci/run`` on a clean clone with an empty HOME took about 34 minutes of wall time on eight cores, and 42 minutes on a loaded machine. ``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle`` each took about 20 minutes of wall time. ``.ci/run`` was not run whole again. The steps below were timed one by one on a shared machine with a load of 20 to 28 on its eight cores, with at most two jobs and under ``nice``, so the wall times are several times the processor times. Builds were cold, without a compiler cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - processor time
+     - wall time, loaded
+     - command
+   * - tool install (``apt-get update`` and the one missing package, ccache)
+     - 2.3 s
+     - 6.0 s
+     - the install part of ``.ci/run``
+   * - top-level testbench, Verilator
+     - 603 s (two threads)
+     - 2,093 s
+     - ``make dv-build``
+   * - top-level testbench, C++ compile of 528 files
+     - 1,597 s
+     - 1,805 s
+     - ``make dv-build``
+   * - Verilator lint of the reduced build
+     - 207 s
+     - 1,014 s
+     - ``make lint-verilator-small``
+   * - ``unit-common`` build and two seeds
+     - 89 s
+     - 68 s
+     - ``make unit-common``
+   * - ``unit-data``, ``unit-tagpipe`` and ``unit-formal`` builds and seeds, with the three SECDED proofs
+     - 319 s
+     - 491 s
+     - ``make -j2 unit-data unit-tagpipe unit-formal formal-secded_data formal-secded_tag formal-secded_dir``
+
+On the current RTL and build, ``slices_8_4_8`` 1 passes with 590,027 checks in 180 s of processor time (235 s of wall time, loaded) and ``maint_whole_cache`` 1 with 514,324 checks in 261 s (337 s), far below the 20 minutes of the earlier runs. ``policy_cycle`` was not timed, and each of its two runs is cut at the 600 s time-out of a known issue. From these figures the build takes about 8 minutes on eight free cores (Verilator about 5 minutes, and 1,597 s of compile spread over eight jobs), and with ``DV_FIRST`` the longest single chain is the build followed by a ``policy_cycle`` run, at most about 18 minutes. The rest of the 34 minutes is therefore set by the total processor time of the runs, mutants and proofs shared over eight cores, which was not measured here. No figure for the whole of ``.ci/run`` after these changes was measured, so the 30-minute target is not shown to be met.
+
+The random tests, the use case 1 tests and ``maint_random`` run in CI at a third of the length they were written with (``+RANDOM_CYCLES=8000`` and ``+MAINT_COMMANDS=16``, set per test in ``DV_ARGS`` of ``dv/dv.mk``), with every check, and ``make dv-long`` runs them at 24,000 cycles and 48 commands. The figures of use case 1 come from the full length. At the CI length every one of the eleven runs passes, with these times on the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - processor time
+     - wall time, loaded
+   * - ``random`` 1, 2, 3
+     - 40 s, 40 s, 44 s
+     - 63 s, 64 s, 88 s
+   * - ``uc1_relocating`` 1, 2 (36 relocations on seed 1)
+     - 44 s, 42 s
+     - 82 s, 89 s
+   * - ``uc1_classic`` 1, 2
+     - 40 s, 46 s
+     - 86 s, 104 s
+   * - ``uc1_noninclusive`` 1
+     - 46 s
+     - 103 s
+   * - ``maint_random`` 1, 2, 3
+     - 32 s, 29 s, 32 s
+     - 55 s, 50 s, 37 s
+   * - ``err_data`` 1, ``err_tag`` 1, ``err_dir`` 1, ``reloc_data_error`` 1
+     - 4.4 s, 3.5 s, 3.0 s, 4.3 s
+     - 8.0 s, 6.2 s, 5.9 s, 5.7 s
+
+The full-length runs were not timed here. ``make coverage`` was not run again at the CI length.
+
 Results
 -------
 
 Every test of the list was run on its seeds with the binary and arguments of ``make test``, against the RTL of this release with the relocation unit before its last change (a quarantined way found by a take is now handed over for a drop placement, which no test reaches). All pass. On the RTL with that change, the seven relocation tests and seed 1 of both use case 1 tests were run again and gave the same check counts and figures. The other tests and seed 2 were not run on it. The two streaming measurements were not run again with this RTL and are listed in the known issues with their last figures.
+
+On the RTL with the odd-weight error marks, ``err_data`` 1 (376 checks), ``err_tag`` 1 (200), ``err_dir`` 1 (167) and ``reloc_data_error`` 1 (423) pass with the binary and arguments of ``make test``, and so do ``unit-common`` (seeds 1 and 7), ``unit-data`` (1 and 6), ``unit-tagpipe`` (1 and 2), ``unit-formal`` (1 and 2) and the proofs ``secded_data``, ``secded_tag`` and ``secded_dir``. Mutants 6 and 7 of the table, both in ``sol_secded_dec``, are still killed by ``unit-common``. The other top-level tests and mutants were not run on that RTL.
 
 .. list-table::
    :header-rows: 1
