@@ -39,10 +39,45 @@ Sizes
 
 The reduced size is selected with the define ``SOL_LLC_SET_BITS`` (12 at full size, 4 in the reduced build). Everything else is unchanged, so the reduced build has the same ports.
 
+The layout top (``make pnr``) and a second build of the top-level testbench take smaller sizes still, set by the defines below. Each define has the full size as its default. A smaller core count narrows the core vectors and the sharer vector, and smaller tracker and queue counts narrow their index fields, so the ports of that build differ from those of the full design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - define
+     - full size
+     - layout build
+   * - ``SOL_NUM_CORES``
+     - 16
+     - 4
+   * - ``SOL_GENERAL_TRACKERS``
+     - 48
+     - 8
+   * - ``SOL_EVICT_TRACKERS``
+     - 12
+     - 4
+   * - ``SOL_WB_ENTRIES``
+     - 16
+     - 4
+   * - ``SOL_WRITE_TABLE``
+     - 48
+     - 8
+   * - ``SOL_DATA_QUEUE``
+     - 8
+     - 4
+   * - ``SOL_LLC_SET_BITS``
+     - 12
+     - 4
+   * - ``SOL_DIR_SET_BITS``
+     - ``SOL_LLC_SET_BITS - 1``
+     - 3
+
+The core count must be a power of two. The sum of the general and eviction trackers must not be a power of two, because the index one past the last tracker marks a queued acknowledgement, and neither it nor the write table may exceed the 64 AXI IDs. The directory must not have more sets than the LLC.
+
 Address mapping
 ~~~~~~~~~~~~~~~
 
-A line address is PA[47:6] (``line_t``, 42 bits). The slice hash h[2:0] is the XOR of the fourteen 3-bit fields of the line address. Eight active slices use h[2:0], four use h[1:0] and two use h[0], so the active slices are always 0 to N-1. The LLC set is the low ``LLC_SET_BITS`` bits of the line address and the directory set its low ``LLC_SET_BITS - 1`` bits.
+A line address is PA[47:6] (``line_t``, 42 bits). The slice hash h[2:0] is the XOR of the fourteen 3-bit fields of the line address. Eight active slices use h[2:0], four use h[1:0] and two use h[0], so the active slices are always 0 to N-1. The LLC set is the low ``LLC_SET_BITS`` bits of the line address and the directory set its low ``DIR_SET_BITS`` bits (``LLC_SET_BITS - 1`` unless set otherwise).
 
 Core port
 ---------

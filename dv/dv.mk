@@ -33,8 +33,8 @@ DV_KNOWN := r10_dirty_stream.1 policy_cycle.1 policy_cycle.2 slices_8_2_8.1
 
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
 
-.PHONY: dv-build dv-test dv-known dv-lint perf-stream
-test: dv-test dv-known
+.PHONY: dv-build dv-test dv-known dv-lint perf-stream dv-pnr-test
+test: dv-test dv-known dv-pnr-test
 dv-build: $(DV_TB)
 dv-test: $(DV_PASS)
 
@@ -122,3 +122,31 @@ perf-stream: $(DV_TB)
 	  echo "$$run"; \
 	  grep -E '^(MEASURED|PERF)' $$log || { echo "$$run: no PERF lines, see $$log"; exit 1; }; \
 	done
+
+# The same testbench at the layout's package sizes (PNR_SIZES), built without coverage, runs
+# the smoke test and one random test.
+DV_PNR_BUILD := $(BUILD)/dv_pnr
+DV_PNR_TB    := $(DV_PNR_BUILD)/obj/tb
+DV_PNR_TESTS := smoke.1 random.1
+
+$(DV_PNR_TB): $(DV_DEPS)
+	@mkdir -p $(DV_PNR_BUILD)
+	@$(VERILATOR) --cc --exe --main --timing --assert --verilate-jobs $(DV_JOBS) --output-groups 0 \
+	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -f $(SMALL_F) $(addprefix +define+,$(PNR_SIZES)) \
+	  -Idv/tb $(DV_SRCS) $(CURDIR)/dv/tb/sol_tb_dpi.cpp \
+	  --top-module tb_top --Mdir $(DV_PNR_BUILD)/obj -o tb > $(DV_PNR_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(DV_PNR_BUILD)/build.log; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(DV_PNR_BUILD)/obj -f Vtb_top.mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS)) OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	  >> $(DV_PNR_BUILD)/build.log 2>&1 || { tail -40 $(DV_PNR_BUILD)/build.log; exit 1; }
+	@echo "dv: testbench at the layout sizes built"
+
+$(DV_PNR_BUILD)/run/%.pass: $(DV_PNR_TB)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@seed=$(subst .,,$(suffix $*)); \
+	$(DV_PNR_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  +verilator+error+limit+100000 > $(DV_PNR_BUILD)/run/$*.log 2>&1; rc=$$?; \
+	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_PNR_BUILD)/run/$*.log | head -20 | sed 's/^/pnr sizes $*: /'; \
+	test $$rc -eq 0 && touch $@
+
+dv-pnr-test: $(addprefix $(DV_PNR_BUILD)/run/,$(addsuffix .pass,$(DV_PNR_TESTS)))

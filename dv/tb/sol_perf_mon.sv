@@ -433,18 +433,18 @@ package sol_perf_pkg;
       row("AXI AR", average(ar_count, cycles), "per cycle");
       row("AXI R", average(r_beats, cycles), "beats per cycle");
       row("AXI W", average(w_beats, cycles), "beats per cycle");
-      row("trackers busy, average of 60", average(busy_sum, cycles), "trackers");
+      row($sformatf("trackers busy, average of %0d", TRACKERS), average(busy_sum, cycles), "trackers");
       row("trackers busy, maximum", real'(busy_max), "trackers");
-      row("eviction trackers busy, average of 12", average(evict_busy_sum, cycles), "trackers");
+      row($sformatf("eviction trackers busy, average of %0d", EVICT_TRACKERS), average(evict_busy_sum, cycles), "trackers");
       row("general trackers held by evictions, average", average(evict_general_sum, cycles), "trackers");
-      row("ingress credits held, average of 47", cycles == 0 ? 0.0 : real'(credit_sum) / real'(cycles), "credits");
+      row($sformatf("ingress credits held, average of %0d", GENERAL_TRACKERS - 1), cycles == 0 ? 0.0 : real'(credit_sum) / real'(cycles), "credits");
       row("ingress credits held, minimum", real'(credit_min), "credits");
       row("ingress credits exhausted", average(credit_empty, cycles), "of cycles");
-      row("eviction credits held, average of 12", cycles == 0 ? 0.0 : real'(evict_credit_sum) / real'(cycles), "credits");
+      row($sformatf("eviction credits held, average of %0d", EVICT_TRACKERS), cycles == 0 ? 0.0 : real'(evict_credit_sum) / real'(cycles), "credits");
       row("eviction credits exhausted", average(evict_credit_empty, cycles), "of cycles");
       row("evictions sent on a general credit", average(evictions_general, evictions_sent), "of evictions");
       if (dirty) begin
-        row("writeback buffer entries in use, average of 16", average(wb_sum, cycles), "entries");
+        row($sformatf("writeback buffer entries in use, average of %0d", WB_ENTRIES), average(wb_sum, cycles), "entries");
         row("writeback buffer entries in use, maximum", real'(wb_max), "entries");
       end
 
