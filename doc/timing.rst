@@ -108,3 +108,68 @@ The snoop unit was synthesized alone after the change with ``make synth-unit-sol
      - priority register of a core's pick arbiter (``u_pick_arb``) through the pick and the record multiplexer to ``snp_o``, an output path timed against 70% of the period
 
 ``make synth-unit-sol_tracker`` was started on the RTL before and after the fill change, but neither run had finished mapping the line compare (``u_cam``) on the shared machine by the end of this release, so the tracker has no unit figure. ``sol_mem`` and ``sol_data`` were not synthesized.
+
+Layout at reduced size
+----------------------
+
+``make pnr`` takes the layout top ``sol_pnr_slice`` (``syn/sol_pnr_slice.sv``) through the OpenROAD flow for ASAP7. It holds slice 0, the ingress and the register block. The other seven slices are absent, never return a credit, and their lanes of the ingress are removed by synthesis. The package sizes are those of ``PNR_SIZES`` in the Makefile: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice. The flow runs on a copy of ``rtl/`` taken when the run starts.
+
+One configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``) serve synthesis and layout. The clock is 1,739 ps (575 MHz) in both corners of the flow (``CORNERS = WC BC``). Every input and output has its own maximum and minimum delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum delay
+     - minimum delay
+   * - inputs
+     - 521.7 ps (30% of the period)
+     - 30 ps
+   * - outputs
+     - 521.7 ps (30% of the period)
+     - -20 ps
+
+The only exception is ``rst_ni``, which is asserted asynchronously and released through ``sol_rst_sync``, so it is not timed as data.
+
+``make pnr-report`` reads the reports of a finished run and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets and the worst and total negative setup and hold slack of each corner. The last two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. The target fails when a report or a section is missing, when a line cannot be read, and when a figure is not met.
+
+Results
+~~~~~~~
+
+Synthesis of the layout top by the flow (``make pnr-synth`` on the current RTL) gives 549,437 cells and 89,329 um2, fourteen times the 40,000 cells at which the flow runs in reasonable time. The four data sub-banks are placed as macros (four ``fakeram7_256x256`` and four ``fakeram7_256x32``). Every other array is built from flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - largest parts
+   * - tag pipeline
+     - 232,508
+     - tag rows 76,448, directory with its rows 75,859, decision stage 46,136
+   * - tracker
+     - 113,301
+     - line buffers 65,768, tracker entries 21,177
+   * - ingress
+     - 112,521
+     - four ports 75,169, request crossbar 13,314, read data crossbar 17,337
+   * - memory interface
+     - 27,160
+     -
+   * - data array
+     - 24,861
+     - eight macros
+   * - registers
+     - 16,578
+     -
+   * - snoop unit
+     - 7,721
+     -
+   * - relocation
+     - 7,660
+     -
+   * - relocation beat queue
+     - 5,758
+     -
+
+At 16 sets a bank of tag rows holds 3,776 bits and a bank of directory rows fewer, both under the 4,096 bits at which ``sol_ram_1p`` places macros, so the rows are flops with their write and read multiplexers. The decision stage, the SECDED decoders of 16 tag and 16 directory entries and the 256-bit data paths do not shrink with any of the size defines.

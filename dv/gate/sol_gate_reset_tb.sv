@@ -10,6 +10,12 @@ module sol_gate_reset_tb;
   localparam int unsigned APB_LIMIT = 16;
   localparam int unsigned REPORT_LIMIT = 20;
   localparam logic [APB_ADDR_W-1:0] STATUS_ADDR = 'h010;
+  localparam int unsigned REQUEST_LIMIT = 400;
+
+  // line 9 hashes to slice 0, the only slice of the layout top
+  localparam line_t TEST_LINE = line_t'('h9);
+  localparam beat_data_t FILL_BEAT_0 = {(BEAT_W / 32) {32'h5a3c_0f01}};
+  localparam beat_data_t FILL_BEAT_1 = {(BEAT_W / 32) {32'hc3a5_f002}};
 
   logic                          clk;
   logic                          rst_n;
@@ -163,6 +169,128 @@ module sol_gate_reset_tb;
     #0.5;
   endtask
 
+  task automatic send_request(input int unsigned core, input req_op_e op, input txn_t txn);
+    core_req_t   request;
+    int unsigned cycles;
+    request              = '0;
+    request.op           = op;
+    request.line         = TEST_LINE;
+    request.txn          = txn;
+    core_req[core]       = request;
+    core_req_valid[core] = 1'b1;
+    cycles               = 0;
+    while (core_req_ready[core] !== 1'b1 && cycles < REQUEST_LIMIT) begin
+      check_control();
+      step();
+      cycles++;
+    end
+    if (core_req_ready[core] !== 1'b1) begin
+      checks_failed++;
+      $display("FAIL core %0d request %s not accepted after %0d cycles", core, op.name(), cycles);
+    end
+    step();
+    core_req_valid[core] = 1'b0;
+  endtask
+
+  // A read of TEST_LINE, filled from memory when from_memory is set and else served by the
+  // data array. The memory answers every AR with FILL_BEAT_0 and FILL_BEAT_1.
+  task automatic read_line(input int unsigned core, input txn_t txn, input bit from_memory);
+    core_rdata_t             beat;
+    logic        [BEATS-1:0] beats_seen;
+    int unsigned             reads;
+    int unsigned             cycles;
+    int unsigned             r_beat;
+    bit                      ar_taken;
+    bit                      r_taken;
+
+    send_request(core, REQ_READ_SHARED, txn);
+    beats_seen = '0;
+    reads      = 0;
+    r_beat     = 0;
+    cycles     = 0;
+    while (beats_seen !== '1 && cycles < REQUEST_LIMIT) begin
+      check_control();
+      ar_taken = m_axi_arvalid === 1'b1;
+      r_taken  = m_axi_rvalid && m_axi_rready === 1'b1;
+      if (ar_taken) begin
+        reads++;
+        if (m_axi_ar.addr !== AXI_ADDR_W'({TEST_LINE, LINE_OFFSET_W'(0)})) begin
+          checks_failed++;
+          $display("FAIL AR address %h", m_axi_ar.addr);
+        end
+      end
+      if (core_rdata_valid[core] === 1'b1) begin
+        beat = core_rdata[core];
+        if (beat.txn !== txn || beat.err !== 1'b0 || beat.poison !== '0 ||
+            beat.data !== (beat.beat ? FILL_BEAT_1 : FILL_BEAT_0)) begin
+          checks_failed++;
+          $display("FAIL core %0d read beat %b txn %h err %b poison %b data %h", core, beat.beat,
+                   beat.txn, beat.err, beat.poison, beat.data);
+        end else begin
+          checks_passed++;
+        end
+        beats_seen[beat.beat] = 1'b1;
+      end
+      step();
+      cycles++;
+
+      // memory read data, from the cycle after the AR
+      if (r_taken) begin
+        r_beat++;
+        m_axi_r.data = FILL_BEAT_1;
+        m_axi_r.last = 1'b1;
+        if (r_beat == BEATS) begin
+          m_axi_rvalid = 1'b0;
+        end
+      end
+      if (ar_taken) begin
+        r_beat       = 0;
+        m_axi_rvalid = 1'b1;
+        m_axi_r      = '0;
+        m_axi_r.id   = m_axi_ar.id;
+        m_axi_r.data = FILL_BEAT_0;
+        m_axi_r.resp = AXI_RESP_OKAY;
+      end
+    end
+    if (beats_seen !== '1) begin
+      checks_failed++;
+      $display("FAIL core %0d read of line %h: beats %b after %0d cycles", core, TEST_LINE,
+               beats_seen, cycles);
+    end
+    if (reads != (from_memory ? 1 : 0)) begin
+      checks_failed++;
+      $display("FAIL core %0d read of line %h: %0d memory reads", core, TEST_LINE, reads);
+    end
+    $display("MEASURED read_cycles core %0d %0d", core, cycles);
+  endtask
+
+  task automatic evict_line(input int unsigned core, input txn_t txn);
+    core_rsp_t   response;
+    int unsigned cycles;
+    bit          acked;
+    send_request(core, REQ_EVICT, txn);
+    acked  = 1'b0;
+    cycles = 0;
+    while (!acked && cycles < REQUEST_LIMIT) begin
+      check_control();
+      if (core_rsp_valid[core] === 1'b1) begin
+        response = core_rsp[core];
+        acked    = 1'b1;
+        if (response.kind !== RSP_EVICT_ACK || response.txn !== txn) begin
+          checks_failed++;
+          $display("FAIL core %0d eviction answered with kind %h txn %h", core, response.kind,
+                   response.txn);
+        end
+      end
+      step();
+      cycles++;
+    end
+    if (!acked) begin
+      checks_failed++;
+      $display("FAIL core %0d eviction not acknowledged after %0d cycles", core, cycles);
+    end
+  endtask
+
   initial begin
     int unsigned cycles;
 
@@ -243,6 +371,15 @@ module sol_gate_reset_tb;
     apb_penable = 1'b0;
     step();
     check_control();
+
+    // a miss filled from memory, then a hit in the data array after the eviction
+    read_line(0, txn_t'(1), 1'b1);
+    evict_line(0, txn_t'(2));
+    read_line(1, txn_t'(3), 1'b0);
+    repeat (SETTLE_CYCLES) begin
+      check_control();
+      step();
+    end
 
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) begin
