@@ -92,7 +92,8 @@ pnr-report:
 	syn/pnr_report.sh $(PNR_REPORTS) $(PNR_LOGS)
 
 # The layout netlist, started from X in Icarus with the library's cell models, must leave
-# reset with every output known. Three specify paths of the flop models are not supported
+# reset with every output known and then serve a read miss, an eviction and a read hit.
+# Three specify paths of the flop models are not supported
 # by Icarus and are reported as such, which does not change the logic.
 GATE_DIR     := $(BUILD)/gate
 GATE_NETLIST := $(PNR_DIR)/results/asap7/sol_pnr_slice/base/1_2_yosys.v
