@@ -74,8 +74,9 @@ Checks
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
-* ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 549,437 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. A run of the flow on that netlist was started and had not passed floorplanning when this release was made, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
-* ``make gate-reset`` has not run on a netlist of this release. Icarus needed more than 4 GB to compile the 549,437-cell netlist of the layout top and was stopped, because the shared machine had less than 1 GB left. The testbench now also reads a line from memory, evicts it and reads it again from the data array through the netlist, and has been checked only for syntax. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
+* ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist was in floorplanning at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
+* Before placement the layout top fails setup at WC by 338.9 ps on the lookup-stage path of the tag pipeline (see the weaknesses below), measured on the floorplan of an earlier run whose top still had the older port list.
+* ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench needs Verilator and the full ``sol_llc``.
 
 
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.

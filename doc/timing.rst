@@ -136,7 +136,7 @@ The only exception is ``rst_ni``, which is asserted asynchronously and released 
 Results
 ~~~~~~~
 
-Synthesis of the layout top by the flow (``make pnr-synth`` on the current RTL) gives 549,437 cells and 89,329 um2, fourteen times the 40,000 cells at which the flow runs in reasonable time. The four data sub-banks are placed as macros (four ``fakeram7_256x256`` and four ``fakeram7_256x32``). Every other array is built from flops.
+Synthesis of the layout top by the flow (``make pnr`` on the current RTL, step ``1_2_yosys``) gives 562,796 cells and 90,967 um2, fourteen times the 40,000 cells at which the flow runs in reasonable time. The four data sub-banks are placed as macros (four ``fakeram7_256x256`` and four ``fakeram7_256x32``). Every other array is built from flops.
 
 .. list-table::
    :header-rows: 1
@@ -145,25 +145,28 @@ Synthesis of the layout top by the flow (``make pnr-synth`` on the current RTL) 
      - cells
      - largest parts
    * - tag pipeline
-     - 232,508
-     - tag rows 76,448, directory with its rows 75,859, decision stage 46,136
+     - 233,335
+     - tag rows 76,448, directory with its rows 75,874, decision stage 47,158
    * - tracker
-     - 113,301
-     - line buffers 65,768, tracker entries 21,177
+     - 114,170
+     - line buffers 65,768, tracker entries 20,540
    * - ingress
-     - 112,521
-     - four ports 75,169, request crossbar 13,314, read data crossbar 17,337
+     - 112,712
+     - four ports 74,638, read data crossbar 17,337, request crossbar 14,043
    * - memory interface
-     - 27,160
+     - 27,142
      -
    * - data array
-     - 24,861
+     - 25,143
      - eight macros
    * - registers
-     - 16,578
+     - 16,494
+     -
+   * - maintenance
+     - 11,144
      -
    * - snoop unit
-     - 7,721
+     - 7,799
      -
    * - relocation
      - 7,660
@@ -172,4 +175,42 @@ Synthesis of the layout top by the flow (``make pnr-synth`` on the current RTL) 
      - 5,758
      -
 
-At 16 sets a bank of tag rows holds 3,776 bits and a bank of directory rows fewer, both under the 4,096 bits at which ``sol_ram_1p`` places macros, so the rows are flops with their write and read multiplexers. The decision stage, the SECDED decoders of 16 tag and 16 directory entries and the 256-bit data paths do not shrink with any of the size defines.
+At 16 sets a bank of tag rows holds 3,776 bits and a bank of directory rows 2,078 bits, both under the 4,096 bits at which ``sol_ram_1p`` places macros, so the rows are flops with their write and read multiplexers. The decision stage, the SECDED decoders of 16 tag and 16 directory entries and the 256-bit data paths do not shrink with any of the size defines.
+
+An earlier run of the same flow synthesized a layout top whose port list was older than the current slice, ingress and register block, so the hold input of the ingress, the eviction credits and the maintenance and quiesce ports were left open (549,437 cells). It passed floorplanning before it was stopped, and its floorplan report (``2_floorplan_final.rpt``) gives the timing of the slice before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group
+     - worst setup slack at WC (ps)
+     - worst path
+   * - ``clk_i``
+     - -338.9
+     - ``cmp_op_q`` of the tag pipeline's lookup stage through the tag row select (578 ps), the SECDED decoder of one way and the victim choice into ``dec_q``
+   * - asynchronous
+     - -2,153.2
+     - release of ``rst_ni`` from ``sol_rst_sync`` to the register block, on the reset net that is not yet buffered before placement
+
+The ``clk_i`` path is the lookup-stage path of the known issues, so it needs the RTL change listed there. The run of the connected top was in floorplanning at the end of this release, so placement, clock tree, routing and the two-corner figures of ``make pnr-report`` have not been reached.
+
+Gate-level reset test
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-reset`` compiles the flow's synthesized netlist of the layout top (``1_2_yosys.v``) in Icarus with the platform's cell models and the testbench's own models of the macros, because the project's macro models do not compile in Icarus 13. Every flop and macro holds X when reset is asserted. The testbench checks every control output in every cycle and each payload output while its valid is high, waits for ``core_req_ready_o`` and reads STATUS, then core 0 reads a line that misses and is filled from memory, evicts it, and core 1 reads it again from the data array. It checks the address of the AXI read and the data, transaction id, error and poison of every beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+   * - checks
+     - 1,471 passed, 0 failed
+   * - cycles from the end of reset to ``core_req_ready_o`` on every port
+     - 6
+   * - read miss, from acceptance to the second beat, memory answering in the cycle after the AR
+     - 19 cycles
+   * - read hit after the eviction, from acceptance to the second beat
+     - 16 cycles
+
+The run was made on the netlist of the connected layout top from the current RTL. On the netlist of the earlier run, whose ingress hold input was open, ``core_req_ready_o`` stayed unknown after reset, which is how the open ports were found.

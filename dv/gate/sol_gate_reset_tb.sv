@@ -151,16 +151,20 @@ module sol_gate_reset_tb;
     check_port("apb_pready_o", apb_pready);
     check_port("apb_pslverr_o", apb_pslverr);
     check_port("irq_o", irq);
+    check_payload();
   endtask
 
+  // payloads are checked while their valid is high, as the interface asks
   task automatic check_payload();
-    check_port("core_rsp_o", ^core_rsp);
-    check_port("core_rdata_o", ^core_rdata);
-    check_port("core_snp_o", ^core_snp);
-    check_port("m_axi_aw_o", ^m_axi_aw);
-    check_port("m_axi_w_o", ^m_axi_w);
-    check_port("m_axi_ar_o", ^m_axi_ar);
-    check_port("apb_prdata_o", ^apb_prdata);
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if (core_rsp_valid[core] === 1'b1) check_port("core_rsp_o", ^core_rsp[core]);
+      if (core_rdata_valid[core] === 1'b1) check_port("core_rdata_o", ^core_rdata[core]);
+      if (core_snp_valid[core] === 1'b1) check_port("core_snp_o", ^core_snp[core]);
+    end
+    if (m_axi_awvalid === 1'b1) check_port("m_axi_aw_o", ^m_axi_aw);
+    if (m_axi_wvalid === 1'b1) check_port("m_axi_w_o", ^m_axi_w);
+    if (m_axi_arvalid === 1'b1) check_port("m_axi_ar_o", ^m_axi_ar);
+    if (apb_pready === 1'b1) check_port("apb_prdata_o", ^apb_prdata);
   endtask
 
   // outputs are sampled away from the clock edge
