@@ -76,7 +76,7 @@ Checks
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
 * ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist was in floorplanning at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
 * Before placement the layout top fails setup at WC by 338.9 ps on the lookup-stage path of the tag pipeline (see the weaknesses below), measured on the floorplan of an earlier run whose top still had the older port list.
-* ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench needs Verilator and the full ``sol_llc``.
+* ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.
 
 
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.

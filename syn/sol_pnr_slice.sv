@@ -56,74 +56,74 @@ module sol_pnr_slice
     output logic irq_o
 );
 
-  logic                                          rst_n;
+  logic                                            rst_n;
 
-  cfg_t                                          cfg;
-  logic                                          quiesce;
-  logic        [NUM_SLICES-1:0]                  slice_idle;
-  logic        [NUM_SLICES-1:0]                  slice_init_done;
-  logic                                          init_done;
-  slc_event_t  [NUM_SLICES-1:0]                  slice_event;
-  err_rec_t    [NUM_SLICES-1:0][ERR_SOURCES-1:0] slice_err;
+  cfg_t                                            cfg;
+  logic                                            quiesce;
+  logic          [NUM_SLICES-1:0]                  slice_idle;
+  logic          [NUM_SLICES-1:0]                  slice_init_done;
+  logic                                            init_done;
+  slc_event_t    [NUM_SLICES-1:0]                  slice_event;
+  err_rec_t      [NUM_SLICES-1:0][ERR_SOURCES-1:0] slice_err;
 
-  logic        [NUM_SLICES-1:0]                  slc_req_valid;
-  slc_req_t    [NUM_SLICES-1:0]                  slc_req;
-  logic        [NUM_SLICES-1:0]                  slc_credit;
-  logic        [NUM_SLICES-1:0]                  slc_evict_credit;
-  logic        [NUM_SLICES-1:0]                  slc_wdata_valid;
-  slc_wdata_t  [NUM_SLICES-1:0]                  slc_wdata;
-  logic        [NUM_SLICES-1:0]                  slc_snprsp_valid;
-  slc_snprsp_t [NUM_SLICES-1:0]                  slc_snprsp;
-  trk_vec_t    [NUM_SLICES-1:0]                  slc_deliver;
+  logic          [NUM_SLICES-1:0]                  slc_req_valid;
+  slc_req_t      [NUM_SLICES-1:0]                  slc_req;
+  logic          [NUM_SLICES-1:0]                  slc_credit;
+  logic          [NUM_SLICES-1:0]                  slc_evict_credit;
+  logic          [NUM_SLICES-1:0]                  slc_wdata_valid;
+  slc_wdata_t    [NUM_SLICES-1:0]                  slc_wdata;
+  logic          [NUM_SLICES-1:0]                  slc_snprsp_valid;
+  slc_snprsp_t   [NUM_SLICES-1:0]                  slc_snprsp;
+  trk_vec_t      [NUM_SLICES-1:0]                  slc_deliver;
 
-  core_vec_t   [NUM_SLICES-1:0]                  slc_rdata_offer;
-  slc_grant_t  [NUM_SLICES-1:0]                  slc_rdata_grant;
-  logic        [NUM_SLICES-1:0]                  slc_rdata_valid;
-  slc_rdata_t  [NUM_SLICES-1:0]                  slc_rdata;
-  core_vec_t   [NUM_SLICES-1:0]                  slc_rsp_offer;
-  slc_grant_t  [NUM_SLICES-1:0]                  slc_rsp_grant;
-  logic        [NUM_SLICES-1:0]                  slc_rsp_valid;
-  slc_rsp_t    [NUM_SLICES-1:0]                  slc_rsp;
-  core_vec_t   [NUM_SLICES-1:0]                  slc_snp_offer;
-  slc_grant_t  [NUM_SLICES-1:0]                  slc_snp_grant;
-  logic        [NUM_SLICES-1:0]                  slc_snp_valid;
-  core_snp_t   [NUM_SLICES-1:0]                  slc_snp;
+  core_vec_t     [NUM_SLICES-1:0]                  slc_rdata_offer;
+  slc_grant_t    [NUM_SLICES-1:0]                  slc_rdata_grant;
+  logic          [NUM_SLICES-1:0]                  slc_rdata_valid;
+  slc_rdata_t    [NUM_SLICES-1:0]                  slc_rdata;
+  core_vec_t     [NUM_SLICES-1:0]                  slc_rsp_offer;
+  slc_grant_t    [NUM_SLICES-1:0]                  slc_rsp_grant;
+  logic          [NUM_SLICES-1:0]                  slc_rsp_valid;
+  slc_rsp_t      [NUM_SLICES-1:0]                  slc_rsp;
+  core_vec_t     [NUM_SLICES-1:0]                  slc_snp_offer;
+  slc_grant_t    [NUM_SLICES-1:0]                  slc_snp_grant;
+  logic          [NUM_SLICES-1:0]                  slc_snp_valid;
+  core_snp_t     [NUM_SLICES-1:0]                  slc_snp;
 
-  logic                                          maint_cmd_valid;
-  maint_req_t                                    maint_cmd;
-  logic                                          maint_by_way;
-  maint_target_t                                 maint_target;
-  logic                                          maint_done;
-  logic                                          maint_err;
-  logic        [NUM_SLICES-1:0]                  slc_maint_valid;
-  maint_req_t  [NUM_SLICES-1:0]                  slc_maint;
-  logic        [NUM_SLICES-1:0]                  slc_maint_ready;
-  logic        [NUM_SLICES-1:0]                  slc_maint_done;
-  logic        [NUM_SLICES-1:0]                  slc_maint_err;
-  logic        [NUM_SLICES-1:0]                  slc_walk_valid;
-  tp_op_t      [NUM_SLICES-1:0]                  slc_walk;
-  logic        [NUM_SLICES-1:0]                  slc_walk_urgent;
-  logic        [NUM_SLICES-1:0]                  slc_walk_grant;
-  logic        [NUM_SLICES-1:0]                  slc_walk_res_valid;
-  tp_res_t     [NUM_SLICES-1:0]                  slc_walk_res;
-  logic        [NUM_SLICES-1:0][1:0]             slc_walk_spend;
-  logic                                          retire_start;
-  logic                                          retire_busy;
+  logic                                            maint_cmd_valid;
+  maint_req_t                                      maint_cmd;
+  logic                                            maint_by_way;
+  maint_target_t                                   maint_target;
+  logic                                            maint_done;
+  logic                                            maint_err;
+  logic          [NUM_SLICES-1:0]                  slc_maint_valid;
+  maint_req_t    [NUM_SLICES-1:0]                  slc_maint;
+  logic          [NUM_SLICES-1:0]                  slc_maint_ready;
+  logic          [NUM_SLICES-1:0]                  slc_maint_done;
+  logic          [NUM_SLICES-1:0]                  slc_maint_err;
+  logic          [NUM_SLICES-1:0]                  slc_walk_valid;
+  tp_op_t        [NUM_SLICES-1:0]                  slc_walk;
+  logic          [NUM_SLICES-1:0]                  slc_walk_urgent;
+  logic          [NUM_SLICES-1:0]                  slc_walk_grant;
+  logic          [NUM_SLICES-1:0]                  slc_walk_res_valid;
+  tp_res_t       [NUM_SLICES-1:0]                  slc_walk_res;
+  logic          [NUM_SLICES-1:0][            1:0] slc_walk_spend;
+  logic                                            retire_start;
+  logic                                            retire_busy;
 
-  logic                                          full_req;
-  quiesce_jobs_t                                 full_jobs;
-  logic                                          full_ready;
-  logic                                          full_err;
-  logic                                          hold;
-  logic                                          ingress_idle;
-  logic        [NUM_SLICES-1:0]                  slice_empty;
-  logic        [NUM_SLICES-1:0]                  slice_marked;
-  logic                                          job_start;
-  walk_job_e                                     job;
-  maint_op_e                                     job_op;
-  slice_count_e                                  job_slices;
-  logic                                          job_busy;
-  logic                                          job_err;
+  logic                                            full_req;
+  quiesce_jobs_t                                   full_jobs;
+  logic                                            full_ready;
+  logic                                            full_err;
+  logic                                            hold;
+  logic                                            ingress_idle;
+  logic          [NUM_SLICES-1:0]                  slice_empty;
+  logic          [NUM_SLICES-1:0]                  slice_marked;
+  logic                                            job_start;
+  walk_job_e                                       job;
+  maint_op_e                                       job_op;
+  slice_count_e                                    job_slices;
+  logic                                            job_busy;
+  logic                                            job_err;
 
   // reset
   sol_rst_sync u_rst_sync (
@@ -185,65 +185,65 @@ module sol_pnr_slice
 
   // slice 0
   sol_slice u_slice (
-      .clk_i          (clk_i),
-      .slice_id_i     ('0),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .quiesce_i      (quiesce),
-      .idle_o         (slice_idle[0]),
-      .empty_o        (slice_empty[0]),
-      .marked_o       (slice_marked[0]),
-      .init_done_o    (slice_init_done[0]),
-      .req_valid_i    (slc_req_valid[0]),
-      .req_i          (slc_req[0]),
-      .credit_o       (slc_credit[0]),
-      .evict_credit_o (slc_evict_credit[0]),
-      .wdata_valid_i  (slc_wdata_valid[0]),
-      .wdata_i        (slc_wdata[0]),
-      .snprsp_valid_i (slc_snprsp_valid[0]),
-      .snprsp_i       (slc_snprsp[0]),
-      .deliver_i      (slc_deliver[0]),
-      .maint_valid_i  (slc_maint_valid[0]),
-      .maint_i        (slc_maint[0]),
-      .maint_ready_o  (slc_maint_ready[0]),
-      .maint_done_o   (slc_maint_done[0]),
-      .maint_err_o    (slc_maint_err[0]),
-      .walk_valid_i   (slc_walk_valid[0]),
-      .walk_i         (slc_walk[0]),
-      .walk_urgent_i  (slc_walk_urgent[0]),
-      .walk_grant_o   (slc_walk_grant[0]),
+      .clk_i           (clk_i),
+      .slice_id_i      ('0),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .quiesce_i       (quiesce),
+      .idle_o          (slice_idle[0]),
+      .empty_o         (slice_empty[0]),
+      .marked_o        (slice_marked[0]),
+      .init_done_o     (slice_init_done[0]),
+      .req_valid_i     (slc_req_valid[0]),
+      .req_i           (slc_req[0]),
+      .credit_o        (slc_credit[0]),
+      .evict_credit_o  (slc_evict_credit[0]),
+      .wdata_valid_i   (slc_wdata_valid[0]),
+      .wdata_i         (slc_wdata[0]),
+      .snprsp_valid_i  (slc_snprsp_valid[0]),
+      .snprsp_i        (slc_snprsp[0]),
+      .deliver_i       (slc_deliver[0]),
+      .maint_valid_i   (slc_maint_valid[0]),
+      .maint_i         (slc_maint[0]),
+      .maint_ready_o   (slc_maint_ready[0]),
+      .maint_done_o    (slc_maint_done[0]),
+      .maint_err_o     (slc_maint_err[0]),
+      .walk_valid_i    (slc_walk_valid[0]),
+      .walk_i          (slc_walk[0]),
+      .walk_urgent_i   (slc_walk_urgent[0]),
+      .walk_grant_o    (slc_walk_grant[0]),
       .walk_res_valid_o(slc_walk_res_valid[0]),
-      .walk_res_o     (slc_walk_res[0]),
-      .walk_spend_o   (slc_walk_spend[0]),
-      .rdata_offer_o  (slc_rdata_offer[0]),
-      .rdata_grant_i  (slc_rdata_grant[0]),
-      .rdata_valid_o  (slc_rdata_valid[0]),
-      .rdata_o        (slc_rdata[0]),
-      .rsp_offer_o    (slc_rsp_offer[0]),
-      .rsp_grant_i    (slc_rsp_grant[0]),
-      .rsp_valid_o    (slc_rsp_valid[0]),
-      .rsp_o          (slc_rsp[0]),
-      .snp_offer_o    (slc_snp_offer[0]),
-      .snp_grant_i    (slc_snp_grant[0]),
-      .snp_valid_o    (slc_snp_valid[0]),
-      .snp_o          (slc_snp[0]),
-      .m_axi_awvalid_o(m_axi_awvalid_o),
-      .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_aw_o     (m_axi_aw_o),
-      .m_axi_wvalid_o (m_axi_wvalid_o),
-      .m_axi_wready_i (m_axi_wready_i),
-      .m_axi_w_o      (m_axi_w_o),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o),
-      .m_axi_b_i      (m_axi_b_i),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
-      .m_axi_arready_i(m_axi_arready_i),
-      .m_axi_ar_o     (m_axi_ar_o),
-      .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready_o),
-      .m_axi_r_i      (m_axi_r_i),
-      .event_o        (slice_event[0]),
-      .err_o          (slice_err[0])
+      .walk_res_o      (slc_walk_res[0]),
+      .walk_spend_o    (slc_walk_spend[0]),
+      .rdata_offer_o   (slc_rdata_offer[0]),
+      .rdata_grant_i   (slc_rdata_grant[0]),
+      .rdata_valid_o   (slc_rdata_valid[0]),
+      .rdata_o         (slc_rdata[0]),
+      .rsp_offer_o     (slc_rsp_offer[0]),
+      .rsp_grant_i     (slc_rsp_grant[0]),
+      .rsp_valid_o     (slc_rsp_valid[0]),
+      .rsp_o           (slc_rsp[0]),
+      .snp_offer_o     (slc_snp_offer[0]),
+      .snp_grant_i     (slc_snp_grant[0]),
+      .snp_valid_o     (slc_snp_valid[0]),
+      .snp_o           (slc_snp[0]),
+      .m_axi_awvalid_o (m_axi_awvalid_o),
+      .m_axi_awready_i (m_axi_awready_i),
+      .m_axi_aw_o      (m_axi_aw_o),
+      .m_axi_wvalid_o  (m_axi_wvalid_o),
+      .m_axi_wready_i  (m_axi_wready_i),
+      .m_axi_w_o       (m_axi_w_o),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
+      .m_axi_b_i       (m_axi_b_i),
+      .m_axi_arvalid_o (m_axi_arvalid_o),
+      .m_axi_arready_i (m_axi_arready_i),
+      .m_axi_ar_o      (m_axi_ar_o),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
+      .m_axi_r_i       (m_axi_r_i),
+      .event_o         (slice_event[0]),
+      .err_o           (slice_err[0])
   );
 
   // The other seven slices are absent. They never return a credit or accept a command, so
@@ -277,36 +277,36 @@ module sol_pnr_slice
 
   // maintenance
   sol_maint u_maint (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .slices_i   (cfg.slices),
-      .cmd_valid_i(maint_cmd_valid),
-      .cmd_i      (maint_cmd),
-      .cmd_by_way_i(maint_by_way),
-      .cmd_target_i(maint_target),
-      .done_o     (maint_done),
-      .err_o      (maint_err),
-      .req_valid_o(slc_maint_valid),
-      .req_o      (slc_maint),
-      .req_ready_i(slc_maint_ready),
-      .done_i     (slc_maint_done),
-      .err_i      (slc_maint_err),
-      .walk_valid_o(slc_walk_valid),
-      .walk_o     (slc_walk),
-      .walk_urgent_o(slc_walk_urgent),
-      .walk_grant_i(slc_walk_grant),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .slices_i        (cfg.slices),
+      .cmd_valid_i     (maint_cmd_valid),
+      .cmd_i           (maint_cmd),
+      .cmd_by_way_i    (maint_by_way),
+      .cmd_target_i    (maint_target),
+      .done_o          (maint_done),
+      .err_o           (maint_err),
+      .req_valid_o     (slc_maint_valid),
+      .req_o           (slc_maint),
+      .req_ready_i     (slc_maint_ready),
+      .done_i          (slc_maint_done),
+      .err_i           (slc_maint_err),
+      .walk_valid_o    (slc_walk_valid),
+      .walk_o          (slc_walk),
+      .walk_urgent_o   (slc_walk_urgent),
+      .walk_grant_i    (slc_walk_grant),
       .walk_res_valid_i(slc_walk_res_valid),
-      .walk_res_i (slc_walk_res),
-      .walk_spend_i(slc_walk_spend),
-      .retire_start_i(retire_start),
-      .retired_i  (cfg.retired),
-      .retire_busy_o(retire_busy),
-      .job_start_i(job_start),
-      .job_i      (job),
-      .job_op_i   (job_op),
-      .job_slices_i(job_slices),
-      .job_busy_o (job_busy),
-      .job_err_o  (job_err)
+      .walk_res_i      (slc_walk_res),
+      .walk_spend_i    (slc_walk_spend),
+      .retire_start_i  (retire_start),
+      .retired_i       (cfg.retired),
+      .retire_busy_o   (retire_busy),
+      .job_start_i     (job_start),
+      .job_i           (job),
+      .job_op_i        (job_op),
+      .job_slices_i    (job_slices),
+      .job_busy_o      (job_busy),
+      .job_err_o       (job_err)
   );
 
   // full quiesce
