@@ -72,6 +72,7 @@ Checks
 ------
 
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
+* ``make test`` now also builds the top-level testbench at the layout sizes (``make dv-pnr-test``), a second Verilator build that lengthens CI by its compile time. Its time in CI has not been measured.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
 * ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist was in floorplanning at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
