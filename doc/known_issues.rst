@@ -75,8 +75,8 @@ Checks
 * ``make test`` now also builds the top-level testbench at the layout sizes (``make dv-pnr-test``), a second Verilator build that lengthens CI by its compile time. Its time in CI has not been measured.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
-* ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist was in floorplanning at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
-* Before placement the layout top fails setup at WC by 338.9 ps on the lookup-stage path of the tag pipeline (see the weaknesses below), measured on the floorplan of an earlier run whose top still had the older port list.
+* ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist had finished floorplanning but not placement at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
+* After floorplanning, before placement, the layout top fails setup at WC by 280.2 ps on the lookup-stage path of the tag pipeline (see the weaknesses below).
 * ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.
 
 

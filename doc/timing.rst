@@ -177,7 +177,7 @@ Synthesis of the layout top by the flow (``make pnr`` on the current RTL, step `
 
 At 16 sets a bank of tag rows holds 3,776 bits and a bank of directory rows 2,078 bits, both under the 4,096 bits at which ``sol_ram_1p`` places macros, so the rows are flops with their write and read multiplexers. The decision stage, the SECDED decoders of 16 tag and 16 directory entries and the 256-bit data paths do not shrink with any of the size defines.
 
-An earlier run of the same flow synthesized a layout top whose port list was older than the current slice, ingress and register block, so the hold input of the ingress, the eviction credits and the maintenance and quiesce ports were left open (549,437 cells). It passed floorplanning before it was stopped, and its floorplan report (``2_floorplan_final.rpt``) gives the timing of the slice before placement:
+The floorplan report of the run (``2_floorplan_final.rpt``) gives the timing before placement:
 
 .. list-table::
    :header-rows: 1
@@ -186,13 +186,15 @@ An earlier run of the same flow synthesized a layout top whose port list was old
      - worst setup slack at WC (ps)
      - worst path
    * - ``clk_i``
-     - -338.9
-     - ``cmp_op_q`` of the tag pipeline's lookup stage through the tag row select (578 ps), the SECDED decoder of one way and the victim choice into ``dec_q``
+     - -280.2
+     - ``cmp_op_q`` of the tag pipeline's lookup stage through the tag row select (542 ps), the SECDED decoder of one way and the victim choice into ``dec_q``, arriving at 2,011 ps
    * - asynchronous
-     - -2,153.2
+     - -2,626.7
      - release of ``rst_ni`` from ``sol_rst_sync`` to the register block, on the reset net that is not yet buffered before placement
 
-The ``clk_i`` path is the lookup-stage path of the known issues, so it needs the RTL change listed there. The run of the connected top was in floorplanning at the end of this release, so placement, clock tree, routing and the two-corner figures of ``make pnr-report`` have not been reached.
+An earlier run synthesized a layout top whose port list was older than the current slice, ingress and register block, so the hold input of the ingress, the eviction credits and the maintenance and quiesce ports were left open (549,437 cells). It was stopped after floorplanning.
+
+The ``clk_i`` path is the lookup-stage path of the known issues, so it needs the RTL change listed there. The run of the connected top had not finished placement at the end of this release, so placement, clock tree, routing and the two-corner figures of ``make pnr-report`` have not been reached.
 
 Gate-level reset test
 ~~~~~~~~~~~~~~~~~~~~~
