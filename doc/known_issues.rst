@@ -77,8 +77,10 @@ Checks
 * The top-level tests have not run on the split decision stage of the tag pipeline or on the row decode in its output stage. ``make dv-build`` was started on the split and stopped after about 30 minutes, when 10 of its 528 C++ files were compiled on the shared machine, so neither ``smoke``, ``random``, ``uc1_relocating``, ``noninc_drop``, ``maint_set_way`` and ``retire_walk`` (seed 1) nor ``hit_latency``, ``reloc_pointer_hit``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``err_tag``, ``err_dir``, ``noninc_read_absent``, ``maint_quarantine`` and ``pipe_cancel_forward`` have a result on this RTL. The tag pipeline and slice unit tests pass on both. An equivalence check of the split against the decision stage before it, a Yosys SAT miter of the two modules at full size (1.8 million variables), did not decide within its 40-minute limit, so the split has no proof of equivalence. A Verilator comparison of the two modules on 2,000,000 random inputs found no difference, and the same comparison finds a planted change of the Evict rule within 100 inputs. Neither check is part of the repository.
 * The time of ``bash .ci/run`` after the runs of ``DV_FIRST`` were moved ahead and the random tests shortened has not been measured, so the half hour that the requirements aim at is not shown to be met (chapter on verification, section Continuous integration).
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.
-* ``make pnr`` is set up (``syn/``) for slice 0 at 128 sets with its ingress and registers, but has not run to completion. With 48 trackers and 16 core ports fixed in the package, that top is about a million cells, far above the size at which the flow runs in reasonable time, so a routed result needs smaller tracker and core counts or a unit-by-unit run.
-* ``make gate-reset`` (the synthesized netlist from X in Icarus) is written but has not run on a netlist of this release. The project's macro models do not compile in Icarus 13, so the gate-level testbench brings its own.
+* ``make test`` now also builds the top-level testbench at the layout sizes (``make dv-pnr-test``), a second Verilator build that lengthens CI by its compile time. Its time in CI has not been measured.
+* ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist had finished floorplanning but not placement at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
+* After floorplanning, before placement, the layout top fails setup at WC by 280.2 ps on the lookup-stage path of the tag pipeline (see the weaknesses below).
+* ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.
 
 
 * The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.

@@ -136,3 +136,111 @@ The snoop unit was synthesized alone after the change with ``make synth-unit-sol
      - priority register of a core's pick arbiter (``u_pick_arb``) through the pick and the record multiplexer to ``snp_o``, an output path timed against 70% of the period
 
 ``make synth-unit-sol_tracker`` was started on the RTL before and after the fill change, but neither run had finished mapping the line compare (``u_cam``) on the shared machine by the end of this release, so the tracker has no unit figure. ``sol_mem`` and ``sol_data`` were not synthesized.
+
+Layout at reduced size
+----------------------
+
+``make pnr`` takes the layout top ``sol_pnr_slice`` (``syn/sol_pnr_slice.sv``) through the OpenROAD flow for ASAP7. It holds slice 0, the ingress and the register block. The other seven slices are absent, never return a credit, and their lanes of the ingress are removed by synthesis. The package sizes are those of ``PNR_SIZES`` in the Makefile: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice. The flow runs on a copy of ``rtl/`` taken when the run starts.
+
+One configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``) serve synthesis and layout. The clock is 1,739 ps (575 MHz) in both corners of the flow (``CORNERS = WC BC``). Every input and output has its own maximum and minimum delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum delay
+     - minimum delay
+   * - inputs
+     - 521.7 ps (30% of the period)
+     - 30 ps
+   * - outputs
+     - 521.7 ps (30% of the period)
+     - -20 ps
+
+The only exception is ``rst_ni``, which is asserted asynchronously and released through ``sol_rst_sync``, so it is not timed as data.
+
+``make pnr-report`` reads the reports of a finished run and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets and the worst and total negative setup and hold slack of each corner. The last two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. The target fails when a report or a section is missing, when a line cannot be read, and when a figure is not met.
+
+Results
+~~~~~~~
+
+Synthesis of the layout top by the flow (``make pnr`` on the current RTL, step ``1_2_yosys``) gives 562,796 cells and 90,967 um2, fourteen times the 40,000 cells at which the flow runs in reasonable time. The four data sub-banks are placed as macros (four ``fakeram7_256x256`` and four ``fakeram7_256x32``). Every other array is built from flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - largest parts
+   * - tag pipeline
+     - 233,335
+     - tag rows 76,448, directory with its rows 75,874, decision stage 47,158
+   * - tracker
+     - 114,170
+     - line buffers 65,768, tracker entries 20,540
+   * - ingress
+     - 112,712
+     - four ports 74,638, read data crossbar 17,337, request crossbar 14,043
+   * - memory interface
+     - 27,142
+     -
+   * - data array
+     - 25,143
+     - eight macros
+   * - registers
+     - 16,494
+     -
+   * - maintenance
+     - 11,144
+     -
+   * - snoop unit
+     - 7,799
+     -
+   * - relocation
+     - 7,660
+     -
+   * - relocation beat queue
+     - 5,758
+     -
+
+At 16 sets a bank of tag rows holds 3,776 bits and a bank of directory rows 2,078 bits, both under the 4,096 bits at which ``sol_ram_1p`` places macros, so the rows are flops with their write and read multiplexers. The decision stage, the SECDED decoders of 16 tag and 16 directory entries and the 256-bit data paths do not shrink with any of the size defines.
+
+The floorplan report of the run (``2_floorplan_final.rpt``) gives the timing before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group
+     - worst setup slack at WC (ps)
+     - worst path
+   * - ``clk_i``
+     - -280.2
+     - ``cmp_op_q`` of the tag pipeline's lookup stage through the tag row select (542 ps), the SECDED decoder of one way and the victim choice into ``dec_q``, arriving at 2,011 ps
+   * - asynchronous
+     - -2,626.7
+     - release of ``rst_ni`` from ``sol_rst_sync`` to the register block, on the reset net that is not yet buffered before placement
+
+An earlier run synthesized a layout top whose port list was older than the current slice, ingress and register block, so the hold input of the ingress, the eviction credits and the maintenance and quiesce ports were left open (549,437 cells). It was stopped after floorplanning.
+
+The ``clk_i`` path is the lookup-stage path of the known issues, so it needs the RTL change listed there. The run of the connected top had not finished placement at the end of this release, so placement, clock tree, routing and the two-corner figures of ``make pnr-report`` have not been reached.
+
+Gate-level reset test
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-reset`` compiles the flow's synthesized netlist of the layout top (``1_2_yosys.v``) in Icarus with the platform's cell models and the testbench's own models of the macros, because the project's macro models do not compile in Icarus 13. Every flop and macro holds X when reset is asserted. The testbench checks every control output in every cycle and each payload output while its valid is high, waits for ``core_req_ready_o`` and reads STATUS, then core 0 reads a line that misses and is filled from memory, evicts it, and core 1 reads it again from the data array. It checks the address of the AXI read and the data, transaction id, error and poison of every beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+   * - checks
+     - 1,471 passed, 0 failed
+   * - cycles from the end of reset to ``core_req_ready_o`` on every port
+     - 6
+   * - read miss, from acceptance to the second beat, memory answering in the cycle after the AR
+     - 19 cycles
+   * - read hit after the eviction, from acceptance to the second beat
+     - 16 cycles
+
+The run was made on the netlist of the connected layout top from the current RTL. On the netlist of the earlier run, whose ingress hold input was open, ``core_req_ready_o`` stayed unknown after reset, which is how the open ports were found.
