@@ -183,7 +183,7 @@ $(DV_PNR_BUILD)/run/%.pass: $(DV_PNR_TB)
 	@rm -f $@
 	@seed=$(subst .,,$(suffix $*)); \
 	$(DV_PNR_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	  +verilator+error+limit+100000 > $(DV_PNR_BUILD)/run/$*.log 2>&1; rc=$$?; \
+	  +verilator+error+limit+100000 $(DV_ARGS_$(basename $*)) > $(DV_PNR_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_PNR_BUILD)/run/$*.log | head -20 | sed 's/^/pnr sizes $*: /'; \
 	test $$rc -eq 0 && touch $@
 
