@@ -44,7 +44,7 @@ Findings
      - Going from 8 to 4 slices, a flushed dirty line's write is still in flight when the hash changes, and the new home slice reads old data through another AXI master.
      - serious
      - The full quiesce waits for every write response, and the flush walks directory rows as well as tags.
-     - ``sol_quiesce`` leaves its settle state only when every slice reports ``empty_o``, which includes the writeback buffer and the write table. Top-level tests ``slices_8_4_8`` and ``slices_8_2_8`` have not run on the sequencer with the walker jobs.
+     - ``sol_quiesce`` leaves its settle state only when every slice reports ``empty_o``, which includes the writeback buffer and the write table. Top-level tests ``slices_8_4_8`` and ``slices_8_2_8`` (memory checked by backdoor after each commit, with WriteBacks in flight at the commit) and ``reset_mid_quiesce``.
    * - R7
      - An uncorrectable tag or directory entry treated as invalid returns stale data or lets two cores own a line.
      - serious

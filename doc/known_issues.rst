@@ -12,7 +12,7 @@ Features not built
    * - item
      - consequence
    * - maintenance walkers (``sol_maint``)
-     - Commands by address and by set and way, the way-retirement walk, the walker jobs and the full quiesce around them are built. Each slice runs one internal request at a time (design-review row M2), so a job on a full slice of dirty lines lasts millions of cycles (chapter on maintenance, section Walker jobs), and every core request waits at its port for that time.
+     - Commands by address and by set and way, the way-retirement walk, the walker jobs and the full quiesce around them are built. Each slice runs one internal request at a time (design-review row M2), so a job on a full slice of dirty lines lasts millions of cycles (chapter on maintenance, section Walker jobs), and every core request waits at its port for that time. Walker jobs with several requests in flight have been reviewed (design-review rows P1 and P2) but are not built.
    * - lines the retirement walk leaves
      - A quarantined way, and a line whose home entry is quarantined so that no request by address reaches it, are left in a retired way when the walk completes (rows W4 and W15). The walk does not log them.
    * - quarantine release
@@ -61,9 +61,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - measured throughput 0.226 below the target of 0.4 (see the targets above)
      - missed target
-   * - ``slices_8_2_8.1``
-     - ``lookup of line 0x0060000042d takes a row or a claim from a cancelled operation`` at cycle 22227, an assertion of the design
-     - a design failure in the change from 8 to 2 slices and back, not yet analysed. It may be a hang or corruption, so the slice-count change to two slices is not released
    * - ``policy_cycle.1``, ``policy_cycle.2``
      - ``case not exercised: relocated lines released in the classic policy`` (seed 1, cycle 30642) and ``case not exercised: relocated lines present before switch 1`` (seed 2, cycle 22015)
      - Both seeds stop on the test's own precondition, so the cycle through the three policies with relocated lines and LLC-absent entries present has not been shown under traffic. The test needs a way to keep relocated lines in place across the classic phase.

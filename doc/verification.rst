@@ -253,7 +253,7 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - review case R2 in the classic policy: 16 cores on 48 lines of two LLC sets that share a directory set, with many evictions, so victims are chosen from lines that other requests are about to look up
    * - ``pipe_cancel_forward``
      - 1, 2
-     - pipeline counterexample and review case S1: hits and misses in bursts of 24 cycles on sets 2 and 10 of slice 6. A monitor bound into the tag pipeline counts cancelled operations followed within three cycles by an operation on the same set and by one on the paired directory set, and the test fails unless both occur. The monitor also checks that the follower's lookup takes no forwarded row and no claimed way from the cancelled operation
+     - pipeline counterexample and review case S1: hits and misses in bursts of 24 cycles on sets 2 and 10 of slice 6. A monitor bound into the tag pipeline counts cancelled operations followed within three cycles by an operation on the same tag row and by one on the paired directory row, and the test fails unless both occur. The monitor also checks that the follower's lookup takes no forwarded row and no claimed way from the cancelled operation. Rows are compared as the pipeline forms them, so a move operation counts on the row of its ``op.set`` and not on that of its line
    * - ``s2_victim_reread``
      - 1
      - review case S2: with writes answered after 3,000 cycles, 80 reads push 64 dirty lines without holders out of four sets of slice 7. The first 48 writes fill the write table, the later victims wait in the writeback buffer for AW, and the test fails unless the table is full and some victim waits. Two other cores then read every waiting victim, which must return its stored value (two rounds)
@@ -612,6 +612,35 @@ The non-inclusive policy was tested on a build whose issue stage still made ever
      - pass
 
 The tests of the full quiesce (``slices_8_4_8``, ``slices_8_2_8``, ``reset_mid_quiesce``, ``maint_whole_cache`` and ``policy_cycle`` with the non-inclusive step) were first run on the RTL before the full quiesce, from a build without C++ optimization because the machine had no compiler cache. ``slices_8_4_8`` 1 passed 387,556 checks and failed on the refused commit, and ``maint_whole_cache`` 1 passed 609 and failed on PSLVERR for SCOPE 2, as that RTL specifies. A run of ``policy_cycle`` 1 on that RTL was stopped after 57 minutes without a result. On the RTL with the full quiesce, ``slices_8_4_8`` 1 passes with 594,798 checks, with 5 and 4 WriteBacks in flight when COMMIT was written (413 microseconds simulated, 1,420 s of wall time), ``maint_whole_cache`` 1 was stopped unfinished after 26 minutes at the deadline, and the other tests were not run.
+
+``slices_8_2_8`` 1 first failed at cycle 22227 with ``lookup of line 0x0060000042d takes a row or a claim from a cancelled operation``. The failure was in the cancel monitor, which compared the directory sets of the operations' lines. The ``TP_MOVE_TAKE`` of that line works on set 3 of slice 1, and it took a claim from a read of line 0x0060000001b on the same directory row, which was not cancelled. The cancelled read (line 0x00600000735) was on set 5, whose directory set only the take's line shares. The monitor now compares the rows that the pipeline forms. The runs below were made after that correction, on the RTL of this release, with the binary and arguments of ``make test``. Wall times are from a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seeds
+     - checks passed
+     - result
+   * - ``slices_8_2_8`` 1
+     - 544,442
+     - pass, with 5 and 4 WriteBacks in flight when COMMIT was written (454 microseconds simulated, 279 s of wall time)
+   * - ``slices_8_4_8`` 1
+     - 590,028
+     - pass, with 5 and 4 WriteBacks in flight when COMMIT was written (410 microseconds simulated, 243 s of wall time)
+   * - ``reset_mid_quiesce`` 1
+     - 699,255
+     - pass
+   * - ``maint_whole_cache`` 1
+     - 514,324
+     - pass
+   * - ``pipe_cancel_forward`` 1, 2
+     - 55,546, 55,369
+     - pass, with 2,333 and 2,208 cancels, of which 1,116 and 1,139 were followed on the same row and 1,217 and 1,069 on the paired directory row
+   * - ``uc1_relocating`` 1, ``reloc_return`` 1
+     - 1,053,047, 2,263
+     - pass, 78 relocations and no inclusion victim in ``uc1_relocating``
+
+No directed test reaches the monitor's old fault faster, because it needs a cancel followed within two cycles by a move operation whose line, but not whose row, shares the cancelled operation's directory set, and that timing cannot be forced from the ports. The other tests of ``DV_TESTS`` were not run with the corrected monitor.
 
 After the port assertions of the top level, the shared RAM backdoor and the review tests S1 to S3 were added, the tests were run again, first on an intermediate build. There every directed, error and race test, ``reset_traffic`` 1, ``r2_victim_race`` 1, ``hit_latency`` (15 cycles) and ``s2_victim_reread`` passed. ``r2_victim_race`` 2 failed on the port check for reset at the first clock edge of power-up, and ``random`` 1 on an error of the first version of the cancel monitor. Both checks were corrected. The final build passes ``r2_victim_race`` 2 (40,627 checks), ``pipe_cancel_forward`` 1 and 2 (54,151 and 53,982 checks, with 2,330 and 2,248 cancels, of which 1,171 and 1,115 were followed on the same set and 1,159 and 1,132 on the paired directory set), ``s2_victim_reread`` (3 and 15 dirty victims waiting for AW behind a full write table), ``err_dir_marked_writeback`` (224 checks, the design keeps the owner's WriteBack through the private bit of the LLC copy) and ``smoke``. ``random``, ``reset_traffic`` 2, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r10_dirty_stream`` and ``r12_stream`` have not been run on this release.
 

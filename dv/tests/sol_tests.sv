@@ -4102,6 +4102,8 @@ endpackage
 
 // Counts tag pipeline cancels followed within three cycles by an operation on the same tag
 // row or directory row, and checks that such a follower sees nothing of the cancelled one.
+// The lines are row lines, because a move operation works on the row of op.set and not on the
+// set of its line.
 module sol_pipe_monitor
   import sol_pkg::*;
   import sol_tagpipe_pkg::*;
@@ -4175,12 +4177,12 @@ bind sol_tagpipe sol_pipe_monitor u_pipe_monitor (
   .clk_i           (clk_i),
   .rst_ni          (rst_ni),
   .grant_valid_i   (grant_valid),
-  .grant_line_i    (grant_op.line),
+  .grant_line_i    (row_line(grant_op)),
   .chk_valid_i     (chk_valid_q),
-  .chk_line_i      (chk_q.op.line),
+  .chk_line_i      (row_line(chk_q.op)),
   .cancel_i        (cancel),
   .cmp_valid_i     (cmp_valid_q),
-  .cmp_line_i      (cmp_op_q.line),
+  .cmp_line_i      (row_line(cmp_op_q)),
   .wr_valid_i      (wr_q.valid),
   .hist_valid_i    (hist_q.valid),
   .fwd_wr_i        (fwd_wr_q),

@@ -43,7 +43,7 @@ What is built and tested today:
 - Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
 - SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains and the relocation bitmap search, with each property also run in Verilator (`make formal`).
 
-The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `maint_whole_cache` and `reset_mid_quiesce` pass. The change to two slices (`slices_8_2_8`) fails an assertion and the policy cycle test (`policy_cycle`) stops on its own precondition, so neither is released yet. `doc/known_issues.rst` lists these and every other failing test.
+The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `slices_8_2_8`, `maint_whole_cache` and `reset_mid_quiesce` pass. The policy cycle test (`policy_cycle`) stops on its own precondition, so the policy cycle is not released yet. `doc/known_issues.rst` lists these and every other failing test.
 
 ## Measured results
 
