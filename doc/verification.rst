@@ -639,6 +639,12 @@ The tests of the full quiesce (``slices_8_4_8``, ``slices_8_2_8``, ``reset_mid_q
    * - ``uc1_relocating`` 1, ``reloc_return`` 1
      - 1,053,047, 2,263
      - pass, 78 relocations and no inclusion victim in ``uc1_relocating``
+   * - ``reloc_pointer_hit`` 1, ``reloc_dir_victim`` 1, ``reloc_race_evict`` 1
+     - 2,441, 3,476, 13,756
+     - pass, first beat of a hit through a pointer 15 cycles after acceptance
+   * - ``reloc_target_in_flight`` 1, ``maint_reloc`` 1, ``retire_walk`` 1
+     - 62,809, 879, 594,505
+     - pass
 
 No directed test reaches the monitor's old fault faster, because it needs a cancel followed within two cycles by a move operation whose line, but not whose row, shares the cancelled operation's directory set, and that timing cannot be forced from the ports. The other tests of ``DV_TESTS`` were not run with the corrected monitor.
 
