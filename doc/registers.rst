@@ -1,7 +1,7 @@
 Registers
 ---------
 
-The register block (``sol_csr``) is the APB4 slave of the configuration port. It holds the identification registers, the shadow and active configuration with its commit control, the maintenance command registers, the error log, the interrupt registers and six event counters per slice. Every register is 32 bits wide at a word-aligned byte offset. Bits that no field covers are reserved. They read as 0 and ignore writes. The C header ``sol_llc_regs.h`` gives every offset, field shift and mask, field value and reset value below under the prefix ``SOL_LLC_``.
+The register block (``sol_csr``) is the APB4 slave of the configuration port. It holds the identification registers, the shadow and active configuration with its commit control, the maintenance command registers, the error log, the interrupt registers and six event counters per slice. The commit rules and the configuration registers are placed in ``sol_csr_commit``, the error intake and log in ``sol_csr_errlog`` and the counters in ``sol_csr_count``, below the address decode and read multiplexer of ``sol_csr``. Every register is 32 bits wide at a word-aligned byte offset. Bits that no field covers are reserved. They read as 0 and ignore writes. The C header ``sol_llc_regs.h`` gives every offset, field shift and mask, field value and reset value below under the prefix ``SOL_LLC_``.
 
 Access
 ~~~~~~

@@ -33,14 +33,14 @@ module sol_csr
     input logic [NUM_SLICES-1:0] slice_init_done_i,
 
     // maintenance
-    output logic       maint_cmd_valid_o,
-    output maint_req_t maint_cmd_o,
+    output logic          maint_cmd_valid_o,
+    output maint_req_t    maint_cmd_o,
     output logic          maint_by_way_o,
     output maint_target_t maint_target_o,
-    input  logic       maint_done_i,
-    input  logic       maint_err_i,
-    output logic       retire_start_o,
-    input  logic       retire_busy_i,
+    input  logic          maint_done_i,
+    input  logic          maint_err_i,
+    output logic          retire_start_o,
+    input  logic          retire_busy_i,
 
     // events and errors
     input slc_event_t [NUM_SLICES-1:0] slice_event_i,
@@ -85,24 +85,9 @@ module sol_csr
   localparam int unsigned COUNTER_BLOCK_LSB = COUNTER_SLICE_LSB + SLICE_W;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER = 12'h400;
 
-  // counters per slice
-  localparam int unsigned COUNTERS = 6;
-  localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned COUNTER_HITS = 0;
-  localparam int unsigned COUNTER_MISSES = 1;
-  localparam int unsigned COUNTER_RELOCATIONS = 2;
-  localparam int unsigned COUNTER_INCL_VICTIMS = 3;
-  localparam int unsigned COUNTER_DIR_VICTIMS = 4;
-  localparam int unsigned COUNTER_CORRECTED = 5;
-
-  // more retired ways leave a relocation without a target
-  localparam int unsigned RELOC_RETIRE_LIMIT = 7;
-
   // fixed values
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h534F_4C4C;
   localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [RELOC_LIMIT_W-1:0] RELOC_LIMIT_RESET = 4'd4;
-  localparam logic [SNOOP_TIMEOUT_W-1:0] SNOOP_TIMEOUT_RESET = 24'h00_4000;
 
   // field positions
   localparam int unsigned PARAMS_CORES_LSB = 0;
@@ -122,7 +107,6 @@ module sol_csr
   localparam int unsigned CFG_INCL_W = $bits(incl_policy_e);
   localparam int unsigned CFG_REPL_W = $bits(repl_policy_e);
   localparam int unsigned CFG_SLICES_W = $bits(slice_count_e);
-  localparam int unsigned COMMIT_START = 0;
   localparam int unsigned ERR_STATUS_VALID = 0;
   localparam int unsigned ERR_STATUS_OVERFLOW = 1;
   localparam int unsigned ERR_INFO_KIND_LSB = 0;
@@ -152,34 +136,12 @@ module sol_csr
   // interrupt bits
   localparam int unsigned IRQ_W = 6;
   localparam int unsigned IRQ_ERR_W = 4;
-  localparam int unsigned IRQ_UNCORRECTABLE = 0;
-  localparam int unsigned IRQ_CORRECTABLE = 1;
   localparam int unsigned IRQ_AXI_WRITE = 2;
-  localparam int unsigned IRQ_SNOOP_TIMEOUT = 3;
   localparam int unsigned IRQ_COMMIT_DONE = 4;
   localparam int unsigned IRQ_MAINT_DONE = 5;
 
   // error intake
-  localparam int unsigned ERR_RECORDS = NUM_SLICES * ERR_SOURCES;
-  localparam int unsigned ERR_NUM_W = $clog2(ERR_RECORDS + 1);
   localparam int unsigned CE_NUM_W = $clog2(ERR_SOURCES + 1);
-
-  function automatic logic [IRQ_ERR_W-1:0] err_irq_bits(err_kind_e kind);
-    logic [IRQ_ERR_W-1:0] bits;
-    bits = '0;
-    unique case (kind)
-      ERR_DATA_CE, ERR_TAG_CE, ERR_DIR_CE: bits[IRQ_CORRECTABLE] = 1'b1;
-      ERR_DATA_UE, ERR_TAG_UE, ERR_DIR_UE, ERR_AXI_READ: bits[IRQ_UNCORRECTABLE] = 1'b1;
-      ERR_AXI_WRITE: bits[IRQ_AXI_WRITE] = 1'b1;
-      ERR_SNOOP_TIMEOUT: bits[IRQ_SNOOP_TIMEOUT] = 1'b1;
-      default: ;
-    endcase
-    return bits;
-  endfunction
-
-  function automatic logic err_is_corrected(err_kind_e kind);
-    return kind == ERR_DATA_CE || kind == ERR_TAG_CE || kind == ERR_DIR_CE;
-  endfunction
 
   // apb
   logic ready_q;
@@ -217,7 +179,6 @@ module sol_csr
 
   // maintenance
   logic maint_refused;
-  logic retire_start_q;
   logic write_maint_target;
   logic maint_scope_way;
   logic maint_scope_cache;
@@ -239,89 +200,25 @@ module sol_csr
   logic maint_err_d;
   logic maint_err_q;
 
-  // configuration
-  incl_policy_e shadow_incl_d;
-  incl_policy_e shadow_incl_q;
-  repl_policy_e shadow_repl_d;
-  repl_policy_e shadow_repl_q;
-  slice_count_e shadow_slices_d;
-  slice_count_e shadow_slices_q;
-  way_vec_t shadow_retired_d;
-  way_vec_t shadow_retired_q;
-  way_vec_t [NUM_PARTS-1:0] shadow_part_mask_d;
-  way_vec_t [NUM_PARTS-1:0] shadow_part_mask_q;
-  incl_policy_e active_incl_d;
-  incl_policy_e active_incl_q;
-  repl_policy_e active_repl_d;
-  repl_policy_e active_repl_q;
-  slice_count_e active_slices_d;
-  slice_count_e active_slices_q;
-  way_vec_t active_retired_d;
-  way_vec_t active_retired_q;
-  way_vec_t [NUM_PARTS-1:0] active_part_mask_d;
-  way_vec_t [NUM_PARTS-1:0] active_part_mask_q;
-  logic [RELOC_LIMIT_W-1:0] reloc_limit_d;
-  logic [RELOC_LIMIT_W-1:0] reloc_limit_q;
-  logic [SNOOP_TIMEOUT_W-1:0] snoop_timeout_d;
-  logic [SNOOP_TIMEOUT_W-1:0] snoop_timeout_q;
-
-  // commit
-  logic commit_start;
-  logic commit_load;
-  logic commit_allowed;
-  logic commit_busy_d;
-  logic commit_busy_q;
-  logic commit_armed_d;
-  logic commit_armed_q;
-  logic commit_refused_d;
-  logic commit_refused_q;
-  logic commit_legal;
-  logic [WAY_W:0] retire_count;
-  logic [NUM_PARTS-1:0] part_retired;
-  logic need_flush;
-  logic need_absent;
-  logic [NUM_SLICES-1:0] active_slice_mask;
-  logic marked_in_use;
-  logic pipe_go;
-  logic commit_req_q;
-  logic full_flush_q;
-  logic full_absent_q;
+  // configuration and commit
+  incl_policy_e shadow_incl;
+  repl_policy_e shadow_repl;
+  slice_count_e shadow_slices;
+  way_vec_t shadow_retired;
+  way_vec_t [NUM_PARTS-1:0] shadow_part_mask;
+  logic commit_busy;
+  logic commit_refused;
   logic commit_full;
-  slice_count_e full_slices_q;
+  logic commit_load;
 
-  // error intake and log
-  logic [ERR_RECORDS-1:0] err_valid;
-  logic [ERR_RECORDS-1:0] err_first;
-  err_rec_t err_pick;
-  slice_id_t err_pick_slice;
-  err_src_e err_pick_source;
-  logic [NUM_SLICES-1:0][CE_NUM_W-1:0] slice_err_num;
-  logic [2*NUM_SLICES-2:0][ERR_NUM_W-1:0] err_num_tree;
-  logic [ERR_NUM_W-1:0] err_num;
+  // error log
+  err_rec_t log_rec;
+  slice_id_t log_slice;
+  err_src_e log_source;
+  logic log_overflow;
+  logic [APB_DATA_W-1:0] log_count;
   logic [IRQ_ERR_W-1:0] err_irq;
   logic [NUM_SLICES-1:0][CE_NUM_W-1:0] ce_num;
-  err_rec_t err_rec_q;
-  slice_id_t err_slice_q;
-  err_src_e err_source_q;
-  logic [ERR_NUM_W-1:0] err_num_q;
-  logic [IRQ_ERR_W-1:0] err_irq_q;
-  logic [NUM_SLICES-1:0][CE_NUM_W-1:0] ce_num_q;
-  logic log_clear;
-  logic log_kept;
-  logic log_load;
-  err_rec_t log_d;
-  err_rec_t log_q;
-  slice_id_t log_slice_d;
-  slice_id_t log_slice_q;
-  err_src_e log_source_d;
-  err_src_e log_source_q;
-  logic log_overflow_d;
-  logic log_overflow_q;
-  logic [COUNTER_W-1:0] log_count_base;
-  logic log_count_carry;
-  logic [COUNTER_W-1:0] log_count_sum;
-  logic [COUNTER_W-1:0] log_count_d;
-  logic [COUNTER_W-1:0] log_count_q;
 
   // interrupt
   logic [IRQ_W-1:0] irq_set;
@@ -334,10 +231,9 @@ module sol_csr
   logic irq_q;
 
   // counters
-  slc_event_t [NUM_SLICES-1:0] event_q;
   logic counter_clear;
-  logic [NUM_SLICES-1:0][COUNTERS-1:0][COUNTER_W-1:0] counter_d;
-  logic [NUM_SLICES-1:0][COUNTERS-1:0][COUNTER_W-1:0] counter_q;
+  logic counter_defined;
+  logic [APB_DATA_W-1:0] counter_value;
 
   // apb timing
   // read data and the error flag are taken in the setup phase and held in registers for the
@@ -367,16 +263,12 @@ module sol_csr
       reg_defined = 1'b0;
     end else if (in_part_mask) begin
       reg_writable = 1'b1;
-      reg_value[LLC_WAYS-1:0] = shadow_part_mask_q[part_index];
+      reg_value[LLC_WAYS-1:0] = shadow_part_mask[part_index];
     end else if (in_active_part_mask) begin
-      reg_value[LLC_WAYS-1:0] = active_part_mask_q[part_index];
+      reg_value[LLC_WAYS-1:0] = cfg_o.part_mask[part_index];
     end else if (in_counter) begin
-      reg_defined = counter_index < COUNTER_INDEX_W'(COUNTERS);
-      for (int c = 0; c < COUNTERS; c++) begin
-        if (counter_index == COUNTER_INDEX_W'(c)) begin
-          reg_value = counter_q[counter_slice][c];
-        end
-      end
+      reg_defined = counter_defined;
+      reg_value   = counter_value;
     end else begin
       unique case (apb_paddr_i)
         ADDR_ID: reg_value = ID_VALUE;
@@ -390,35 +282,35 @@ module sol_csr
         end
         ADDR_STATUS: begin
           reg_value[STATUS_INIT_DONE] = &slice_init_done_i;
-          reg_value[STATUS_COMMIT_BUSY] = commit_busy_q;
-          reg_value[STATUS_COMMIT_REFUSED] = commit_refused_q;
+          reg_value[STATUS_COMMIT_BUSY] = commit_busy;
+          reg_value[STATUS_COMMIT_REFUSED] = commit_refused;
           reg_value[STATUS_RETIRE_BUSY] = retire_busy_i;
         end
         ADDR_CFG: begin
           reg_writable = 1'b1;
-          reg_value[CFG_INCL_LSB+:CFG_INCL_W] = shadow_incl_q;
-          reg_value[CFG_REPL_LSB+:CFG_REPL_W] = shadow_repl_q;
-          reg_value[CFG_SLICES_LSB+:CFG_SLICES_W] = shadow_slices_q;
+          reg_value[CFG_INCL_LSB+:CFG_INCL_W] = shadow_incl;
+          reg_value[CFG_REPL_LSB+:CFG_REPL_W] = shadow_repl;
+          reg_value[CFG_SLICES_LSB+:CFG_SLICES_W] = shadow_slices;
         end
         ADDR_RETIRE: begin
           reg_writable = 1'b1;
-          reg_value[LLC_WAYS-1:0] = shadow_retired_q;
+          reg_value[LLC_WAYS-1:0] = shadow_retired;
         end
         ADDR_RELOC_LIMIT: begin
           reg_writable = 1'b1;
-          reg_value[RELOC_LIMIT_W-1:0] = reloc_limit_q;
+          reg_value[RELOC_LIMIT_W-1:0] = cfg_o.reloc_limit;
         end
         ADDR_SNOOP_TIMEOUT: begin
           reg_writable = 1'b1;
-          reg_value[SNOOP_TIMEOUT_W-1:0] = snoop_timeout_q;
+          reg_value[SNOOP_TIMEOUT_W-1:0] = cfg_o.snoop_timeout;
         end
         ADDR_COMMIT: reg_writable = 1'b1;
         ADDR_ACTIVE_CFG: begin
-          reg_value[CFG_INCL_LSB+:CFG_INCL_W] = active_incl_q;
-          reg_value[CFG_REPL_LSB+:CFG_REPL_W] = active_repl_q;
-          reg_value[CFG_SLICES_LSB+:CFG_SLICES_W] = active_slices_q;
+          reg_value[CFG_INCL_LSB+:CFG_INCL_W] = cfg_o.incl;
+          reg_value[CFG_REPL_LSB+:CFG_REPL_W] = cfg_o.repl;
+          reg_value[CFG_SLICES_LSB+:CFG_SLICES_W] = cfg_o.slices;
         end
-        ADDR_ACTIVE_RETIRE: reg_value[LLC_WAYS-1:0] = active_retired_q;
+        ADDR_ACTIVE_RETIRE: reg_value[LLC_WAYS-1:0] = cfg_o.retired;
         ADDR_IRQ_STATUS: begin
           reg_writable = 1'b1;
           reg_value[IRQ_W-1:0] = irq_status_q;
@@ -429,21 +321,21 @@ module sol_csr
         end
         ADDR_ERR_STATUS: begin
           reg_writable = 1'b1;
-          reg_value[ERR_STATUS_VALID] = log_q.valid;
-          reg_value[ERR_STATUS_OVERFLOW] = log_overflow_q;
+          reg_value[ERR_STATUS_VALID] = log_rec.valid;
+          reg_value[ERR_STATUS_OVERFLOW] = log_overflow;
         end
-        ADDR_ERR_COUNT: reg_value = log_count_q;
+        ADDR_ERR_COUNT: reg_value = log_count;
         ADDR_ERR_INFO: begin
-          reg_value[ERR_INFO_KIND_LSB+:$bits(err_kind_e)] = log_q.kind;
-          reg_value[ERR_INFO_SLICE_LSB+:SLICE_W] = log_slice_q;
-          reg_value[ERR_INFO_SOURCE_LSB+:ERR_SOURCE_W] = log_source_q;
-          reg_value[ERR_INFO_WAY_LSB+:WAY_W] = log_q.way;
-          reg_value[ERR_INFO_CORE_LSB+:CORE_W] = log_q.core;
-          reg_value[ERR_INFO_SYNDROME_LSB+:SYNDROME_W] = log_q.syndrome;
+          reg_value[ERR_INFO_KIND_LSB+:$bits(err_kind_e)] = log_rec.kind;
+          reg_value[ERR_INFO_SLICE_LSB+:SLICE_W] = log_slice;
+          reg_value[ERR_INFO_SOURCE_LSB+:ERR_SOURCE_W] = log_source;
+          reg_value[ERR_INFO_WAY_LSB+:WAY_W] = log_rec.way;
+          reg_value[ERR_INFO_CORE_LSB+:CORE_W] = log_rec.core;
+          reg_value[ERR_INFO_SYNDROME_LSB+:SYNDROME_W] = log_rec.syndrome;
         end
-        ADDR_ERR_SET: reg_value[LLC_SET_BITS-1:0] = log_q.set;
-        ADDR_ERR_ADDR_LO: reg_value = {log_q.line[ADDR_LO_LINE_W-1:0], LINE_OFFSET_W'(0)};
-        ADDR_ERR_ADDR_HI: reg_value[ADDR_HI_LINE_W-1:0] = log_q.line[LINE_W-1:ADDR_LO_LINE_W];
+        ADDR_ERR_SET: reg_value[LLC_SET_BITS-1:0] = log_rec.set;
+        ADDR_ERR_ADDR_LO: reg_value = {log_rec.line[ADDR_LO_LINE_W-1:0], LINE_OFFSET_W'(0)};
+        ADDR_ERR_ADDR_HI: reg_value[ADDR_HI_LINE_W-1:0] = log_rec.line[LINE_W-1:ADDR_LO_LINE_W];
         ADDR_MAINT_CMD: reg_writable = !maint_refused;
         ADDR_MAINT_ADDR_LO: begin
           reg_writable = 1'b1;
@@ -515,7 +407,7 @@ module sol_csr
       MAINT_CMD_SCOPE_W'(MAINT_SCOPE_CACHE);
 
   always_comb begin
-    unique case (active_slices_q)
+    unique case (cfg_o.slices)
       SLICES_4: maint_target_active = maint_target_q.slice < SLICE_W'(4);
       SLICES_2: maint_target_active = maint_target_q.slice < SLICE_W'(2);
       default:  maint_target_active = 1'b1;
@@ -525,7 +417,7 @@ module sol_csr
   // a commit that runs the full quiesce takes every internal request of the slices
   assign maint_refused = maint_busy_q ||
       apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W] == MAINT_CMD_OP_W'(MAINT_NONE) ||
-      (commit_busy_q && (commit_full || maint_scope_cache)) ||
+      (commit_busy && (commit_full || maint_scope_cache)) ||
       !(apb_pwdata_i[MAINT_CMD_SCOPE_LSB+:MAINT_CMD_SCOPE_W] == MAINT_CMD_SCOPE_W'(MAINT_SCOPE_ADDRESS) ||
         (maint_scope_way && maint_target_active) || maint_scope_cache);
   assign maint_start = write_ok && apb_paddr_i == ADDR_MAINT_CMD && !slverr_q;
@@ -572,8 +464,7 @@ module sol_csr
   // reported while it runs belongs to it.
   assign cache_done = cache_busy_q && full_ready_i;
   assign maint_done = maint_done_i || cache_done;
-  assign maint_err = cache_done ? cache_err_q || err_irq_q[IRQ_AXI_WRITE] || full_err_i :
-      maint_err_i;
+  assign maint_err = cache_done ? cache_err_q || err_irq[IRQ_AXI_WRITE] || full_err_i : maint_err_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -586,7 +477,7 @@ module sol_csr
       cache_op_q   <= maint_op_e'(apb_pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W]);
     end else if (cache_done) begin
       cache_busy_q <= 1'b0;
-    end else if (cache_busy_q && err_irq_q[IRQ_AXI_WRITE]) begin
+    end else if (cache_busy_q && err_irq[IRQ_AXI_WRITE]) begin
       cache_err_q <= 1'b1;
     end
   end
@@ -608,321 +499,84 @@ module sol_csr
     end
   end
 
-  // commit rules
-  always_comb begin
-    retire_count = '0;
-    for (int w = 0; w < LLC_WAYS; w++) begin
-      retire_count += (WAY_W + 1)'(shadow_retired_q[w]);
-    end
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      part_retired[p] = (shadow_part_mask_q[p] & ~shadow_retired_q) == '0;
-    end
-  end
+  // configuration and commit
+  sol_csr_commit u_commit (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .write_cfg_i          (write_cfg),
+      .write_retire_i       (write_retire),
+      .write_reloc_limit_i  (write_reloc_limit),
+      .write_snoop_timeout_i(write_snoop_timeout),
+      .write_part_mask_i    (write_part_mask),
+      .part_index_i         (part_index),
+      .write_commit_i       (write_commit),
+      .apb_pwdata_i         (apb_pwdata_i),
+      .shadow_incl_o        (shadow_incl),
+      .shadow_repl_o        (shadow_repl),
+      .shadow_slices_o      (shadow_slices),
+      .shadow_retired_o     (shadow_retired),
+      .shadow_part_mask_o   (shadow_part_mask),
+      .commit_busy_o        (commit_busy),
+      .commit_refused_o     (commit_refused),
+      .commit_full_o        (commit_full),
+      .commit_load_o        (commit_load),
+      .maint_busy_i         (maint_busy_q),
+      .cache_busy_i         (cache_busy_q),
+      .cache_op_i           (cache_op_q),
+      .cfg_o                (cfg_o),
+      .quiesce_o            (quiesce_o),
+      .slice_idle_i         (slice_idle_i),
+      .full_req_o           (full_req_o),
+      .full_jobs_o          (full_jobs_o),
+      .full_ready_i         (full_ready_i),
+      .full_err_i           (full_err_i),
+      .slice_marked_i       (slice_marked_i),
+      .slice_init_done_i    (slice_init_done_i),
+      .retire_start_o       (retire_start_o)
+  );
 
-  always_comb begin
-    unique case (active_slices_q)
-      SLICES_4: active_slice_mask = NUM_SLICES'(8'h0F);
-      SLICES_2: active_slice_mask = NUM_SLICES'(8'h03);
-      default:  active_slice_mask = '1;
-    endcase
-  end
+  // error intake and log
+  sol_csr_errlog #(
+      .IRQ_ERR_W(IRQ_ERR_W),
+      .CE_NUM_W (CE_NUM_W)
+  ) u_errlog (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .slice_err_i       (slice_err_i),
+      .write_err_status_i(write_err_status),
+      .wdata_i           (apb_pwdata_i),
+      .log_o             (log_rec),
+      .log_slice_o       (log_slice),
+      .log_source_o      (log_source),
+      .log_overflow_o    (log_overflow),
+      .log_count_o       (log_count),
+      .err_irq_o         (err_irq),
+      .ce_num_o          (ce_num)
+  );
 
-  assign need_flush = shadow_slices_q != active_slices_q;
-  assign need_absent = active_incl_q == POLICY_NON_INCLUSIVE && shadow_incl_q != POLICY_NON_INCLUSIVE;
+  // counters
+  assign counter_clear = write_counter_ctrl && apb_pwdata_i[COUNTER_CLEAR];
 
-  // A held line whose absent entry was lost is protected only by its marked set while the
-  // policy is non-inclusive, so the policy is not left and no such line changes slice.
-  assign marked_in_use = |(slice_marked_i & active_slice_mask) &&
-      (need_absent || (need_flush && active_incl_q == POLICY_NON_INCLUSIVE));
-
-  assign commit_legal =
-      shadow_incl_q inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
-      shadow_slices_q inside {SLICES_8, SLICES_4, SLICES_2} &&
-      !(shadow_incl_q == POLICY_RELOCATING && retire_count > (WAY_W + 1)'(RELOC_RETIRE_LIMIT)) &&
-      part_retired == '0 && !marked_in_use;
-
-  // The jobs of the full quiesce are chosen at the start. A shadow write during the commit
-  // that would need more than they did refuses the load, and so does a flush that met a line
-  // it could not move.
-  assign commit_allowed = commit_legal &&
-      (!need_flush || (full_flush_q && shadow_slices_q == full_slices_q)) &&
-      (!need_absent || full_absent_q) && !(full_flush_q && full_err_i);
-
-  // commit sequence
-  // slice idle is ignored in the first quiesce cycle, because a slice may still issue in the
-  // cycle in which quiesce rises.
-  assign commit_start = write_commit && apb_pwdata_i[COMMIT_START] && !commit_busy_q;
-  assign commit_load = commit_armed_q && (&slice_idle_i);
-  assign commit_full = full_flush_q || full_absent_q;
-  assign pipe_go = commit_full ? commit_req_q && full_ready_i : !cache_busy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_flush_q  <= 1'b0;
-      full_absent_q <= 1'b0;
-      full_slices_q <= SLICES_8;
-      commit_req_q  <= 1'b0;
-    end else begin
-      if (commit_start) begin
-        full_flush_q  <= commit_legal && need_flush;
-        full_absent_q <= commit_legal && need_absent;
-        full_slices_q <= shadow_slices_q;
-      end
-      // a whole-cache command ends first and lets the quiesce unit return to idle
-      if (commit_load) begin
-        commit_req_q <= 1'b0;
-      end else if (commit_busy_q && commit_full && !maint_busy_q && !full_ready_i) begin
-        commit_req_q <= 1'b1;
-      end
-    end
-  end
-
-  assign full_req_o = commit_req_q || (cache_busy_q && (&slice_init_done_i));
-
-  always_comb begin
-    full_jobs_o = '0;
-    if (cache_busy_q) begin
-      full_jobs_o.cache = 1'b1;
-      full_jobs_o.op = cache_op_q;
-    end else begin
-      full_jobs_o.absent = full_absent_q;
-      full_jobs_o.flush = full_flush_q;
-      full_jobs_o.slices = full_slices_q;
-    end
-  end
-
-  always_comb begin
-    commit_busy_d = commit_busy_q;
-    commit_armed_d = quiesce_o && !commit_load;
-    commit_refused_d = commit_refused_q;
-    if (commit_start) begin
-      commit_busy_d = 1'b1;
-    end
-    if (commit_load) begin
-      commit_busy_d = 1'b0;
-      commit_refused_d = !commit_allowed;
-    end
-  end
-
-  // shadow and immediate registers
-  always_comb begin
-    shadow_incl_d = shadow_incl_q;
-    shadow_repl_d = shadow_repl_q;
-    shadow_slices_d = shadow_slices_q;
-    shadow_retired_d = shadow_retired_q;
-    shadow_part_mask_d = shadow_part_mask_q;
-    reloc_limit_d = reloc_limit_q;
-    snoop_timeout_d = snoop_timeout_q;
-    if (write_cfg) begin
-      shadow_incl_d   = incl_policy_e'(apb_pwdata_i[CFG_INCL_LSB+:CFG_INCL_W]);
-      shadow_repl_d   = repl_policy_e'(apb_pwdata_i[CFG_REPL_LSB+:CFG_REPL_W]);
-      shadow_slices_d = slice_count_e'(apb_pwdata_i[CFG_SLICES_LSB+:CFG_SLICES_W]);
-    end
-    if (write_retire) begin
-      shadow_retired_d = apb_pwdata_i[LLC_WAYS-1:0];
-    end
-    if (write_part_mask) begin
-      shadow_part_mask_d[part_index] = apb_pwdata_i[LLC_WAYS-1:0];
-    end
-    if (write_reloc_limit) begin
-      reloc_limit_d = apb_pwdata_i[RELOC_LIMIT_W-1:0];
-    end
-    if (write_snoop_timeout) begin
-      snoop_timeout_d = apb_pwdata_i[SNOOP_TIMEOUT_W-1:0];
-    end
-  end
-
-  // active copies
-  always_comb begin
-    active_incl_d = active_incl_q;
-    active_repl_d = active_repl_q;
-    active_slices_d = active_slices_q;
-    active_retired_d = active_retired_q;
-    active_part_mask_d = active_part_mask_q;
-    if (commit_load && commit_allowed) begin
-      active_incl_d = shadow_incl_q;
-      active_repl_d = shadow_repl_q;
-      active_slices_d = shadow_slices_q;
-      active_retired_d = shadow_retired_q;
-      active_part_mask_d = shadow_part_mask_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_incl_q <= POLICY_RELOCATING;
-      shadow_repl_q <= REPL_SRRIP;
-      shadow_slices_q <= SLICES_8;
-      shadow_retired_q <= '0;
-      shadow_part_mask_q <= '1;
-      active_incl_q <= POLICY_RELOCATING;
-      active_repl_q <= REPL_SRRIP;
-      active_slices_q <= SLICES_8;
-      active_retired_q <= '0;
-      active_part_mask_q <= '1;
-      reloc_limit_q <= RELOC_LIMIT_RESET;
-      snoop_timeout_q <= SNOOP_TIMEOUT_RESET;
-      commit_busy_q <= 1'b0;
-      commit_armed_q <= 1'b0;
-      commit_refused_q <= 1'b0;
-    end else begin
-      shadow_incl_q <= shadow_incl_d;
-      shadow_repl_q <= shadow_repl_d;
-      shadow_slices_q <= shadow_slices_d;
-      shadow_retired_q <= shadow_retired_d;
-      shadow_part_mask_q <= shadow_part_mask_d;
-      active_incl_q <= active_incl_d;
-      active_repl_q <= active_repl_d;
-      active_slices_q <= active_slices_d;
-      active_retired_q <= active_retired_d;
-      active_part_mask_q <= active_part_mask_d;
-      reloc_limit_q <= reloc_limit_d;
-      snoop_timeout_q <= snoop_timeout_d;
-      commit_busy_q <= commit_busy_d;
-      commit_armed_q <= commit_armed_d;
-      commit_refused_q <= commit_refused_d;
-    end
-  end
-
-  assign quiesce_o = commit_busy_q && pipe_go;
-
-  // the walk starts once the slices see the new mask, and only when ways were added to it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_start_q <= 1'b0;
-    end else begin
-      retire_start_q <= commit_load && commit_allowed && |(shadow_retired_q & ~active_retired_q);
-    end
-  end
-
-  assign retire_start_o = retire_start_q;
-
-  always_comb begin
-    cfg_o = '0;
-    cfg_o.incl = active_incl_q;
-    cfg_o.repl = active_repl_q;
-    cfg_o.slices = active_slices_q;
-    cfg_o.retired = active_retired_q;
-    cfg_o.part_mask = active_part_mask_q;
-    cfg_o.reloc_limit = reloc_limit_q;
-    cfg_o.snoop_timeout = snoop_timeout_q;
-  end
-
-  // error intake
-  // the first record is found with a lowest-set-bit mask, lowest slice first and then lowest
-  // source. Everything taken from the records is registered before the log and counters use it.
-  always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int src = 0; src < ERR_SOURCES; src++) begin
-        err_valid[s*ERR_SOURCES+src] = slice_err_i[s][src].valid;
-      end
-    end
-  end
-
-  assign err_first = err_valid & (~err_valid + 1'b1);
-
-  always_comb begin
-    err_pick = '0;
-    err_pick_slice = '0;
-    err_pick_source = ERR_SRC_TAGPIPE;
-    slice_err_num = '0;
-    err_irq = '0;
-    ce_num = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int src = 0; src < ERR_SOURCES; src++) begin
-        if (err_first[s*ERR_SOURCES+src]) begin
-          err_pick = err_pick | slice_err_i[s][src];
-          err_pick_slice = err_pick_slice | SLICE_W'(s);
-          err_pick_source = err_src_e'(err_pick_source | ERR_SOURCE_W'(src));
-        end
-        if (slice_err_i[s][src].valid) begin
-          slice_err_num[s] = slice_err_num[s] + 1'b1;
-          err_irq = err_irq | err_irq_bits(slice_err_i[s][src].kind);
-          if (err_is_corrected(slice_err_i[s][src].kind)) begin
-            ce_num[s] = ce_num[s] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // record count as an adder tree over the slices
-  always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      err_num_tree[NUM_SLICES-1+s] = ERR_NUM_W'(slice_err_num[s]);
-    end
-    for (int node = NUM_SLICES - 2; node >= 0; node--) begin
-      err_num_tree[node] = err_num_tree[2*node+1] + err_num_tree[2*node+2];
-    end
-  end
-
-  assign err_num = err_num_tree[0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_rec_q <= '0;
-      err_slice_q <= '0;
-      err_source_q <= ERR_SRC_TAGPIPE;
-      err_num_q <= '0;
-      err_irq_q <= '0;
-      ce_num_q <= '0;
-      event_q <= '0;
-    end else begin
-      err_rec_q <= err_pick;
-      err_slice_q <= err_pick_slice;
-      err_source_q <= err_pick_source;
-      err_num_q <= err_num;
-      err_irq_q <= err_irq;
-      ce_num_q <= ce_num;
-      event_q <= slice_event_i;
-    end
-  end
-
-  // error log
-  // a clear and a new record in the same cycle leave the new record logged.
-  assign log_clear = write_err_status && apb_pwdata_i[ERR_STATUS_VALID];
-  assign log_kept = log_q.valid && !log_clear;
-  assign log_load = !log_kept && err_rec_q.valid;
-  assign log_count_base = log_clear ? '0 : log_count_q;
-  assign {log_count_carry, log_count_sum} = {1'b0, log_count_base} + (COUNTER_W + 1)'(err_num_q);
-
-  always_comb begin
-    log_d = log_kept ? log_q : '0;
-    log_slice_d = log_kept ? log_slice_q : '0;
-    log_source_d = log_kept ? log_source_q : ERR_SRC_TAGPIPE;
-    if (log_load) begin
-      log_d = err_rec_q;
-      log_slice_d = err_slice_q;
-      log_source_d = err_source_q;
-    end
-    log_overflow_d = log_clear ? 1'b0 : log_overflow_q;
-    if (log_kept ? err_num_q != '0 : err_num_q > ERR_NUM_W'(1)) begin
-      log_overflow_d = 1'b1;
-    end
-    log_count_d = log_count_carry ? '1 : log_count_sum;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      log_q <= '0;
-      log_slice_q <= '0;
-      log_source_q <= ERR_SRC_TAGPIPE;
-      log_overflow_q <= 1'b0;
-      log_count_q <= '0;
-    end else begin
-      log_q <= log_d;
-      log_slice_q <= log_slice_d;
-      log_source_q <= log_source_d;
-      log_overflow_q <= log_overflow_d;
-      log_count_q <= log_count_d;
-    end
-  end
+  sol_csr_count #(
+      .CE_NUM_W(CE_NUM_W),
+      .INDEX_W (COUNTER_INDEX_W)
+  ) u_count (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slice_event_i(slice_event_i),
+      .ce_num_i     (ce_num),
+      .clear_i      (counter_clear),
+      .slice_i      (counter_slice),
+      .index_i      (counter_index),
+      .defined_o    (counter_defined),
+      .value_o      (counter_value)
+  );
 
   // interrupt
   // a set and a clear of one bit in the same cycle leave it set, so no event is lost.
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_ERR_W-1:0] = err_irq_q;
+    irq_set[IRQ_ERR_W-1:0] = err_irq;
     irq_set[IRQ_COMMIT_DONE] = commit_load;
     irq_set[IRQ_MAINT_DONE] = maint_done;
     irq_clear = write_irq_status ? apb_pwdata_i[IRQ_W-1:0] : '0;
@@ -944,32 +598,6 @@ module sol_csr
   end
 
   assign irq_o = irq_q;
-
-  // counters
-  // a clear and an event in the same cycle leave the counter at the event's count.
-  assign counter_clear = write_counter_ctrl && apb_pwdata_i[COUNTER_CLEAR];
-
-  always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int c = 0; c < COUNTERS; c++) begin
-        counter_d[s][c] = counter_clear ? '0 : counter_q[s][c];
-      end
-      counter_d[s][COUNTER_HITS] += COUNTER_W'(event_q[s].hit);
-      counter_d[s][COUNTER_MISSES] += COUNTER_W'(event_q[s].miss);
-      counter_d[s][COUNTER_RELOCATIONS] += COUNTER_W'(event_q[s].relocation);
-      counter_d[s][COUNTER_INCL_VICTIMS] += COUNTER_W'(event_q[s].incl_victim);
-      counter_d[s][COUNTER_DIR_VICTIMS] += COUNTER_W'(event_q[s].dir_victim);
-      counter_d[s][COUNTER_CORRECTED] += COUNTER_W'(ce_num_q[s]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counter_q <= '0;
-    end else begin
-      counter_q <= counter_d;
-    end
-  end
 
   // build checks
   `SOL_ASSERT_INIT(apb_widths, APB_ADDR_W == 12 && APB_DATA_W == 32)
@@ -1000,38 +628,8 @@ module sol_csr
   `SOL_ASSERT(apb_slverr_in_access, apb_pslverr_o |-> apb_psel_i && apb_penable_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(apb_outputs_known, {apb_pready_o, apb_prdata_o, apb_pslverr_o}, clk_i, rst_ni)
 
-  // configuration and commit
-  `SOL_ASSERT_KNOWN(cfg_known, {cfg_o, quiesce_o, irq_o}, clk_i, rst_ni)
-  `SOL_ASSERT_KNOWN(slice_status_known, {slice_idle_i, slice_init_done_i}, clk_i, rst_ni)
-  `SOL_ASSERT(active_changes_when_idle, !$stable({active_incl_q, active_repl_q, active_slices_q,
-                                                  active_retired_q, active_part_mask_q}) |-> $past
-                                        (quiesce_o && (&slice_idle_i)), clk_i, rst_ni)
-  `SOL_ASSERT(quiesce_ends_at_load, $fell(quiesce_o) |-> $past(commit_load), clk_i, rst_ni)
-  `SOL_ASSERT(armed_only_when_busy, commit_armed_q |-> commit_busy_q, clk_i, rst_ni)
-  `SOL_ASSERT(active_policy_built,
-              cfg_o.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
-              cfg_o.slices inside {SLICES_8, SLICES_4, SLICES_2},
-              clk_i, rst_ni)
-  `SOL_ASSERT(slices_change_after_flush,
-              active_slices_q != $past(active_slices_q) |-> $past(full_ready_i && full_flush_q),
-              clk_i, rst_ni)
-  `SOL_ASSERT(policy_exit_after_walk,
-              $past(active_incl_q) == POLICY_NON_INCLUSIVE && active_incl_q != POLICY_NON_INCLUSIVE
-              |-> $past(full_ready_i && full_absent_q), clk_i, rst_ni)
-  `SOL_ASSERT(full_quiesce_before_load, quiesce_o && commit_full |-> full_ready_i, clk_i, rst_ni)
-  `SOL_ASSERT(full_request_held, full_req_o && !full_ready_i |=> full_req_o, clk_i, rst_ni)
-  `SOL_ASSERT(one_full_request, !(commit_req_q && cache_busy_q), clk_i, rst_ni)
-
-  // error log and interrupt
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice_check
-    for (genvar src = 0; src < ERR_SOURCES; src++) begin : gen_source_check
-      `SOL_ASSERT(err_kind_defined,
-                  slice_err_i[s][src].valid |-> err_irq_bits(slice_err_i[s][src].kind) != '0, clk_i,
-                  rst_ni)
-    end
-  end
-  `SOL_ASSERT(log_count_tracks_valid, log_q.valid == (log_count_q != '0), clk_i, rst_ni)
-  `SOL_ASSERT(log_overflow_needs_valid, log_overflow_q |-> log_q.valid, clk_i, rst_ni)
+  // interrupt and maintenance
+  `SOL_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
   `SOL_ASSERT(irq_follows_status, irq_o == $past(|(irq_status_q & irq_enable_q)), clk_i, rst_ni)
   `SOL_ASSERT(maint_done_when_busy, maint_done |-> maint_busy_q, clk_i, rst_ni)
   `SOL_ASSERT(cache_command_alone, cache_busy_q |-> !maint_done_i, clk_i, rst_ni)

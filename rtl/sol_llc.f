@@ -29,6 +29,9 @@ rtl/sol_mem.sv
 rtl/sol_maint_walk.sv
 rtl/sol_maint.sv
 rtl/sol_quiesce.sv
+rtl/sol_csr_commit.sv
+rtl/sol_csr_errlog.sv
+rtl/sol_csr_count.sv
 rtl/sol_csr.sv
 rtl/sol_slice.sv
 rtl/sol_llc.sv
