@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7) and the walker jobs (rows J1 to J7) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7) and the registered first beat and next snoop of every core on the slice's outputs (row O1) before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -575,3 +575,8 @@ Findings
      - minor
      - A commit with a zero partition mask is refused like a wholly retired one.
      - CSR unit test (zero mask refused)
+   * - O1
+     - Loading each of the 16 snoop stages from its own core's pick builds 16 record multiplexers of about 43 bits by 60 inputs, about 40,600 two-input multiplexer equivalents, close to the size of the whole snoop unit, although a stage can take a pick only in the grant cycle of its core and so at most one core per cycle.
+     - minor
+     - One record multiplexer, selected by the pick of the granted core, loads that core's stage in its grant cycle. An empty stage is loaded directly from a request that targets its core. An assertion requires a stage to be empty only while its core has no unsent snoop.
+     - assertion ``stage_empty_only_when_idle`` in ``sol_snoop``; slice unit test; top-level tests ``err_snoop_timeout`` and ``random``; ``make synth-unit-sol_snoop``

@@ -20,9 +20,9 @@ Files
    * - ``sol_tracker_cam.sv``
      - line compare at allocation, wait chains, memory line checks, victim check for the tag pipeline, age order and WriteBack beat matching
    * - ``sol_tracker_lbuf.sv``
-     - the 60 line buffers in flops, their write sources and two read ports
+     - the 60 line buffers in flops, their write sources and three read ports
    * - ``sol_tracker_out.sv``
-     - per-core selection, data and dataless response offers, beat sequencing, acknowledgement queue
+     - per-core selection, the registered first beat of each core's next data response, data and dataless response offers, beat sequencing, acknowledgement queue
    * - ``sol_snoop.sv``
      - snoop records per tracker, per-core offers, response and data collection, completion report, timeout
 
@@ -243,9 +243,14 @@ A tracker has at most one snoop in flight. A directory victim's snoop goes first
 Response path and latency
 -------------------------
 
-For each core, ``sol_tracker_out`` keeps a round-robin choice among the trackers that offer a response to that core. ``rdata_offer_o`` and ``rsp_offer_o`` are formed from the registered response states, and the granted core is masked out in the grant cycle. A grant sends the chosen tracker's beat 0 at once and beat 1 in the next cycle from the same tracker. A data response offered early can be chosen only from the cycle after it was first offered, so a grant won by another response of the same core never picks it before its beat 0 is in the line buffer.
+For each core, ``sol_tracker_out`` keeps a stage that holds beat 0 of the core's next data response (tracker, transaction, grant, error flag, poison and data) in registers. ``rdata_offer_o`` holds the cores whose stage is full or loading, so an offer always promises a full stage in the next cycle. A grant sends beat 0 from the stage of the granted core at once. Beat 1 follows in the next cycle from the line buffer, read at the registered tracker index, with the header registered at the grant. Both beats therefore leave from registers through a multiplexer.
 
-The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. The result arms it, and the data array's announcement of beat 0 for this tracker (``data_next_valid_i`` with ``DEST_TRACKER``) raises it, because a queued read returns later than the fixed four and five cycles after the result. An offer that comes late only costs latency, while one that comes early is caught by the assertion that every beat sent is present.
+A stage is free for a load when it is empty in the next cycle, which includes the grant cycle of its own response. Two loads can start per cycle, to different cores.
+
+* A line buffer load. A tracker is a candidate of its core while it offers a data response whose beat 0 is in the line buffer, or an error response, and is not already staged. A round-robin choice per core picks among the candidates, and a round-robin choice over the cores with a free stage picks one pick per cycle into a load register. In the next cycle a third read port of the line buffer, addressed from that register, fills the stage.
+* An early load. The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. The result arms it, and the data array's announcement of beat 0 for this tracker (``data_next_valid_i`` with ``DEST_TRACKER``) raises it, because a queued read returns later than the fixed four and five cycles after the result. When the core's stage is free in that cycle, the stage takes beat 0 in the next cycle straight from the data array's return, in the cycle in which the line buffer writes it. Otherwise the response waits for a line buffer load. An early load takes precedence over a line buffer load of the same core.
+
+A staged tracker stays in ``OUT_OFFER`` until it is sent, and its beat 0 is final when it is staged, because a data response is offered only after its snoops and fill. A core that receives no grant holds only its own stage, and the loads of the other cores go on. After a grant the next response of the same core can be loaded in the grant cycle and granted two cycles after the first, as often as the ingress grants rdata to a slice. A response that does not take the early load reaches ``rdata_o`` one cycle later than an offer from the tracker state would, because of the load register.
 
 .. list-table::
    :header-rows: 1
@@ -270,10 +275,10 @@ The offer of a hit without snoops is raised one cycle before beat 0 reaches the 
      - result, early offer armed
    * - 13
      - tracker
-     - offer seen by the ingress, beat 0 into the line buffer
+     - offer seen by the ingress, beat 0 into the line buffer and the core's stage
    * - 14
      - tracker
-     - grant, beat 0 on ``rdata_o``, beat 1 into the line buffer
+     - grant, beat 0 on ``rdata_o`` from the stage, beat 1 into the line buffer
    * - 15
      - tracker, ingress
      - beat 1 on ``rdata_o``, beat 0 at the core port
@@ -328,7 +333,7 @@ Snoop unit
 
 ``sol_snoop`` keeps one record per tracker: operation, line, the cores not yet sent to, the cores not yet answered, the cores that answered held, a dirty flag, a count of snoop data beats and a timer. It accepts one request per cycle, and ``req_ready_o`` is high from the first cycle after reset, because a tracker has at most one snoop in flight.
 
-For every core the unsent snoops form a vector over the trackers, and a round-robin choice per core picks the next one. ``snp_offer_o`` holds the cores with an unsent snoop. A grant sends the chosen tracker's snoop with the tag (``SLICE_ID``, tracker) and masks the core out of the offer in the same cycle.
+For every core a stage holds the next snoop to send (tracker, operation and line) in registers, and ``snp_offer_o`` holds the cores with a full stage. A grant sends the staged snoop with the tag (``SLICE_ID``, tracker) and masks the core out of the offer in the same cycle. The unsent snoops of a core other than the staged one form a vector over the trackers, and a round-robin choice per core picks the next one. In the grant cycle that pick is loaded into the granted core's stage through one record multiplexer, which serves every core because one core is granted per cycle. A stage left empty is loaded directly from the next request that targets its core, so a snoop is offered in the cycle after its request whenever its core has nothing older to send. A stage is therefore empty only while its core has no unsent snoop.
 
 An answer clears its core's unanswered bit and records held and dirty. Snoop data beats on ``wdata_i`` are counted for the tracker they name, before or after the answer. A record is complete when no core is unanswered and it has counted two beats if an answer was dirty, none otherwise. One completion per cycle is reported on ``done_*`` from a register, which is at least one cycle after the last data beat, so the beats are in the line buffer or on ``wbdata_o`` by then.
 
@@ -355,7 +360,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 Assertions
 ----------
 
-Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, general credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free general trackers other than the kept one, eviction credits always equal to the free eviction trackers, an eviction credit spent only by Evict or WriteBack, an eviction tracker that holds nothing else, a free slot for every push, at most 16 queued acknowledgements without a credit, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, and output registers held until their ready.
+Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, general credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free general trackers other than the kept one, eviction credits always equal to the free eviction trackers, an eviction credit spent only by Evict or WriteBack, an eviction tracker that holds nothing else, a free slot for every push, at most 16 queued acknowledgements without a credit, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, a grant that finds a full stage, a staged response still offered to its core with the header it was loaded with, a snoop stage that matches its record and is empty only while its core has no unsent snoop, and output registers held until their ready.
 
 Verification
 ------------

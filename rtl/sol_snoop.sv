@@ -87,6 +87,20 @@ module sol_snoop
   logic                        send;
   trk_id_t                     send_index;
 
+  // next snoop of every core, registered ahead of its grant
+  core_vec_t                   stage_valid_q;
+  core_vec_t                   stage_valid_d;
+  trk_id_t     [NUM_CORES-1:0] stage_tracker_q;
+  trk_id_t     [NUM_CORES-1:0] stage_tracker_d;
+  snp_op_e     [NUM_CORES-1:0] stage_op_q;
+  snp_op_e     [NUM_CORES-1:0] stage_op_d;
+  line_t       [NUM_CORES-1:0] stage_line_q;
+  line_t       [NUM_CORES-1:0] stage_line_d;
+  trk_vec_t    [NUM_CORES-1:0] staged;
+  logic                        refill;
+  trk_id_t                     refill_index;
+  logic                        request;
+
   trk_vec_t                    complete;
   trk_vec_t                    done_gnt;
   trk_id_t                     done_index;
@@ -119,10 +133,12 @@ module sol_snoop
   assign req_ready_o = running_q;
 
   // offers
+  // The snoop in a core's stage is left out of its pick, which is the snoop after it.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
+      staged[c] = stage_valid_q[c] ? trk_vec_t'(1) << stage_tracker_q[c] : '0;
       for (int t = 0; t < TRACKERS; t++) begin
-        pending[c][t] = unsent_q[t][c];
+        pending[c][t] = unsent_q[t][c] && !staged[c][t];
       end
     end
   end
@@ -142,22 +158,67 @@ module sol_snoop
   end
 
   always_comb begin
-    snp_offer_o = pick_valid;
+    snp_offer_o = stage_valid_q;
     if (snp_grant_i.valid) begin
       snp_offer_o[snp_grant_i.core] = 1'b0;
     end
   end
 
-  assign send = snp_grant_i.valid && pick_valid[snp_grant_i.core];
-  assign send_index = pick[snp_grant_i.core];
+  assign send = snp_grant_i.valid && stage_valid_q[snp_grant_i.core];
+  assign send_index = stage_tracker_q[snp_grant_i.core];
 
   assign snp_valid_o = send;
   always_comb begin
     snp_o             = '0;
-    snp_o.op          = op_q[send_index];
-    snp_o.line        = line_q[send_index];
+    snp_o.op          = stage_op_q[snp_grant_i.core];
+    snp_o.line        = stage_line_q[snp_grant_i.core];
     snp_o.tag.slice   = slice_id_i;
     snp_o.tag.tracker = send_index;
+  end
+
+  // stage loads
+  // A stage is empty only while its core has no unsent snoop, so a pick is loaded only in the
+  // grant cycle of its core, one core per cycle, and a single record mux serves every stage.
+  // An empty stage takes a new request directly, so the request is offered in the next cycle.
+  assign refill = send && pick_valid[snp_grant_i.core];
+  assign refill_index = pick[snp_grant_i.core];
+  assign request = req_valid_i && req_ready_o;
+
+  always_comb begin
+    stage_valid_d   = stage_valid_q;
+    stage_tracker_d = stage_tracker_q;
+    stage_op_d      = stage_op_q;
+    stage_line_d    = stage_line_q;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (send && snp_grant_i.core == core_id_t'(c)) begin
+        stage_valid_d[c] = 1'b0;
+      end
+      if (refill && snp_grant_i.core == core_id_t'(c)) begin
+        stage_valid_d[c]   = 1'b1;
+        stage_tracker_d[c] = refill_index;
+        stage_op_d[c]      = op_q[refill_index];
+        stage_line_d[c]    = line_q[refill_index];
+      end else if (!stage_valid_d[c] && request && req_targets_i[c]) begin
+        stage_valid_d[c]   = 1'b1;
+        stage_tracker_d[c] = req_tracker_i;
+        stage_op_d[c]      = req_op_i;
+        stage_line_d[c]    = req_line_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q   <= '0;
+      stage_tracker_q <= '0;
+      stage_op_q      <= '{default: SNP_INVALIDATE};
+      stage_line_q    <= '0;
+    end else begin
+      stage_valid_q   <= stage_valid_d;
+      stage_tracker_q <= stage_tracker_d;
+      stage_op_q      <= stage_op_d;
+      stage_line_q    <= stage_line_d;
+    end
   end
 
   // collection
@@ -352,7 +413,7 @@ module sol_snoop
 
   `SOL_ASSERT(request_for_idle_tracker, req_valid_i |-> !active_q[req_tracker_i], clk_i, rst_ni)
   `SOL_ASSERT(request_has_targets, req_valid_i |-> req_targets_i != '0, clk_i, rst_ni)
-  `SOL_ASSERT(grant_offered, snp_grant_i.valid |-> pick_valid[snp_grant_i.core], clk_i, rst_ni)
+  `SOL_ASSERT(grant_offered, snp_grant_i.valid |-> stage_valid_q[snp_grant_i.core], clk_i, rst_ni)
   `SOL_ASSERT(response_expected,
               answer_valid |-> active_q[snprsp_i.tracker] && rsp_unanswered && !rsp_unsent, clk_i,
               rst_ni)
@@ -363,10 +424,23 @@ module sol_snoop
       beat_valid |-> active_q[wdata_i.tracker] && beats_q[wdata_i.tracker] < beat_count_t'(BEATS),
       clk_i, rst_ni)
   `SOL_ASSERT(done_unique, $onehot0(done_gnt), clk_i, rst_ni)
-  `SOL_ASSERT(pick_matches_vector, send |-> pick_vec[snp_grant_i.core][send_index], clk_i, rst_ni)
+  `SOL_ASSERT(pick_matches_vector, refill |-> pick_vec[snp_grant_i.core][refill_index], clk_i,
+              rst_ni)
   `SOL_ASSERT_KNOWN(req_valid_known, req_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(snprsp_valid_known, snprsp_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(grant_known, snp_grant_i.valid, clk_i, rst_ni)
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_stage_check
+    `SOL_ASSERT(stage_empty_only_when_idle, !stage_valid_q[c] |-> pending[c] == '0, clk_i, rst_ni)
+    `SOL_ASSERT(
+        stage_unsent,
+        stage_valid_q[c] |-> active_q[stage_tracker_q[c]] && unsent_q[stage_tracker_q[c]][c], clk_i,
+        rst_ni)
+    `SOL_ASSERT(stage_matches_record,
+                stage_valid_q[c] |-> stage_op_q[c] == op_q[stage_tracker_q[c]] &&
+                stage_line_q[c] == line_q[stage_tracker_q[c]],
+                clk_i, rst_ni)
+  end
 
   for (genvar t = 0; t < TRACKERS; t++) begin : gen_check
     `SOL_ASSERT(unsent_within_unanswered, (unsent_q[t] & ~unanswered_q[t]) == '0, clk_i, rst_ni)

@@ -552,6 +552,16 @@ module sol_tracker
       .lbuf_beat_o       (lbuf_rd_beat[LBUF_PORT_RDATA]),
       .lbuf_data_i       (lbuf_rd_data[LBUF_PORT_RDATA]),
       .lbuf_poison_i     (lbuf_rd_poison[LBUF_PORT_RDATA]),
+      .stage_index_o     (lbuf_rd_index[LBUF_PORT_STAGE]),
+      .stage_data_i      (lbuf_rd_data[LBUF_PORT_STAGE]),
+      .stage_poison_i    (lbuf_rd_poison[LBUF_PORT_STAGE]),
+      .array_next_i      (data_next_valid_i && data_next_dest_i == DEST_TRACKER),
+      .array_next_index_i(data_next_id_i),
+      .array_valid_i     (data_rsp_valid_i && data_rsp_i.dest == DEST_TRACKER),
+      .array_index_i     (data_rsp_i.dest_id),
+      .array_beat_i      (data_rsp_i.beat),
+      .array_data_i      (data_rsp_i.data),
+      .array_poison_i    (data_rsp_i.poison),
       .rdata_offer_o     (rdata_offer_o),
       .rdata_grant_i     (rdata_grant_i),
       .rdata_valid_o     (rdata_valid_o),
@@ -569,6 +579,8 @@ module sol_tracker
       .ack_held_o        (ack_held),
       .ack_evict_held_o  (ack_evict_held)
   );
+
+  assign lbuf_rd_beat[LBUF_PORT_STAGE] = 1'b0;
 
   // acknowledgement pushes, one per cycle
   // The pushed tracker frees in the same cycle. While the queue is short its credit returns at

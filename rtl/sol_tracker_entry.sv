@@ -631,6 +631,7 @@ module sol_tracker_entry
 
   // response
   assign rsp_o.rdata_offer = entry_q.out == OUT_OFFER && entry_q.chan == CHAN_RDATA;
+  assign rsp_o.rdata_early = entry_q.out == OUT_WAIT && entry_q.chan == CHAN_RDATA && entry_q.early;
   assign rsp_o.rsp_offer = entry_q.out == OUT_OFFER && entry_q.chan == CHAN_RSP;
   assign rsp_o.core = entry_q.req.core;
   assign rsp_o.txn = entry_q.req.txn;

@@ -10,11 +10,23 @@ module sol_tracker_out
     input trk_rsp_t [TRACKERS-1:0]            trk_i,
     input logic     [TRACKERS-1:0][BEATS-1:0] present_i,
 
-    // line buffer read
+    // line buffer reads, beat 1 of the sent response and beat 0 into a stage
     output trk_id_t    lbuf_index_o,
     output logic       lbuf_beat_o,
     input  beat_data_t lbuf_data_i,
     input  poison_t    lbuf_poison_i,
+    output trk_id_t    stage_index_o,
+    input  beat_data_t stage_data_i,
+    input  poison_t    stage_poison_i,
+
+    // data array reads for the trackers and their announcement
+    input logic       array_next_i,
+    input trk_id_t    array_next_index_i,
+    input logic       array_valid_i,
+    input trk_id_t    array_index_i,
+    input logic       array_beat_i,
+    input beat_data_t array_data_i,
+    input poison_t    array_poison_i,
 
     // data responses
     output core_vec_t  rdata_offer_o,
@@ -40,16 +52,44 @@ module sol_tracker_out
     output ack_count_t ack_evict_held_o
 );
 
-  core_vec_t                                   rdata_core_offer;
-  trk_vec_t                                    rdata_offered_q;
-  core_vec_t                                   rsp_core_offer;
+  // beat 0 of every core's next data response, registered ahead of its grant
+  core_vec_t                                   stage_valid_q;
+  trk_id_t    [ NUM_CORES-1:0]                 stage_tracker_q;
+  txn_t       [ NUM_CORES-1:0]                 stage_txn_q;
+  grant_e     [ NUM_CORES-1:0]                 stage_grant_q;
+  core_vec_t                                   stage_err_q;
+  poison_t    [ NUM_CORES-1:0]                 stage_poison_q;
+  beat_data_t [ NUM_CORES-1:0]                 stage_data_q;
+  core_vec_t                                   stage_busy;
+  core_vec_t                                   stage_free;
+  trk_vec_t                                    held_q;
+  trk_vec_t                                    held_d;
+
+  // stage loads, one from the line buffer and one from the data array per cycle
   trk_vec_t   [ NUM_CORES-1:0]                 rdata_cand;
-  trk_vec_t   [ NUM_CORES-1:0]                 rsp_cand;
   trk_id_t    [ NUM_CORES-1:0]                 rdata_pick;
-  trk_id_t    [ NUM_CORES-1:0]                 rsp_pick;
   logic       [ NUM_CORES-1:0]                 rdata_pick_valid;
-  logic       [ NUM_CORES-1:0]                 rsp_pick_valid;
+  // only the index of each pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
   trk_vec_t   [ NUM_CORES-1:0]                 rdata_pick_vec;
+  core_vec_t                                   load_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  core_vec_t                                   load_want;
+  core_id_t                                    load_core;
+  logic                                        load_any;
+  logic                                        load_valid_q;
+  core_id_t                                    load_core_q;
+  trk_id_t                                     load_tracker_q;
+  logic                                        early_take;
+  core_id_t                                    early_core;
+  logic                                        early_valid_q;
+  core_id_t                                    early_core_q;
+  trk_id_t                                     early_tracker_q;
+
+  core_vec_t                                   rsp_core_offer;
+  trk_vec_t   [ NUM_CORES-1:0]                 rsp_cand;
+  trk_id_t    [ NUM_CORES-1:0]                 rsp_pick;
+  logic       [ NUM_CORES-1:0]                 rsp_pick_valid;
   trk_vec_t   [ NUM_CORES-1:0]                 rsp_pick_vec;
 
   logic                                        rdata_send;
@@ -58,9 +98,10 @@ module sol_tracker_out
   trk_id_t                                     rsp_index;
   logic                                        beat1_q;
   trk_id_t                                     beat1_index_q;
+  txn_t                                        beat1_txn_q;
+  grant_e                                      beat1_grant_q;
+  logic                                        beat1_err_q;
   trk_id_t                                     beat_index;
-  txn_t                                        beat_txn;
-  grant_e                                      beat_grant;
   logic                                        beat_err;
 
   // acknowledgement slots
@@ -82,37 +123,36 @@ module sol_tracker_out
   logic                                        ack_send;
   logic       [ACK_SLOT_W-1:0]                 ack_index;
 
-  // A data response offered early, before its beats are in the line buffer, becomes a candidate
-  // one cycle later. A grant won by another response of the same core must not pick it up in
-  // the cycle in which its beat 0 is still on the way.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_offered_q <= '0;
-    end else begin
-      for (int t = 0; t < TRACKERS; t++) begin
-        rdata_offered_q[t] <= trk_i[t].rdata_offer;
-      end
-    end
-  end
-
-  // candidates per core
+  // data response candidates per core
+  // A response is loaded into its core's stage once its beat 0 is in the line buffer, or is an
+  // error response that sends no data.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int t = 0; t < TRACKERS; t++) begin
-        rdata_cand[c][t] = trk_i[t].rdata_offer && rdata_offered_q[t] &&
-            trk_i[t].core == core_id_t'(c);
+        rdata_cand[c][t] = trk_i[t].rdata_offer && (present_i[t][0] || trk_i[t].err) &&
+            !held_q[t] && trk_i[t].core == core_id_t'(c);
         rsp_cand[c][t] = trk_i[t].rsp_offer && trk_i[t].core == core_id_t'(c);
-      end
-    end
-    rdata_core_offer = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
-      if (trk_i[t].rdata_offer) begin
-        rdata_core_offer[trk_i[t].core] = 1'b1;
       end
     end
   end
 
-  // one pick per core ready before the grant arrives
+  // A stage is busy while it holds a response or one is loading into it, and free for a load
+  // when it will be empty in the next cycle.
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      stage_busy[c] = stage_valid_q[c] || (load_valid_q && load_core_q == core_id_t'(c)) ||
+          (early_valid_q && early_core_q == core_id_t'(c));
+      stage_free[c] = !stage_busy[c] ||
+          (rdata_grant_i.valid && rdata_grant_i.core == core_id_t'(c));
+    end
+  end
+
+  // The unloaded hit is loaded from the data array in the cycle its beat 0 returns, which is
+  // the cycle after the announcement, so it is offered as early as without the stage.
+  assign early_core = trk_i[array_next_index_i].core;
+  assign early_take = array_next_i && trk_i[array_next_index_i].rdata_early &&
+      stage_free[early_core];
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
     sol_rr_arb #(
         .N(TRACKERS)
@@ -120,11 +160,14 @@ module sol_tracker_out
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .req_i      (rdata_cand[c]),
-        .advance_i  (rdata_grant_i.valid && rdata_grant_i.core == core_id_t'(c)),
+        .advance_i  (load_any && load_core == core_id_t'(c)),
         .gnt_o      (rdata_pick_vec[c]),
         .gnt_idx_o  (rdata_pick[c]),
         .gnt_valid_o(rdata_pick_valid[c])
     );
+
+    assign load_want[c] = rdata_pick_valid[c] && stage_free[c] &&
+        !(early_take && early_core == core_id_t'(c));
 
     sol_rr_arb #(
         .N(TRACKERS)
@@ -141,9 +184,98 @@ module sol_tracker_out
     assign rsp_core_offer[c] = rsp_pick_valid[c] || ack_pick_valid_q[c];
   end
 
-  // the granted core leaves the offer in the grant cycle
+  sol_rr_arb #(
+      .N(NUM_CORES)
+  ) u_load_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (load_want),
+      .advance_i  (1'b1),
+      .gnt_o      (load_gnt),
+      .gnt_idx_o  (load_core),
+      .gnt_valid_o(load_any)
+  );
+
   always_comb begin
-    rdata_offer_o = rdata_core_offer;
+    held_d = held_q;
+    if (rdata_send) begin
+      held_d[rdata_index] = 1'b0;
+    end
+    if (load_any) begin
+      held_d[rdata_pick[load_core]] = 1'b1;
+    end
+    if (early_take) begin
+      held_d[array_next_index_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q          <= '0;
+      load_valid_q    <= 1'b0;
+      load_core_q     <= '0;
+      load_tracker_q  <= '0;
+      early_valid_q   <= 1'b0;
+      early_core_q    <= '0;
+      early_tracker_q <= '0;
+    end else begin
+      held_q          <= held_d;
+      load_valid_q    <= load_any;
+      load_core_q     <= load_core;
+      load_tracker_q  <= rdata_pick[load_core];
+      early_valid_q   <= early_take;
+      early_core_q    <= early_core;
+      early_tracker_q <= array_next_index_i;
+    end
+  end
+
+  assign stage_index_o = load_tracker_q;
+
+  // stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q   <= '0;
+      stage_tracker_q <= '0;
+      stage_txn_q     <= '0;
+      stage_grant_q   <= '{default: GRANT_S};
+      stage_err_q     <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (load_valid_q && load_core_q == core_id_t'(c)) begin
+          stage_valid_q[c]   <= 1'b1;
+          stage_tracker_q[c] <= load_tracker_q;
+          stage_txn_q[c]     <= trk_i[load_tracker_q].txn;
+          stage_grant_q[c]   <= trk_i[load_tracker_q].grant;
+          stage_err_q[c]     <= trk_i[load_tracker_q].err;
+        end else if (early_valid_q && early_core_q == core_id_t'(c)) begin
+          stage_valid_q[c]   <= 1'b1;
+          stage_tracker_q[c] <= early_tracker_q;
+          stage_txn_q[c]     <= trk_i[early_tracker_q].txn;
+          stage_grant_q[c]   <= trk_i[early_tracker_q].grant;
+          stage_err_q[c]     <= trk_i[early_tracker_q].err;
+        end else if (rdata_grant_i.valid && rdata_grant_i.core == core_id_t'(c)) begin
+          stage_valid_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // stage data, without reset like the line buffer
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (load_valid_q && load_core_q == core_id_t'(c)) begin
+        stage_data_q[c]   <= trk_i[load_tracker_q].err ? '0 : stage_data_i;
+        stage_poison_q[c] <= trk_i[load_tracker_q].err ? '1 : stage_poison_i;
+      end else if (early_valid_q && early_core_q == core_id_t'(c)) begin
+        stage_data_q[c]   <= trk_i[early_tracker_q].err ? '0 : array_data_i;
+        stage_poison_q[c] <= trk_i[early_tracker_q].err ? '1 : array_poison_i;
+      end
+    end
+  end
+
+  // the offer promises a full stage in the next cycle
+  always_comb begin
+    rdata_offer_o = stage_busy;
     rsp_offer_o   = rsp_core_offer;
     if (rdata_grant_i.valid) begin
       rdata_offer_o[rdata_grant_i.core] = 1'b0;
@@ -153,37 +285,48 @@ module sol_tracker_out
     end
   end
 
-  // beat 0 in the grant cycle, beat 1 in the next
-  assign rdata_send  = rdata_grant_i.valid && rdata_pick_valid[rdata_grant_i.core];
-  assign rdata_index = rdata_pick[rdata_grant_i.core];
+  // beat 0 from the stage in the grant cycle, beat 1 from the line buffer in the next
+  assign rdata_send  = rdata_grant_i.valid && stage_valid_q[rdata_grant_i.core];
+  assign rdata_index = stage_tracker_q[rdata_grant_i.core];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat1_q       <= 1'b0;
       beat1_index_q <= '0;
+      beat1_txn_q   <= '0;
+      beat1_grant_q <= GRANT_S;
+      beat1_err_q   <= 1'b0;
     end else begin
       beat1_q       <= rdata_send;
       beat1_index_q <= rdata_index;
+      beat1_txn_q   <= stage_txn_q[rdata_grant_i.core];
+      beat1_grant_q <= stage_grant_q[rdata_grant_i.core];
+      beat1_err_q   <= stage_err_q[rdata_grant_i.core];
     end
   end
 
+  assign lbuf_index_o  = beat1_index_q;
+  assign lbuf_beat_o   = 1'b1;
   assign beat_index    = beat1_q ? beat1_index_q : rdata_index;
-  assign beat_txn      = trk_i[beat_index].txn;
-  assign beat_grant    = trk_i[beat_index].grant;
-  assign beat_err      = trk_i[beat_index].err;
-  assign lbuf_index_o  = beat_index;
-  assign lbuf_beat_o   = beat1_q;
+  assign beat_err      = beat1_q ? beat1_err_q : stage_err_q[rdata_grant_i.core];
 
   assign rdata_valid_o = rdata_send || beat1_q;
   always_comb begin
-    rdata_o             = '0;
-    rdata_o.tracker     = beat_index;
-    rdata_o.beat.txn    = beat_txn;
-    rdata_o.beat.state  = beat_grant;
-    rdata_o.beat.beat   = beat1_q;
-    rdata_o.beat.err    = beat_err;
-    rdata_o.beat.poison = beat_err ? '1 : lbuf_poison_i;
-    rdata_o.beat.data   = beat_err ? '0 : lbuf_data_i;
+    rdata_o           = '0;
+    rdata_o.tracker   = beat_index;
+    rdata_o.beat.beat = beat1_q;
+    rdata_o.beat.err  = beat_err;
+    if (beat1_q) begin
+      rdata_o.beat.txn    = beat1_txn_q;
+      rdata_o.beat.state  = beat1_grant_q;
+      rdata_o.beat.poison = beat1_err_q ? '1 : lbuf_poison_i;
+      rdata_o.beat.data   = beat1_err_q ? '0 : lbuf_data_i;
+    end else begin
+      rdata_o.beat.txn    = stage_txn_q[rdata_grant_i.core];
+      rdata_o.beat.state  = stage_grant_q[rdata_grant_i.core];
+      rdata_o.beat.poison = stage_poison_q[rdata_grant_i.core];
+      rdata_o.beat.data   = stage_data_q[rdata_grant_i.core];
+    end
   end
 
   // dataless responses
@@ -286,7 +429,7 @@ module sol_tracker_out
   always_comb begin
     sent_o = '0;
     if (rdata_send) begin
-      sent_o |= rdata_pick_vec[rdata_grant_i.core];
+      sent_o[rdata_index] = 1'b1;
     end
     if (rsp_send) begin
       sent_o |= rsp_pick_vec[rsp_grant_i.core];
@@ -316,8 +459,31 @@ module sol_tracker_out
       ack_pick_valid_q[rsp_grant_i.core] |-> slot_valid_q[ack_pick_q[rsp_grant_i.core]] && slot_q[ack_pick_q[rsp_grant_i.core]].core == rsp_grant_i.core,
       clk_i, rst_ni)
   `SOL_ASSERT_INIT(ack_tracker_outside, TRACKERS < (1 << $bits(trk_id_t)))
-  `SOL_ASSERT(rdata_grant_offered, rdata_grant_i.valid |-> rdata_pick_valid[rdata_grant_i.core],
+  `SOL_ASSERT(rdata_grant_offered, rdata_grant_i.valid |-> stage_valid_q[rdata_grant_i.core],
               clk_i, rst_ni)
+  `SOL_ASSERT(stage_load_present,
+              load_valid_q |-> present_i[load_tracker_q][0] || trk_i[load_tracker_q].err, clk_i,
+              rst_ni)
+  `SOL_ASSERT(early_load_returns,
+              early_valid_q |-> array_valid_i && array_index_i == early_tracker_q && !array_beat_i,
+              clk_i, rst_ni)
+  `SOL_ASSERT(loads_to_two_cores, load_valid_q && early_valid_q |-> load_core_q != early_core_q,
+              clk_i, rst_ni)
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_stage_check
+    `SOL_ASSERT(stage_offered,
+                stage_valid_q[c] |-> trk_i[stage_tracker_q[c]].rdata_offer &&
+                trk_i[stage_tracker_q[c]].core == core_id_t'(c) && held_q[stage_tracker_q[c]],
+                clk_i, rst_ni)
+    `SOL_ASSERT(stage_header_stable,
+                stage_valid_q[c] |-> stage_txn_q[c] == trk_i[stage_tracker_q[c]].txn &&
+                stage_grant_q[c] == trk_i[stage_tracker_q[c]].grant &&
+                stage_err_q[c] == trk_i[stage_tracker_q[c]].err,
+                clk_i, rst_ni)
+    `SOL_ASSERT(stage_loads_when_empty,
+                (load_valid_q && load_core_q == core_id_t'(c)) ||
+                (early_valid_q && early_core_q == core_id_t'(c)) |-> !stage_valid_q[c],
+                clk_i, rst_ni)
+  end
   `SOL_ASSERT(
       rsp_grant_offered,
       rsp_grant_i.valid |-> rsp_pick_valid[rsp_grant_i.core] || ack_pick_valid_q[rsp_grant_i.core],

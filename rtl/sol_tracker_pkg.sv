@@ -5,7 +5,8 @@ package sol_tracker_pkg;
   // line buffer read ports
   localparam int unsigned LBUF_PORT_RDATA = 0;
   localparam int unsigned LBUF_PORT_ARRAY = 1;
-  localparam int unsigned LBUF_PORTS = 2;
+  localparam int unsigned LBUF_PORT_STAGE = 2;
+  localparam int unsigned LBUF_PORTS = 3;
 
   localparam int unsigned CREDIT_W = $clog2(TRACKERS + 1);
 
@@ -147,6 +148,7 @@ package sol_tracker_pkg;
   // what the response path reads from one tracker
   typedef struct packed {
     logic      rdata_offer;
+    logic      rdata_early;
     logic      rsp_offer;
     core_id_t  core;
     txn_t      txn;
