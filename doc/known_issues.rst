@@ -42,10 +42,9 @@ Targets
      - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
 
        * the lookup stage of the tag pipeline, -678.5 ps alone before the split of its way classes and about -340 ps expected after it (see the weaknesses below for the remaining fix),
-       * the read data beat on ``rdata_o``, -674.8 ps from the tracker entry state against the output budget of ``sol_slice``, which needs each core's next pick and its beat 0 registered one cycle ahead of the grant,
-       * the snoop sent on ``snp_o``, -103.9 ps from the priority register of a core's pick arbiter against the output budget of ``sol_snoop`` (``make synth-unit-sol_snoop``), which needs each core's next snoop registered one cycle ahead of the grant in the same way,
+       * the read data beat on ``rdata_o``, -674.8 ps from the tracker entry state against the output budget of ``sol_slice`` in the full run. Beat 0 now leaves from a stage per core and beat 1 from the line buffer at a registered index (chapter on the tracker and snoop unit), but the new paths have not been timed, because no tracker or slice run has completed on this RTL,
        * ``u_tracker`` at -414.6 ps, ``u_data`` at -113.6 ps and ``u_mem`` at -71.9 ps on paths the full run did not list, and the input paths of the ingress port blocks at -205.4 ps,
-       * the tracker with the registered fill beat and the 12 eviction trackers, whose unit runs did not finish, and the full quiesce and walker jobs, which have not been synthesized.
+       * the tracker with the registered fill beat and the 12 eviction trackers, whose unit runs did not finish, and the full quiesce and walker jobs, which have not been synthesized. The last ``make synth-unit-sol_tracker`` was stopped after an hour in the ABC mapping of the line compare ``u_cam`` (82,042 gates), which got 4.5 minutes of processor time in 46 minutes on the shared machine (chapter on timing). Whether the line compare must be restructured to be mapped in time is not settled.
 
 Failing tests
 -------------
@@ -71,6 +70,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 Checks
 ------
 
+* The registered slice outputs (stages for ``rdata_o`` and ``snp_o``) have been run in the slice unit test (seeds 1 to 8, unloaded hit 12 cycles from ``req_i`` to ``rdata_o`` and 15 at the port, as before), the CSR unit test and ``make lint``, but not yet in the top-level tests. The first build of the top-level testbench on this RTL was killed by the machine for lack of memory, and the second had not finished compiling by the end of this release, so ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``random``, ``race_evict``, ``err_snoop_timeout`` and ``uc1_relocating`` have not been measured on it. A data response that misses the early load, such as a miss, a snooped hit or an error response, now reaches ``rdata_o`` one cycle later, which lengthens a streamed miss's credit hold by about one cycle and is expected to lower ``r12_stream`` from 0.419 to about 0.415.
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.

@@ -108,3 +108,27 @@ The snoop unit was synthesized alone after the change with ``make synth-unit-sol
      - priority register of a core's pick arbiter (``u_pick_arb``) through the pick and the record multiplexer to ``snp_o``, an output path timed against 70% of the period
 
 ``make synth-unit-sol_tracker`` was started on the RTL before and after the fill change, but neither run had finished mapping the line compare (``u_cam``) on the shared machine by the end of this release, so the tracker has no unit figure. ``sol_mem`` and ``sol_data`` were not synthesized.
+
+Registered slice outputs
+------------------------
+
+``rdata_o`` and ``snp_o`` now leave from a stage per core, loaded one cycle or more ahead of the grant (chapter on the tracker and snoop unit). In the grant cycle beat 0 and the snoop pass only the multiplexer selected by the granted core, an input-to-output path, and beat 1 passes the line buffer's read multiplexer from a registered index. The snoop unit was synthesized alone on this RTL with ``make synth-unit-sol_snoop``, and every path group meets timing. The tracker unit and the slice have not been synthesized with the data stages (section below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sol_snoop``
+     - cells
+     - worst setup (ps)
+     - worst path
+   * - with the snoop stages, ``make synth-unit-sol_snoop``
+     - 69,037
+     - +36.0 (inputs to registers +466.8, registers to outputs +781.5, inputs to outputs +61.7)
+     - ``stage_valid_q`` of a core through the pick of the granted core and the record multiplexer into ``stage_op_q``, between registers. The grant to ``snp_o`` has +61.7 ps.
+
+Hold slack of that run is +36.4 ps before clock tree synthesis. The 16 stages and the pick that leaves out the staged snoop add about 20,000 cells to the 49,189 of the run before.
+
+Tracker unit run
+----------------
+
+``make synth-unit-sol_tracker SYN_THREADS=2`` was run once more on the RTL before the registered slice outputs, with its 48 general and 12 eviction trackers, and stopped after one hour without a netlist. It had passed elaboration, the coarse passes and the ABC mapping of every arbiter and of ``sol_tracker`` itself, and had spent the last 46 minutes in the ABC mapping (speed script) of the line compare ``u_cam``. The ABC input of ``u_cam`` holds 82,042 gates, about 53,000 of two inputs and 23,000 of three, most of them the line compares: the request in the allocation stage against the line and secondary line of all 60 trackers, the two victim lines of the tag pipeline against the same 120 lines, and the request and the recheck against the 66 held lines, about 490 compares of 42 bits. In those 46 minutes ABC got 4.5 minutes of processor time on the shared machine, so the run does not show whether the structure or the load stalls it. The line buffers and the 60 tracker entries had not been reached.
