@@ -33,9 +33,9 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.455, and 0.455 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass``). The release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
+     - 0.459, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the registered slice outputs). The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.419 with clean victims and 0.226 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
+     - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.417 with clean victims (0.419 before the registered slice outputs) and 0.226 with dirty victims (on the RTL before them) (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. On this release it was built and started, but its run had not ended after 25 minutes on the shared machine, in a build without C++ optimization. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
    * - 575 MHz on ASAP7
@@ -70,7 +70,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 Checks
 ------
 
-* The registered slice outputs (stages for ``rdata_o`` and ``snp_o``) have been run in the slice unit test (seeds 1 to 8, unloaded hit 12 cycles from ``req_i`` to ``rdata_o`` and 15 at the port, as before), the CSR unit test and ``make lint``, but not yet in the top-level tests. The first build of the top-level testbench on this RTL was killed by the machine for lack of memory, and the second had not finished compiling by the end of this release, so ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``random``, ``race_evict``, ``err_snoop_timeout`` and ``uc1_relocating`` have not been measured on it. A data response that misses the early load, such as a miss, a snooped hit or an error response, now reaches ``rdata_o`` one cycle later, which lengthens a streamed miss's credit hold by about one cycle and is expected to lower ``r12_stream`` from 0.419 to about 0.415.
+* The registered slice outputs (stages for ``rdata_o`` and ``snp_o``) were run in the slice unit test (seeds 1 to 8), the CSR unit test, ``make lint`` and the top-level tests ``hit_latency.1`` (15 cycles), ``r8_hit_rate.1`` (0.459), ``r9_hit_rate_stall.1`` (0.454), ``r12_stream.1`` (0.417), ``random.1``, ``race_evict.1``, ``err_snoop_timeout.1`` and ``uc1_relocating.1`` (97 relocations, no inclusion victim), which all pass. The other tests of ``make test``, ``make coverage`` and ``make mutants`` have not been run on this RTL. A data response that misses the early load, such as a miss, a snooped hit or an error response, reaches ``rdata_o`` one cycle later than before.
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.

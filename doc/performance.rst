@@ -71,7 +71,7 @@ A phase average is taken over the misses whose tracker frees inside the window. 
 Results
 ~~~~~~~
 
-The tables below were printed by the runs of ``r12_stream`` and ``r10_dirty_stream`` on seed 1 (``make build/dv/run/r12_stream.1.pass build/dv/run/r10_dirty_stream.1.pass``), which are the runs that ``make perf-stream`` makes. The tests measure 0.419 lines per cycle per slice with clean victims and 0.226 with dirty victims. The release before the eviction trackers measured 0.343 and 0.225. In the clean stream every miss is followed by an Evict of the core's oldest line, and in the dirty stream by a WriteBack. Every acknowledgement left the queue, so the hold of an Evict or WriteBack is counted up to its acknowledgement at the core.
+The tables below were printed by the runs of ``r12_stream`` and ``r10_dirty_stream`` on seed 1 (``make build/dv/run/r12_stream.1.pass build/dv/run/r10_dirty_stream.1.pass``), which are the runs that ``make perf-stream`` makes. The tests measure 0.419 lines per cycle per slice with clean victims and 0.226 with dirty victims, on the RTL before the registered slice outputs, which give 0.417 in ``r12_stream`` (the tables below are of the earlier run). The release before the eviction trackers measured 0.343 and 0.225. In the clean stream every miss is followed by an Evict of the core's oldest line, and in the dirty stream by a WriteBack. Every acknowledgement left the queue, so the hold of an Evict or WriteBack is counted up to its acknowledgement at the core.
 
 .. list-table:: Average cycles per miss
    :header-rows: 1

@@ -51,11 +51,11 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 |---|---|---|---|
 | read hit, acceptance to first beat | at most 16 cycles | 15 cycles | `make test` (`hit_latency`) |
 | read hit through a relocation pointer | at most 16 cycles | 15 cycles | `make test` (`reloc_pointer_hit`) |
-| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.455 | `make test` (`r8_hit_rate`) |
-| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.455 | `make test` (`r9_hit_rate_stall`) |
-| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.419 | `make test` (`r12_stream`); phases in `make perf-stream` |
+| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.459 | `make test` (`r8_hit_rate`) |
+| hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
+| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.417 | `make test` (`r12_stream`); phases in `make perf-stream` |
 | dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.226, missed (single array write port) | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
-| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 101 and 93 relocations | `make test` (`uc1_relocating`, seeds 1 and 2) |
+| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 97 (seed 1) and 93 (seed 2, on the RTL before the registered slice outputs) relocations | `make test` (`uc1_relocating`, seeds 1 and 2) |
 | the same seeds in the classic policy | back-invalidations seen | 1,201 and 1,244 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
