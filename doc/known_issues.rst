@@ -70,7 +70,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 Checks
 ------
 
-* The registered slice outputs (stages for ``rdata_o`` and ``snp_o``) were run in the slice unit test (seeds 1 to 8), the CSR unit test, ``make lint`` and the top-level tests ``hit_latency.1`` (15 cycles), ``r8_hit_rate.1`` (0.459), ``r9_hit_rate_stall.1`` (0.454), ``r12_stream.1`` (0.417), ``random.1``, ``race_evict.1``, ``err_snoop_timeout.1``, ``uc1_relocating.1`` (97 relocations, no inclusion victim), ``reloc_pointer_hit.1`` (15 cycles), ``err_axi_read.1``, ``err_data.1``, ``smoke.1``, ``reset_traffic.1`` and ``first_cycle_after_reset.1``, which all pass. The other tests of ``make test``, ``make coverage`` and ``make mutants`` have not been run on this RTL. A data response that misses the early load, such as a miss, a snooped hit or an error response, reaches ``rdata_o`` one cycle later than before.
+* The registered slice outputs (stages for ``rdata_o`` and ``snp_o``) were run in the slice unit test (seeds 1 to 8), the CSR unit test, ``make lint`` and the top-level tests ``hit_latency.1`` (15 cycles), ``r8_hit_rate.1`` (0.459), ``r9_hit_rate_stall.1`` (0.454), ``r12_stream.1`` (0.417), ``random.1``, ``race_evict.1``, ``err_snoop_timeout.1``, ``uc1_relocating.1`` (97 relocations, no inclusion victim), ``reloc_pointer_hit.1`` (15 cycles), ``err_axi_read.1``, ``err_data.1``, ``smoke.1``, ``reset_traffic.1``, ``first_cycle_after_reset.1``, ``incl_victims.1``, ``dir_victims.1``, ``race_writeback.1``, ``r2_victim_race.1``, ``maint_random.1`` and ``reset_mid_commit.1``, which all pass. The other tests of ``make test``, ``make coverage`` and ``make mutants`` have not been run on this RTL. A data response that misses the early load, such as a miss, a snooped hit or an error response, reaches ``rdata_o`` one cycle later than before.
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195). Six cover bins of ``cg_req`` were hit by no test: Evict finding another owner, ReadShared and ReadUnique finding the requester as a holder, Upgrade finding no holder, and WriteBack finding no holder or only sharers. The target lists them and does not fail on them, and whether a core that obeys the interface can reach each of them has not been analysed.
 * The mutant table holds 23 rows against the 30 that the requirements ask for. Rows 16 and 20 left it because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level. No rows have been drawn yet for the units added since the table was drawn (the maintenance walker, the full quiesce, the acknowledgement queue and the read queue of the data array). Of the 23, 21 are killed and 2 are waived.
