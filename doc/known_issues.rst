@@ -33,19 +33,18 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.455, and 0.455 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass``). The release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
+     - 0.459, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the registered slice outputs). The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.419 with clean victims and 0.226 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
+     - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.417 with clean victims (0.419 before the registered slice outputs) and 0.226 with dirty victims (on the RTL before them) (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. Its build is now optimized (``-O2``), because the run did not end in a build without C++ optimization. On this release the optimized build was started on a shared machine under heavy load. Verilator took 409 s of processor time, and the C++ compile had finished 20 of its 474 files after 40 minutes of wall time when it was stopped, so the run was not made. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
 
        * the tag pipeline alone, +140.0 ps between registers with the row decode in the output stage but -306.4 ps on the port path from ``op_i`` through the issue arbiter to ``op_grant_o`` (``make synth-unit-sol_tagpipe``, see the weaknesses below),
-       * the read data beat on ``rdata_o``, -674.8 ps from the tracker entry state against the output budget of ``sol_slice``, which needs each core's next pick and its beat 0 registered one cycle ahead of the grant,
-       * the snoop sent on ``snp_o``, -103.9 ps from the priority register of a core's pick arbiter against the output budget of ``sol_snoop`` (``make synth-unit-sol_snoop``), which needs each core's next snoop registered one cycle ahead of the grant in the same way,
+       * the read data beat on ``rdata_o``, -674.8 ps from the tracker entry state against the output budget of ``sol_slice`` in the full run. Beat 0 now leaves from a stage per core and beat 1 from the line buffer at a registered index (chapter on the tracker and snoop unit), but the new paths have not been timed, because no tracker or slice run has completed on this RTL,
        * ``u_tracker`` at -414.6 ps, ``u_data`` at -113.6 ps and ``u_mem`` at -71.9 ps on paths the full run did not list, and the input paths of the ingress port blocks at -205.4 ps,
-       * the tracker with the registered fill beat and the 12 eviction trackers, whose unit runs did not finish, and the full quiesce and walker jobs, which have not been synthesized.
+       * the tracker with the registered fill beat and the 12 eviction trackers, whose unit runs did not finish, and the full quiesce and walker jobs, which have not been synthesized. The last ``make synth-unit-sol_tracker`` was stopped after an hour in the ABC mapping of the line compare ``u_cam`` (82,042 gates), which got 4.5 minutes of processor time in 46 minutes on the shared machine (chapter on timing). Whether the line compare must be restructured to be mapped in time is not settled.
 
 Failing tests
 -------------
@@ -69,6 +68,7 @@ Checks
 ------
 
 * ``slices_8_4_8.1`` has not been run again since its set-up moved into the task it shares with ``policy_cycle``. The task makes the same calls in the same order.
+* The registered slice outputs (stages for ``rdata_o`` and ``snp_o``) were run in the slice unit test (seeds 1 to 8), the CSR unit test, ``make lint`` and the top-level tests ``hit_latency.1`` (15 cycles), ``r8_hit_rate.1`` (0.459), ``r9_hit_rate_stall.1`` (0.454), ``r12_stream.1`` (0.417), ``random.1``, ``race_evict.1``, ``err_snoop_timeout.1``, ``uc1_relocating.1`` (97 relocations, no inclusion victim), ``reloc_pointer_hit.1`` (15 cycles), ``err_axi_read.1``, ``err_data.1``, ``smoke.1``, ``reset_traffic.1``, ``first_cycle_after_reset.1``, ``incl_victims.1``, ``dir_victims.1``, ``race_writeback.1``, ``r2_victim_race.1``, ``maint_random.1`` and ``reset_mid_commit.1``, which all pass. The other tests of ``make test``, ``make coverage`` and ``make mutants`` have not been run on this RTL. A data response that misses the early load, such as a miss, a snooped hit or an error response, reaches ``rdata_o`` one cycle later than before.
 * The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
 * ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195).
 * The top-level tests have not run on the split decision stage of the tag pipeline or on the row decode in its output stage. ``make dv-build`` was started on the split and stopped after about 30 minutes, when 10 of its 528 C++ files were compiled on the shared machine, so neither ``smoke``, ``random``, ``uc1_relocating``, ``noninc_drop``, ``maint_set_way`` and ``retire_walk`` (seed 1) nor ``hit_latency``, ``reloc_pointer_hit``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``err_tag``, ``err_dir``, ``noninc_read_absent``, ``maint_quarantine`` and ``pipe_cancel_forward`` have a result on this RTL. The tag pipeline and slice unit tests pass on both. An equivalence check of the split against the decision stage before it, a Yosys SAT miter of the two modules at full size (1.8 million variables), did not decide within its 40-minute limit, so the split has no proof of equivalence. A Verilator comparison of the two modules on 2,000,000 random inputs found no difference, and the same comparison finds a planted change of the Evict rule within 100 inputs. Neither check is part of the repository.
