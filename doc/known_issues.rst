@@ -39,12 +39,13 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. Its build is now optimized (``-O2``), because the run did not end in a build without C++ optimization. On this release the optimized build was started on a shared machine under heavy load. Verilator took 409 s of processor time, and the C++ compile had finished 20 of its 474 files after 40 minutes of wall time when it was stopped, so the run was not made. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL at the start of this release (streaming redesign, non-inclusive policy, maintenance walker) gives -608.0 ps worst setup slack for the whole design, into ``dec_q`` at the end of the tag pipeline's lookup stage (chapter on timing). The changes made since have been timed only unit by unit or not at all. These paths still fail or are unmeasured:
+     - not met. One full ``make synth`` of the RTL at the start of this release (eviction trackers, registered fill beat, split way classes, full quiesce and walker jobs) gives -428.8 ps worst setup slack for the whole design and +40.9 ps hold (chapter on timing). These paths fail or are untimed on the RTL of this release:
 
-       * the tag pipeline alone, +140.0 ps between registers with the row decode in the output stage but -306.4 ps on the port path from ``op_i`` through the issue arbiter to ``op_grant_o`` (``make synth-unit-sol_tagpipe``, see the weaknesses below),
-       * the read data beat on ``rdata_o``, -674.8 ps from the tracker entry state against the output budget of ``sol_slice`` in the full run. Beat 0 now leaves from a stage per core and beat 1 from the line buffer at a registered index (chapter on the tracker and snoop unit), but the new paths have not been timed, because no tracker or slice run has completed on this RTL,
-       * ``u_tracker`` at -414.6 ps, ``u_data`` at -113.6 ps and ``u_mem`` at -71.9 ps on paths the full run did not list, and the input paths of the ingress port blocks at -205.4 ps,
-       * the tracker with the registered fill beat and the 12 eviction trackers, whose unit runs did not finish, and the full quiesce and walker jobs, which have not been synthesized. The last ``make synth-unit-sol_tracker`` was stopped after an hour in the ABC mapping of the line compare ``u_cam`` (82,042 gates), which got 4.5 minutes of processor time in 46 minutes on the shared machine (chapter on timing). Whether the line compare must be restructured to be mapped in time is not settled.
+       * ``u_tracker``, -428.9 ps from the state of a tracker entry through the pick of the acknowledgement arbiter (``u_ack_arb``) into ``owed_q``. The pick needs the candidate vector registered, or the arbiter split over two cycles. ``make synth-unit-sol_tracker`` has never finished, because the ABC mapping of the line compare ``u_cam`` (82,042 gates) did not end within an hour on the shared machine, and whether the line compare must be restructured is not settled.
+       * ``u_mem`` at -247.4 ps and ``u_data`` at -228.2 ps on paths the run did not list, and the ingress at -310.9 ps in the whole design (-119.9 ps alone, from the inputs of its port blocks).
+       * the read data beat on ``rdata_o``, -778.8 ps from the tracker entry state against the output budget of ``sol_slice`` alone. Beat 0 now leaves from a stage per core and beat 1 from the line buffer at a registered index (chapter on the tracker and snoop unit), but no tracker or slice run has completed on that RTL.
+       * the tag pipeline, -369.5 ps into ``dec_q`` in the full run. With the row decode in the output stage ``make synth-unit-sol_tagpipe`` gives +140.0 ps between registers, but -306.4 ps on the port path from ``op_i`` through the issue arbiter to ``op_grant_o`` and -115.6 ps from inputs to registers, both against the 30% budget of a unit alone (see the weaknesses below).
+       * ``snp_o`` now meets timing, +61.7 ps from the grant to the output and +36.0 ps in all (``make synth-unit-sol_snoop``).
 
 Failing tests
 -------------

@@ -6,7 +6,7 @@ Timing
 Results
 -------
 
-The figures below come from one ``make synth`` run of the RTL at the start of this release, which has the read queue of the data array, the two-stage allocation of the tracker, its acknowledgement queue, the AR queue of ``sol_mem``, the non-inclusive policy and the maintenance walker. The changes made since (the eviction trackers, the registered fill beat, the registered snoop timeout, the split of the tag pipeline's way classes, the full quiesce and the walker jobs) are not in it. The sections after the table give the unit runs of the changed blocks.
+The figures below come from one ``make synth`` run of the RTL at the start of this release. That RTL has the 48 general and 12 eviction trackers, the registered fill beat, the registered snoop timeout, the split way classes of the lookup, the full quiesce and the walker jobs. It has none of this release's changes (the row decode in the output stage of the tag pipeline, the registered slice outputs and the split modules of the decision stage and the register block), whose unit runs are given in the sections after the table. The slice rows give the slice synthesized alone (``build/synth/sol_slice/summary.txt``), so its port paths meet the 30% budget. The whole-design rows give the slice, the ingress and the registers timed together.
 
 .. list-table::
    :header-rows: 1
@@ -16,56 +16,56 @@ The figures below come from one ``make synth`` run of the RTL at the start of th
      - worst setup (ps)
      - worst path
    * - whole design, ``sol_llc``
-     - 1,724,210 (one slice, ingress, registers)
-     - -608.0
-     - operation in the lookup stage (``cmp_op_q``) through the tag row select, the SECDED decode and the victim choice into ``dec_q`` of the tag pipeline
-   * - ``u_tagpipe``
-     - 175,861
-     - -608.0
+     - 1,944,840 (one slice, ingress, registers, top)
+     - -428.8, hold +40.9
+     - tracker entry state (``entry_q`` of a tracker) through the pick of the acknowledgement arbiter (``u_ack_arb``) into ``owed_q`` of ``u_tracker``
+   * - slice, ``gen_slice[0].u_slice``
+     - 1,465,711
+     - -428.8
      - as above
    * - ``u_tracker``
-     - 452,152
-     - -414.6
+     - 634,341
+     - -428.9
+     - as above
+   * - ``u_tagpipe``
+     - 189,968
+     - -369.5 into ``dec_q``, +218.9 into ``chk_q`` (+363.0 in the whole design)
+     - the lookup stage, from the operation in ``cmp_op_q`` through the tag row select, the SECDED decode and the victim choice into ``dec_q``
+   * - ``u_mem``
+     - 109,096
+     - -247.4
+     - not listed by the run
+   * - ``u_data``
+     - 424,109
+     - -228.2
      - not listed by the run
    * - ``u_snoop``
-     - 47,993
-     - -490.7 from an input port, timed alone
-     - snoop timeout compare from ``cfg_i`` to the error record
-   * - ``u_data``
-     - 424,226
-     - -113.6
-     - not listed by the run
-   * - ``u_mem``
-     - 105,927
-     - -71.9
-     - not listed by the run
-   * - relocation slots ``u_reloc.gen_slot[0]`` and ``[1]``
-     - 3,138 and 3,121
-     - +484.7
+     - 61,887
+     - +98.2
      -
-   * - relocation bitmap ``u_reloc.u_bitmap``
-     - 31,463
-     - +512.0
+   * - relocation slots, bitmap and slot beat queue
+     - 3,128, 3,132, 31,471 and 5,799
+     - +502.3, +502.3, +493.2 and +1,118.1
      -
    * - slice outputs (``sol_slice`` alone)
      -
-     - -674.8
-     - tracker entry state to the read data beat on ``rdata_o``
+     - -778.8 to outputs, -301.3 from inputs to outputs, -191.3 from inputs to registers
+     - tracker entry state to the read data beat on ``rdata_o``, ``rdata_grant_i`` to ``rdata_o`` and ``rsp_grant_i`` to ``ack_pick_q``, in that order
    * - ``u_ingress``
-     - 445,521
-     - -205.4 in the whole design
-     - input port paths of the port blocks
-   * - ``sol_csr``
-     - 17,240
-     - +213.2 in the whole design
+     - 451,610
+     - -310.9 in the whole design, -119.9 alone (inputs to registers)
+     - Not listed by the run in the whole design. Alone, the input paths of the 16 port blocks (about 18,900 cells each).
+   * - ``u_csr``
+     - 16,869
+     - +122.7 in the whole design, +462.8 alone
      -
 
-Hold slack is +40.9 ps for the whole design before clock tree synthesis. In the whole design the port paths of the units meet their real neighbours instead of the 30% budget, so the slice's output paths, which fail by 674.8 ps against that budget alone, are covered by the whole-design figure. The fill path from the tracker index of the AXI R channel, -745.7 ps in the run of the release before, is not among the worst paths of this run, and the tracker's own worst slack is -414.6 ps. The eviction trackers widen every per-tracker structure from 48 to 60 entries and have not been synthesized (design-review row C3).
+In the whole design the slice's output paths meet the ingress instead of the 30% budget, and the worst of them are not among the listed paths, so the -778.8 ps of the slice alone is an upper bound on their miss. The lookup stage measured -369.5 ps against the -340 ps expected from the split of its way classes.
 
 Tag pipeline alone
 ------------------
 
-``make synth-unit-sol_tagpipe`` synthesizes the tag pipeline alone at full size and times it with the same constraints. Its port paths therefore meet the 30% budget rather than their neighbours. The whole-design figure above comes from ``make synth`` on the RTL before the split.
+``make synth-unit-sol_tagpipe`` synthesizes the tag pipeline alone at full size and times it with the same constraints. Its port paths therefore meet the 30% budget rather than their neighbours. The whole-design figure above comes from ``make synth`` on the RTL after the split and before the row decode moved to the output stage.
 
 .. list-table::
    :header-rows: 1
@@ -77,8 +77,8 @@ Tag pipeline alone
      - -678.5 into ``dec_q``, +272.0 into ``chk_q``
      - from the operation in the lookup stage (``cmp_op_q``) through the bank select of the tag row (about 400 ps), the SECDED decode (615 ps) and the classes and replacement choice (1,290 ps) into the victim way of ``dec_q``
    * - after the split
-     - not measured
-     - the unit run did not finish before this release
+     - -369.5 into ``dec_q`` in ``make synth`` (table above), the unit run was not made
+     - as before the split
    * - after the row decode moved to the output stage
      - +140.0 between registers (``clk_i`` group), -115.6 from inputs to registers, -306.4 from inputs to outputs, hold +16.9, 187,263 cells
      - between registers, from ``dec_q`` through the shared facts and the read decision into ``chk_q``, so every path into ``dec_q`` has at least +140.0. The port paths run from ``op_i`` through the issue arbiter (``u_issue``) to ``op_grant_o`` and to the walk charge register ``walk_spend_o``, timed against 70% of the period
