@@ -37,7 +37,7 @@ Targets
    * - 0.4 streaming miss lines per cycle per slice
      - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.417 with clean victims (0.419 before the registered slice outputs) and 0.226 with dirty victims (on the RTL before them) (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
-     - not measured. ``make dv-retire-rate`` builds the testbench at 1,024 sets per slice and runs ``r17_retire_rate``, which prints the throughput before and during the walk and fails below 60%. Its build is now optimized (``-O2``), because the run did not end in a build without C++ optimization. On this release the optimized build was started on a shared machine under heavy load. Verilator took 409 s of processor time, and the C++ compile had finished 20 of its 474 files after 40 minutes of wall time when it was stopped, so the run was not made. The test commits no policy of its own, so it measures the walk in the relocating reset policy.
+     - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release (eviction trackers, registered fill beat, split way classes, full quiesce and walker jobs) gives -428.8 ps worst setup slack for the whole design and +40.9 ps hold (chapter on timing). These paths fail or are untimed on the RTL of this release:
 
@@ -61,9 +61,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - measured throughput 0.226 below the target of 0.4 (see the targets above)
      - missed target
-   * - ``policy_cycle.1``, ``policy_cycle.2``
-     - before the change of its set-up, ``case not exercised: relocated lines released in the classic policy`` (seed 1, cycle 30642) and ``case not exercised: relocated lines present before switch 1`` (seed 2, cycle 22015)
-     - The relocated lines that core 15 kept were lost to directory victims, which may take an entry with a pointer in every policy and send its line home, and no relocation replaces them outside the relocating policy. The test now takes the home directory sets of the kept lines out of every footprint and gathers four such lines before leaving the relocating policy. Both seeds were started with that set-up and stopped unfinished after about one CPU-minute on the shared machine, so the policy cycle under traffic is still not shown
+   * - ``slices_8_2_8.1``
+     - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
+     - The test passed on the RTL and test set-up before this release's merge, with 544,442 checks. After the merge of the row decode in the output stage of the tag pipeline, the registered slice outputs and the traffic set-up that the test now shares with ``policy_cycle``, core 15 holds none of the four lines that keep their slice at the check after the commit back to eight slices, and the other 610,761 checks pass. Whether the lines were taken by a snoop of the design (a directory victim may take them) or left the core by its own eviction has not been analysed, so the change to two slices is not released
 
 Checks
 ------

@@ -430,6 +430,10 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
      - ``uc4_isolation``
      - at most 1.0
      - as above for the larger working set, with the rates printed as ``uc4_isolation_hit_rate_alone_pct`` and ``uc4_isolation_hit_rate_streaming_pct``
+   * - ``throughput_during_walk_over_before``
+     - ``r17_retire_rate`` (``make dv-retire-rate``, 1,024 sets per slice)
+     - at least 0.6
+     - slice throughput during a retirement walk over that before it, both printed as ``slice_lines_per_cycle_before_walk`` and ``slice_lines_per_cycle_during_walk``, with the walk length as ``retire_walk_cycles``
 
 Planned cases
 -------------
@@ -648,7 +652,7 @@ A run of ``bash .ci/run`` on a clean clone with an empty HOME took about 34 minu
 
 On the current RTL and build, ``slices_8_4_8`` 1 passes with 590,027 checks in 180 s of processor time (235 s of wall time, loaded) and ``maint_whole_cache`` 1 with 514,324 checks in 261 s (337 s), far below the 20 minutes of the earlier runs. ``policy_cycle`` was not timed, and each of its two runs is cut at the 600 s time-out of a known issue. From these figures the build takes about 8 minutes on eight free cores (Verilator about 5 minutes, and 1,597 s of compile spread over eight jobs), and with ``DV_FIRST`` the longest single chain is the build followed by a ``policy_cycle`` run, at most about 18 minutes. The rest of the 34 minutes is therefore set by the total processor time of the runs, mutants and proofs shared over eight cores, which was not measured here. No figure for the whole of ``.ci/run`` after these changes was measured, so the 30-minute target is not shown to be met.
 
-The random tests, the use case 1 tests and ``maint_random`` run in CI at a third of the length they were written with (``+RANDOM_CYCLES=8000`` and ``+MAINT_COMMANDS=16``, set per test in ``DV_ARGS`` of ``dv/dv.mk``), with every check, and ``make dv-long`` runs them at 24,000 cycles and 48 commands. The figures of use case 1 come from the full length. At the CI length every one of the eleven runs passes, with these times on the loaded machine.
+The random tests, ``uc1_relocating``, ``uc1_classic`` and ``maint_random`` run in CI at a third of the length they were written with (``+RANDOM_CYCLES=8000`` and ``+MAINT_COMMANDS=16``, set per test in ``DV_ARGS`` of ``dv/dv.mk``), with every check, and ``make dv-long`` runs them at 24,000 cycles and 48 commands. ``uc1_noninclusive`` keeps its full length in CI, because at 8,000 cycles on the RTL of this release it dropped no held victim and stopped on its own precondition. At the CI length each of these runs passed on the RTL before the merge of this release's tag pipeline and slice output changes, with these times on the loaded machine.
 
 .. list-table::
    :header-rows: 1

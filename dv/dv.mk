@@ -26,11 +26,12 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             noninc_maint.1 uc1_noninclusive.1 \
             maint_reloc.1 maint_set_way.1 maint_quarantine.1 retire_walk.1 retire_walk.2 \
             uc4_partition.1 uc4_partition.2 repartition.1 repartition.2 reset_mid_commit.1 reset_mid_commit.2 \
-            first_cycle_after_reset.1 r12_stream.1 slices_8_4_8.1 slices_8_2_8.1 maint_whole_cache.1 reset_mid_quiesce.1 \
-            counters.1 uc4_isolation.1 uc4_isolation.2 uc4_isolation.3 uc4_isolation.4 reset_mid_walk.1
+            first_cycle_after_reset.1 r12_stream.1 slices_8_4_8.1 maint_whole_cache.1 reset_mid_quiesce.1 \
+            counters.1 uc4_isolation.1 uc4_isolation.2 uc4_isolation.3 uc4_isolation.4 reset_mid_walk.1 \
+            policy_cycle.1 policy_cycle.2
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 policy_cycle.1 policy_cycle.2
+DV_KNOWN := r10_dirty_stream.1 slices_8_2_8.1
 
 # test.seed of either list that run longest, started ahead of the others so that none of them
 # is left to start near the end of a parallel run
@@ -43,14 +44,12 @@ DV_FIRST := slices_8_4_8.1 maint_whole_cache.1 policy_cycle.1 policy_cycle.2 sli
 DV_ARGS_random           := +RANDOM_CYCLES=8000
 DV_ARGS_uc1_relocating   := +RANDOM_CYCLES=8000
 DV_ARGS_uc1_classic      := +RANDOM_CYCLES=8000
-DV_ARGS_uc1_noninclusive := +RANDOM_CYCLES=8000
 DV_ARGS_maint_random     := +MAINT_COMMANDS=16
 DV_LONG := random.1 random.2 random.3 uc1_relocating.1 uc1_relocating.2 uc1_classic.1 uc1_classic.2 \
-           uc1_noninclusive.1 maint_random.1 maint_random.2 maint_random.3
+           maint_random.1 maint_random.2 maint_random.3
 DV_LONG_ARGS_random           := +RANDOM_CYCLES=24000
 DV_LONG_ARGS_uc1_relocating   := +RANDOM_CYCLES=24000
 DV_LONG_ARGS_uc1_classic      := +RANDOM_CYCLES=24000
-DV_LONG_ARGS_uc1_noninclusive := +RANDOM_CYCLES=24000
 DV_LONG_ARGS_maint_random     := +MAINT_COMMANDS=48
 
 DV_PASS := $(addprefix $(DV_BUILD)/run/,$(addsuffix .pass,$(DV_TESTS)))
@@ -183,7 +182,7 @@ $(DV_PNR_BUILD)/run/%.pass: $(DV_PNR_TB)
 	@rm -f $@
 	@seed=$(subst .,,$(suffix $*)); \
 	$(DV_PNR_TB) +TEST=$(basename $*) +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	  +verilator+error+limit+100000 $(DV_ARGS_$(basename $*)) > $(DV_PNR_BUILD)/run/$*.log 2>&1; rc=$$?; \
+	  +verilator+error+limit+100000 > $(DV_PNR_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	grep -E '^(MEASURED|FAIL)|passed, [0-9]+ failed$$' $(DV_PNR_BUILD)/run/$*.log | head -20 | sed 's/^/pnr sizes $*: /'; \
 	test $$rc -eq 0 && touch $@
 

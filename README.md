@@ -43,7 +43,7 @@ What is built and tested today:
 - Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
 - SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains, the relocation bitmap search, exclusive ownership in the directory decision and the cycle bound of the full quiesce sequencer, with each property also run in Verilator (`make formal`).
 
-The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `slices_8_2_8`, `maint_whole_cache` and `reset_mid_quiesce` pass. The policy cycle test (`policy_cycle`) has a new set-up that keeps relocated lines in place and has not yet run to its end, so the policy cycle is not released yet. `doc/known_issues.rst` lists these and every other failing test.
+The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `maint_whole_cache`, `reset_mid_quiesce` and the policy cycle under traffic (`policy_cycle`, seeds 1 and 2) pass. The change to two slices and back (`slices_8_2_8`) fails a check of the test, so it is not released yet. `doc/known_issues.rst` lists this and every other failing test.
 
 ## Measured results
 
@@ -55,12 +55,12 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
 | streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.417 | `make test` (`r12_stream`); phases in `make perf-stream` |
 | dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.226, missed (single array write port) | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
-| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 101 and 93 relocations | `make dv-long` (`uc1_relocating`, seeds 1 and 2) |
-| the same seeds in the classic policy | back-invalidations seen | 1,201 and 1,244 inclusion victims | `make dv-long` (`uc1_classic`, seeds 1 and 2) |
-| inclusion victims in the non-inclusive policy | zero | 0 | `make dv-long` (`uc1_noninclusive`) |
+| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 41 and 37 relocations | `make test` (`uc1_relocating`, seeds 1 and 2, 8,000 cycles of traffic) |
+| the same seeds in the classic policy | back-invalidations seen | 344 and 397 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2, 8,000 cycles of traffic) |
+| inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`, 24,000 cycles of traffic) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
 | the same with a protected working set of six lines per set, larger than its four ways | within one percentage point of its rate alone | 49.25%, 51.25%, 47.25% and 53.00% alone and the same beside the stream, change 0.0 points | `make test` (`uc4_isolation`, seeds 1 to 4) |
-| slice throughput during a way-retirement walk | at least 60% of steady | not measured | `make dv-retire-rate` (its optimized build did not complete within this release) |
+| slice throughput during a way-retirement walk | at least 60% of steady | 97.4% (0.452 lines per cycle per slice before the walk and 0.440 during its 93,834 cycles, 1,024 sets per slice), on the RTL before this release's registered slice outputs | `make dv-retire-rate` (`r17_retire_rate`) |
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 98.4% of lines, 99.0% of branches | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -428.8 ps in the tracker (acknowledgement pick), on the RTL before this release's row decode in the output stage of the tag pipeline and registered slice outputs (see `doc/timing.rst`) | `make synth` |
@@ -101,7 +101,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make mutants` | the mutant table's rows for units whose tests pass, each against its test |
 | `make formal` | SymbiYosys proofs of the harnesses in `dv/formal/` (the same properties run in Verilator as the unit test `formal`) |
 | `make perf-stream` | the two streaming tests with the phase and utilization tables of slice 0 |
-| `make dv-long` | the random and use case 1 tests and `maint_random` at their full length (24,000 cycles of traffic and 48 commands), which `make test` runs at 8,000 cycles and 16 commands (not part of CI) |
+| `make dv-long` | the random tests, `uc1_relocating`, `uc1_classic` and `maint_random` at their full length (24,000 cycles of traffic and 48 commands), which `make test` runs at 8,000 cycles and 16 commands (not part of CI) |
 | `make dv-retire-rate` | the retirement-walk throughput test in a build of 1,024 sets per slice (not part of CI) |
 | `make model` | the two rumur models (not part of CI) |
 | `make synth` | ASAP7 synthesis and timing of every unit at full size (not part of CI) |
