@@ -39,13 +39,11 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL at the start of this release (eviction trackers, registered fill beat, split way classes, full quiesce and walker jobs) gives -428.8 ps worst setup slack for the whole design and +40.9 ps hold (chapter on timing). These paths fail or are untimed on the RTL of this release:
+     - not met. One full ``make synth`` of the RTL at the start of this release gives -428.8 ps worst setup slack for the whole design and +40.9 ps hold. ``make synth-slice`` on the RTL of this release gives -416.5 ps for the slice alone (chapter on timing). The ingress and the registers were not synthesized again. These paths fail:
 
-       * ``u_tracker``, -428.9 ps from the state of a tracker entry through the pick of the acknowledgement arbiter (``u_ack_arb``) into ``owed_q``. The pick needs the candidate vector registered, or the arbiter split over two cycles. ``make synth-unit-sol_tracker`` has never finished, because the ABC mapping of the line compare ``u_cam`` (82,042 gates) did not end within an hour on the shared machine, and whether the line compare must be restructured is not settled.
-       * ``u_mem`` at -247.4 ps and ``u_data`` at -228.2 ps on paths the run did not list, and the ingress at -310.9 ps in the whole design (-119.9 ps alone, from the inputs of its port blocks).
-       * the read data beat on ``rdata_o``, -778.8 ps from the tracker entry state against the output budget of ``sol_slice`` alone. Beat 0 now leaves from a stage per core and beat 1 from the line buffer at a registered index (chapter on the tracker and snoop unit), but no tracker or slice run has completed on that RTL.
-       * the tag pipeline, -369.5 ps into ``dec_q`` in the full run. With the row decode in the output stage ``make synth-unit-sol_tagpipe`` gives +140.0 ps between registers, but -306.4 ps on the port path from ``op_i`` through the issue arbiter to ``op_grant_o`` and -115.6 ps from inputs to registers, both against the 30% budget of a unit alone (see the weaknesses below).
-       * ``snp_o`` now meets timing, +61.7 ps from the grant to the output and +36.0 ps in all (``make synth-unit-sol_snoop``).
+       * the acknowledgement pick of the tracker's output unit, -416.5 ps from the state of a tracker entry into the priority register of a core's acknowledgement arbiter, -311.5 ps from ``rsp_grant_i`` into the same register, and -352.7 ps from the entry state to ``rsp_o``. The candidate vector of each core must be registered, and the dataless response staged per core like the data response. ``make synth-unit-sol_tracker`` has never finished, because the ABC mapping of the line compare ``u_cam`` (82,042 gates) did not end within an hour on the shared machine.
+       * ``u_mem`` at -227.4 ps and ``u_data`` at -158.2 ps on paths the run did not list, and the ingress at -310.9 ps in the whole design of the start of this release (-119.9 ps alone, from the inputs of its port blocks).
+       * the tag pipeline at -109.8 ps on a port path that the run did not list, and -245.3 ps from ``cfg_i`` to ``walk_grant_o`` in the slice alone. Its lookup stage now meets the clock (+279.2 ps into ``dec_q``). ``make synth-unit-sol_tagpipe`` gives -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o`` against the 30% budget of a unit alone.
 
 Failing tests
 -------------
@@ -77,7 +75,7 @@ Checks
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.
 * ``make test`` now also builds the top-level testbench at the layout sizes (``make dv-pnr-test``), a second Verilator build that lengthens CI by its compile time. Its time in CI has not been measured.
 * ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist had finished floorplanning but not placement at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
-* After floorplanning, before placement, the layout top fails setup at WC by 280.2 ps on the lookup-stage path of the tag pipeline (see the weaknesses below).
+* After floorplanning, before placement, the layout top fails setup at WC by 280.2 ps on the lookup-stage path of the tag pipeline. That run used the RTL before the row decode moved to the output stage, which meets the clock on that path in ``make synth-slice``.
 * ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.
 
 
@@ -109,5 +107,5 @@ Weaknesses
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
-* ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. These paths were not changed here and have not been timed against their real neighbours, because ``make synth`` was not run on this RTL. If they fail there too, the grant must be formed from requests registered a cycle earlier.
+* ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. These paths were not changed here. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. If it is the issue arbiter, the grant must be formed from requests registered a cycle earlier.
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.

@@ -62,6 +62,61 @@ The figures below come from one ``make synth`` run of the RTL at the start of th
 
 In the whole design the slice's output paths meet the ingress instead of the 30% budget, and the worst of them are not among the listed paths, so the -778.8 ps of the slice alone is an upper bound on their miss. The lookup stage measured -369.5 ps against the -340 ps expected from the split of its way classes.
 
+Slice on the RTL of this release
+--------------------------------
+
+``make synth-slice`` was run on the RTL of this release, with the row decode in the output stage of the tag pipeline and the registered slice outputs. The slice is timed alone, so its port paths meet the 30% budget. The ingress and the registers were not synthesized again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block or path group
+     - cells
+     - worst setup (ps)
+     - worst path
+   * - ``sol_slice``, between registers
+     - 1,554,835
+     - -416.5, hold +15.3
+     - state of a tracker entry (``op_o``) through the acknowledgement pick of a core into the priority register of its arbiter (``u_out.gen_ack_core[0].u_ack_arb``)
+   * - ``sol_slice``, registers to outputs
+     -
+     - -352.7
+     - state of a tracker entry to the dataless response ``rsp_o``
+   * - ``sol_slice``, inputs to registers
+     -
+     - -311.5
+     - ``rsp_grant_i`` into the same acknowledgement arbiter
+   * - ``sol_slice``, inputs to outputs
+     -
+     - -245.3
+     - ``cfg_i`` to ``walk_grant_o``
+   * - ``u_tracker``
+     - 723,174
+     - -416.5
+     - as above
+   * - ``u_tagpipe``
+     - 185,357
+     - -109.8, +279.2 into ``dec_q``, +119.4 into ``chk_q``
+     - a port path not listed by the run
+   * - ``u_mem``
+     - 106,494
+     - -227.4
+     - not listed by the run
+   * - ``u_data``
+     - 424,247
+     - -158.2
+     - not listed by the run
+   * - ``u_snoop``
+     - 69,726
+     - +67.5
+     -
+   * - relocation slots, bitmap and slot beat queue
+     - 3,128, 3,129, 31,001 and 5,799
+     - +499.7, +424.0, +542.6 and +1,118.9
+     -
+
+The lookup stage now meets the clock with +279.2 ps into ``dec_q``, and ``rdata_o`` is no longer among the worst output paths. The worst paths of the slice are those of the acknowledgement pick and the dataless response, which come from the tracker entry state through the per-core pick in the same cycle.
+
 Tag pipeline alone
 ------------------
 

@@ -63,7 +63,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | slice throughput during a way-retirement walk | at least 60% of steady | 97.4% (0.452 lines per cycle per slice before the walk and 0.440 during its 93,834 cycles, 1,024 sets per slice), on the RTL before this release's registered slice outputs | `make dv-retire-rate` (`r17_retire_rate`) |
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 98.4% of lines, 99.0% of branches | `make coverage` |
-| 575 MHz on ASAP7 | no negative slack | not met, -428.8 ps in the tracker (acknowledgement pick), on the RTL before this release's row decode in the output stage of the tag pipeline and registered slice outputs (see `doc/timing.rst`) | `make synth` |
+| 575 MHz on ASAP7 | no negative slack | not met, -416.5 ps in the slice alone, from the tracker entry state through the acknowledgement pick (`make synth-slice` on this RTL), and -428.8 ps for the whole design on the RTL at the start of this release (see `doc/timing.rst`) | `make synth`, `make synth-slice` |
 | layout of one slice with its ingress and registers at the layout sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not shown: synthesis gives 562,796 cells against an aim of about 40,000, the layout had not reached placement at the end of this release, and its floorplan has -280.2 ps at WC on the tag pipeline's lookup stage (see `doc/timing.rst`) | `make pnr` |
 | synthesized layout netlist in Icarus from unknown values | every control output known after reset, one test passes | met for reset: every control output known, 1,471 checks passed, ready 6 cycles after reset; the test is the gate-level testbench's own read miss, eviction and read hit, not a test of `tb_top` | `make gate-reset` |
 
