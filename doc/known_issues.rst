@@ -66,14 +66,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 Checks
 ------
 
-* ``slices_8_4_8.1`` has not been run again since its set-up moved into the task it shares with ``policy_cycle``. The task makes the same calls in the same order.
-* The registered slice outputs (stages for ``rdata_o`` and ``snp_o``) were run in the slice unit test (seeds 1 to 8), the CSR unit test, ``make lint`` and the top-level tests ``hit_latency.1`` (15 cycles), ``r8_hit_rate.1`` (0.459), ``r9_hit_rate_stall.1`` (0.454), ``r12_stream.1`` (0.417), ``random.1``, ``race_evict.1``, ``err_snoop_timeout.1``, ``uc1_relocating.1`` (97 relocations, no inclusion victim), ``reloc_pointer_hit.1`` (15 cycles), ``err_axi_read.1``, ``err_data.1``, ``smoke.1``, ``reset_traffic.1``, ``first_cycle_after_reset.1``, ``incl_victims.1``, ``dir_victims.1``, ``race_writeback.1``, ``r2_victim_race.1``, ``maint_random.1`` and ``reset_mid_commit.1``, which all pass. The other tests of ``make test``, ``make coverage`` and ``make mutants`` have not been run on this RTL. A data response that misses the early load, such as a miss, a snooped hit or an error response, reaches ``rdata_o`` one cycle later than before.
-* The CI run is beyond its aim of ten minutes for lint, test and elab and of half an hour in all. ``bash .ci/run`` on a clean clone of the integrated RTL of this release took about 42 minutes on the shared machine beside other builds. In that run every check passed except ``registers.1`` and ``s2_victim_reread.1``, whose expectations still used the tracker count of 60 where the register holds the 48 general trackers and the write table has 48 entries. After that correction of the two tests both pass on the same RTL, and ``make coverage``, which the failures had held back, gives the figures below from that run's coverage files.
-* ``make coverage`` gives 98.4% of the line points and 99.0% of the branch points of the RTL (3,529 of 3,585 and 1,183 of 1,195).
-* The top-level tests have not run on the split decision stage of the tag pipeline or on the row decode in its output stage. ``make dv-build`` was started on the split and stopped after about 30 minutes, when 10 of its 528 C++ files were compiled on the shared machine, so neither ``smoke``, ``random``, ``uc1_relocating``, ``noninc_drop``, ``maint_set_way`` and ``retire_walk`` (seed 1) nor ``hit_latency``, ``reloc_pointer_hit``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``err_tag``, ``err_dir``, ``noninc_read_absent``, ``maint_quarantine`` and ``pipe_cancel_forward`` have a result on this RTL. The tag pipeline and slice unit tests pass on both. An equivalence check of the split against the decision stage before it, a Yosys SAT miter of the two modules at full size (1.8 million variables), did not decide within its 40-minute limit, so the split has no proof of equivalence. A Verilator comparison of the two modules on 2,000,000 random inputs found no difference, and the same comparison finds a planted change of the Evict rule within 100 inputs. Neither check is part of the repository.
-* The time of ``bash .ci/run`` after the runs of ``DV_FIRST`` were moved ahead and the random tests shortened has not been measured, so the half hour that the requirements aim at is not shown to be met (chapter on verification, section Continuous integration).
+* The CI run is beyond its aim of half an hour, or not shown within it. Two runs of ``bash .ci/run`` on clean clones of the integrated RTL of this release took 39.9 and 34.3 minutes on the shared machine beside other heavy jobs. In the second, every check passed except elaboration, which the kernel ended for lack of memory, and which passes alone (chapter on verification, section Continuous integration). ``.ci/run`` now runs elaboration alone before the other checks, which adds its 8 minutes to the run, and has not been run whole in that order.
+* ``make coverage`` gives 98.9% of the line points and 99.0% of the branch points of the RTL (3,682 of 3,723 and 1,204 of 1,216) in the second of those runs. Every cover bin is hit except the six request bins excluded with their reasons in the chapter on verification.
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.
-* ``make test`` now also builds the top-level testbench at the layout sizes (``make dv-pnr-test``), a second Verilator build that lengthens CI by its compile time. Its time in CI has not been measured.
 * ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist had finished floorplanning but not placement at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
 * After floorplanning, before placement, the layout top fails setup at WC by 280.2 ps on the lookup-stage path of the tag pipeline. That run used the RTL before the row decode moved to the output stage, which meets the clock on that path in ``make synth-slice``.
 * ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.

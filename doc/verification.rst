@@ -614,7 +614,7 @@ Lint
 Continuous integration
 ----------------------
 
-``bash .ci/run`` installs the Debian packages that are missing, then runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order, and the longest runs (``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle``) are at the end of their lists.
+``bash .ci/run`` installs the Debian packages that are missing, runs ``make elab`` alone, because Yosys needs about 13 GB to read the whole design, and then one ``make -k -j$(nproc)`` of ``dv-build lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order, and the longest runs (``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle``) are at the end of their lists.
 
 A run of ``bash .ci/run`` on a clean clone with an empty HOME took about 34 minutes of wall time on eight cores, and 42 minutes on a loaded machine. ``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle`` each took about 20 minutes of wall time. ``.ci/run`` was not run whole again. The steps below were timed one by one on a shared machine with a load of 20 to 28 on its eight cores, with at most two jobs and under ``nice``, so the wall times are several times the processor times. Builds were cold, without a compiler cache.
 
@@ -680,6 +680,8 @@ The random tests, ``uc1_relocating``, ``uc1_classic`` and ``maint_random`` run i
      - 8.0 s, 6.2 s, 5.9 s, 5.7 s
 
 The full-length runs were not timed here. ``make coverage`` was not run again at the CI length.
+
+Two runs of ``bash .ci/run`` were made on clean clones of the integrated RTL of this release, with an empty HOME, on the shared machine beside a synthesis of the slice, the optimized retirement-rate build and a layout run. The first took 39.9 minutes of wall time with elaboration inside the parallel make. It passed every check except three runs: ``slices_8_2_8.1`` (now a known failure), ``random.1`` at the layout sizes, which a recipe change had shortened to 8,000 cycles where it shows no back-invalidation and which runs at full length again, and ``uc1_noninclusive.1`` at 8,000 cycles, which drops no held victim at that length and now runs at full length in CI (it passes at 24,000 cycles on the same RTL). Both ``policy_cycle`` runs passed as known issues and moved to the passing tests. The second run, after those list changes, took 34.3 minutes and passed every check except elaboration, whose Yosys process the kernel ended for lack of memory beside the other jobs. ``make elab`` alone then passed on the same RTL in 8 minutes with a peak of 12.8 GB, and ``.ci/run`` now runs it before the other checks. ``.ci/run`` with that order has not been run whole, so the time of a full run on eight free cores is not measured and the half hour is not shown to be met.
 
 Results
 -------

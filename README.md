@@ -62,7 +62,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | the same with a protected working set of six lines per set, larger than its four ways | within one percentage point of its rate alone | 49.25%, 51.25%, 47.25% and 53.00% alone and the same beside the stream, change 0.0 points | `make test` (`uc4_isolation`, seeds 1 to 4) |
 | slice throughput during a way-retirement walk | at least 60% of steady | 97.4% (0.452 lines per cycle per slice before the walk and 0.440 during its 93,834 cycles, 1,024 sets per slice), on the RTL before this release's registered slice outputs | `make dv-retire-rate` (`r17_retire_rate`) |
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
-| line and branch coverage of the RTL | at least 90% | 98.4% of lines, 99.0% of branches | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 98.9% of lines, 99.0% of branches, every cover bin hit or excluded with its reason | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -416.5 ps in the slice alone, from the tracker entry state through the acknowledgement pick (`make synth-slice` on this RTL), and -428.8 ps for the whole design on the RTL at the start of this release (see `doc/timing.rst`) | `make synth`, `make synth-slice` |
 | layout of one slice with its ingress and registers at the layout sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not shown: synthesis gives 562,796 cells against an aim of about 40,000, the layout had not reached placement at the end of this release, and its floorplan has -280.2 ps at WC on the tag pipeline's lookup stage (see `doc/timing.rst`) | `make pnr` |
 | synthesized layout netlist in Icarus from unknown values | every control output known after reset, one test passes | met for reset: every control output known, 1,471 checks passed, ready 6 cycles after reset; the test is the gate-level testbench's own read miss, eviction and read hit, not a test of `tb_top` | `make gate-reset` |
@@ -110,7 +110,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make pnr-report` | cells, router violations, unrouted nets and the setup and hold slack of each corner of a finished layout; fails on a missing report, an unreadable line or an unmet figure |
 | `make gate-reset` | the layout top's synthesized netlist in Icarus from unknown values: every control output known through reset, a status read, a read miss, an eviction and a read hit |
 
-CI runs `bash .ci/run`, which runs `make dv-build elab lint test coverage formal mutants` in one make with a job per core. The longest top-level runs (`DV_FIRST` in `dv/dv.mk`) start first. The tests of `make dv-long` run in CI at their shorter length. The full-length runs of `make dv-long` and the targets `make dv-retire-rate`, `make perf-stream`, `make model`, `make synth` and `make pnr` run outside CI.
+CI runs `bash .ci/run`, which runs `make elab` alone and then `make dv-build lint test coverage formal mutants` in one make with a job per core. The longest top-level runs (`DV_FIRST` in `dv/dv.mk`) start first. The tests of `make dv-long` run in CI at their shorter length. The full-length runs of `make dv-long` and the targets `make dv-retire-rate`, `make perf-stream`, `make model`, `make synth` and `make pnr` run outside CI.
 
 ## Known issues
 
