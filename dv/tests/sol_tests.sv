@@ -3171,6 +3171,27 @@ package sol_tests_pkg;
       return total;
     endfunction
 
+    // cores 4 to 15 stream in their partition from base, every other one with stores
+    task start_stream(line_t base);
+      for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
+        core_ctl[c].stream_on = 1'b1;
+        core_ctl[c].stream_dirty = c % 2 == 1;
+        core_ctl[c].stream_step = 1;
+        core_ctl[c].stream_next = line_t'(42'h100_0000) * line_t'(c) + base;
+        core_ctl[c].issue_pct = 100;
+        core_ctl[c].max_outstanding = 16;
+        core_ctl[c].random_on = 1'b1;
+      end
+      wait_cycles(1500);
+    endtask
+
+    task stop_stream();
+      for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
+        core_ctl[c].random_on = 1'b0;
+        core_ctl[c].stream_on = 1'b0;
+      end
+    endtask
+
     // use case 4: cores 0 to 3 in partition 1 (ways 0 to 3), cores 4 to 15 streaming in partition 2
     // (ways 4 to 15). Four lines per LLC set and slice fill the four ways exactly, so once loaded
     // the protected lines can leave only if the streaming partition takes their ways. A miss is
@@ -3219,18 +3240,7 @@ package sol_tests_pkg;
       quiesce_check("use case 4, protected lines loaded", 1'b1);
 
       for (int unsigned phase = 0; phase < 2; phase++) begin
-        if (phase == 1) begin
-          for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
-            core_ctl[c].stream_on = 1'b1;
-            core_ctl[c].stream_dirty = c % 2 == 1;
-            core_ctl[c].stream_step = 1;
-            core_ctl[c].stream_next = line_t'(42'h100_0000) * line_t'(c) + line_t'(42'h40_0000);
-            core_ctl[c].issue_pct = 100;
-            core_ctl[c].max_outstanding = 16;
-            core_ctl[c].random_on = 1'b1;
-          end
-          wait_cycles(1500);
-        end
+        if (phase == 1) start_stream(line_t'(42'h40_0000));
         responses = 0;
         for (int unsigned c = 0; c < UC4_CORES; c++) responses -= core_ctl[c].lines_received;
         misses = reads_of(all);
@@ -3239,10 +3249,7 @@ package sol_tests_pkg;
         for (int unsigned c = 0; c < UC4_CORES; c++) wait_core(c);
         for (int unsigned c = 0; c < UC4_CORES; c++) responses += core_ctl[c].lines_received;
         misses = reads_of(all) - misses;
-        for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
-          core_ctl[c].random_on = 1'b0;
-          core_ctl[c].stream_on = 1'b0;
-        end
+        stop_stream();
         rate[phase] = responses == 0 ? 0.0 : 100.0 * (1.0 - real'(misses) / real'(responses));
         if (phase == 0) phase_name = "alone";
         else phase_name = "streaming";
@@ -3310,18 +3317,7 @@ package sol_tests_pkg;
       for (int unsigned phase = 0; phase < 2; phase++) begin
         maint_whole(MAINT_CLEAN_INVALIDATE, ok);
         if (!ok) return;
-        if (phase == 1) begin
-          for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
-            core_ctl[c].stream_on = 1'b1;
-            core_ctl[c].stream_dirty = c % 2 == 1;
-            core_ctl[c].stream_step = 1;
-            core_ctl[c].stream_next = line_t'(42'h100_0000) * line_t'(c) + line_t'(42'h48_0000);
-            core_ctl[c].issue_pct = 100;
-            core_ctl[c].max_outstanding = 16;
-            core_ctl[c].random_on = 1'b1;
-          end
-          wait_cycles(1500);
-        end
+        if (phase == 1) start_stream(line_t'(42'h48_0000));
         responses = 0;
         for (int unsigned c = 0; c < UC4_CORES; c++) responses -= core_ctl[c].lines_received;
         misses = reads_of(all);
@@ -3333,10 +3329,7 @@ package sol_tests_pkg;
         for (int unsigned c = 0; c < UC4_CORES; c++) wait_core(c);
         for (int unsigned c = 0; c < UC4_CORES; c++) responses += core_ctl[c].lines_received;
         misses = reads_of(all) - misses;
-        for (int unsigned c = UC4_CORES; c < NUM_CORES; c++) begin
-          core_ctl[c].random_on = 1'b0;
-          core_ctl[c].stream_on = 1'b0;
-        end
+        stop_stream();
         rate[phase] = responses == 0 ? 0.0 : 100.0 * (1.0 - real'(misses) / real'(responses));
         if (phase == 0) phase_name = "alone";
         else phase_name = "streaming";
