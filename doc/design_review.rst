@@ -199,7 +199,7 @@ Findings
      - A whole-cache clean under traffic misses a dirty line that a relocation moved behind the walker, or an LLC-absent modified line, and reports completion.
      - serious
      - Whole-cache operations run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does. A held line is served through its home entry, which does not move.
-     - unit test ``tagpipe`` for the row scans. Top-level test ``maint_whole_cache``.
+     - unit test ``tagpipe`` for the row scans. Top-level tests ``maint_whole_cache`` and ``s5_reloc_behind_walker`` (a whole-cache clean written during a retirement walk that relocates held dirty lines, not yet run to its end, see the known issues).
    * - L1
      - Placements outside a partition's mask fill the only ways of another partition in a set with relocated lines that cores keep. Relocated ways are never victims, so that partition's misses in the set replay without bound.
      - serious
@@ -509,7 +509,7 @@ Findings
      - A core that holds its rsp ready low and keeps evicting to one slice leaves its acknowledgements queued with their credits once 16 are queued. After the 12 eviction credits its evictions spill into the general credits, and after 47 of those every other core's reads to that slice stop until the core accepts. The eviction trackers raise the credits such a core can hold from 47 to 59.
      - moderate
      - Open, listed as a known issue. The proposed fix is a limit of 8 accepted Evict and WriteBack requests per port whose acknowledgement the core has not taken. It changes the port and the slice models of the ingress unit test, which answer no request in their sink mode, and was not built in this release.
-     - none
+     - top-level test ``c1_fairness``, which fails on this RTL (see the known issues)
    * - C2
      - The first sizing counted the credit loop for evictions but not for reads. With it, the reads of a 0.4 stream need about 45 of the 47 general credits, and 8 eviction credits at an average load of 7.4 would spill into the general credits often.
      - minor
@@ -594,7 +594,7 @@ Findings
      - A whole-slice clean of the reduced build (256 dirty lines without holders) measured from the start to the end of the job cannot reach 0.35 lines per cycle at an 86-cycle memory, because the first and the last tracker hold of about 120 cycles each weigh heavily on so short a job (about 0.33 expected).
      - minor
      - Open, because the walker with several requests in flight is not built in this release. The planned test measures the rate in steady state, from the first completion to the last request issued, and compares the whole job with the bound of row K1.
-     - none (not built)
+     - top-level test ``k2_walker_clean``, written against the job bound of the chapter on maintenance and run on the walker of this release with one request in flight (not yet run to its end, see the known issues)
    * - O1
      - Loading each of the 16 snoop stages from its own core's pick builds 16 record multiplexers of about 43 bits by 60 inputs, about 40,600 two-input multiplexer equivalents, close to the size of the whole snoop unit, although a stage can take a pick only in the grant cycle of its core and so at most one core per cycle.
      - minor

@@ -59,6 +59,15 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - measured throughput 0.226 below the target of 0.4 (see the targets above)
      - missed target
+   * - ``c1_fairness.1``
+     - ``c1_others_hit_lines_per_cycle_per_slice_rsp_held 0.358 below target 0.422`` at cycle 16498
+     - design fault (design-review row C1). Cores 1 to 15 reach 0.448 hit lines per cycle per slice while core 0 takes its responses, and 0.358 while core 0 holds rsp ready low with 64 Evicts to slice 0 awaiting their acknowledgement. A limit per port on open requests is not built in this RTL
+   * - ``k2_walker_clean.1``
+     - not yet run to its end
+     - The one run on this RTL had not finished when this release closed, because it received about a sixth of a processor on the shared machine. Its steady rate and job length are therefore not measured, and the test stays here until it passes
+   * - ``s5_reloc_behind_walker.1``
+     - not yet run to its end
+     - as ``k2_walker_clean.1``. Whether its rounds make a line move between the write of the whole-cache clean and DONE is therefore not shown either
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
      - The test passed on the RTL and test set-up before this release's merge, with 544,442 checks. After the merge of the row decode in the output stage of the tag pipeline, the registered slice outputs and the traffic set-up that the test now shares with ``policy_cycle``, core 15 holds none of the four lines that keep their slice at the check after the commit back to eight slices, and the other 610,761 checks pass. Whether the lines were taken by a snoop of the design (a directory victim may take them) or left the core by its own eviction has not been analysed, so the change to two slices is not released
@@ -82,7 +91,7 @@ Weaknesses
 * A poisoned data word or a quarantined tag or directory entry that takes two flipped bits has the syndrome of a triple error and decodes as a corrected word in most patterns (1,326 of 2,556 data, 1,440 of 1,596 tag and 1,614 of 2,850 directory patterns), so it loses its mark. Every odd syndrome that could serve as a mark is the sum of three columns of its code, and an even mark would be reached by double-bit errors of intact words, so no other mark avoids this.
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
 * ``r1_credit_writeback`` no longer reaches a WriteBack that waits without a credit, because its reads take only general credits and the WriteBack finds an eviction credit. That case is now exercised only by the ingress unit test (uncredited WriteBack).
-* A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 59 credits of a slice (its 12 eviction credits and 47 general ones) and stop the requests of every core there until it accepts (design-review row C1). A limit per port on the evictions whose acknowledgement the core has not taken would bound this, and is not built.
+* A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 59 credits of a slice (its 12 eviction credits and 47 general ones) and stop the requests of every core there until it accepts (design-review row C1). A limit per port on the evictions whose acknowledgement the core has not taken would bound this, and is not built. The test ``c1_fairness`` measures it and fails (see the failing tests above).
 * One tracker per slice is kept out of the credits for internal requests (design-review row M1). A credit recall from the ingress would keep all 48 trackers for core requests. The completion bound of a command by address in the chapter on the interface does not count the requests ahead of it on its line (row M3), and the chapters on the ingress and the interface still state the credit limits of 48 offered trackers (row M4).
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * A write of a line whose data array read still waits in the read queue is refused until that read starts, which can take 16 cycles behind a full queue. The tracker's write stage and the slot turn are in order, so the writes behind it wait as well. Such a refusal does not count towards ``wr_wait_o``.

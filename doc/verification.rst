@@ -88,6 +88,8 @@ Each core model holds a fully associative private cache of 32 lines, a quarter o
      - no new request is presented while it is set, and a request already valid stays valid until its transfer
    * - ``part``
      - partition id sent with every request, 0 unless a test sets it
+   * - ``rsp_hold``
+     - rsp ready held low for as long as it is set, while rdata and snp keep their own settings
 
 A load of a line held in S, E or M is served locally and compared with the latest value. A load of a line in I sends ReadShared. A store to E or M is local and turns E into M. A store to S sends Upgrade and a store to I sends ReadUnique, and the store is made when the grant arrives. An eviction sends Evict from S or E and WriteBack from M, and the line leaves the cache when the request is created. A store writes one 64-bit word with the value 0x5C, the core number and the core's store count. A line that holds poisoned words is never stored to.
 
@@ -107,7 +109,7 @@ It checks these rules of the LLC and of the specification:
 Memory model
 ~~~~~~~~~~~~
 
-One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests, and set per line for the writes of chosen lines), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. The model counts the reads of every line and the reads and writes of every port, so a test can tell an LLC miss of a chosen line from a hit. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
+One memory image serves all eight AXI ports, so a line written through one slice is read through any other. A line that was never written holds a value derived from its address (word k of line L is 0xA, k, 14 zero bits and L). Each port takes reads and writes with random ready, answers after a random latency between a minimum and a maximum (fixed at 86 cycles for the streaming tests, and set per line for the writes of chosen lines), returns reads of different IDs in any order with interleaved beats, keeps the order of one ID, and presents R and B with random valid gaps of at most three cycles. A write takes effect when its response is first presented. The model counts the reads of every line and the reads, writes and write responses of every port, so a test can tell an LLC miss of a chosen line from a hit. SLVERR or DECERR is returned for chosen addresses or at a rate, a write answered with an error leaves the memory unchanged, and poison is stored per word from WUSER and returned on RUSER.
 
 It checks AxLEN 1, AxSIZE 5, INCR, line-aligned addresses, that the line of every AR and AW has the port's slice as its home under the active slice count (except while a full quiesce is open, because the testbench learns the cycle of the load only from a later status read), IDs below 48, AxLOCK, AxCACHE, AxPROT, AxQOS and ARUSER as specified, AWUSER against the poison of the write data, WSTRB all ones, WLAST on beat 1 only, at most 48 reads and 48 writes outstanding per port, no read of a line and no second write to it while a write to it awaits its response, and (as concurrent assertions) valid held and payload stable until ready.
 
@@ -385,6 +387,57 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``maint_whole_cache``
      - 1
      - in the relocating policy, clean, invalidate and clean-and-invalidate of the whole cache over dirty lines without holders, a modified line, a dirty shared line and two relocated dirty lines. After clean memory holds the latest value of every line by backdoor, the holders are unchanged except that no core keeps E or M, and no LLC line or relocated entry is dirty. After invalidate memory is unchanged and no tag or directory entry is valid. After clean-and-invalidate memory holds every latest value and no entry is valid. Each command then runs once under traffic, with BUSY after the write, DONE within the full-quiesce bound and ``irq_o`` raised and cleared. Last, in the non-inclusive policy, each command on LLC-absent entries with a dirty owner and with two sharers: clean keeps the entry absent and downgrades the owner, the others leave nothing valid
+   * - ``maint_set_way_traffic``
+     - 1
+     - each set/way command 12 times under random traffic with backpressure, in the classic policy. Core 0 alone uses partition 1 (ways 0 to 3) and parks a clean line, parks a dirty line or stores a line that it keeps in M, and the command names the way where the backdoor finds that line. Cores 1 to 15 run random traffic in partition 2 (ways 4 to 15) over the same slices and sets. The outcome is checked as in ``maint_set_way``, and the arrays are checked with data after the flush
+   * - ``s5_reloc_behind_walker``
+     - 1
+     - review case S5 in the relocating policy: ten dirty lines in every set of slices 0 and 1, and every one of them that lies in way 2 or 9 is read by a core. A commit retires ways 2 and 9, and a whole-cache clean is written 0 to 300 (growing by 300 per round) cycles later, while the walk hands those held lines to relocation slots. Backdoor snapshots at the write and when ``irq_o`` rises show the lines that moved in between. At DONE no LLC line or relocated entry may be dirty and memory must hold every line's latest value. Four rounds, each ending with the walk complete and the arrays checked. At least one line must move between the write and DONE over the rounds
+   * - ``c1_fairness``
+     - 1
+     - review case C1: cores 1 to 15 read 1,024 resident lines over every slice (24 requests in flight each) while core 0 reads and evicts 96 resident lines of slice 0 with up to 64 requests in flight. The hit throughput of cores 1 to 15 is measured over 4,000 cycles after 1,500 of warm-up, first with core 0 taking its responses and then with core 0 holding rsp ready low. No miss may occur, core 0 must keep at least 8 Evicts awaiting their acknowledgement, and both rates must reach the bound under Measured targets
+   * - ``k2_walker_clean``
+     - 1
+     - review case K2: 16 dirty lines without holders in every set of every slice, then a whole-cache clean with an 86-cycle memory. Each slice must write exactly its 256 lines, memory must hold every line's latest value by backdoor after DONE, and no LLC line may be dirty. The steady rate of each slice runs from its first write response to its last write address, and the command, from the write of MAINT_CMD to the rise of ``irq_o``, must end within the job bound under Measured targets
+
+Reconfiguration and maintenance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases below are those that live reconfiguration and maintenance need at the top level, with the tests that cover them. ``maint_set_way_traffic``, ``s5_reloc_behind_walker``, ``c1_fairness`` and ``k2_walker_clean`` are new in this release. Every test of the table ends with the invariant check of the arrays with data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - policy cycle (relocating, classic, non-inclusive, relocating) twice, with relocated lines present, under random traffic with backpressure on every port
+     - ``policy_cycle`` 1 and 2. Core 15 leaves the random traffic before each switch to hold the relocated lines
+   * - retiring two ways under random traffic
+     - ``retire_walk`` 1 (classic) and 2 (relocating), and ``r17_retire_rate`` for the throughput during the walk
+   * - repartitioning under random traffic
+     - ``repartition`` 1 and 2
+   * - 8 to 4 to 8 and 8 to 2 to 8 active slices under random traffic
+     - ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1 (a known failure)
+   * - use case 4 with a protected working set larger than its four ways, in tree-PLRU and SRRIP, classic and relocating
+     - ``uc4_isolation`` 1 to 4, and ``uc4_partition`` 1 and 2 with a working set that fits its ways
+   * - commands by address, alone and under random traffic
+     - ``maint_clean``, ``maint_invalidate`` and ``maint_clean_invalidate`` alone, ``maint_random`` 1 (clean), 2 (invalidate) and 3 (clean-and-invalidate) under traffic
+   * - commands by set and way, alone and under random traffic
+     - ``maint_set_way`` alone, ``maint_set_way_traffic`` under traffic
+   * - commands of the whole cache, alone and under random traffic
+     - ``maint_whole_cache``, and ``k2_walker_clean`` on full slices of dirty lines
+   * - clean of a relocated dirty line
+     - ``maint_reloc`` (by address), ``maint_whole_cache`` (whole cache)
+   * - invalidate of a quarantined entry
+     - ``maint_quarantine`` (invalidate by set and way releases a quarantined tag entry)
+   * - a relocation behind the walker (design-review case S5)
+     - ``s5_reloc_behind_walker``, and ``maint_whole_cache`` for relocated and LLC-absent lines that stay in place during the job
+   * - reset in mid-walk, in mid-commit and in a full quiesce
+     - ``reset_mid_walk``, ``reset_mid_commit`` 1 and 2, ``reset_mid_quiesce``
+   * - a request in the first cycle after reset
+     - ``first_cycle_after_reset``, ``reset_traffic`` 1 and 2, ``reset_mid_walk``, ``reset_mid_quiesce``
+   * - every counter of the register map
+     - ``counters`` (each counter of every slice against the count of a directed step, and the victim counters also against the back-invalidations of the reference model), and the victim counters against the reference model in ``uc1_relocating``, ``uc1_classic``, ``uc1_noninclusive`` and ``retire_walk``
 
 Measured targets
 ----------------
@@ -434,11 +487,19 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
      - ``r17_retire_rate`` (``make dv-retire-rate``, 1,024 sets per slice)
      - at least 0.6
      - slice throughput during a retirement walk over that before it, both printed as ``slice_lines_per_cycle_before_walk`` and ``slice_lines_per_cycle_during_walk``, with the walk length as ``retire_walk_cycles``
+   * - ``c1_others_hit_lines_per_cycle_per_slice``, ``c1_others_hit_lines_per_cycle_per_slice_rsp_held``
+     - ``c1_fairness``
+     - at least 0.422
+     - lines delivered to cores 1 to 15 over 4,000 cycles after 1,500 cycles of warm-up, divided by 8, with core 0 taking its responses and with core 0 holding rsp ready low. The target is the share of 15 requesters of 16 in the 0.45 hit lines per cycle per slice of the requirements (0.45 · 15 / 16), because a core that holds ready low must not stop the traffic of other cores (chapter on the interface, section Rules for the LLC). The most Evicts of core 0 awaiting their acknowledgement are printed as ``c1_evictions_awaiting_acknowledgement``
+   * - ``walker_clean_job_cycles``
+     - ``k2_walker_clean``
+     - at most J
+     - cycles from the write of MAINT_CMD to the rise of ``irq_o``. J = 33 · 17 · (LLC_SETS + DIR_SETS) + 256 · (2M + S + 128) is the bound of a job on 256 lines per slice that the chapter on maintenance states (section Walker jobs), with M and S taken as for the completion bound. The test also prints the lowest steady rate of the eight slices as ``walker_clean_steady_lines_per_cycle`` and the whole command's rate as ``walker_clean_job_lines_per_cycle``, for which the specification states no target
 
 Planned cases
 -------------
 
-These cases belong to parts that are not built yet and have no test of their own yet. Case S4 is covered by ``reloc_partition_full``, and case S5 (a whole-cache clean under traffic in the relocating policy, and with a modified LLC-absent line) by ``maint_whole_cache``. The fourth counterexample of the protocol models (``race_victim_forward``) is covered by ``pipe_cancel_forward``.
+These cases belong to parts that are not built yet and have no test of their own yet. Case S4 is covered by ``reloc_partition_full``, and case S5 by ``maint_whole_cache`` (a whole-cache clean under traffic in the relocating policy, and with a modified LLC-absent line) and ``s5_reloc_behind_walker`` (a line moved by a relocation slot while the job runs). The fourth counterexample of the protocol models (``race_victim_forward``) is covered by ``pipe_cancel_forward``.
 
 .. list-table::
    :header-rows: 1
@@ -906,6 +967,32 @@ The last changes to the tests change the set-up of ``policy_cycle`` after its tw
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
+The four tests new in this release and the two use case 4 tests, whose streaming cores now start and stop through shared tasks, were run with the binary and arguments of ``make test`` on the RTL of this release. ``c1_fairness`` ran from a build before its phases ended by dropping whole read and evict pairs. That build dropped a read's Evict at the end of the first phase, so the core model also reported a directed read of a line that core 0 still held, which the present test no longer does. The figures of that run are given below, and the test was not run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``maint_set_way_traffic`` 1
+     - 508,476
+     - pass
+   * - ``uc4_partition`` 1
+     - 946,848
+     - pass, 100.000% alone and beside the stream (4,519 and 4,522 responses, no miss)
+   * - ``uc4_isolation`` 1
+     - 771,252
+     - pass, 49.250% alone and beside the stream (400 responses and 203 misses in each phase), as before the change
+   * - ``c1_fairness`` 1
+     - 826,837 passed, 2 failed
+     - fails. Cores 1 to 15 deliver 0.448 hit lines per cycle per slice while core 0 takes its responses, and 0.358 while core 0 holds rsp ready low (target 0.422), with 3 and 64 Evicts of core 0 awaiting their acknowledgement. The second failure is the directed read described above
+   * - ``k2_walker_clean`` 1, ``s5_reloc_behind_walker`` 1
+     - none
+     - not finished when this release closed (known issues)
+
+``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic`` is the only new test in ``DV_TESTS``, and the other three are in ``DV_KNOWN``.
+
 Questions on the specification
 ------------------------------
 
@@ -933,3 +1020,6 @@ Not covered
 * A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
 * In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.
 * A directory set marked after an uncorrectable error is tested with one ReadShared and with a WriteBack of the owner only.
+* The test of design-review row K1 (48 LLC-absent entries held in M with delayed snoop answers, against the bound of a walker with several requests in flight) is not written, because that walker is not built.
+* ``maint_set_way_traffic`` names only valid ways that hold a known line. A set/way command on an invalid or quarantined way under traffic is not run.
+* ``s5_reloc_behind_walker`` cannot tell from the ports whether a move ended before or after the walker passed its set. It requires only that a line moved between the write of the command and DONE.

@@ -263,6 +263,7 @@ package sol_axi_mem_pkg;
         mem_image.writes_pending[writes[b_sel].line]--;
         writes.delete(b_sel);
         mem_ctl.outstanding--;
+        mem_ctl.slice_write_responses[slice]++;
         b_sel = -1;
       end
 

@@ -822,7 +822,7 @@ package sol_core_pkg;
         rdata_ready = 1'b0;
         snp_ready = 1'b0;
       end else begin
-        rsp_ready = roll_ready(ctl.rsp_ready_pct, rsp_run);
+        rsp_ready = !ctl.rsp_hold && roll_ready(ctl.rsp_ready_pct, rsp_run);
         rdata_ready = roll_ready(ctl.rdata_ready_pct, rdata_run);
         snp_ready = roll_ready(ctl.snp_ready_pct, snp_run);
       end

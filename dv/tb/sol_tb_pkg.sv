@@ -155,6 +155,7 @@ package sol_tb_pkg;
     longint unsigned writes;
     longint unsigned slice_reads[NUM_SLICES];
     longint unsigned slice_writes[NUM_SLICES];
+    longint unsigned slice_write_responses[NUM_SLICES];
     int unsigned line_reads[line_t];
     longint unsigned read_errors;
     longint unsigned write_errors;
@@ -229,6 +230,7 @@ package sol_tb_pkg;
 
     bit allow_unheld_snoop;
     bit req_gate;
+    bit rsp_hold;
     part_t part;
 
     core_cmd_t cmd_q[$];

@@ -4430,6 +4430,387 @@ package sol_tests_pkg;
       reg_write(REG_IRQ_ENABLE, 32'h0);
     endtask
 
+    // fairness with one core holding rsp ready low
+
+    localparam int unsigned C1_LINES_PER_SET = 6;
+
+    // Cores 1 to 15 read resident lines over every slice while core 0 reads and evicts lines of
+    // slice 0, with rsp ready held low when hold is set. The rate is the hit lines of cores 1 to
+    // 15 per cycle per slice, and held the most Evicts of core 0 awaiting their acknowledgement.
+    task c1_phase(bit hold, line_t victims[$], output real rate, output int unsigned held);
+      longint unsigned start_lines;
+      longint unsigned start_cycle;
+      longint unsigned lines;
+      int unsigned next;
+      core_ctl[0].rsp_hold = hold;
+      next = 0;
+      for (int unsigned c = 1; c < NUM_CORES; c++) core_ctl[c].random_on = 1'b1;
+      held = 0;
+      start_lines = 0;
+      start_cycle = cycle;
+      for (int unsigned k = 0; k < 5500; k++) begin
+        if (k == 1500) begin
+          start_lines = 0;
+          for (int unsigned c = 1; c < NUM_CORES; c++) start_lines += core_ctl[c].lines_received;
+          start_cycle = cycle;
+        end
+        if (core_ctl[0].cmd_q.size() < 32)
+          for (int unsigned i = 0; i < 16; i++) begin
+            core_ctl[0].push(CMD_READ_SHARED, victims[next]);
+            core_ctl[0].push(CMD_EVICT, victims[next]);
+            next = (next + 1) % victims.size();
+          end
+        @(posedge vif.clk);
+        if (k >= 1500 && core_ctl[0].outstanding > held) held = core_ctl[0].outstanding;
+      end
+      lines = 0;
+      for (int unsigned c = 1; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      rate = real'(lines - start_lines) / real'(cycle - start_cycle) / real'(NUM_SLICES);
+      set_random(1'b0);
+
+      // drop whole pairs only, so that a line already read is still evicted
+      while (core_ctl[0].cmd_q.size() > 1 || (core_ctl[0].cmd_q.size() == 1 && core_ctl[0].cmd_q[0].kind != CMD_EVICT))
+        void'(core_ctl[0].cmd_q.pop_back());
+      core_ctl[0].rsp_hold = 1'b0;
+      wait_idle();
+    endtask
+
+    // review case C1: the hit throughput of cores 1 to 15 with and without core 0 holding its
+    // acknowledgements back
+    task test_c1_fairness();
+      line_t mine[NUM_CORES][$];
+      line_t victims[$];
+      longint unsigned misses_before;
+      longint unsigned misses_after;
+      real rate[2];
+      real target;
+      int unsigned held[2];
+      quiet_settings();
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned i = 0; i < 8; i++) mine[1 + (set * 8 + i + s) % (NUM_CORES - 1)].push_back(make_line(s, set, i, 20));
+      for (int unsigned set = 0; set < LLC_SETS; set++)
+        for (int unsigned i = 0; i < C1_LINES_PER_SET; i++) victims.push_back(make_line(0, set, i, 21));
+      mine[0] = victims;
+      for (int unsigned c = 0; c < NUM_CORES; c++)
+        foreach (mine[c][i]) begin
+          core_ctl[c].push(CMD_READ_SHARED, mine[c][i]);
+          core_ctl[c].push(CMD_EVICT, mine[c][i]);
+        end
+      wait_idle();
+      set_mix(100, 0, 0, 100, 24);
+      for (int unsigned c = 1; c < NUM_CORES; c++) core_ctl[c].footprint = mine[c];
+      core_ctl[0].max_outstanding = MAX_TXN;
+      counter_sum(CNT_MISSES, misses_before);
+
+      c1_phase(1'b0, victims, rate[0], held[0]);
+      c1_phase(1'b1, victims, rate[1], held[1]);
+
+      counter_sum(CNT_MISSES, misses_after);
+      check(misses_after == misses_before, $sformatf("%0d misses during the hit measurement", misses_after - misses_before));
+      $display("MEASURED c1_evictions_awaiting_acknowledgement %0d with rsp ready, %0d with rsp ready held low",
+               held[0], held[1]);
+      require(held[1] >= 8, "core 0 keeps evictions awaiting their acknowledgement");
+      target = 0.45 * real'(NUM_CORES - 1) / real'(NUM_CORES);
+      measured("c1_others_hit_lines_per_cycle_per_slice", rate[0], target, 1'b0);
+      measured("c1_others_hit_lines_per_cycle_per_slice_rsp_held", rate[1], target, 1'b0);
+      flush_all();
+      quiesce_check("fairness", 1'b1);
+    endtask
+
+    // walker throughput
+
+    // Every way of every slice holds a dirty line without holders, and a whole-cache clean
+    // writes them all to an 86-cycle memory. The steady rate of a slice runs from its first write
+    // response to its last write address, because each line of this job is one write.
+    task test_k2_walker_clean();
+      line_t lines[$];
+      longint unsigned writes_before[NUM_SLICES];
+      longint unsigned responses_before[NUM_SLICES];
+      longint unsigned first_response[NUM_SLICES];
+      longint unsigned writes_at_first[NUM_SLICES];
+      longint unsigned last_write[NUM_SLICES];
+      longint unsigned writes_seen[NUM_SLICES];
+      longint unsigned start;
+      longint unsigned took;
+      longint unsigned request_bound;
+      longint unsigned job_bound;
+      longint unsigned worst_s;
+      logic [31:0] status;
+      int unsigned valid_dirty;
+      int unsigned slowest;
+      real rate;
+      real lowest;
+      logic err;
+      quiet_settings();
+      mem_ctl.fixed_latency(86);
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT);
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned i = 0; i < LLC_WAYS; i++) begin
+            lines.push_back(make_line(s, set, i, 56));
+            core_ctl[lines.size() % NUM_CORES].push(CMD_STORE, lines[$]);
+            core_ctl[lines.size() % NUM_CORES].push(CMD_EVICT, lines[$]);
+          end
+      wait_idle();
+      snapshot(1'b0);
+      valid_dirty = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned way = 0; way < LLC_WAYS; way++)
+            if (arrays.tag_entry(s, set, way).valid && arrays.tag_entry(s, set, way).dirty) valid_dirty++;
+      check(valid_dirty == NUM_SLICES * LLC_SETS * LLC_WAYS,
+            $sformatf("%0d of %0d ways hold a dirty line before the clean", valid_dirty, NUM_SLICES * LLC_SETS * LLC_WAYS));
+
+      // the clean, watched at the AXI ports
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        writes_before[s] = mem_ctl.slice_writes[s];
+        responses_before[s] = mem_ctl.slice_write_responses[s];
+        first_response[s] = 0;
+        writes_at_first[s] = 0;
+        last_write[s] = 0;
+        writes_seen[s] = 0;
+      end
+      full_quiesce_begin();
+      apb.write(REG_MAINT_CMD, 32'h20 | 32'(MAINT_CLEAN), err);
+      start = cycle;
+      check(!err, "whole-cache clean refused with PSLVERR");
+      foreach (lines[i]) ref_model.maint_issue(lines[i], MAINT_CLEAN);
+      while (vif.irq !== 1'b1 && cycle - start <= full_quiesce_bound()) begin
+        @(posedge vif.clk);
+        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+          if (first_response[s] == 0 && mem_ctl.slice_write_responses[s] != responses_before[s]) begin
+            first_response[s] = cycle;
+            writes_at_first[s] = mem_ctl.slice_writes[s] - writes_before[s];
+          end
+          if (mem_ctl.slice_writes[s] - writes_before[s] != writes_seen[s]) begin
+            writes_seen[s] = mem_ctl.slice_writes[s] - writes_before[s];
+            last_write[s] = cycle;
+          end
+        end
+      end
+      took = cycle - start;
+      reg_read(REG_MAINT_STATUS, status);
+      full_quiesce_finish();
+      check(status[2:0] == 3'b010, $sformatf("whole-cache clean ends with MAINT_STATUS 0x%0h after %0d cycles", status,
+                                            took));
+      foreach (lines[i]) ref_model.maint_done(lines[i], MAINT_CLEAN, mem_image.read_data(lines[i]));
+      maint_irq_clear();
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+
+      // memory and arrays after DONE
+      foreach (lines[i])
+        check(mem_image.read_data(lines[i]) == ref_model.latest(lines[i]),
+              $sformatf("after the clean memory lacks %s", hex_line(lines[i])));
+      snapshot(1'b0);
+      check(dirty_in_llc() == 0, $sformatf("after the clean %0d dirty lines in the LLC", dirty_in_llc()));
+
+      // rates and the job bound
+      lowest = 1.0;
+      slowest = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        check(writes_seen[s] == 64'(LLC_SETS * LLC_WAYS), $sformatf("slice %0d wrote %0d lines for %0d dirty ways", s,
+                                                                   writes_seen[s], LLC_SETS * LLC_WAYS));
+        if (first_response[s] == 0 || last_write[s] <= first_response[s]) begin
+          fail($sformatf("slice %0d: no write address after its first write response", s));
+          continue;
+        end
+        rate = real'(writes_seen[s] - writes_at_first[s]) / real'(last_write[s] - first_response[s]);
+        $display("COVER k2_walker_clean slice %0d: %0d writes from cycle %0d, first response at %0d with %0d written, last write at %0d, %0.3f lines per cycle",
+                 s, writes_seen[s], start, first_response[s], writes_at_first[s], last_write[s], rate);
+        if (rate < lowest) begin
+          lowest = rate;
+          slowest = s;
+        end
+      end
+      worst_s = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++)
+        if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
+      request_bound = 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
+      job_bound = 33 * 17 * 64'(LLC_SETS + DIR_SETS) + 64'(LLC_SETS * LLC_WAYS) * request_bound;
+      $display("MEASURED walker_clean_steady_lines_per_cycle %0.3f (slice %0d, the lowest of %0d)", lowest, slowest,
+               NUM_SLICES);
+      $display("MEASURED walker_clean_job_lines_per_cycle %0.3f, %0d lines per slice in %0d cycles",
+               real'(LLC_SETS * LLC_WAYS) / real'(took), LLC_SETS * LLC_WAYS, took);
+      measured("walker_clean_job_cycles", real'(took), real'(job_bound), 1'b1);
+      quiesce_check("whole-cache clean of full slices", 1'b1);
+    endtask
+
+    // set/way commands under traffic
+
+    // Core 0 alone uses partition 1 (ways 0 to 3) for the lines it parks or stores, and cores 1
+    // to 15 run random traffic with backpressure in partition 2 (ways 4 to 15) over the same
+    // slices and sets. The classic policy keeps the other partition out of ways 0 to 3.
+    task test_maint_set_way_traffic();
+      maint_op_e ops[3] = '{MAINT_CLEAN, MAINT_INVALIDATE, MAINT_CLEAN_INVALIDATE};
+      line_t l;
+      loc_t loc;
+      line_data_t mem_before;
+      int way;
+      int dir_way;
+      bit is_moved;
+      bit ok;
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      set_part_mask(1, 16'h000F);
+      set_part_mask(2, 16'hFFF0);
+      set_policy(INCL_CLASSIC, ok);
+      if (!ok) return;
+      core_ctl[0].part = part_t'(1);
+      for (int unsigned c = 1; c < NUM_CORES; c++) begin
+        core_ctl[c].part = part_t'(2);
+        set_footprint(c, line_t'(42'h6_8000_0000), 3072, 64, 8);
+        core_ctl[c].random_on = 1'b1;
+      end
+      wait_cycles(2000);
+
+      for (int unsigned round = 0; round < 4; round++)
+        foreach (ops[k])
+          for (int unsigned kind = 0; kind < 3; kind++) begin
+            l = case_line(45);
+            case (kind)
+              0: park_line(l, 1'b0, 0);
+              1: park_line(l, 1'b1, 0);
+              default: do_cmd(0, CMD_STORE, l);
+            endcase
+            locate(l, way, dir_way);
+            if (way < 0 || way > 3) begin
+              fail($sformatf("%s in way %0d before the set/way command, expected one of ways 0 to 3", hex_line(l), way));
+              continue;
+            end
+            mem_before = mem_image.read_data(l);
+            maint_way_run(ops[k], home_slice(l), int'(line_set(l)), way, l, 1'b1);
+            snapshot(1'b0);
+            if (ops[k] == MAINT_CLEAN) begin
+              check(arrays.find_anywhere(l, loc, is_moved), $sformatf("clean by way under traffic keeps %s", hex_line(l)));
+              check(mem_image.read_data(l) == ref_model.latest(l),
+                    $sformatf("clean by way of %s (kind %0d) under traffic: memory holds its data", hex_line(l), kind));
+              if (kind == 2) begin
+                expect_state(0, l, MESI_S, "owner after clean by way under traffic");
+                do_cmd(0, CMD_EVICT, l);
+              end
+            end else begin
+              check(!arrays.find_anywhere(l, loc, is_moved),
+                    $sformatf("%s by way under traffic removes %s (kind %0d)", ops[k].name(), hex_line(l), kind));
+              if (kind == 2) expect_state(0, l, MESI_I, "owner after a command by way under traffic");
+              if (ops[k] == MAINT_INVALIDATE)
+                check(mem_image.read_data(l) == mem_before,
+                      $sformatf("invalidate by way of %s under traffic leaves memory", hex_line(l)));
+              else
+                check(mem_image.read_data(l) == ref_model.latest(l),
+                      $sformatf("clean-and-invalidate by way of %s (kind %0d) under traffic: memory holds its data",
+                                hex_line(l), kind));
+            end
+            wait_cycles($urandom_range(0, 200));
+          end
+      set_random(1'b0);
+      flush_all();
+      quiesce_check("set/way commands under traffic", 1'b1);
+      require(ref_model.grants_checked > 1000, "random traffic produced grants");
+    endtask
+
+    // review case S5: a relocation behind the walker
+
+    // Held dirty lines sit in the ways to be retired, so every step of the retirement walk hands
+    // one to a relocation slot. A whole-cache clean written during the walk starts its job while
+    // a step may still be moving its line. Backdoor snapshots at the write and at DONE show
+    // which lines moved in between, and memory must then hold every line's latest value.
+    task test_s5_reloc_behind_walker();
+      line_t lines[$];
+      line_t found[$];
+      bit relocated_at_write[line_t];
+      logic [31:0] cfg;
+      logic [31:0] status;
+      longint unsigned start;
+      longint unsigned moves_before;
+      longint unsigned moves_after;
+      int unsigned moved;
+      int unsigned moved_total;
+      int unsigned held;
+      int way;
+      logic err;
+      bit refused;
+      bit ok;
+      quiet_settings();
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) return;
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT);
+      moved_total = 0;
+      for (int unsigned round = 0; round < 4; round++) begin
+        // ten dirty lines in every set of slices 0 and 1, and a reader for each in a retired way
+        lines.delete();
+        for (int unsigned s = 0; s < 2; s++)
+          for (int unsigned set = 0; set < LLC_SETS; set++)
+            for (int unsigned i = 0; i < 10; i++) begin
+              lines.push_back(make_line(s, set, i, 57 + round));
+              core_ctl[lines.size() % NUM_CORES].push(CMD_STORE, lines[$]);
+              core_ctl[lines.size() % NUM_CORES].push(CMD_EVICT, lines[$]);
+            end
+        wait_idle();
+        snapshot(1'b0);
+        held = 0;
+        foreach (lines[i]) begin
+          way = arrays.find_way(lines[i]);
+          if (way >= 0 && RETIRE_WAYS[way]) begin
+            core_ctl[held % NUM_CORES].push(CMD_LOAD, lines[i]);
+            held++;
+          end
+        end
+        wait_idle();
+        require(held > 0, "held dirty lines in the ways to be retired");
+
+        // retire, then write the clean during the walk
+        reg_write(REG_RETIRE, 32'(RETIRE_WAYS));
+        reg_read(REG_ACTIVE_CFG, cfg);
+        commit_cfg(cfg, refused);
+        check(!refused, "retirement commit refused");
+        counter_sum(CNT_RELOCATIONS, moves_before);
+        wait_cycles($urandom_range(0, 300 + 300 * round));
+        full_quiesce_begin();
+        apb.write(REG_MAINT_CMD, 32'h20 | 32'(MAINT_CLEAN), err);
+        start = cycle;
+        check(!err, "whole-cache clean refused with PSLVERR");
+        relocated_lines(found);
+        relocated_at_write.delete();
+        foreach (found[i]) relocated_at_write[found[i]] = 1'b1;
+        foreach (ref_model.lines[l])
+          if (!ref_model.unsettled(l)) ref_model.maint_issue(l, MAINT_CLEAN);
+        while (vif.irq !== 1'b1 && cycle - start <= full_quiesce_bound()) @(posedge vif.clk);
+        relocated_lines(found);
+        moved = 0;
+        foreach (found[i]) if (!relocated_at_write.exists(found[i])) moved++;
+        moved_total += moved;
+        reg_read(REG_MAINT_STATUS, status);
+        full_quiesce_finish();
+        check(status[2:0] == 3'b010, $sformatf("whole-cache clean during the walk ends with MAINT_STATUS 0x%0h", status));
+        foreach (ref_model.lines[l])
+          if (!ref_model.unsettled(l)) ref_model.maint_done(l, MAINT_CLEAN, mem_image.read_data(l));
+        check(dirty_in_llc() == 0, $sformatf("at DONE %0d dirty lines in the LLC", dirty_in_llc()));
+        foreach (lines[i])
+          check(mem_image.read_data(lines[i]) == ref_model.latest(lines[i]),
+                $sformatf("after the clean memory lacks %s", hex_line(lines[i])));
+        maint_irq_clear();
+
+        // walk to its end, then leave an empty cache with no retired way
+        status = '1;
+        while (status[3] && cycle - start < 200000) reg_read(REG_STATUS, status);
+        check(!status[3], "retirement walk still busy");
+        counter_sum(CNT_RELOCATIONS, moves_after);
+        $display("COVER s5_reloc_behind_walker round %0d: %0d held lines in retired ways, %0d moved between the write and DONE, %0d relocations",
+                 round, held, moved, moves_after - moves_before);
+        quiesce_check($sformatf("clean during a retirement walk, round %0d", round), 1'b1);
+        reg_write(REG_RETIRE, 32'h0);
+        commit_cfg(cfg, refused);
+        check(!refused, "commit of no retired way refused");
+        flush_all();
+        maint_whole(MAINT_CLEAN_INVALIDATE, ok);
+        if (!ok) return;
+      end
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+      require(moved_total > 0, "a line moved between the write of the whole-cache clean and DONE");
+    endtask
+
     task test_smoke();
       line_t l;
       quiet_settings();
@@ -4510,6 +4891,10 @@ package sol_tests_pkg;
         "slices_8_2_8": test_slices_8_2_8();
         "reset_mid_quiesce": test_reset_mid_quiesce();
         "maint_whole_cache": test_maint_whole_cache();
+        "c1_fairness": test_c1_fairness();
+        "k2_walker_clean": test_k2_walker_clean();
+        "maint_set_way_traffic": test_maint_set_way_traffic();
+        "s5_reloc_behind_walker": test_s5_reloc_behind_walker();
         default: begin
           fail($sformatf("unknown test %s", name));
           return;
