@@ -987,11 +987,14 @@ The four tests new in this release and the two use case 4 tests, whose streaming
    * - ``c1_fairness`` 1
      - 826,837 passed, 2 failed
      - fails. Cores 1 to 15 deliver 0.448 hit lines per cycle per slice while core 0 takes its responses, and 0.358 while core 0 holds rsp ready low (target 0.422), with 3 and 64 Evicts of core 0 awaiting their acknowledgement. The second failure is the directed read described above
-   * - ``k2_walker_clean`` 1, ``s5_reloc_behind_walker`` 1
+   * - ``k2_walker_clean`` 1
+     - 141,337
+     - pass. Every slice writes its 256 lines, the first write response comes 173 cycles after the write of MAINT_CMD, and the last write address 28,900 cycles after it. The steady rate is 0.009 lines per cycle in every slice (255 lines in 28,727 cycles) and the command takes 28,995 cycles against the job bound of 430,232
+   * - ``s5_reloc_behind_walker`` 1
      - none
      - not finished when this release closed (known issues)
 
-``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic`` is the only new test in ``DV_TESTS``, and the other three are in ``DV_KNOWN``.
+``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic`` and ``k2_walker_clean`` are in ``DV_TESTS``, and ``c1_fairness`` and ``s5_reloc_behind_walker`` in ``DV_KNOWN``.
 
 Questions on the specification
 ------------------------------
