@@ -199,7 +199,7 @@ Findings
      - A whole-cache clean under traffic misses a dirty line that a relocation moved behind the walker, or an LLC-absent modified line, and reports completion.
      - serious
      - Whole-cache operations run at the full quiesce point and walk the directory rows, LLC-absent entries included, before the tag rows, as the slice flush does. A held line is served through its home entry, which does not move.
-     - unit test ``tagpipe`` for the row scans. Top-level tests ``maint_whole_cache`` and ``s5_reloc_behind_walker`` (a whole-cache clean written during a retirement walk that relocates held dirty lines, not yet run to its end, see the known issues).
+     - unit test ``tagpipe`` for the row scans. Top-level tests ``maint_whole_cache`` and ``s5_reloc_behind_walker`` (a whole-cache clean written during a retirement walk that relocates held dirty lines).
    * - L1
      - Placements outside a partition's mask fill the only ways of another partition in a set with relocated lines that cores keep. Relocated ways are never victims, so that partition's misses in the set replay without bound.
      - serious

@@ -62,9 +62,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``c1_fairness.1``
      - ``c1_others_hit_lines_per_cycle_per_slice_rsp_held 0.358 below target 0.422`` at cycle 16498
      - design fault (design-review row C1). Cores 1 to 15 reach 0.448 hit lines per cycle per slice while core 0 takes its responses, and 0.358 while core 0 holds rsp ready low with 64 Evicts to slice 0 awaiting their acknowledgement. A limit per port on open requests is not built in this RTL
-   * - ``s5_reloc_behind_walker.1``
-     - not yet run to its end
-     - The one run on this RTL had not finished when this release closed, because it received about a sixth of a processor on the shared machine. Whether its rounds make a line move between the write of the whole-cache clean and DONE is therefore not shown, and the test stays here until it passes
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
      - The test passed on the RTL and test set-up before this release's merge, with 544,442 checks. After the merge of the row decode in the output stage of the tag pipeline, the registered slice outputs and the traffic set-up that the test now shares with ``policy_cycle``, core 15 holds none of the four lines that keep their slice at the check after the commit back to eight slices, and the other 610,761 checks pass. Whether the lines were taken by a snoop of the design (a directory victim may take them) or left the core by its own eviction has not been analysed, so the change to two slices is not released

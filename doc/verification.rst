@@ -991,10 +991,10 @@ The four tests new in this release and the two use case 4 tests, whose streaming
      - 141,337
      - pass. Every slice writes its 256 lines, the first write response comes 173 cycles after the write of MAINT_CMD, and the last write address 28,900 cycles after it. The steady rate is 0.009 lines per cycle in every slice (255 lines in 28,727 cycles) and the command takes 28,995 cycles against the job bound of 430,232
    * - ``s5_reloc_behind_walker`` 1
-     - none
-     - not finished when this release closed (known issues)
+     - 115,669
+     - pass. Each round has 64 held dirty lines in the retired ways and counts 64 relocations, of which 60, 22, 42 and 56 lines moved between the write of the whole-cache clean and DONE. If the walk pauses while the job runs, as the chapter on maintenance states, most of these moves fell in the drain before the job. The ports do not show which, and the test does not separate them
 
-``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic`` and ``k2_walker_clean`` are in ``DV_TESTS``, and ``c1_fairness`` and ``s5_reloc_behind_walker`` in ``DV_KNOWN``.
+``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic``, ``k2_walker_clean`` and ``s5_reloc_behind_walker`` are in ``DV_TESTS``, and ``c1_fairness`` in ``DV_KNOWN``.
 
 Questions on the specification
 ------------------------------
