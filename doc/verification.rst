@@ -967,7 +967,7 @@ The last changes to the tests change the set-up of ``policy_cycle`` after its tw
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
-The four tests new in this release and the two use case 4 tests, whose streaming cores now start and stop through shared tasks, were run with the binary and arguments of ``make test`` on the RTL of this release. ``c1_fairness`` ran from a build before its phases ended by dropping whole read and evict pairs. That build dropped a read's Evict at the end of the first phase, so the core model also reported a directed read of a line that core 0 still held, which the present test no longer does. The figures of that run are given below, and the test was not run again.
+The four tests new in this release and the two use case 4 tests, whose streaming cores now start and stop through shared tasks, were run with the binary and arguments of ``make test`` on the RTL of this release. ``c1_fairness`` ran from a build before its phases ended by dropping whole read and evict pairs. That build dropped a read's Evict at the end of the first phase, so the core model also reported a directed read of a line that core 0 still held, which the present test no longer does. The figures of that run are given below. The present test was elaborated by Verilator in lint mode without error, but it was neither built nor run.
 
 .. list-table::
    :header-rows: 1
