@@ -118,7 +118,9 @@ Requests
 
 A request is hashed with ``slice_hash(line, cfg_i.slices)`` in the cycle it arrives. Reads (ReadShared, ReadUnique and Upgrade) enter the two-entry queue that the port keeps for their slice. Evictions (Evict and WriteBack) enter the two-entry eviction queue of the port together with their slice. Every request is registered in its queue before it takes part in arbitration (``REQ_QUEUE_BYPASS`` in ``sol_ingress_pkg`` is clear), so the hash and the arbitration each have a cycle of their own and the slice allocates in cycle 3, as in the hit path of the Architecture overview. Setting the parameter lets an empty queue hand a request on in the cycle of its transfer. This saves a cycle but puts the hash and the arbitration behind the core's output delay, which does not fit the clock.
 
-The port is ready when the queue that the request would enter has room, so ``core_req_ready_o`` depends combinationally on the operation and the line presented. A full queue stops only the core that filled it, which holds its refused request until a place is free. Requests of other cores are not affected.
+The port is ready when the queue that the request would enter has room and the port has fewer than 16 open requests to the request's slice (``PORT_OPEN_LIMIT`` in ``sol_ingress_pkg``), so ``core_req_ready_o`` depends combinationally on the operation and the line presented. A full queue or a full count stops only the core that filled it, which holds its refused request until a place is free. Requests of other cores are not affected.
+
+The port counts its open requests per slice in ``open_q``. A count rises when a request for that slice is accepted and falls when the core takes the last beat of a data response or a dataless response whose output queue entry names that slice. Every request has exactly one such response from the slice it was sent to, so a change of the hash after a full quiesce leaves each count right. The flag that refuses requests is registered from the next count, so the ready path gains only a flop behind the slice selection. The limit keeps a core that stops taking responses from holding more than 16 trackers or acknowledgement credits of a slice, which leaves every other core at least 31 of the 47 general trackers.
 
 Each slice has two credit counters, which start at zero after reset. The general counter counts up on every ``slc_credit_i`` pulse and never exceeds 48 (``GENERAL_TRACKERS``). The eviction counter counts up on every ``slc_evict_credit_i`` pulse and never exceeds 12 (``EVICT_TRACKERS``). A request sent counts down the counter it spends, and the crossbar register carries that choice to the slice in ``slc_req_t.evict_credit``.
 
