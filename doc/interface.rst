@@ -304,7 +304,7 @@ Rules for the LLC
 2. A line is held by its request until the core has accepted the response. No snoop for the line is sent to any core in between, so a snoop never overtakes a grant. An Evict or WriteBack is the exception: it releases the line once the directory no longer lists the core and, for a WriteBack, the data is in the LLC, and its acknowledgement follows later.
 3. An Upgrade from a core that is no longer a sharer is served as ReadUnique, with data and state E.
 4. A WriteBack from a core that is not the recorded owner is stale. Its data was already taken by the snoop that removed the ownership, so it is discarded and acknowledged. An Evict from a core that holds nothing is acknowledged with no change.
-5. A port accepts a request for a slice only while fewer than 16 of its requests to that slice are open. A request is open from its transfer on req until the core takes its response, which is the last rdata beat of a data response or the rsp transfer of a grant or acknowledgement. The slice is the one given by the slice hash when the request is accepted. A refused request waits at the port as for a full queue. One core therefore holds at most 16 trackers or acknowledgement credits of a slice, so while one core holds ready low on rdata or rsp, the other cores keep at least 31 of the 47 general trackers of every slice. While two cores hold ready low, they keep at least 15. The snp channel is not covered, because rule 3 for the core requires every snoop to be accepted.
+5. A port accepts a request for a slice only while fewer than 16 of its requests to that slice are open. A request is open from its transfer on req until the core takes its response, which is the last rdata beat of a data response or the rsp transfer of a grant or acknowledgement. The slice is the one given by the slice hash when the request is accepted. A refused request waits at the port as for a full queue. A core that holds ready low on rdata or rsp therefore has at most 16 requests of each slice whose response it has not taken, so the other cores keep at least 31 of the 47 general trackers of every slice, and at least 15 while two cores hold ready low. Trackers that still finish their array writes after the core has taken the response free without the core. The limit also caps one core at 16 open requests per active slice (128 with eight slices, 32 with two). Two cases are not covered. A core that holds ready low can still stop other cores' requests to a slice through their requests that wait for lines on which it has an open request, because those hold trackers. The snp channel is not covered, because rule 3 for the core requires every snoop to be accepted.
 6. The two rdata beats of a response are presented back to back: beat 1 is valid in the cycle after beat 0 is accepted, and no other response's beat comes between them.
 
 Requests that meet
