@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) and the registered first beat and next snoop of every core on the slice's outputs (row O1) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Of the changes of rows G1 to G9, only the limit of open requests is built. The writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are not. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -508,8 +508,8 @@ Findings
    * - C1
      - A core that holds its rsp ready low and keeps evicting to one slice leaves its acknowledgements queued with their credits once 16 are queued. After the 12 eviction credits its evictions spill into the general credits, and after 47 of those every other core's reads to that slice stop until the core accepts. The eviction trackers raise the credits such a core can hold from 47 to 59.
      - moderate
-     - Open, listed as a known issue. The proposed fix is a limit of 8 accepted Evict and WriteBack requests per port whose acknowledgement the core has not taken. It changes the port and the slice models of the ingress unit test, which answer no request in their sink mode, and was not built in this release.
-     - none
+     - Each port accepts a request for a slice only while fewer than 16 of its requests there are open, until the core takes the response, so a stalled core holds at most 16 trackers or credits of a slice (rows G1 and G6 give what this does not cover). The sink modes of the ingress unit test's slice models now answer every request.
+     - top-level test ``rsp_stall_evict``; ingress unit test
    * - C2
      - The first sizing counted the credit loop for evictions but not for reads. With it, the reads of a 0.4 stream need about 45 of the 47 general credits, and 8 eviction credits at an average load of 7.4 would spill into the general credits often.
      - minor
@@ -600,3 +600,48 @@ Findings
      - minor
      - One record multiplexer, selected by the pick of the granted core, loads that core's stage in its grant cycle. An empty stage is loaded directly from a request that targets its core. An assertion requires a stage to be empty only while its core has no unsent snoop.
      - assertion ``stage_empty_only_when_idle`` in ``sol_snoop``; slice unit test; top-level tests ``err_snoop_timeout`` and ``random``; ``make synth-unit-sol_snoop``
+   * - G1
+     - Core 0 reads three hot lines of slice 0 and holds its rdata ready low. Cores 1 to 15 each read the three lines, and their 45 requests wait in the lines' chains on general trackers. With core 0's three requests and the rest of the traffic, slice 0 runs out of general credits, and every core whose next request goes to slice 0 stops until core 0 takes its data. The limit of open requests per port does not bound this.
+     - moderate
+     - Open. The interface specification states the exception: a core that holds ready low can stop other cores' requests to a slice through requests that wait on lines for which it has an open request. A fix needs waiters that hold no credit.
+     - none (listed in the known issues)
+   * - G2
+     - A WriteBack that waits at the ingress without a credit is made stale by another core's ReadUnique, that core writes the line back, and the line leaves the LLC. Under the proposed rule that a WriteBack finding neither entry nor tag in a marked set is placed in the LLC, the stale data would be kept and the newer write lost.
+     - serious
+     - The proposed rule is not taken. A WriteBack in a marked set that finds neither entry nor tag must snoop its sender and keep the data only on a dirty answer. This belongs to the handling of a lost entry on the move (row G3), which is not built in this release.
+     - none (not built)
+   * - G3
+     - After the slot drops a moved line whose entry was lost, a read of the line in the relocating or classic policy snoops nobody, fills from memory and is granted E while the former holder still has the line, possibly written silently from E to M.
+     - serious
+     - Open. A read in a marked set that finds neither entry nor tag must invalidate every other core before its fill in every policy, as in the non-inclusive policy. The drop of a moved line with a lost entry is not built in this release, so the moved line stays unreachable as before.
+     - none (not built, listed in the known issues). The planned test lets a holder in E write silently before another core reads the line.
+   * - G4
+     - A pointer operation that finds the double-bit error itself and writes no row leaves the quarantine mark out of the RAM and out of the marked-set records, so the next operation logs the error again.
+     - minor
+     - Open with row G3. The pointer operation must write its rows back with the entry quarantined and no pointer fields set.
+     - none (not built)
+   * - G5
+     - A pointer operation that finds the entry lost would still count a relocation.
+     - minor
+     - Open with row G3. No relocation event is to be counted for a lost pointer.
+     - none (not built)
+   * - G6
+     - The bound of 16 open requests counts requests whose response the core has not taken. A read miss's tracker finishes its array writes after the delivery, so a core can hold up to 32 trackers of a slice for about 60 cycles.
+     - minor
+     - The interface specification states the bound as requests whose response has not been taken and adds that trackers still finishing their array writes free without the core.
+     - top-level test ``rsp_stall_evict``
+   * - G7
+     - A pass mark of 0.45 x 15/16 for the other cores' hit rate is looser than the requirement supports, because the slice and not the cores limits the hit rate.
+     - minor
+     - ``rsp_stall_evict`` checks at least 0.45 hit lines per cycle per slice.
+     - top-level test ``rsp_stall_evict``
+   * - G8
+     - Reading the port's own counter in the test takes an expected value from the design.
+     - minor
+     - The test counts core 0's open requests per slice from the core model's own transfers, from the request transfer to the last rdata beat or the rsp transfer.
+     - top-level test ``rsp_stall_evict``
+   * - G9
+     - The limit caps one core's miss bandwidth, to 32 requests open with two active slices, which the specification does not say.
+     - minor
+     - The interface specification states the cap next to the limit. The required figures use 16 requesters, about 3.3 open requests per core and slice at 0.4 lines per cycle, so they are not affected.
+     - top-level tests ``r12_stream`` and ``r8_hit_rate``

@@ -277,7 +277,7 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
    * - module
      - checks
    * - ``sol_ingress_port``
-     - core valid and payload held until ready, nothing accepted before initialization or while held, one pending WriteBack, reads taken only while reads may be sent and evictions only with a credit, one eviction head, WriteBack data only with a record and in beat order, held beats within the buffer, rdata beats back to back with the same transaction id
+     - core valid and payload held until ready, nothing accepted before initialization or while held, open requests per slice within the limit and never taken below zero, no request accepted at the limit, one pending WriteBack, reads taken only while reads may be sent and evictions only with a credit, one eviction head, WriteBack data only with a record and in beat order, held beats within the buffer, rdata beats back to back with the same transaction id
    * - ``sol_ingress_outq``
      - credits plus entries plus reserved entries equal the depth, no reservation without room, no push into a full queue, output held until taken, nothing valid before initialization
    * - ``sol_ingress_reqxbar``
@@ -292,7 +292,7 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
 Unit testbench
 --------------
 
-The testbench in ``dv/unit/ingress`` connects the ingress to sixteen core models and eight slice models. The core models send random requests, WriteBack data and snoop answers (dirty ones with data) and put random backpressure on rsp, rdata and snp. The slice models return credits of both kinds at random, take requests and write data, answer them after random delays, send random snoops, raise offers at random and occasionally withdraw a granted item. A monitor compares everything that reaches a slice or a core with what was sent: the reads and the evictions of every core to every slice, each in order, WriteBack data after its request and in order, snoop responses and snoop data, every returned message with its payload, and every delivery report one cycle after the core took the message. It computes the slice hash with its own implementation of the address mapping rule. The slice models keep the two kinds of credit apart and flag a request that arrives without an unused credit of the kind it names, and a read that names an eviction credit. A fairness monitor counts, for the read heads and the eviction head of every port, the consecutive cycles in which a head qualifies and is not sent, and fails when a count exceeds the bound of 31 given under Requests.
+The testbench in ``dv/unit/ingress`` connects the ingress to sixteen core models and eight slice models. The core models send random requests, WriteBack data and snoop answers (dirty ones with data) and put random backpressure on rsp, rdata and snp. The slice models return credits of both kinds at random, take requests and write data, answer them after random delays (or at once with a dataless response in the sink mode of the throughput and fairness tests, because a port keeps at most 16 requests per slice open, with the credit returned at the delivery), send random snoops, raise offers at random and occasionally withdraw a granted item. A monitor compares everything that reaches a slice or a core with what was sent: the reads and the evictions of every core to every slice, each in order, WriteBack data after its request and in order, snoop responses and snoop data, every returned message with its payload, and every delivery report one cycle after the core took the message. It computes the slice hash with its own implementation of the address mapping rule. The slice models keep the two kinds of credit apart and flag a request that arrives without an unused credit of the kind it names, and a read that names an eviction credit. A fairness monitor counts, for the read heads and the eviction head of every port, the consecutive cycles in which a head qualifies and is not sent, and fails when a count exceeds the bound of 31 given under Requests.
 
 It is built and run from the repository root with::
 
@@ -324,9 +324,9 @@ It prints one line per test with the measured figures, then ``N passed, M failed
    * - port rate
      - all eight slices stream read data and responses to one core
    * - request throughput
-     - sixteen cores send a request every cycle to random slices that return each credit at once, and the mean number of requests per cycle and slice is measured
+     - sixteen cores send a request every cycle to random slices that answer each request at once with a dataless response, and the mean number of requests per cycle and slice is measured
    * - request fairness
-     - sixteen cores send a request every cycle, a quarter of them Evicts, all to slice 2, which returns each credit at once, and the longest wait of a qualifying head is measured
+     - sixteen cores send a request every cycle, a quarter of them Evicts, all to slice 2, which answers each request at once, and the longest wait of a qualifying head is measured
    * - hold
      - random traffic, then ``hold_i`` set for a drain under traffic. No core port is ready while it is set, ``idle_o`` is reached, and when it has been set for four cycles nothing accepted from a core is still on its way to a slice. Traffic resumes after the release.
    * - reset in traffic
@@ -351,9 +351,9 @@ Measured with seed 1:
      - 1.000 and 1.000
    * - requests at saturation, mean over the slices
      - 0.9 per cycle
-     - 0.936 (lowest slice 0.897)
+     - 0.906 (lowest slice 0.834)
    * - longest wait of a qualifying head, every core sending to one slice
      - 31 cycles
      - 31 (every core 125 of the 2,000 requests)
 
-The request bound is the crossbar load of the hit throughput target (0.45 lines per cycle per slice, one Evict per line read). The read data bound is the return crossbar load of the same target.
+Since the limit of open requests, the sink slices answer every request, and the request rate at saturation fell from 0.936 to 0.906 with seed 1 (0.922 with seed 2, lowest slice 0.896), close to its bound. The request bound is the crossbar load of the hit throughput target (0.45 lines per cycle per slice, one Evict per line read). The read data bound is the return crossbar load of the same target.

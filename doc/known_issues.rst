@@ -59,6 +59,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - measured throughput 0.226 below the target of 0.4 (see the targets above)
      - missed target
+   * - ``rsp_stall_evict.1``
+     - not yet run
+     - The test of the limit of open requests per port was written with the limit, and the top-level testbench with both has not been run yet.
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
      - The test passed on the RTL and test set-up before this release's merge, with 544,442 checks. After the merge of the row decode in the output stage of the tag pipeline, the registered slice outputs and the traffic set-up that the test now shares with ``policy_cycle``, core 15 holds none of the four lines that keep their slice at the check after the commit back to eight slices, and the other 610,761 checks pass. Whether the lines were taken by a snoop of the design (a directory victim may take them) or left the core by its own eviction has not been analysed, so the change to two slices is not released
@@ -82,13 +85,13 @@ Weaknesses
 * A poisoned data word or a quarantined tag or directory entry that takes two flipped bits has the syndrome of a triple error and decodes as a corrected word in most patterns (1,326 of 2,556 data, 1,440 of 1,596 tag and 1,614 of 2,850 directory patterns), so it loses its mark. Every odd syndrome that could serve as a mark is the sum of three columns of its code, and an even mark would be reached by double-bit errors of intact words, so no other mark avoids this.
 * Only one error per tag pipeline operation is reported. Further errors in the same row are corrected or quarantined without a log entry.
 * ``r1_credit_writeback`` no longer reaches a WriteBack that waits without a credit, because its reads take only general credits and the WriteBack finds an eviction credit. That case is now exercised only by the ingress unit test (uncredited WriteBack).
-* A queued Evict or WriteBack acknowledgement keeps its credit until it is sent once 16 are queued. A core that holds rsp ready low while it keeps evicting can thus hold up to 59 credits of a slice (its 12 eviction credits and 47 general ones) and stop the requests of every core there until it accepts (design-review row C1). A limit per port on the evictions whose acknowledgement the core has not taken would bound this, and is not built.
+* A core that holds rdata or rsp ready low can still stop other cores' requests to a slice through their requests that wait for lines on which it has an open request, because each of those holds a general tracker (design-review row G1). The limit of 16 open requests per port and slice bounds only the core's own requests.
 * One tracker per slice is kept out of the credits for internal requests (design-review row M1). A credit recall from the ingress would keep all 48 trackers for core requests. The completion bound of a command by address in the chapter on the interface does not count the requests ahead of it on its line (row M3), and the chapters on the ingress and the interface still state the credit limits of 48 offered trackers (row M4).
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * A write of a line whose data array read still waits in the read queue is refused until that read starts, which can take 16 cycles behind a full queue. The tracker's write stage and the slot turn are in order, so the writes behind it wait as well. Such a refusal does not count towards ``wr_wait_o``.
 * The data array accepts one write beat per cycle. A dirty streaming miss writes four beats (its fill and the core's WriteBack) and reads two, so the write port alone limits dirty streaming to 0.25 lines per cycle per slice. A second write port on another sub-bank, with a second write stage in the tracker unit, is needed for 0.4.
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
-* A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees.
+* A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees. The reviewed fix is to back-invalidate such a victim with every core as a target and count it as an inclusion victim, which bounds the miss by the completion bound. It is not built.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
@@ -98,9 +101,9 @@ Weaknesses
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
-* An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
+* An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy, and a WriteBack there is to snoop its sender and keep the data only on a dirty answer. No test of this case exists yet.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
 * ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. These paths were not changed here. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. If it is the issue arbiter, the grant must be formed from requests registered a cycle earlier.
-* Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.
+* Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that, because the tracker's beats are snoop data from the ingress that cannot wait. An assertion in ``sol_slice`` flags an overflow. The reviewed fix is a beat and release port of the slots' own into the writeback buffer, beside the trackers' port, so that no arbitration remains. It is not built.

@@ -298,6 +298,9 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``r9_hit_rate_stall``
      - 1
      - review case R9: the same with one core holding ready low for 200 of every 260 cycles
+   * - ``rsp_stall_evict``
+     - 1
+     - review cases C1, G6 to G8: core 0 reads 32 lines of slice 0, holds rsp ready low and evicts them, then reads and evicts 32 more, while the other 15 cores run the hit mix of ``r8_hit_rate``. Their hit lines per cycle per slice must reach 0.45 over 4,000 cycles, and the requests of core 0 to slice 0 that it has sent and whose response it has not taken, counted in its core model, must never exceed 16
    * - ``r10_dirty_stream``
      - 1
      - review case R10: streaming misses with dirty victims and 86-cycle memory

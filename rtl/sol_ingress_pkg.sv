@@ -12,6 +12,7 @@ package sol_ingress_pkg;
   localparam int unsigned RDATA_QUEUE_DEPTH = 4;
   localparam int unsigned RSP_QUEUE_DEPTH = 3;
   localparam int unsigned SNP_QUEUE_DEPTH = 3;
+  localparam int unsigned PORT_OPEN_LIMIT = 16;
   localparam int unsigned CREDIT_W = $clog2(GENERAL_TRACKERS + 1);
   localparam int unsigned EVICT_CREDIT_W = $clog2(EVICT_TRACKERS + 1);
 

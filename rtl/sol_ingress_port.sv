@@ -77,6 +77,7 @@ module sol_ingress_port
   localparam int unsigned RECORD_COUNT_W = $clog2(WB_RECORDS + 1);
   localparam int unsigned BUFFER_COUNT_W = $clog2(WB_BUFFER_DEPTH + 1);
   localparam int unsigned SNOOP_COUNT_W = $clog2(SNOOP_BUFFER_DEPTH + 1);
+  localparam int unsigned OPEN_COUNT_W = $clog2(PORT_OPEN_LIMIT + 1);
 
   slice_id_t                                            req_slice;
   logic                                                 req_writeback;
@@ -101,6 +102,11 @@ module sol_ingress_port
   logic           [    NUM_SLICES-1:0]                  pick_eviction;
   logic           [    NUM_SLICES-1:0]                  contended;
   logic           [    NUM_SLICES-1:0]                  prefer_read_q;
+  logic           [    NUM_SLICES-1:0][OPEN_COUNT_W-1:0] open_q;
+  logic           [    NUM_SLICES-1:0][OPEN_COUNT_W-1:0] open_d;
+  logic           [    NUM_SLICES-1:0]                  open_full_q;
+  logic                                                 rdata_done;
+  logic                                                 rsp_done;
 
   logic           [    NUM_SLICES-1:0]                  writeback_taken;
   logic                                                 writeback_sent;
@@ -155,7 +161,7 @@ module sol_ingress_port
   // a WriteBack waits at the port while another one has not reached its slice
   assign req_allowed = init_done_i && !hold_i &&
       !(req_writeback && (wb_pending_q || !record_ready));
-  assign core_req_ready_o = req_allowed &&
+  assign core_req_ready_o = req_allowed && !open_full_q[req_slice] &&
       (req_eviction ? evict_in_ready : queue_in_ready[req_slice]);
   assign req_accept = core_req_valid_i && core_req_ready_o;
 
@@ -170,8 +176,8 @@ module sol_ingress_port
 
   // read queues per slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_queue
-    assign queue_in_valid[s] = core_req_valid_i && req_allowed && !req_eviction &&
-        req_slice == slice_id_t'(s);
+    assign queue_in_valid[s] = core_req_valid_i && req_allowed && !open_full_q[s] &&
+        !req_eviction && req_slice == slice_id_t'(s);
 
     sol_fifo #(
         .T           (slc_req_t),
@@ -191,7 +197,8 @@ module sol_ingress_port
   end
 
   // one eviction queue for every slice
-  assign evict_in_valid = core_req_valid_i && req_allowed && req_eviction;
+  assign evict_in_valid = core_req_valid_i && req_allowed && !open_full_q[req_slice] &&
+      req_eviction;
 
   sol_fifo #(
       .T           (ingress_req_t),
@@ -469,14 +476,40 @@ module sol_ingress_port
       .out_data_o (core_snp_o)
   );
 
+  // open requests per slice
+  // A request stays open until the core takes its response, so a core that stops taking
+  // responses holds at most PORT_OPEN_LIMIT trackers or acknowledgement credits of a slice.
+  assign rdata_done = core_rdata_valid_o && core_rdata_ready_i && rdata_head.last;
+  assign rsp_done = core_rsp_valid_o && core_rsp_ready_i;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      open_d[s] = open_q[s] + OPEN_COUNT_W'(req_accept && req_slice == slice_id_t'(s)) -
+          OPEN_COUNT_W'(rdata_done && rdata_head.slice == slice_id_t'(s)) -
+          OPEN_COUNT_W'(rsp_done && rsp_head.slice == slice_id_t'(s));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= '0;
+      open_full_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        open_q[s]      <= open_d[s];
+        open_full_q[s] <= open_d[s] >= OPEN_COUNT_W'(PORT_OPEN_LIMIT);
+      end
+    end
+  end
+
   // delivery reports
   assign rdata_delivery_d = '{
-          valid: core_rdata_valid_o && core_rdata_ready_i && rdata_head.last,
+          valid: rdata_done,
           slice: rdata_head.slice,
           tracker: rdata_head.msg.tracker
       };
   assign rsp_delivery_d = '{
-          valid: core_rsp_valid_o && core_rsp_ready_i,
+          valid: rsp_done,
           slice: rsp_head.slice,
           tracker: rsp_head.msg.tracker
       };
@@ -540,6 +573,21 @@ module sol_ingress_port
   `SOL_ASSERT(wdata_taken_when_offered, wdata_taken_i |-> wdata_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(snprsp_taken_when_offered, snprsp_taken_i |-> snprsp_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(req_taken_when_offered, (req_taken_i & ~req_valid_o) == '0, clk_i, rst_ni)
+
+  // open request counts
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_open_check
+    `SOL_ASSERT(open_within_limit, open_q[s] <= OPEN_COUNT_W'(PORT_OPEN_LIMIT), clk_i, rst_ni)
+    `SOL_ASSERT(open_full_matches, open_full_q[s] == (open_q[s] >= OPEN_COUNT_W'(PORT_OPEN_LIMIT)),
+                clk_i, rst_ni)
+    `SOL_ASSERT(no_accept_when_full, req_accept && req_slice == slice_id_t'(s) |-> !open_full_q[s],
+                clk_i, rst_ni)
+    `SOL_ASSERT(response_was_open,
+                (rdata_done && rdata_head.slice == slice_id_t'(s)) ||
+                (rsp_done && rsp_head.slice == slice_id_t'(s)) |-> open_q[s] != '0, clk_i, rst_ni)
+    `SOL_ASSERT(two_responses_were_open,
+                rdata_done && rsp_done && rdata_head.slice == slice_id_t'(s) &&
+                rsp_head.slice == slice_id_t'(s) |-> open_q[s] >= OPEN_COUNT_W'(2), clk_i, rst_ni)
+  end
 
   // return channels
   `SOL_ASSERT(rdata_push_after_init, rdata_push_valid_i |-> init_done_i, clk_i, rst_ni)

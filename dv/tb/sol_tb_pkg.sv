@@ -224,6 +224,8 @@ package sol_tb_pkg;
     int unsigned snp_ready_pct = 100;
     int unsigned stall_low;
     int unsigned stall_high;
+    bit rsp_hold;
+    int unsigned rsp_hold_limit;
     int unsigned snp_delay_min;
     int unsigned snp_delay_max;
 
@@ -280,7 +282,7 @@ package sol_tb_pkg;
     endfunction
 
     function int unsigned worst_accept();
-      return stall_low + 32;
+      return stall_low + rsp_hold_limit + 32;
     endfunction
   endclass
 

@@ -1683,6 +1683,85 @@ package sol_tests_pkg;
       hit_rate(1'b1, "hit_lines_per_cycle_per_slice_one_core_stalled");
     endtask
 
+    // Core 0 holds rsp ready low and keeps evicting to slice 0 while the other 15 cores run the
+    // hit mix. Their rate must stay at the hit target, and core 0 must never have more than the
+    // port limit of requests open at slice 0, counted here from its own transfers.
+    task test_rsp_stall_evict();
+      localparam int unsigned OPEN_LIMIT = 16;
+      longint unsigned start_lines;
+      longint unsigned start_cycle;
+      longint unsigned lines;
+      longint unsigned window;
+      int unsigned open_most;
+      line_t mine[NUM_CORES][$];
+      line_t held[$];
+      quiet_settings();
+
+      // hit footprint of cores 1 to 15
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned i = 0; i < 8; i++) mine[1 + (set * 8 + i + s) % (NUM_CORES - 1)].push_back(make_line(s, set, i, 20));
+      for (int unsigned c = 1; c < NUM_CORES; c++) begin
+        foreach (mine[c][i]) begin
+          core_ctl[c].push(CMD_READ_SHARED, mine[c][i]);
+          core_ctl[c].push(CMD_EVICT, mine[c][i]);
+        end
+        core_ctl[c].footprint = mine[c];
+      end
+
+      // core 0 fills its cache from slice 0, two rounds of lines
+      for (int unsigned i = 0; i < 2 * CORE_LINES; i++) held.push_back(make_line(0, i % LLC_SETS, i / LLC_SETS, 21));
+      for (int unsigned i = 0; i < CORE_LINES; i++) core_ctl[0].push(CMD_READ_SHARED, held[i]);
+      wait_idle();
+
+      // core 0 stops taking responses and evicts both rounds
+      core_ctl[0].max_outstanding = MAX_TXN;
+      core_ctl[0].rsp_hold_limit = 12000;
+      core_ctl[0].rsp_hold = 1'b1;
+      for (int unsigned i = 0; i < CORE_LINES; i++) core_ctl[0].push(CMD_EVICT, held[i]);
+      for (int unsigned i = CORE_LINES; i < 2 * CORE_LINES; i++) begin
+        core_ctl[0].push(CMD_READ_SHARED, held[i]);
+        core_ctl[0].push(CMD_EVICT, held[i]);
+      end
+
+      for (int unsigned c = 1; c < NUM_CORES; c++) begin
+        core_ctl[c].w_load = 100;
+        core_ctl[c].w_store = 0;
+        core_ctl[c].w_evict = 0;
+        core_ctl[c].issue_pct = 100;
+        core_ctl[c].max_outstanding = 24;
+        core_ctl[c].random_on = 1'b1;
+      end
+      open_most = 0;
+      for (int unsigned k = 0; k < 1500; k++) begin
+        @(posedge vif.clk);
+        if (agents[0].outstanding_to(0) > open_most) open_most = agents[0].outstanding_to(0);
+      end
+      start_lines = 0;
+      for (int unsigned c = 1; c < NUM_CORES; c++) start_lines += core_ctl[c].lines_received;
+      start_cycle = cycle;
+      for (int unsigned k = 0; k < 4000; k++) begin
+        @(posedge vif.clk);
+        if (agents[0].outstanding_to(0) > open_most) open_most = agents[0].outstanding_to(0);
+      end
+      lines = 0;
+      for (int unsigned c = 1; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      window = cycle - start_cycle;
+      $display("COVER rsp_stall_evict core 0 open requests at slice 0 at most %0d, %0d commands left",
+               open_most, core_ctl[0].cmd_q.size());
+      check(open_most <= OPEN_LIMIT, $sformatf("core 0 had %0d requests open at slice 0, limit %0d",
+                                               open_most, OPEN_LIMIT));
+      measured("hit_lines_per_cycle_per_slice_rsp_stalled",
+               real'(lines - start_lines) / real'(window) / real'(NUM_SLICES), 0.45, 1'b0);
+
+      set_random(1'b0);
+      core_ctl[0].rsp_hold = 1'b0;
+      wait_idle();
+      core_ctl[0].rsp_hold_limit = 0;
+      flush_all();
+      quiesce_check("rsp_stall_evict", 1'b1);
+    endtask
+
     // streaming misses with 86-cycle memory, clean or dirty
     task stream(bit dirty, string name);
       longint unsigned blocked_evict;
@@ -4478,6 +4557,7 @@ package sol_tests_pkg;
         "hit_latency": test_hit_latency();
         "r8_hit_rate": test_r8_hit_rate();
         "r9_hit_rate_stall": test_r9_hit_rate_stall();
+        "rsp_stall_evict": test_rsp_stall_evict();
         "r10_dirty_stream": test_r10_dirty_stream();
         "r12_stream": test_r12_stream();
         "maint_clean": test_maint_clean();

@@ -754,6 +754,41 @@ module tb_ingress;
     $display("  %s: lowest rdata throughput %0.3f beats per cycle per slice", label, worst);
   endtask
 
+  // The streaming slice models send responses that answer no request, which the open counts
+  // of the ports flag. Those checks are off while they stream, and a reset afterwards clears
+  // the counts before the next test.
+  bit unsolicited;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_unsolicited
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
+      always @(unsolicited) begin
+        if (unsolicited) begin
+          $assertoff(0, u_dut.gen_port[c].u_port.gen_open_check[s].response_was_open);
+          $assertoff(0, u_dut.gen_port[c].u_port.gen_open_check[s].two_responses_were_open);
+          $assertoff(0, u_dut.gen_port[c].u_port.gen_open_check[s].open_within_limit);
+        end else begin
+          $asserton(0, u_dut.gen_port[c].u_port.gen_open_check[s].response_was_open);
+          $asserton(0, u_dut.gen_port[c].u_port.gen_open_check[s].two_responses_were_open);
+          $asserton(0, u_dut.gen_port[c].u_port.gen_open_check[s].open_within_limit);
+        end
+      end
+    end
+  end
+
+  task automatic reset_after_streaming();
+    @(negedge clk);
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    cycles(2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    unsolicited = 1'b0;
+    cycles(30);
+    @(negedge clk);
+    init_done = 1'b1;
+    cycles(2);
+  endtask
+
   task automatic test_return_backpressure();
     int  errors_before;
     real baseline;
@@ -761,6 +796,7 @@ module tb_ingress;
     errors_before = total_errors();
     set_quiet();
     cfg.slices = SLICES_8;
+    unsolicited = 1'b1;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       slice_knobs[s].stream = '1;
     end
@@ -778,6 +814,7 @@ module tb_ingress;
     measured_cores = '1;
     drain("return backpressure");
     set_quiet();
+    reset_after_streaming();
     finish_test("a stalled core does not slow the others (R9)", errors_before);
   endtask
 
@@ -788,6 +825,7 @@ module tb_ingress;
     errors_before = total_errors();
     set_quiet();
     cfg.slices = SLICES_8;
+    unsolicited = 1'b1;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       slice_knobs[s].stream = core_vec_t'(1) << 5;
       slice_knobs[s].stream_rsp = 1'b1;
@@ -809,6 +847,7 @@ module tb_ingress;
     end
     drain("port rate");
     set_quiet();
+    reset_after_streaming();
     finish_test("one port receives at full rate", errors_before);
   endtask
 

@@ -351,7 +351,23 @@ module tb_ingress_slice
         end
         credit_balance[req_i.evict_credit]--;
         if (knobs_i.sink) begin
-          credits_owed[req_i.evict_credit]++;
+          // A sink answers at once with a bare response, because the port counts every request
+          // as open until the core takes its response, and the credit returns at the delivery.
+          int t;
+          t = free_tracker();
+          if (t < 0) begin
+            fail("sink request with no free tracker");
+          end else begin
+            state[t] = TRK_QUEUED;
+            request[t] = req_i;
+            from_request[t] = 1'b1;
+            message_number[t] = messages++;
+            with_data[t] = 1'b0;
+            granted[t] = GRANT_E;
+            kind[t] = req_i.op == REQ_EVICT ? RSP_EVICT_ACK :
+                req_i.op == REQ_WRITEBACK ? RSP_WB_ACK : RSP_GRANT_E;
+            rsp_list[req_i.core].push_back(t);
+          end
         end else begin
           int t;
           t = free_tracker();

@@ -31,7 +31,7 @@ Solsona-LLC is a shared, inclusive last-level cache for 16 cores with MESI priva
 
 What is built and tested today:
 
-- 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice for reads and one eviction queue per core, per-slice credits for reads and credits of their own for Evict and WriteBack, the one-uncredited-WriteBack rule, and a request-grant-accept return matcher that runs every cycle.
+- 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice for reads and one eviction queue per core, per-slice credits for reads and credits of their own for Evict and WriteBack, the one-uncredited-WriteBack rule, a limit of 16 open requests per port and slice so that a core that stops taking responses holds at most 16 trackers or credits of a slice, and a request-grant-accept return matcher that runs every cycle.
 - Per slice: 48 trackers and 12 eviction trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
 - Read lookups issue every cycle, and the data array queues the line reads they cause (eight entries) and starts one every two cycles. Evict and WriteBack trackers free as soon as their work is done and leave their acknowledgement in a per-slice queue with a pick per core. The allocation line compare runs over two stages, and credits return from a register.
 - The relocating inclusion policy: a victim that cores hold is moved by a relocation slot to a set found in a two-level bitmap, its directory entry points to the new place, and it returns home or is written back when its last holder leaves. Lines reached through a pointer are read at the latency of any hit. Relocating is the reset policy, and the classic back-invalidating policy is selected by a commit.
