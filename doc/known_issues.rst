@@ -62,6 +62,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``rsp_stall_evict.1``
      - not yet run
      - The test of the limit of open requests per port was written with the limit, and the top-level testbench with both has not been run yet.
+   * - ``reloc_lost_victim.1``
+     - not yet run
+     - The test of a relocating miss beside held lines with lost directory entries is expected to fail by the completion watchdog until the back-invalidation of such a victim is built (see the weaknesses).
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
      - The test passed on the RTL and test set-up before this release's merge, with 544,442 checks. After the merge of the row decode in the output stage of the tag pipeline, the registered slice outputs and the traffic set-up that the test now shares with ``policy_cycle``, core 15 holds none of the four lines that keep their slice at the check after the commit back to eight slices, and the other 610,761 checks pass. Whether the lines were taken by a snoop of the design (a directory victim may take them) or left the core by its own eviction has not been analysed, so the change to two slices is not released
@@ -91,7 +94,7 @@ Weaknesses
 * A write of a line whose data array read still waits in the read queue is refused until that read starts, which can take 16 cycles behind a full queue. The tracker's write stage and the slot turn are in order, so the writes behind it wait as well. Such a refusal does not count towards ``wr_wait_o``.
 * The data array accepts one write beat per cycle. A dirty streaming miss writes four beats (its fill and the core's WriteBack) and reads two, so the write port alone limits dirty streaming to 0.25 lines per cycle per slice. A second write port on another sub-bank, with a second write stage in the tracker unit, is needed for 0.4.
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
-* A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees. The reviewed fix is to back-invalidate such a victim with every core as a target and count it as an inclusion victim, which bounds the miss by the completion bound. It is not built.
+* A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees. ``reloc_lost_victim`` forces this case. The reviewed fix is to back-invalidate such a victim with every core as a target and count it as an inclusion victim, which bounds the miss by the completion bound. It is not built.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.

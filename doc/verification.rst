@@ -301,6 +301,9 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``rsp_stall_evict``
      - 1
      - review cases C1, G6 to G8: core 0 reads 32 lines of slice 0, holds rsp ready low and evicts them, then reads and evicts 32 more, while the other 15 cores run the hit mix of ``r8_hit_rate``. Their hit lines per cycle per slice must reach 0.45 over 4,000 cycles, and the requests of core 0 to slice 0 that it has sent and whose response it has not taken, counted in its core model, must never exceed 16
+   * - ``reloc_lost_victim``
+     - 1
+     - both held lines of a two-way partition in set 5 of slice 3 lose their directory entries to double-bit errors, and core 4 then misses in that set. The miss must complete within the completion bound, with one of the two lines back-invalidated, the inclusion-victim counter raised by one, no relocation counted and the error logged
    * - ``r10_dirty_stream``
      - 1
      - review case R10: streaming misses with dirty victims and 86-cycle memory

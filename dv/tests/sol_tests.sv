@@ -2065,6 +2065,62 @@ package sol_tests_pkg;
       wait_idle();
     endtask
 
+    // Both held lines of a two-way partition lose their directory entries to double-bit errors,
+    // then a third line misses in their set. The held victim has no entry for a pointer, so it
+    // is back-invalidated, and the miss completes within the completion bound.
+    task test_reloc_lost_victim();
+      line_t pair[2];
+      line_t third;
+      int dir_way;
+      int unsigned slice;
+      longint unsigned incl_before;
+      longint unsigned incl_after;
+      longint unsigned moves_before;
+      longint unsigned moves_after;
+      longint unsigned start;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      reloc_prepare(3, 5, 31, 0, 1'b0, 1'b1, pair, third);
+      slice = home_slice(third);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+
+      clear_error_log();
+      for (int unsigned i = 0; i < 2; i++) begin
+        flip_dir(pair[i], dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(slice, int'(line_dir_set(pair[i])), dir_way)] = 1'b1;
+        ref_model.mark_bad(pair[i], '1, 1'b1);
+      end
+      slice_counter(slice, CNT_INCL_VICTIMS, incl_before);
+      slice_counter(slice, CNT_RELOCATIONS, moves_before);
+
+      start = cycle;
+      do_cmd(4, CMD_READ_SHARED, third);
+      $display("COVER reloc_lost_victim miss complete after %0d cycles, bound %0d", cycle - start,
+               completion_bound());
+      check(cycle - start <= completion_bound(), $sformatf(
+            "miss beside two lines with lost entries took %0d cycles, bound %0d", cycle - start,
+            completion_bound()));
+      check(ref_state(4, third) != MESI_I, "miss beside two lines with lost entries not granted");
+      check(ref_state(0, pair[0]) == MESI_I || ref_state(2, pair[1]) == MESI_I,
+            "neither held line with a lost entry was invalidated");
+      slice_counter(slice, CNT_INCL_VICTIMS, incl_after);
+      slice_counter(slice, CNT_RELOCATIONS, moves_after);
+      check(incl_after == incl_before + 1, $sformatf("inclusion victims +%0d, expected +1",
+                                                     incl_after - incl_before));
+      check(moves_after == moves_before, $sformatf("relocations +%0d, expected none",
+                                                   moves_after - moves_before));
+      log_expect(ERR_DIR_UE, slice, "directory double-bit error of a held line", info, set, logged);
+
+      for (int unsigned i = 0; i < 2; i++) do_cmd(6, CMD_READ_SHARED, pair[i]);
+      flush_all();
+      quiesce_check("miss beside lines with lost entries", 1'b1);
+    endtask
+
     // a relocated line read and read for ownership through its pointer, on an unloaded slice
     task test_reloc_pointer_hit();
       line_t pair[2];
@@ -4557,6 +4613,7 @@ package sol_tests_pkg;
         "hit_latency": test_hit_latency();
         "r8_hit_rate": test_r8_hit_rate();
         "r9_hit_rate_stall": test_r9_hit_rate_stall();
+        "reloc_lost_victim": test_reloc_lost_victim();
         "rsp_stall_evict": test_rsp_stall_evict();
         "r10_dirty_stream": test_r10_dirty_stream();
         "r12_stream": test_r12_stream();
