@@ -509,7 +509,7 @@ Findings
      - A core that holds its rsp ready low and keeps evicting to one slice leaves its acknowledgements queued with their credits once 16 are queued. After the 12 eviction credits its evictions spill into the general credits, and after 47 of those every other core's reads to that slice stop until the core accepts. The eviction trackers raise the credits such a core can hold from 47 to 59.
      - moderate
      - Each port accepts a request for a slice only while fewer than 16 of its requests there are open, until the core takes the response, so a stalled core holds at most 16 trackers or credits of a slice (rows G1 and G6 give what this does not cover). The sink modes of the ingress unit test's slice models now answer every request.
-     - top-level test ``rsp_stall_evict``; ingress unit test
+     - ingress unit test (seeds 1 and 2); top-level test ``rsp_stall_evict``, not yet run
    * - C2
      - The first sizing counted the credit loop for evictions but not for reads. With it, the reads of a 0.4 stream need about 45 of the 47 general credits, and 8 eviction credits at an average load of 7.4 would spill into the general credits often.
      - minor
@@ -629,19 +629,19 @@ Findings
      - The bound of 16 open requests counts requests whose response the core has not taken. A read miss's tracker finishes its array writes after the delivery, so a core can hold up to 32 trackers of a slice for about 60 cycles.
      - minor
      - The interface specification states the bound as requests whose response has not been taken and adds that trackers still finishing their array writes free without the core.
-     - top-level test ``rsp_stall_evict``
+     - top-level test ``rsp_stall_evict``, not yet run
    * - G7
      - A pass mark of 0.45 x 15/16 for the other cores' hit rate is looser than the requirement supports, because the slice and not the cores limits the hit rate.
      - minor
      - ``rsp_stall_evict`` checks at least 0.45 hit lines per cycle per slice.
-     - top-level test ``rsp_stall_evict``
+     - top-level test ``rsp_stall_evict``, not yet run
    * - G8
      - Reading the port's own counter in the test takes an expected value from the design.
      - minor
      - The test counts core 0's open requests per slice from the core model's own transfers, from the request transfer to the last rdata beat or the rsp transfer.
-     - top-level test ``rsp_stall_evict``
+     - top-level test ``rsp_stall_evict``, not yet run
    * - G9
      - The limit caps one core's miss bandwidth, to 32 requests open with two active slices, which the specification does not say.
      - minor
      - The interface specification states the cap next to the limit. The required figures use 16 requesters, about 3.3 open requests per core and slice at 0.4 lines per cycle, so they are not affected.
-     - top-level tests ``r12_stream`` and ``r8_hit_rate``
+     - top-level tests ``r12_stream`` and ``r8_hit_rate``, not yet run with the limit

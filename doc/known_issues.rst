@@ -61,7 +61,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - missed target
    * - ``rsp_stall_evict.1``
      - not yet run
-     - The test of the limit of open requests per port was written with the limit, and the top-level testbench with both has not been run yet.
+     - The test of the limit of open requests per port was written with the limit, and the top-level testbench with both has not been run yet. Neither have ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``smoke`` and ``random`` on this RTL. The limit was checked by the ingress unit test (seeds 1 and 2) and ``make lint-verilator-small``.
    * - ``reloc_lost_victim.1``
      - not yet run
      - The test of a relocating miss beside held lines with lost directory entries is expected to fail by the completion watchdog until the back-invalidation of such a victim is built (see the weaknesses).
