@@ -1683,6 +1683,85 @@ package sol_tests_pkg;
       hit_rate(1'b1, "hit_lines_per_cycle_per_slice_one_core_stalled");
     endtask
 
+    // Core 0 holds rsp ready low and keeps evicting to slice 0 while the other 15 cores run the
+    // hit mix. Their rate must stay at the hit target, and core 0 must never have more than the
+    // port limit of requests open at slice 0, counted here from its own transfers.
+    task test_rsp_stall_evict();
+      localparam int unsigned OPEN_LIMIT = 16;
+      longint unsigned start_lines;
+      longint unsigned start_cycle;
+      longint unsigned lines;
+      longint unsigned window;
+      int unsigned open_most;
+      line_t mine[NUM_CORES][$];
+      line_t held[$];
+      quiet_settings();
+
+      // hit footprint of cores 1 to 15
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned i = 0; i < 8; i++) mine[1 + (set * 8 + i + s) % (NUM_CORES - 1)].push_back(make_line(s, set, i, 20));
+      for (int unsigned c = 1; c < NUM_CORES; c++) begin
+        foreach (mine[c][i]) begin
+          core_ctl[c].push(CMD_READ_SHARED, mine[c][i]);
+          core_ctl[c].push(CMD_EVICT, mine[c][i]);
+        end
+        core_ctl[c].footprint = mine[c];
+      end
+
+      // core 0 fills its cache from slice 0, two rounds of lines
+      for (int unsigned i = 0; i < 2 * CORE_LINES; i++) held.push_back(make_line(0, i % LLC_SETS, i / LLC_SETS, 21));
+      for (int unsigned i = 0; i < CORE_LINES; i++) core_ctl[0].push(CMD_READ_SHARED, held[i]);
+      wait_idle();
+
+      // core 0 stops taking responses and evicts both rounds
+      core_ctl[0].max_outstanding = MAX_TXN;
+      core_ctl[0].rsp_hold_limit = 12000;
+      core_ctl[0].rsp_hold = 1'b1;
+      for (int unsigned i = 0; i < CORE_LINES; i++) core_ctl[0].push(CMD_EVICT, held[i]);
+      for (int unsigned i = CORE_LINES; i < 2 * CORE_LINES; i++) begin
+        core_ctl[0].push(CMD_READ_SHARED, held[i]);
+        core_ctl[0].push(CMD_EVICT, held[i]);
+      end
+
+      for (int unsigned c = 1; c < NUM_CORES; c++) begin
+        core_ctl[c].w_load = 100;
+        core_ctl[c].w_store = 0;
+        core_ctl[c].w_evict = 0;
+        core_ctl[c].issue_pct = 100;
+        core_ctl[c].max_outstanding = 24;
+        core_ctl[c].random_on = 1'b1;
+      end
+      open_most = 0;
+      for (int unsigned k = 0; k < 1500; k++) begin
+        @(posedge vif.clk);
+        if (agents[0].outstanding_to(0) > open_most) open_most = agents[0].outstanding_to(0);
+      end
+      start_lines = 0;
+      for (int unsigned c = 1; c < NUM_CORES; c++) start_lines += core_ctl[c].lines_received;
+      start_cycle = cycle;
+      for (int unsigned k = 0; k < 4000; k++) begin
+        @(posedge vif.clk);
+        if (agents[0].outstanding_to(0) > open_most) open_most = agents[0].outstanding_to(0);
+      end
+      lines = 0;
+      for (int unsigned c = 1; c < NUM_CORES; c++) lines += core_ctl[c].lines_received;
+      window = cycle - start_cycle;
+      $display("COVER rsp_stall_evict core 0 open requests at slice 0 at most %0d, %0d commands left",
+               open_most, core_ctl[0].cmd_q.size());
+      check(open_most <= OPEN_LIMIT, $sformatf("core 0 had %0d requests open at slice 0, limit %0d",
+                                               open_most, OPEN_LIMIT));
+      measured("hit_lines_per_cycle_per_slice_rsp_stalled",
+               real'(lines - start_lines) / real'(window) / real'(NUM_SLICES), 0.45, 1'b0);
+
+      set_random(1'b0);
+      core_ctl[0].rsp_hold = 1'b0;
+      wait_idle();
+      core_ctl[0].rsp_hold_limit = 0;
+      flush_all();
+      quiesce_check("rsp_stall_evict", 1'b1);
+    endtask
+
     // streaming misses with 86-cycle memory, clean or dirty
     task stream(bit dirty, string name);
       longint unsigned blocked_evict;
@@ -1984,6 +2063,62 @@ package sol_tests_pkg;
       for (int unsigned c = 0; c < NUM_CORES; c++)
         if (ref_state(c, line) != MESI_I) core_ctl[c].push(CMD_EVICT, line);
       wait_idle();
+    endtask
+
+    // Both held lines of a two-way partition lose their directory entries to double-bit errors,
+    // then a third line misses in their set. The held victim has no entry for a pointer, so it
+    // is back-invalidated, and the miss completes within the completion bound.
+    task test_reloc_lost_victim();
+      line_t pair[2];
+      line_t third;
+      int dir_way;
+      int unsigned slice;
+      longint unsigned incl_before;
+      longint unsigned incl_after;
+      longint unsigned moves_before;
+      longint unsigned moves_after;
+      longint unsigned start;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      reloc_prepare(3, 5, 31, 0, 1'b0, 1'b1, pair, third);
+      slice = home_slice(third);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+
+      clear_error_log();
+      for (int unsigned i = 0; i < 2; i++) begin
+        flip_dir(pair[i], dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(slice, int'(line_dir_set(pair[i])), dir_way)] = 1'b1;
+        ref_model.mark_bad(pair[i], '1, 1'b1);
+      end
+      slice_counter(slice, CNT_INCL_VICTIMS, incl_before);
+      slice_counter(slice, CNT_RELOCATIONS, moves_before);
+
+      start = cycle;
+      do_cmd(4, CMD_READ_SHARED, third);
+      $display("COVER reloc_lost_victim miss complete after %0d cycles, bound %0d", cycle - start,
+               completion_bound());
+      check(cycle - start <= completion_bound(), $sformatf(
+            "miss beside two lines with lost entries took %0d cycles, bound %0d", cycle - start,
+            completion_bound()));
+      check(ref_state(4, third) != MESI_I, "miss beside two lines with lost entries not granted");
+      check(ref_state(0, pair[0]) == MESI_I || ref_state(2, pair[1]) == MESI_I,
+            "neither held line with a lost entry was invalidated");
+      slice_counter(slice, CNT_INCL_VICTIMS, incl_after);
+      slice_counter(slice, CNT_RELOCATIONS, moves_after);
+      check(incl_after == incl_before + 1, $sformatf("inclusion victims +%0d, expected +1",
+                                                     incl_after - incl_before));
+      check(moves_after == moves_before, $sformatf("relocations +%0d, expected none",
+                                                   moves_after - moves_before));
+      log_expect(ERR_DIR_UE, slice, "directory double-bit error of a held line", info, set, logged);
+
+      for (int unsigned i = 0; i < 2; i++) do_cmd(6, CMD_READ_SHARED, pair[i]);
+      flush_all();
+      quiesce_check("miss beside lines with lost entries", 1'b1);
     endtask
 
     // a relocated line read and read for ownership through its pointer, on an unloaded slice
@@ -4852,6 +4987,8 @@ package sol_tests_pkg;
         "hit_latency": test_hit_latency();
         "r8_hit_rate": test_r8_hit_rate();
         "r9_hit_rate_stall": test_r9_hit_rate_stall();
+        "reloc_lost_victim": test_reloc_lost_victim();
+        "rsp_stall_evict": test_rsp_stall_evict();
         "r10_dirty_stream": test_r10_dirty_stream();
         "r12_stream": test_r12_stream();
         "maint_clean": test_maint_clean();
