@@ -826,7 +826,6 @@ package sol_core_pkg;
         rdata_ready = roll_ready(ctl.rdata_ready_pct, rdata_run);
         snp_ready = roll_ready(ctl.snp_ready_pct, snp_run);
       end
-      if (ctl.rsp_hold) rsp_ready = 1'b0;
     endfunction
 
   endclass

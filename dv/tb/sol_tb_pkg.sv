@@ -232,7 +232,6 @@ package sol_tb_pkg;
 
     bit allow_unheld_snoop;
     bit req_gate;
-    bit rsp_hold;
     part_t part;
 
     core_cmd_t cmd_q[$];
