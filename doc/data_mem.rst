@@ -59,14 +59,14 @@ Ports
      - out
      - one bit per writeback entry
      - a read into that entry was requested and its beat 1 has not been on ``rsp_o`` yet
-   * - ``wr_valid_i``, ``wr_i``, ``wr_ready_o``
+   * - ``wr_valid_i[b]``, ``wr_i[b]``, ``wr_ready_o[b]``
      - in, in, out
-     - ``data_wr_t``
-     - write of one beat with its poison bits, valid/ready
+     - ``data_wr_t``, one port per sub-bank
+     - write of one beat of sub-bank b with its poison bits, valid/ready
    * - ``wr_wait_o``
      - out
      - one bit per sub-bank
-     - a write to that sub-bank has been refused for more than four cycles
+     - the write of that sub-bank's port has been refused for more than four cycles
    * - ``err_o``
      - out
      - ``err_rec_t``
@@ -104,18 +104,18 @@ The destination fields are returned unchanged with each beat. ``rsp_next_valid_o
 Writes
 ~~~~~~
 
-A write carries one beat. It is accepted in a cycle in which ``wr_valid_i`` and ``wr_ready_o`` are both high, encoded and registered, put on the wrapper pins in the next cycle and written into the macro one cycle later. Reads and writes pass the distribution stage in the same order. Writes come before reads that have not started, and ``wr_ready_o`` is low only in these cases:
+Each sub-bank has its own write port, so up to four beats can be written in one cycle. Port b (``wr_valid_i[b]``, ``wr_i[b]``, ``wr_ready_o[b]``) carries only writes whose set has set[1:0] equal to b, and an assertion checks this. A write carries one beat. It is accepted in a cycle in which its valid and ready are both high, encoded and registered, put on the wrapper pins in the next cycle and written into the macro one cycle later. Reads and writes pass the distribution stage in the same order. Writes come before reads that have not started, and ``wr_ready_o[b]`` is low only in these cases:
 
 * in reset and in the first cycle after it,
-* when the read that started in the cycle before owns the write's sub-bank in the next cycle (its beat 1),
-* when the oldest queued read waited in the cycle before and its sub-bank is the write's, which bounds how long writes can hold a read back,
-* when a queued read names the write's set and way, so that the write cannot change the data of a read requested before it.
+* when the read that started in the cycle before owns sub-bank b in the next cycle (its beat 1),
+* when the oldest queued read waited in the cycle before and its sub-bank is b, which bounds how long writes can hold a read back,
+* when a queued read names the set and way of ``wr_i[b]``, so that the write cannot change the data of a read requested before it.
 
-``wr_ready_o`` is formed from registers and from the set and way of ``wr_i``, never from ``rd_valid_i`` or ``wr_valid_i``. A read requested late in the cycle therefore no longer reaches the write handshakes of the tracker and the slots. The writer must hold ``wr_valid_i`` and ``wr_i`` until the write is accepted.
+``wr_ready_o[b]`` is formed from registers and from the set and way of ``wr_i[b]``, never from ``rd_valid_i``, from a valid input or from another port. A read requested late in the cycle therefore does not reach the write handshakes of the tracker and the slots, and a port refused for a queued read of its line does not hold back the other ports. The writer must hold ``wr_valid_i[b]`` and ``wr_i[b]`` until the write is accepted.
 
-A read requested in or after the cycle in which a write of the same beat is accepted returns the written data. A read requested earlier returns the old data. The slice never requests a read and accepts a write of the same line in one cycle, because the line of a pending write is locked before the reading operation's decision, and an assertion checks it.
+A read requested in or after the cycle in which a write of the same beat is accepted returns the written data. A read requested earlier returns the old data. The slice never requests a read and accepts a write of the same line in one cycle, because the line of a pending write is locked before the reading operation's decision, and an assertion checks it on every port.
 
-``wr_wait_o[b]`` is registered. It is high from the cycle after the fifth consecutive refusal of a write to sub-bank b up to and including the cycle in which that write is accepted. A refusal for a queued read of the same line does not count, because holding back new reads does not help it. The tag pipeline then issues no read-capable operation to sub-bank b, and the write is accepted once the reads to that sub-bank already queued or started have left its pins.
+``wr_wait_o[b]`` is registered. It is high from the cycle after the fifth consecutive refusal of the write on port b up to and including the cycle in which that write is accepted. A refusal for a queued read of the same line does not count, because holding back new reads does not help it. The tag pipeline then issues no read-capable operation to sub-bank b, and the write is accepted once the reads to that sub-bank already queued or started have left its pins. Any number of bits can be set at once.
 
 Errors and poison
 ~~~~~~~~~~~~~~~~~
@@ -157,9 +157,9 @@ The mark is the syndrome 8'h7f, which has odd weight and is not a column of the 
 Scrub
 ~~~~~
 
-A beat with a single- or double-bit error is rewritten through a two-entry scrub queue. The entry is taken in the response cycle and holds set, way, beat, the corrected data and the poison bits, which mark the uncorrectable words and the words that were already poisoned. An entry is written when its sub-bank's pins are free in the next cycle, that is when no read starts on that sub-bank in the same cycle, the read started in the cycle before does not own them for its beat 1, and no tracker write was accepted for that sub-bank in the same cycle. Reads and tracker writes therefore come first.
+A beat with a single- or double-bit error is rewritten through a two-entry scrub queue. The entry is taken in the response cycle and holds set, way, beat, the corrected data and the poison bits, which mark the uncorrectable words and the words that were already poisoned. An entry is written when its sub-bank's pins are free in the next cycle, that is when no read starts on that sub-bank in the same cycle, the read started in the cycle before does not own them for its beat 1, and no write was accepted on the sub-bank's port in the same cycle. Reads and writes of the port therefore come first.
 
-A tracker write of the same beat supersedes a correction. An entry is dropped when such a write is accepted, and a read whose pin cycle came before the write lands does not enqueue at all. An entry is taken only when a slot is free at the start of the response cycle, so an entry leaving in that cycle makes no room. When both slots are taken the correction is dropped and the error stays stored, so the next read of the beat finds and records it again.
+A port write of the same beat supersedes a correction. An entry is dropped when such a write is accepted, and a read whose pin cycle came before the write lands does not enqueue at all. An entry is taken only when a slot is free at the start of the response cycle, so an entry leaving in that cycle makes no room. When both slots are taken the correction is dropped and the error stays stored, so the next read of the beat finds and records it again.
 
 Memory interface
 ----------------
@@ -281,6 +281,6 @@ Two self-checking Verilator testbenches are kept in ``dv/unit/mem``. Both print 
      - AXI slave model with random ready, random latency, out-of-order B, interleaved R and SLVERR or DECERR on either beat, against random fills, allocations, array and tracker beats in either order, releases and drops on a pool of 20 lines. It checks every AXI field, the W data and poison against the allocation order of each line, fill beats, victim-before-fill and one write per line at the slave, ``lines_o`` every cycle, error records, drain, a reset in mid-traffic with a request in the first cycle after it, and a streaming phase of 0.4 victims a cycle at a fixed write latency of 100 cycles.
    * - ``tb_sol_data``
      - reduced (``SOL_LLC_SET_BITS`` = 4)
-     - random reads in any cycle while the queue has room and held writes with poison on 48 beats, single- and double-bit errors injected through the backdoor and judged against the stored code in the cycle in which each read is on the macro pins. A reference scheduler written from the read and write rules above predicts the start of every read and the ready of every write. It checks response timing and destination, ``rsp_next_valid_o``, ``rd_free_o``, ``wb_pend_o``, data, poison, error records, ``wr_ready_o``, ``wr_wait_o``, that every macro write is a tracker write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, and a reset in mid-traffic with a read and a write presented in the first cycle after it, where the read is served and the write is accepted one cycle later.
+     - random reads in any cycle while the queue has room and held writes with poison on 48 beats, one writer per port, single- and double-bit errors injected through the backdoor and judged against the stored code in the cycle in which each read is on the macro pins. A reference scheduler written from the read and write rules above predicts the start of every read and the ready of every port. It checks response timing and destination, ``rsp_next_valid_o``, ``rd_free_o``, ``wb_pend_o``, data, poison, error records, ``wr_ready_o``, ``wr_wait_o``, that every macro write is a port write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, that other ports take writes while one waits for a queued read of its line, the wait on sub-banks 1 and 2, and a reset in mid-traffic with a read and writes on two ports presented in the first cycle after it, where the read is served and the writes are accepted one cycle later. A streaming phase offers about 0.4 write beats per port and 0.4 reads per cycle and prints the waits.
 
-With the distribution stage, ``tb_sol_mem`` passed on seeds 1 and 2 and ``tb_sol_data`` on seeds 1 and 6. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. With the read queue, ``tb_sol_data`` passed on seeds 1 and 6, with 7,920 and 7,903 reads started, the queue full at times, no queued read passing an older one and about 5,000 writes held for a queued read of their line. ``tb_sol_mem`` passed on seeds 1 and 2 with the wait for queued array beats added, but it holds ``wb_pend_i`` low, so that wait is exercised only above the unit. Synthesis and timing of the two units have not been run, so the start decision behind the write ready has not been timed.
+With the distribution stage, ``tb_sol_mem`` passed on seeds 1 and 2 and ``tb_sol_data`` on seeds 1 and 6. In the streaming phase ``tb_sol_mem`` measured 1,600 writes in 4,000 cycles (0.40 a cycle) with no allocation held back, at most 42 table entries and 3 buffer entries in use. Both units elaborate in Yosys at full and reduced size with no latch and a clean ``check``. With the read queue, ``tb_sol_data`` passed on seeds 1 and 6, with 7,920 and 7,903 reads started, the queue full at times, no queued read passing an older one and about 5,000 writes held for a queued read of their line. ``tb_sol_mem`` passed on seeds 1 and 2 with the wait for queued array beats added, but it holds ``wb_pend_i`` low, so that wait is exercised only above the unit. Synthesis and timing of the two units have not been run, so the start decision behind the write ready has not been timed. With a write port per sub-bank, ``tb_sol_data`` passed on seeds 1 and 6 (``make unit-data``). In its streaming phase the array took 1.56 and 1.60 write beats per cycle, a write was presented for 1.39 and 1.34 cycles on average, and 0.41 and 0.39 reads per cycle were requested with 1.3 and 1.1 reads queued on average. About 10,500 writes per seed were taken on one port while another waited for a queued read of its line. The pool of 24 lines makes waits for a queued read of the same line far more frequent than in a stream, so these waits are an upper bound for that load.

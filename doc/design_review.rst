@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) and the registered first beat and next snoop of every core on the slice's outputs (row O1) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1) and the array write ports for dirty streaming (rows B1 to B3) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -453,8 +453,8 @@ Findings
    * - Q7
      - One write beat per cycle caps dirty streaming at 0.25 lines per cycle, because a dirty streaming miss writes four beats.
      - serious
-     - Open. A second write port on another sub-bank needs a second write stage in the tracker unit and is listed as a known issue.
-     - top-level test ``r10_dirty_stream`` (known failure)
+     - The data array has a write port per sub-bank and the tracker unit two write stages (rows B1 to B3).
+     - top-level test ``r10_dirty_stream`` (known failure until it is run on this RTL); ``make perf-stream``
    * - Q8
      - The new start and write-ready logic sits behind late signals and has not been synthesized.
      - minor
@@ -600,3 +600,18 @@ Findings
      - minor
      - One record multiplexer, selected by the pick of the granted core, loads that core's stage in its grant cycle. An empty stage is loaded directly from a request that targets its core. An assertion requires a stage to be empty only while its core has no unsent snoop.
      - assertion ``stage_empty_only_when_idle`` in ``sol_snoop``; slice unit test; top-level tests ``err_snoop_timeout`` and ``random``; ``make synth-unit-sol_snoop``
+   * - B1
+     - With two write ports that each serve two sub-banks from one queue in order, each port carries 0.8 beats per cycle at 0.4 lines per cycle and loses 0.1 to 0.16 more to writes refused for a read on the head's sub-bank, while the writes to its other sub-bank wait behind. At 0.9 to 0.96 of its cycles the wait per beat passes the 5.7 cycles that the miss hold can spend (47 general credits at 0.4 allow at most 113.5 cycles, against 107.8 for a clean miss), so the stream settles below 0.4.
+     - serious
+     - Each sub-bank drains on its own. ``sol_data`` has one write port per sub-bank with the ready rules of the single port, and the tracker unit loads a two-entry queue per sub-bank from two write stages (even and odd sub-banks), each with its own arbiter and line buffer read port. A tracker competes only while its sub-bank's queue has room, so a refused write holds back only its own sub-bank. Each port then carries 0.4 beats per cycle at the target.
+     - ``tb_sol_data`` streaming phase (``make unit-data``, seeds 1 and 6); top-level test ``r10_dirty_stream`` and ``make perf-stream``, not yet run on this RTL
+   * - B2
+     - The performance monitor reads the write handshake of ``u_data`` as one port, so it would count at most one beat per cycle.
+     - minor
+     - ``sol_perf_mon`` counts the accepted beats and the refusals of all four ports and prints their sums. A row per port is not printed.
+     - ``make perf-stream``, not yet run on this RTL
+   * - B3
+     - The second write stage adds a 60-way arbiter, a line buffer read port of 260-bit beats and queues to the tracker unit, whose synthesis alone has never finished, so nothing times the new path.
+     - minor
+     - Open. The new read port has the depth of the existing array read port, and the path is recorded as untimed in the chapter on timing.
+     - not synthesized

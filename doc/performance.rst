@@ -59,9 +59,9 @@ The monitor follows each request of slice 0 from its acceptance at the core port
    * - data array read return
      - ``rsp_valid_o`` of ``u_data``
      - beats per cycle
-   * - array write port
-     - ``wr_valid_i`` and ``wr_ready_o`` of ``u_data``
-     - beats accepted per cycle, and cycles with a write refused
+   * - array write ports
+     - ``wr_valid_i`` and ``wr_ready_o`` of ``u_data``, one bit per sub-bank
+     - beats accepted per cycle over the four ports, and refused writes per cycle over the four ports
    * - writeback buffer
      - ``wb_free_o`` of ``u_mem``
      - 16 minus the free entries, printed for dirty victims only
@@ -201,4 +201,29 @@ The trackers of one kind that a slice needs are the line rate times the cycles e
 
 * Reads. At 0.4 lines per cycle and a miss hold of 107.8 + 4 cycles, the reads need 44.7 of the 47 general credits. All 47 allow at most 0.42 lines per cycle at this hold, which the clean stream reaches.
 * Evictions. An Evict holds its credit for about 13.2 + 4 = 17 cycles, so 0.4 Evicts per cycle hold 6.9 eviction credits on average. Twelve eviction trackers leave room for bursts, and in the clean stream no Evict spilled into the general credits.
-* Dirty victims. At 0.4 lines per cycle the stream needs 1.6 array write beats per cycle, so no tracker or credit count reaches the target while the array has one write port (design-review row Q7).
+* Dirty victims. A dirty miss writes four beats into the array and reads two, and its WriteBack holds an eviction credit until its writes are accepted. The budgets at 0.4 lines per cycle are given below (design-review rows Q7 and B1).
+
+.. list-table:: Budgets of the dirty stream at 0.4 lines per cycle per slice
+   :header-rows: 1
+
+   * - resource
+     - limit
+     - needed
+   * - array write beats, all ports
+     - 4 per cycle (one port per sub-bank)
+     - 1.6 per cycle
+   * - array write beats, one port or sub-bank
+     - 1 per cycle
+     - 0.4 per cycle, with sets spread evenly
+   * - pin cycles of one sub-bank (reads and writes)
+     - 1 per cycle
+     - 0.6 per cycle
+   * - read starts
+     - one every two cycles
+     - 0.4 per cycle, 0.8 of the start cycles
+   * - miss hold on a general credit
+     - 47 credits, at most 113.5 cycles
+     - 107.8 cycles in the clean stream
+   * - WriteBack hold on an eviction credit
+     - 12 credits, at most 26 cycles
+     - 13.2 cycles for a clean Evict

@@ -158,7 +158,7 @@ Data array
 
 The tag pipeline issues data reads (``data_rd_valid_o``, ``data_rd_t``) from stage u+5 for operations whose result has ``data_read`` set and for victims read into a writeback entry. The data array starts one read every two cycles at most, because the response port carries one beat per cycle, and queues the reads that cannot start at once. A read occupies its sub-bank (set[1:0]) for the two cycles after its start, one beat each. The pipeline issues a read-capable operation only while the queue has room for it and for the reads still in the pipeline (``rd_free_o``). Read data (``data_rsp_t``) appears four and five cycles after the start, back to back, which is four and five cycles after the request on an unloaded array. It goes to the destination named in the request (a tracker's line buffer, a relocation slot or a writeback entry), which must take it in whatever cycle it comes. ``rsp_next_valid_o`` names the read whose beat 0 comes in the next cycle, and ``wb_pend_o`` the writeback entries whose beats are still to come.
 
-Writes (``data_wr_t``, one beat) come from the tracker unit with a valid/ready handshake. A write waits for the beat 1 of a read started in the cycle before on its sub-bank, for a queued read that has waited on its sub-bank, and for a queued read of the same line. ``wr_wait_o[b]`` is set while a write to sub-bank b has waited more than four cycles for reasons other than a read of its line, and the pipeline then issues no read-capable operation to bank b until it clears.
+Writes (``data_wr_t``, one beat) come from the tracker unit and the relocation slots on four ports, one per sub-bank, each with a valid/ready handshake. Port b carries only writes whose set has set[1:0] = b, and its ready depends on no other port. A write waits for the beat 1 of a read started in the cycle before on its sub-bank, for a queued read that has waited on its sub-bank, and for a queued read of the same line. ``wr_wait_o[b]`` is set while the write on port b has waited more than four cycles for reasons other than a read of its line, and the pipeline then issues no read-capable operation to bank b until it clears. In the slice, a slot write goes to the port of its sub-bank and takes turns there with the tracker's queue for that sub-bank. When both wait the turn alternates, and a refused write keeps the port until it is accepted.
 
 Memory interface
 ----------------

@@ -20,7 +20,7 @@ Files
    * - ``sol_tracker_cam.sv``
      - line compare at allocation, wait chains, memory line checks, victim check for the tag pipeline, age order and WriteBack beat matching
    * - ``sol_tracker_lbuf.sv``
-     - the 60 line buffers in flops, their write sources and three read ports
+     - the 60 line buffers in flops, their write sources and four read ports
    * - ``sol_tracker_out.sv``
      - per-core selection, the registered first beat of each core's next data response, data and dataless response offers, beat sequencing, acknowledgement queue
    * - ``sol_snoop.sv``
@@ -158,7 +158,7 @@ Each tracker has a line buffer of two 256-bit beats with four poison bits each, 
      - tracker named in the beat, snooped bit set
      - none
 
-A snoop beat for an inclusion victim goes to the victim's writeback entry on ``wbdata_o`` instead, one cycle after it arrives. The present and snooped bits are cleared at allocation and when a ``TP_READ`` is granted, and a write in the same cycle wins over the clear. One read port feeds the response path and one the array writes.
+A snoop beat for an inclusion victim goes to the victim's writeback entry on ``wbdata_o`` instead, one cycle after it arrives. The present and snooped bits are cleared at allocation and when a ``TP_READ`` is granted, and a write in the same cycle wins over the clear. Two read ports feed the response path and two the array writes, one for each write stage.
 
 Sequences
 ---------
@@ -307,7 +307,9 @@ A tracker loads ``loc_o`` from the result and clears it when it frees. The new r
 Requests to other units
 -----------------------
 
-Four round-robin arbiters over the trackers each load an output stage. The AR and array write stages are two-entry queues, so that ``ar_ready_i`` and ``data_wr_ready_i`` only move the queues and never reach the arbiters or the trackers. A tracker keeps an array write pending after its grant until the write leaves the queue, because the line must stay held until the array has the data.
+Round-robin arbiters over the trackers load the output stages. The AR stage is a two-entry queue, so that ``ar_ready_i`` only moves the queue and never reaches the arbiter or the trackers.
+
+Array writes have two stages, one for the even sub-banks (set[0] = 0) and one for the odd ones. Each has its own arbiter and its own line buffer read port, and each cycle it moves one beat into the two-entry queue of the beat's sub-bank. The four queues feed the four write ports of ``sol_data``, so ``data_wr_ready_i[b]`` only moves queue b. A tracker takes part in the arbiter of its write's stage only while the queue of its sub-bank has room, so a sub-bank held back by reads or by a queued read of the same line stops only the writes queued for it. Both beats of a write share the set and thus the stage and the queue, and beat 0 is granted before beat 1. A tracker keeps an array write pending after its grant until the write leaves the queue, because the line must stay held until the array has the data, and the target of a pending write never changes.
 
 .. list-table::
    :header-rows: 1
@@ -321,8 +323,8 @@ Four round-robin arbiters over the trackers each load an output stage. The AR an
    * - ``snp_req_*``
      - valid and ready
      - snoop operation, line, tracker, target cores
-   * - ``data_wr_valid_o``, ``data_wr_o``
-     - valid and ready
+   * - ``data_wr_valid_o[b]``, ``data_wr_o[b]``
+     - valid and ready, one port per sub-bank
      - one beat of a line buffer with its set and way, beat 0 of a tracker before beat 1
    * - ``wb_release_valid_o``, ``wb_release_o``
      - valid only, one per cycle

@@ -13,9 +13,9 @@ module sol_data
     output logic                     rsp_valid_o,
     output data_rd_rsp_t             rsp_o,
     output wb_mask_t                 wb_pend_o,
-    input  logic                     wr_valid_i,
-    input  data_wr_t                 wr_i,
-    output logic                     wr_ready_o,
+    input  logic         [BANKS-1:0] wr_valid_i,
+    input  data_wr_t     [BANKS-1:0] wr_i,
+    output logic         [BANKS-1:0] wr_ready_o,
     output logic         [BANKS-1:0] wr_wait_o,
     output err_rec_t                 err_o
 );
@@ -48,7 +48,7 @@ module sol_data
   logic       [  DATA_QUEUE_W:0]                 queue_count_q;
   logic       [  DATA_QUEUE_W:0]                 queue_tail;
   bank_t                                         head_bank;
-  logic       [  DATA_QUEUE-1:0]                 queue_same_line;
+  logic       [       BANKS-1:0][DATA_QUEUE-1:0] queue_same_line;
   logic                                          queue_pop;
   logic                                          queue_push;
   logic                                          head_wait_q;
@@ -87,15 +87,14 @@ module sol_data
   key_t                                          macro_key;
   key_t                                          out_key;
 
-  // writes
-  key_t                                          write_key;
-  bank_t                                         write_bank;
-  logic                                          write_accept;
-  logic                                          write_refused;
-  logic                                          write_line_queued;
-  logic       [  DATA_ROW_W-1:0]                 write_code;
+  // writes, port b to sub-bank b
+  row_t       [       BANKS-1:0]                 write_addr;
+  logic       [       BANKS-1:0]                 write_blocked;
+  logic       [       BANKS-1:0]                 write_refused;
+  logic       [       BANKS-1:0]                 write_line_queued;
+  logic       [       BANKS-1:0][DATA_ROW_W-1:0] write_code;
   logic       [       BANKS-1:0]                 write_to;
-  logic       [      WAIT_W-1:0]                 wait_count_q;
+  logic       [       BANKS-1:0][    WAIT_W-1:0] wait_count_q;
   logic       [       BANKS-1:0]                 wait_q;
 
   // scrub queue
@@ -142,49 +141,49 @@ module sol_data
   end
 
   // writes first
-  // The ready comes from registers and the write's own set and way, never from rd_valid_i,
+  // The ready comes from registers and the port's own set and way, never from rd_valid_i,
   // which arrives late behind the line compare. A read that meets an accepted write on its
   // sub-bank waits instead.
-  assign write_key  = key_of(wr_i.set, wr_i.way, wr_i.beat);
-  assign write_bank = write_key[ROW_W+:BANK_W];
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < DATA_QUEUE; slot++) begin
-      queue_same_line[slot] = queue_valid_q[slot] && queue_q[slot].set == wr_i.set &&
-          queue_q[slot].way == wr_i.way;
-    end
-  end
-
   assign head_bank = queue_q[0].set[BANK_W-1:0];
-
-  // a write of a line whose read still waits would overtake it and change the data it returns
-  assign write_line_queued = |queue_same_line;
-  assign wr_ready_o = active_q && !(follow_valid_q && follow_key[ROW_W+:BANK_W] == write_bank) &&
-      !(head_wait_q && head_bank == write_bank) && !write_line_queued;
-  assign write_accept = wr_valid_i && wr_ready_o;
-  assign write_refused = wr_valid_i && !wr_ready_o;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      write_to[bank] = write_accept && write_bank == bank_t'(bank);
+      write_addr[bank] = {wr_i[bank].set[LLC_SET_BITS-1:BANK_W], wr_i[bank].way, wr_i[bank].beat};
+      for (int unsigned slot = 0; slot < DATA_QUEUE; slot++) begin
+        queue_same_line[bank][slot] = queue_valid_q[slot] && queue_q[slot].set == wr_i[bank].set &&
+            queue_q[slot].way == wr_i[bank].way;
+      end
     end
   end
 
-  sol_data_ecc_enc u_write_enc (
-      .data_i  (wr_i.data),
-      .poison_i(wr_i.poison),
-      .code_o  (write_code)
-  );
+  // a write of a line whose read still waits would overtake it and change the data it returns
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      write_blocked[bank] = !active_q ||
+          (follow_valid_q && follow_key[ROW_W+:BANK_W] == bank_t'(bank)) ||
+          (head_wait_q && head_bank == bank_t'(bank));
+      write_line_queued[bank] = |queue_same_line[bank];
+      wr_ready_o[bank] = !write_blocked[bank] && !write_line_queued[bank];
+      write_to[bank] = wr_valid_i[bank] && wr_ready_o[bank];
+      write_refused[bank] = wr_valid_i[bank] && !wr_ready_o[bank];
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_write_enc
+    sol_data_ecc_enc u_write_enc (
+        .data_i  (wr_i[bank].data),
+        .poison_i(wr_i[bank].poison),
+        .code_o  (write_code[bank])
+    );
+  end
 
   // read start
   // One read starts every two cycles at most, the oldest queued one, else the arriving one. A
   // younger queued read never needs to pass the oldest, because the oldest can only be held
   // back by a write in its first cycle at the head, when it is the only entry.
-  assign queue_pop = queue_valid_q[0] && !follow_valid_q &&
-      !(write_accept && head_bank == write_bank);
+  assign queue_pop = queue_valid_q[0] && !follow_valid_q && !write_to[head_bank];
   assign arrive_bank = rd_i.set[BANK_W-1:0];
-  assign bypass = rd_valid_i && !follow_valid_q && !queue_pop &&
-      !(write_accept && arrive_bank == write_bank);
+  assign bypass = rd_valid_i && !follow_valid_q && !queue_pop && !write_to[arrive_bank];
   assign start = queue_pop || bypass;
   assign queue_push = rd_valid_i && !bypass;
   assign start_rd = queue_pop ? queue_q[0] : rd_i;
@@ -272,6 +271,10 @@ module sol_data
 
   // read stages
   // a write that lands after a read's pin cycle makes that read's scrub stale
+  function automatic logic written(key_t key);
+    return write_to[key[ROW_W+:BANK_W]] && write_addr[key[ROW_W+:BANK_W]] == key[ROW_W-1:0];
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_q <= 1'b0;
@@ -296,15 +299,15 @@ module sol_data
       dist_valid_q  <= issue_valid_q;
       dist_q        <= issue_q;
       dist_beat_q   <= issue_beat_q;
-      dist_stale_q  <= write_accept && issue_key == write_key;
+      dist_stale_q  <= written(issue_key);
       macro_valid_q <= dist_valid_q;
       macro_q       <= dist_q;
       macro_beat_q  <= dist_beat_q;
-      macro_stale_q <= dist_stale_q || (write_accept && dist_key == write_key);
+      macro_stale_q <= dist_stale_q || written(dist_key);
       out_valid_q   <= macro_valid_q;
       out_q         <= macro_q;
       out_beat_q    <= macro_beat_q;
-      out_stale_q   <= macro_stale_q || (write_accept && macro_key == write_key);
+      out_stale_q   <= macro_stale_q || written(macro_key);
     end
   end
 
@@ -322,14 +325,14 @@ module sol_data
       wait_count_q <= '0;
       wait_q       <= '0;
     end else begin
-      if (!write_refused || write_line_queued) begin
-        wait_count_q <= '0;
-      end else if (wait_count_q <= WAIT_W'(WAIT_LIMIT)) begin
-        wait_count_q <= wait_count_q + 1'b1;
-      end
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        wait_q[bank] <= write_refused && !write_line_queued && write_bank == bank_t'(bank) &&
-            wait_count_q >= WAIT_W'(WAIT_LIMIT);
+        if (!write_refused[bank] || write_line_queued[bank]) begin
+          wait_count_q[bank] <= '0;
+        end else if (wait_count_q[bank] <= WAIT_W'(WAIT_LIMIT)) begin
+          wait_count_q[bank] <= wait_count_q[bank] + 1'b1;
+        end
+        wait_q[bank] <= write_refused[bank] && !write_line_queued[bank] &&
+            wait_count_q[bank] >= WAIT_W'(WAIT_LIMIT);
       end
     end
   end
@@ -341,7 +344,7 @@ module sol_data
   always_comb begin
     for (int unsigned slot = 0; slot < SCRUB_DEPTH; slot++) begin
       scrub_key[slot] = key_of(scrub_q[slot].set, scrub_q[slot].way, scrub_q[slot].beat);
-      scrub_cancel[slot] = scrub_valid_q[slot] && write_accept && scrub_key[slot] == write_key;
+      scrub_cancel[slot] = scrub_valid_q[slot] && written(scrub_key[slot]);
       scrub_eligible[slot] = scrub_valid_q[slot] && !scrub_cancel[slot] &&
           !read_next[scrub_key[slot][ROW_W+:BANK_W]] && !write_to[scrub_key[slot][ROW_W+:BANK_W]];
     end
@@ -394,7 +397,7 @@ module sol_data
 
   // scrub enqueue
   // with the queue full the correction is dropped and the error is found again on the next read
-  assign scrub_enqueue = out_error && !out_stale_q && !(write_accept && out_key == write_key);
+  assign scrub_enqueue = out_error && !out_stale_q && !written(out_key);
 
   assign scrub_entry = '{
           set: out_q.set,
@@ -446,7 +449,7 @@ module sol_data
         if (read_next[bank]) begin
           pin_addr_q[bank] <= next_read_row;
         end else if (write_to[bank]) begin
-          pin_addr_q[bank] <= write_key[ROW_W-1:0];
+          pin_addr_q[bank] <= write_addr[bank];
         end else if (scrub_here[bank]) begin
           pin_addr_q[bank] <= scrub_row[bank];
         end
@@ -458,7 +461,7 @@ module sol_data
   always_ff @(posedge clk_i) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (write_to[bank]) begin
-        pin_wdata_q[bank] <= write_code;
+        pin_wdata_q[bank] <= write_code[bank];
       end else if (scrub_here[bank]) begin
         pin_wdata_q[bank] <= scrub_bank_code[bank];
       end
@@ -547,7 +550,6 @@ module sol_data
   `SOL_ASSERT_KNOWN(rd_valid_known, rd_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(rd_known, rd_valid_i ? rd_i : '0, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(wr_valid_known, wr_valid_i, clk_i, rst_ni)
-  `SOL_ASSERT_KNOWN(wr_key_known, wr_valid_i ? write_key : '0, clk_i, rst_ni)
 
   // read queue
   `SOL_ASSERT(queue_no_overflow,
@@ -555,43 +557,56 @@ module sol_data
               rst_ni)
   `SOL_ASSERT(queue_packed, queue_valid_q == DATA_QUEUE'((1 << queue_count_q) - 1), clk_i, rst_ni)
   `SOL_ASSERT(one_start_per_two_cycles, start |=> !start, clk_i, rst_ni)
-  `SOL_ASSERT(unloaded_read_starts,
-              rd_valid_i && queue_count_q == '0 && !follow_valid_q && !write_accept |-> start,
-              clk_i, rst_ni)
+  `SOL_ASSERT(
+      unloaded_read_starts,
+      rd_valid_i && queue_count_q == '0 && !follow_valid_q && !write_to[arrive_bank] |-> start,
+      clk_i, rst_ni)
   `SOL_ASSERT(head_waits_at_most_two, head_wait_q && $past(head_wait_q) |-> queue_pop, clk_i,
               rst_ni)
   `SOL_ASSERT(
       head_alone_when_held,
       queue_valid_q[0] && !head_wait_q && !follow_valid_q |-> queue_count_q == (DATA_QUEUE_W + 1)'(1),
       clk_i, rst_ni)
-  `SOL_ASSERT(no_write_behind_queued_read, write_accept |-> !write_line_queued, clk_i, rst_ni)
-  `SOL_ASSERT(no_read_and_write_of_one_line,
-              !(rd_valid_i && write_accept && rd_i.set == wr_i.set && rd_i.way == wr_i.way), clk_i,
-              rst_ni)
+  `SOL_ASSERT(no_write_behind_queued_read, (write_to & write_line_queued) == '0, clk_i, rst_ni)
   `SOL_ASSERT(wb_pend_single,
               rd_valid_i && rd_i.dest == DEST_WB |-> !wb_pend_q[rd_i.dest_id[WB_W-1:0]], clk_i,
               rst_ni)
   `SOL_COVER(queue_full, queue_count_q == (DATA_QUEUE_W + 1)'(DATA_QUEUE), clk_i, rst_ni)
   `SOL_COVER(read_passes_held_head, bypass && queue_valid_q[0], clk_i, rst_ni)
-  `SOL_COVER(write_behind_queued_read, wr_valid_i && write_line_queued, clk_i, rst_ni)
+  `SOL_COVER(write_behind_queued_read, (wr_valid_i & write_line_queued) != '0, clk_i, rst_ni)
+  `SOL_COVER(write_beside_queued_read,
+             (wr_valid_i & write_line_queued) != '0 && (write_to & ~write_line_queued) != '0,
+             clk_i, rst_ni)
+  `SOL_COVER(two_writes, $countones(write_to) >= 2, clk_i, rst_ni)
   `SOL_ASSERT(read_dest_fits,
               rd_valid_i && rd_i.dest == DEST_WB |-> 32'(rd_i.dest_id) < WB_ENTRIES, clk_i, rst_ni)
   `SOL_ASSERT(read_dest_legal, rd_valid_i |-> rd_i.dest != 2'd3, clk_i, rst_ni)
   `SOL_ASSERT(read_slot_fits,
               rd_valid_i && rd_i.dest == DEST_RELOC |-> 32'(rd_i.dest_id) < RELOC_SLOTS, clk_i,
               rst_ni)
-  `SOL_ASSERT(write_held, wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(wr_i), clk_i, rst_ni)
 
   `SOL_ASSERT(write_not_on_read_slot, (read_next & (write_to | scrub_to)) == '0, clk_i, rst_ni)
   `SOL_ASSERT(one_write_per_bank, (write_to & scrub_to) == '0, clk_i, rst_ni)
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_pin_check
+    `SOL_ASSERT_KNOWN(wr_key_known,
+                      wr_valid_i[bank] ? {wr_i[bank].set, wr_i[bank].way, wr_i[bank].beat} : '0,
+                      clk_i, rst_ni)
+    `SOL_ASSERT(write_on_own_bank, wr_valid_i[bank] |-> wr_i[bank].set[BANK_W-1:0] == bank_t'(bank),
+                clk_i, rst_ni)
+    `SOL_ASSERT(write_held,
+                wr_valid_i[bank] && !wr_ready_o[bank] |=> wr_valid_i[bank] && $stable(wr_i[bank]),
+                clk_i, rst_ni)
+    `SOL_ASSERT(
+        no_read_and_write_of_one_line,
+        !(rd_valid_i && write_to[bank] && rd_i.set == wr_i[bank].set && rd_i.way == wr_i[bank].way),
+        clk_i, rst_ni)
     `SOL_ASSERT(read_on_pins, read_next[bank] |=> pin_req_q[bank] && !pin_we_q[bank], clk_i, rst_ni)
     `SOL_ASSERT(read_row, read_next[bank] |=> pin_addr_q[bank] == $past(next_read_row), clk_i,
                 rst_ni)
     `SOL_ASSERT(write_on_pins, write_to[bank] |=> pin_req_q[bank] && pin_we_q[bank], clk_i, rst_ni)
-    `SOL_ASSERT(write_row, write_to[bank] |=> pin_addr_q[bank] == $past(write_key[ROW_W-1:0]),
-                clk_i, rst_ni)
+    `SOL_ASSERT(write_row, write_to[bank] |=> pin_addr_q[bank] == $past(write_addr[bank]), clk_i,
+                rst_ni)
     `SOL_ASSERT(scrub_on_pins, scrub_to[bank] |=> pin_req_q[bank] && pin_we_q[bank], clk_i, rst_ni)
     `SOL_ASSERT(pins_idle,
                 !read_next[bank] && !write_to[bank] && !scrub_to[bank] |=> !pin_req_q[bank], clk_i,
@@ -628,7 +643,6 @@ module sol_data
   `SOL_COVER(scrub_queue_full, scrub_enqueue && scrub_slot == '0, clk_i, rst_ni)
   `SOL_COVER(scrub_cancelled, scrub_cancel != '0, clk_i, rst_ni)
 
-  `SOL_ASSERT(wait_only_while_refused, wr_wait_o != '0 |-> $past(write_refused), clk_i, rst_ni)
-  `SOL_ASSERT(wait_onehot, $onehot0(wr_wait_o), clk_i, rst_ni)
+  `SOL_ASSERT(wait_only_while_refused, (wr_wait_o & ~$past(write_refused)) == '0, clk_i, rst_ni)
 
 endmodule

@@ -101,9 +101,9 @@ module sol_slice
   data_rd_t                        data_next;
   data_room_t                      data_rd_free;
   wb_mask_t                        data_wb_pend;
-  logic                            data_wr_valid;
-  data_wr_t                        data_wr;
-  logic                            data_wr_ready;
+  logic            [    BANKS-1:0] data_wr_valid;
+  data_wr_t        [    BANKS-1:0] data_wr;
+  logic            [    BANKS-1:0] data_wr_ready;
   logic            [    BANKS-1:0] data_wr_wait;
 
   // memory interface
@@ -150,9 +150,9 @@ module sol_slice
   mem_wb_release_t                   slot_release;
 
   // tracker sides of the shared data and memory ports
-  logic                            trk_wr_valid;
-  data_wr_t                        trk_wr;
-  logic                            trk_wr_ready;
+  logic            [    BANKS-1:0] trk_wr_valid;
+  data_wr_t        [    BANKS-1:0] trk_wr;
+  logic            [    BANKS-1:0] trk_wr_ready;
   logic                            trk_wbdata_valid;
   mem_wbdata_t                     trk_wbdata;
   logic                            trk_release_valid;
@@ -343,41 +343,47 @@ module sol_slice
     end
   end
 
-  // Array writes of the slots and the trackers take turns. A refused write keeps its turn,
-  // because the data array needs it held until accepted.
-  logic slot_wins;
-  logic wr_hold_q;
-  logic wr_hold_slot_q;
-  logic wr_last_slot_q;
+  // Array writes of the slots and the trackers take turns on the port of the write's sub-bank.
+  // A refused write keeps its turn, because the data array needs it held until accepted.
+  logic [BANKS-1:0] slot_here;
+  logic [BANKS-1:0] slot_wins;
+  logic [BANKS-1:0] wr_hold_q;
+  logic [BANKS-1:0] wr_hold_slot_q;
+  logic [BANKS-1:0] wr_last_slot_q;
 
   always_comb begin
-    if (wr_hold_q) begin
-      slot_wins = wr_hold_slot_q;
-    end else if (slot_wr_valid && trk_wr_valid) begin
-      slot_wins = !wr_last_slot_q;
-    end else begin
-      slot_wins = slot_wr_valid;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      slot_here[bank] = slot_wr_valid && slot_wr.set[BANK_W-1:0] == BANK_W'(bank);
+      if (wr_hold_q[bank]) begin
+        slot_wins[bank] = wr_hold_slot_q[bank];
+      end else if (slot_here[bank] && trk_wr_valid[bank]) begin
+        slot_wins[bank] = !wr_last_slot_q[bank];
+      end else begin
+        slot_wins[bank] = slot_here[bank];
+      end
+      data_wr_valid[bank] = slot_here[bank] || trk_wr_valid[bank];
+      data_wr[bank]       = slot_wins[bank] ? slot_wr : trk_wr[bank];
+      trk_wr_ready[bank]  = data_wr_ready[bank] && !slot_wins[bank];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_hold_q      <= 1'b0;
-      wr_hold_slot_q <= 1'b0;
-      wr_last_slot_q <= 1'b0;
+      wr_hold_q      <= '0;
+      wr_hold_slot_q <= '0;
+      wr_last_slot_q <= '0;
     end else begin
-      wr_hold_q      <= data_wr_valid && !data_wr_ready;
-      wr_hold_slot_q <= slot_wins;
-      if (data_wr_valid && data_wr_ready) begin
-        wr_last_slot_q <= slot_wins;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        wr_hold_q[bank]      <= data_wr_valid[bank] && !data_wr_ready[bank];
+        wr_hold_slot_q[bank] <= slot_wins[bank];
+        if (data_wr_valid[bank] && data_wr_ready[bank]) begin
+          wr_last_slot_q[bank] <= slot_wins[bank];
+        end
       end
     end
   end
 
-  assign data_wr_valid = slot_wr_valid || trk_wr_valid;
-  assign data_wr       = slot_wins ? slot_wr : trk_wr;
-  assign slot_wr_ready = data_wr_ready && slot_wins;
-  assign trk_wr_ready  = data_wr_ready && !slot_wins;
+  assign slot_wr_ready = |(data_wr_ready & slot_wins & slot_here);
 
   // Writeback beats and releases have no ready, so a slot's beat or release that meets one
   // of the trackers waits in a small queue. The memory unit writes an entry out only once
@@ -543,6 +549,7 @@ module sol_slice
 
   assign unused_next = ^{data_next.set, data_next.way};
 
+  `SOL_ASSERT(slot_turn_on_own_bank, (slot_wins & ~slot_here) == '0, clk_i, rst_ni)
   `SOL_ASSERT(slot_beat_queued, slot_wbdata_valid |-> slot_beat_ready, clk_i, rst_ni)
   `SOL_ASSERT(slot_release_queued, slot_release_valid |-> slot_rel_ready, clk_i, rst_ni)
   `SOL_ASSERT(array_beat_to_pending_entry,

@@ -57,9 +57,9 @@ module sol_tracker
     input  logic         data_next_valid_i,
     input  data_dest_e   data_next_dest_i,
     input  trk_id_t      data_next_id_i,
-    output logic         data_wr_valid_o,
-    output data_wr_t     data_wr_o,
-    input  logic         data_wr_ready_i,
+    output logic         [BANKS-1:0] data_wr_valid_o,
+    output data_wr_t     [BANKS-1:0] data_wr_o,
+    input  logic         [BANKS-1:0] data_wr_ready_i,
 
     // memory
     output logic                            ar_valid_o,
@@ -136,7 +136,8 @@ module sol_tracker
   logic            [  TRACKERS-1:0][BEATS-1:0] wr_req;
   trk_wr_t         [  TRACKERS-1:0]            wr;
   trk_vec_t                                    wr_grant;
-  logic                                        wr_beat;
+  logic            [  TRACKERS-1:0]            wr_done_to;
+  logic            [  TRACKERS-1:0]            wr_done_beat_to;
   trk_vec_t                                    snp_req;
   trk_snp_t        [  TRACKERS-1:0]            snp;
   trk_vec_t                                    snp_grant;
@@ -198,15 +199,17 @@ module sol_tracker
   line_t                                       snp_line_q;
   trk_id_t                                     snp_tracker_q;
   core_vec_t                                   snp_targets_q;
-  trk_vec_t                                    wr_any_req;
-  trk_vec_t                                    wr_gnt;
-  trk_id_t                                     wr_index;
-  logic                                        wr_any;
-  logic                                        wr_load;
-  trk_wr_out_t                                 wr_in;
-  trk_wr_out_t                                 wr_out;
-  logic                                        wr_done;
-  logic            [           1:0]            wr_count;
+  logic            [     BANKS-1:0]            wr_room;
+  trk_vec_t        [WRITE_STAGES-1:0]          wr_stage_req;
+  trk_vec_t        [WRITE_STAGES-1:0]          wr_gnt;
+  trk_id_t         [WRITE_STAGES-1:0]          wr_index;
+  logic            [WRITE_STAGES-1:0]          wr_any;
+  logic            [WRITE_STAGES-1:0]          wr_beat;
+  trk_wr_out_t     [WRITE_STAGES-1:0]          wr_in;
+  logic            [     BANKS-1:0]            wr_push;
+  trk_wr_out_t     [     BANKS-1:0]            wr_out;
+  logic            [     BANKS-1:0]            wr_done;
+  logic            [     BANKS-1:0][1:0]       wr_count;
   trk_vec_t                                    rel_gnt;
   trk_id_t                                     rel_index;
   logic                                        rel_any;
@@ -475,9 +478,9 @@ module sol_tracker
         .wr_req_o(wr_req[t]),
         .wr_o(wr[t]),
         .wr_grant_i(wr_grant[t]),
-        .wr_beat_i(wr_beat),
-        .wr_done_i(wr_done && wr_out.tracker == trk_id_t'(t)),
-        .wr_done_beat_i(wr_out.wr.beat),
+        .wr_beat_i(wr_beat[wr[t].set[0]]),
+        .wr_done_i(wr_done_to[t]),
+        .wr_done_beat_i(wr_done_beat_to[t]),
         .snp_req_o(snp_req[t]),
         .snp_o(snp[t]),
         .snp_grant_i(snp_grant[t]),
@@ -685,56 +688,88 @@ module sol_tracker
   assign snp_req_targets_o = snp_targets_q;
 
   // array writes, beat 0 of a line first
-  // A queue takes data_wr_ready_i off the arbiter. The tracker keeps its write pending until
-  // the data unit accepts it, so the line stays held until the array has it.
-
+  // Stage s takes the trackers whose write goes to an odd (s = 1) or even sub-bank and loads
+  // the queue of that sub-bank, one queue per data array write port. A tracker competes only
+  // while its queue has room, so a sub-bank held back by reads never stops the other one. The
+  // tracker keeps its write pending until the data unit accepts it, so the line stays held
+  // until the array has it.
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      wr_any_req[t] = |wr_req[t];
+    for (int unsigned stage = 0; stage < WRITE_STAGES; stage++) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        wr_stage_req[stage][t] = |wr_req[t] && wr[t].set[0] == 1'(stage) &&
+            wr_room[wr[t].set[BANK_W-1:0]];
+      end
     end
   end
 
-  sol_rr_arb #(
-      .N(TRACKERS)
-  ) u_wr_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (wr_any_req),
-      .advance_i  (wr_load),
-      .gnt_o      (wr_gnt),
-      .gnt_idx_o  (wr_index),
-      .gnt_valid_o(wr_any)
-  );
+  for (genvar stage = 0; stage < WRITE_STAGES; stage++) begin : gen_write_stage
+    localparam int unsigned LBUF_PORT = stage == 0 ? LBUF_PORT_ARRAY : LBUF_PORT_ARRAY_ODD;
 
-  assign wr_grant = wr_load ? wr_gnt : '0;
-  assign wr_beat = !wr_req[wr_index][0];
-  assign lbuf_rd_index[LBUF_PORT_ARRAY] = wr_index;
-  assign lbuf_rd_beat[LBUF_PORT_ARRAY] = wr_beat;
+    sol_rr_arb #(
+        .N(TRACKERS)
+    ) u_wr_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (wr_stage_req[stage]),
+        .advance_i  (1'b1),
+        .gnt_o      (wr_gnt[stage]),
+        .gnt_idx_o  (wr_index[stage]),
+        .gnt_valid_o(wr_any[stage])
+    );
 
-  assign wr_in.tracker = wr_index;
-  assign wr_in.wr.set = wr[wr_index].set;
-  assign wr_in.wr.way = wr[wr_index].way;
-  assign wr_in.wr.beat = wr_beat;
-  assign wr_in.wr.data = lbuf_rd_data[LBUF_PORT_ARRAY];
-  assign wr_in.wr.poison = lbuf_rd_poison[LBUF_PORT_ARRAY];
+    assign wr_beat[stage] = !wr_req[wr_index[stage]][0];
+    assign lbuf_rd_index[LBUF_PORT] = wr_index[stage];
+    assign lbuf_rd_beat[LBUF_PORT] = wr_beat[stage];
 
-  sol_fifo #(
-      .T    (trk_wr_out_t),
-      .DEPTH(2)
-  ) u_wr_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wr_load && wr_any),
-      .in_ready_o (wr_load),
-      .in_data_i  (wr_in),
-      .out_valid_o(data_wr_valid_o),
-      .out_ready_i(data_wr_ready_i),
-      .out_data_o (wr_out),
-      .count_o    (wr_count)
-  );
+    assign wr_in[stage].tracker = wr_index[stage];
+    assign wr_in[stage].wr.set = wr[wr_index[stage]].set;
+    assign wr_in[stage].wr.way = wr[wr_index[stage]].way;
+    assign wr_in[stage].wr.beat = wr_beat[stage];
+    assign wr_in[stage].wr.data = lbuf_rd_data[LBUF_PORT];
+    assign wr_in[stage].wr.poison = lbuf_rd_poison[LBUF_PORT];
+  end
 
-  assign wr_done   = data_wr_valid_o && data_wr_ready_i;
-  assign data_wr_o = wr_out.wr;
+  always_comb begin
+    wr_grant = '0;
+    for (int unsigned stage = 0; stage < WRITE_STAGES; stage++) begin
+      wr_grant |= wr_gnt[stage];
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_write_queue
+    assign wr_push[bank] = wr_any[bank%WRITE_STAGES] &&
+        wr_in[bank%WRITE_STAGES].wr.set[BANK_W-1:0] == BANK_W'(bank);
+
+    sol_fifo #(
+        .T    (trk_wr_out_t),
+        .DEPTH(WRITE_QUEUE)
+    ) u_wr_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (wr_push[bank]),
+        .in_ready_o (wr_room[bank]),
+        .in_data_i  (wr_in[bank%WRITE_STAGES]),
+        .out_valid_o(data_wr_valid_o[bank]),
+        .out_ready_i(data_wr_ready_i[bank]),
+        .out_data_o (wr_out[bank]),
+        .count_o    (wr_count[bank])
+    );
+
+    assign wr_done[bank]   = data_wr_valid_o[bank] && data_wr_ready_i[bank];
+    assign data_wr_o[bank] = wr_out[bank].wr;
+  end
+
+  // accepted writes back to their trackers, at most one per tracker
+  always_comb begin
+    wr_done_to = '0;
+    wr_done_beat_to = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (wr_done[bank]) begin
+        wr_done_to[wr_out[bank].tracker] = 1'b1;
+        wr_done_beat_to[wr_out[bank].tracker] = wr_out[bank].wr.beat;
+      end
+    end
+  end
 
   // writeback entry releases
   sol_rr_arb #(
@@ -859,8 +894,7 @@ module sol_tracker
   `SOL_ASSERT(waiters_issue_nothing, (waiting & op_valid_o) == '0, clk_i, rst_ni)
   `SOL_ASSERT(pending_waits, (pending & ~waiting) == '0, clk_i, rst_ni)
   `SOL_ASSERT(ar_queue_valid, ar_valid_o == (ar_count != '0), clk_i, rst_ni)
-  `SOL_ASSERT(write_queue_valid, data_wr_valid_o == (wr_count != '0), clk_i, rst_ni)
-  `SOL_ASSERT(write_done_to_busy, wr_done |-> busy[wr_out.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(write_done_to_busy, (wr_done_to & ~busy) == '0, clk_i, rst_ni)
   `SOL_ASSERT(ar_bypass_to_miss, ar_bypass |-> busy[res_i.tracker], clk_i, rst_ni)
   `SOL_ASSERT(secondary_bypass_exact, sec_bypass.valid == |sec_set, clk_i, rst_ni)
   `SOL_ASSERT(one_line_buffer_writer, $onehot0(core_write), clk_i, rst_ni)
@@ -868,8 +902,21 @@ module sol_tracker
   `SOL_ASSERT(snoop_held, snp_req_valid_o && !snp_req_ready_i |=> snp_req_valid_o && $stable
                           (snp_req_line_o) && $stable(snp_req_tracker_o), clk_i, rst_ni)
   `SOL_ASSERT(snoop_has_targets, snp_req_valid_o |-> |snp_req_targets_o, clk_i, rst_ni)
-  `SOL_ASSERT(write_held, data_wr_valid_o && !data_wr_ready_i |=> data_wr_valid_o && $stable
-                          (data_wr_o), clk_i, rst_ni)
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_write_check
+    `SOL_ASSERT(write_queue_valid, data_wr_valid_o[bank] == (wr_count[bank] != '0), clk_i, rst_ni)
+    `SOL_ASSERT(write_to_own_bank,
+                data_wr_valid_o[bank] |-> data_wr_o[bank].set[BANK_W-1:0] == BANK_W'(bank), clk_i,
+                rst_ni)
+    `SOL_ASSERT(write_held, data_wr_valid_o[bank] && !data_wr_ready_i[bank] |=> data_wr_valid_o
+                [bank] && $stable(data_wr_o[bank]), clk_i, rst_ni)
+    for (genvar other = bank + 1; other < BANKS; other++) begin : gen_pair
+      `SOL_ASSERT(one_done_per_tracker,
+                  !(wr_done[bank] && wr_done[other] && wr_out[bank].tracker == wr_out[other].tracker),
+                  clk_i, rst_ni)
+    end
+  end
+  `SOL_ASSERT(write_stages_apart, (wr_gnt[0] & wr_gnt[1]) == '0, clk_i, rst_ni)
+  `SOL_COVER(two_write_stages, wr_any == '1, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(req_valid_known, req_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(wdata_valid_known, wdata_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(res_valid_known, res_valid_i, clk_i, rst_ni)

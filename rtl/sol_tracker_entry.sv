@@ -690,6 +690,9 @@ module sol_tracker_entry
   `SOL_ASSERT(fill_only_for_read,
               result && res_i.fill |-> lookup_done && entry_q.op_kind == TP_READ, clk_i, rst_ni)
   `SOL_ASSERT(write_data_present, |entry_q.wr_pend |-> present_i == '1, clk_i, rst_ni)
+  `SOL_ASSERT(write_target_kept,
+              entry_q.wr_pend != '0 |-> entry_d.wr_set == entry_q.wr_set && entry_d.wr_way == entry_q.wr_way,
+              clk_i, rst_ni)
   `SOL_ASSERT(sent_when_offered, sent_i |-> entry_q.out == OUT_OFFER, clk_i, rst_ni)
   `SOL_ASSERT(ack_grant_when_requested, ack_grant_i |-> ack_req_o, clk_i, rst_ni)
   `SOL_ASSERT(ack_only_for_evictions,

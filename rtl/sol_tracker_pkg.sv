@@ -6,7 +6,12 @@ package sol_tracker_pkg;
   localparam int unsigned LBUF_PORT_RDATA = 0;
   localparam int unsigned LBUF_PORT_ARRAY = 1;
   localparam int unsigned LBUF_PORT_STAGE = 2;
-  localparam int unsigned LBUF_PORTS = 3;
+  localparam int unsigned LBUF_PORT_ARRAY_ODD = 3;
+  localparam int unsigned LBUF_PORTS = 4;
+
+  // array write stages, one for the even and one for the odd sub-banks
+  localparam int unsigned WRITE_STAGES = 2;
+  localparam int unsigned WRITE_QUEUE = 2;
 
   localparam int unsigned CREDIT_W = $clog2(TRACKERS + 1);
 

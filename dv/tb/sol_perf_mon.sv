@@ -69,8 +69,8 @@ package sol_perf_pkg;
     logic        [RELOC_SLOTS-1:0] move_grant;
     loc_rec_t    [TRACKERS-1:0]    loc;
     logic                          data_rsp_valid;
-    logic                          data_wr_valid;
-    logic                          data_wr_ready;
+    logic        [BANKS-1:0] data_wr_valid;
+    logic        [BANKS-1:0] data_wr_ready;
     logic        [WB_W:0]          wb_free;
     logic                          arvalid;
     logic                          arready;
@@ -258,8 +258,8 @@ package sol_perf_pkg;
         move_grants += 64'($countones(s.move_grant));
         if (s.op_grant == '0 && s.move_grant == '0 && s.op_valid != '0) waiting_ungranted++;
         data_beats += 64'(s.data_rsp_valid);
-        write_beats += 64'(s.data_wr_valid && s.data_wr_ready);
-        write_stalls += 64'(s.data_wr_valid && !s.data_wr_ready);
+        write_beats += 64'($countones(s.data_wr_valid & s.data_wr_ready));
+        write_stalls += 64'($countones(s.data_wr_valid & ~s.data_wr_ready));
         r_beats += 64'(s.rvalid && s.rready);
         w_beats += 64'(s.wvalid && s.wready);
         ar_count += 64'(s.arvalid && s.arready);
@@ -428,8 +428,8 @@ package sol_perf_pkg;
       row("TP_READ grants", average(read_grants, cycles), "per cycle");
       row("cycles with an operation waiting and no grant", average(waiting_ungranted, cycles), "of cycles");
       row("data array read return", average(data_beats, cycles), "beats per cycle");
-      row("array write port", average(write_beats, cycles), "beats per cycle");
-      row("array write refused", average(write_stalls, cycles), "of cycles");
+      row("array write ports", average(write_beats, cycles), "beats per cycle");
+      row("array write refused", average(write_stalls, cycles), "port cycles per cycle");
       row("AXI AR", average(ar_count, cycles), "per cycle");
       row("AXI R", average(r_beats, cycles), "beats per cycle");
       row("AXI W", average(w_beats, cycles), "beats per cycle");
@@ -492,8 +492,8 @@ module sol_perf_mon
   input logic        [RELOC_SLOTS-1:0]  move_grant_i,
   input loc_rec_t    [TRACKERS-1:0]     loc_i,
   input logic                           data_rsp_valid_i,
-  input logic                           data_wr_valid_i,
-  input logic                           data_wr_ready_i,
+  input logic        [BANKS-1:0]  data_wr_valid_i,
+  input logic        [BANKS-1:0]  data_wr_ready_i,
   input logic        [WB_W:0]           wb_free_i,
   input logic                           arvalid_i,
   input logic                           arready_i,

@@ -54,9 +54,9 @@ module tb_sol_data;
   logic                     rsp_valid;
   data_rd_rsp_t             rsp;
   wb_mask_t                 wb_pend;
-  logic                     wr_valid;
-  data_wr_t                 wr;
-  logic                     wr_ready;
+  logic     [BANKS-1:0] wr_valid;
+  data_wr_t [BANKS-1:0] wr;
+  logic     [BANKS-1:0] wr_ready;
   logic         [BANKS-1:0] wr_wait;
   err_rec_t                 err;
 
@@ -117,12 +117,14 @@ module tb_sol_data;
   int unsigned                  captures        [        $];
 
   int                           cycle;
-  int unsigned                  refused_run;
-  bit                           write_taken;
+  int unsigned                  refused_run     [BANKS];
+  bit                           write_taken     [BANKS];
+  bit                           bank_written    [      BANKS];
+  bit                           wr_wait_seen    [      BANKS];
   int unsigned                  since_reset;
   int unsigned                  scrub_writes;
   int unsigned                  error_count;
-  int                           hold_bank;
+  int                           hold_bank       [BANKS];
   int unsigned                  read_percent;
   int unsigned                  inject_percent;
 
@@ -137,6 +139,14 @@ module tb_sol_data;
   int unsigned                  out_of_order;
   int unsigned                  queue_peak;
   int unsigned                  same_line_waits;
+  int unsigned                  passed_waiting_port;
+  int unsigned                  write_percent;
+  bit                           measuring;
+  longint unsigned              measure_cycles;
+  longint unsigned              measure_presented;
+  longint unsigned              measure_writes;
+  longint unsigned              measure_reads;
+  longint unsigned              measure_queued;
 
   function automatic void check(check_e group, bit condition, string message);
     if (condition) begin
@@ -347,6 +357,13 @@ module tb_sol_data;
     end
   endtask
 
+  function automatic bit presented(set_t set, way_t way);
+    for (int unsigned port = 0; port < BANKS; port++) begin
+      if (wr_valid[port] && wr[port].set == set && wr[port].way == way) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit line_queued(set_t set, way_t way);
     foreach (ref_queue[index]) begin
       if (ref_queue[index].set == set && ref_queue[index].way == way) return 1'b1;
@@ -366,49 +383,73 @@ module tb_sol_data;
 
   // Writes go first. A write is refused when the read started in the cycle before owns its
   // sub-bank, when the oldest queued read waited in the cycle before on its sub-bank, and when
-  // a queued read names its set and way.
+  // a queued read names its set and way. Each port is judged alone.
   task automatic observe_write();
-    int unsigned bank = 32'(wr.set) % BANKS;
-    bit          same_line = line_queued(wr.set, wr.way);
-    bit          busy = (ref_follow && ref_follow_bank == bank) ||
-        (ref_head_waited && 32'(ref_queue[0].set) % BANKS == bank) || same_line || since_reset == 1;
-    bit wait_due = refused_run > WAIT_LIMIT;
-    if (wr_valid) begin
-      check(CHECK_WRITE_READY, wr_ready == !busy, $sformatf(
-            "ready %0d with the sub-bank %s", wr_ready, busy ? "busy" : "free"));
-      if (same_line) same_line_waits++;
+    bit                   same_line[BANKS];
+    logic [BANKS-1:0] wait_expected = '0;
+    foreach (bank_written[bank]) bank_written[bank] = 1'b0;
+    for (int unsigned port = 0; port < BANKS; port++) begin
+      int unsigned bank = 32'(wr[port].set) % BANKS;
+      bit busy;
+      same_line[port] = line_queued(wr[port].set, wr[port].way);
+      busy = (ref_follow && ref_follow_bank == bank) ||
+          (ref_head_waited && 32'(ref_queue[0].set) % BANKS == bank) || same_line[port] ||
+          since_reset == 1;
+      if (refused_run[port] > WAIT_LIMIT) wait_expected[hold_bank[port]] = 1'b1;
+      if (wr_valid[port]) begin
+        check(CHECK_WRITE_READY, bank == port, $sformatf(
+              "port %0d driven with a write to sub-bank %0d", port, bank));
+        check(CHECK_WRITE_READY, wr_ready[port] == !busy, $sformatf(
+              "ready %0d of port %0d with the sub-bank %s", wr_ready[port], port,
+              busy ? "busy" : "free"));
+        if (same_line[port]) same_line_waits++;
+      end
+      hold_bank[port]   = int'(bank);
+      refused_run[port] = wr_valid[port] && !wr_ready[port] && !same_line[port] ?
+          refused_run[port] + 1 : 0;
+      write_taken[port] = wr_valid[port] && wr_ready[port];
+      if (write_taken[port]) begin
+        automatic int unsigned location = location_of(wr[port].set, wr[port].way, wr[port].beat);
+        bank_written[bank]     = 1'b1;
+        landings.push_back('{set: wr[port].set, way: wr[port].way, beat: wr[port].beat,
+                             lands: cycle + 2});
+        model_data[location]   = wr[port].data;
+        model_poison[location] = wr[port].poison;
+        write_count[location]++;
+        known[location]        = 1'b1;
+      end
     end
-    check(CHECK_WRITE_WAIT, wr_wait == (wait_due ? BANKS'(1) << hold_bank : '0), $sformatf(
-          "wait %b after %0d refusals", wr_wait, refused_run));
-    hold_bank   = int'(bank);
-    refused_run = wr_valid && !wr_ready && !same_line ? refused_run + 1 : 0;
-    write_taken = wr_valid && wr_ready;
-    if (wr_valid && wr_ready) begin
-      automatic int unsigned location = location_of(wr.set, wr.way, wr.beat);
-      landings.push_back('{set: wr.set, way: wr.way, beat: wr.beat, lands: cycle + 2});
-      model_data[location]   = wr.data;
-      model_poison[location] = wr.poison;
-      write_count[location]++;
-      known[location]        = 1'b1;
+    foreach (wr_wait_seen[bank]) wr_wait_seen[bank] |= wr_wait[bank];
+    check(CHECK_WRITE_WAIT, wr_wait == wait_expected, $sformatf(
+          "wait %b, expected %b", wr_wait, wait_expected));
+    for (int unsigned port = 0; port < BANKS; port++) begin
+      bit other_taken = 1'b0;
+      for (int unsigned other = 0; other < BANKS; other++) begin
+        if (other != port && write_taken[other]) other_taken = 1'b1;
+      end
+      if (wr_valid[port] && same_line[port] && other_taken) passed_waiting_port++;
+      if (measuring) begin
+        measure_presented += 64'(wr_valid[port]);
+        measure_writes += 64'(write_taken[port]);
+      end
     end
   endtask
 
   // One read starts every two cycles at most: the oldest queued read whose sub-bank took no
   // write in this cycle, else the arriving read. A read that does not start is queued.
   task automatic observe_read_request();
-    int unsigned write_bank = 32'(wr.set) % BANKS;
     bit          go = 1'b0;
     int          index = -1;
     bit          head_waited;
     data_rd_t    read;
     if (!ref_follow) begin
       foreach (ref_queue[slot]) begin
-        if (!go && !(write_taken && 32'(ref_queue[slot].set) % BANKS == write_bank)) begin
+        if (!go && !bank_written[32'(ref_queue[slot].set)%BANKS]) begin
           go    = 1'b1;
           index = slot;
         end
       end
-      if (!go && rd_valid && !(write_taken && 32'(rd.set) % BANKS == write_bank)) go = 1'b1;
+      if (!go && rd_valid && !bank_written[32'(rd.set)%BANKS]) go = 1'b1;
     end
     head_waited = ref_queue.size() > 0 && !(go && index == 0);
     if (go) begin
@@ -433,6 +474,11 @@ module tb_sol_data;
     end
     if (rd_valid && rd.dest == DEST_WB) ref_pend[rd.dest_id[WB_W-1:0]] = 1'b1;
     if (ref_queue.size() > queue_peak) queue_peak = ref_queue.size();
+    if (measuring) begin
+      measure_cycles++;
+      measure_reads += 64'(rd_valid);
+      measure_queued += 64'(ref_queue.size());
+    end
     ref_follow      = go;
     ref_head_waited = head_waited;
   endtask
@@ -447,20 +493,23 @@ module tb_sol_data;
 
   // stimulus, driven at the falling edge
   task automatic drive(bit traffic, int only_bank);
-    // writes held until taken
-    if (!wr_valid || write_taken) begin
-      wr_valid = 1'b0;
-      if (traffic && chance(40)) begin
-        int unsigned location = $urandom_range(0, LOCATIONS - 1);
-        if (only_bank < 0 || location_bank(location) == only_bank) begin
-          wr_valid = 1'b1;
-          wr = '{
-              set: location_set(location),
-              way: location_way(location),
-              beat: location_beat(location),
-              data: random_beat(),
-              poison: chance(10) ? poison_t'($urandom_range(1, 15)) : '0
-          };
+    // writes held until taken, each port on its own sub-banks
+    for (int unsigned port = 0; port < BANKS; port++) begin
+      if (!wr_valid[port] || write_taken[port]) begin
+        wr_valid[port] = 1'b0;
+        if (traffic && chance(write_percent)) begin
+          int unsigned set = port + BANKS * $urandom_range(0, POOL_SETS / BANKS - 1);
+          int unsigned location = set * POOL_WAYS * BEATS + $urandom_range(0, POOL_WAYS * BEATS - 1);
+          if (only_bank < 0 || location_bank(location) == only_bank) begin
+            wr_valid[port] = 1'b1;
+            wr[port] = '{
+                set: location_set(location),
+                way: location_way(location),
+                beat: location_beat(location),
+                data: random_beat(),
+                poison: chance(10) ? poison_t'($urandom_range(1, 15)) : '0
+            };
+          end
         end
       end
     end
@@ -473,7 +522,7 @@ module tb_sol_data;
         location = (location % (POOL_WAYS * BEATS)) + POOL_WAYS * BEATS * 32'(only_bank);
       end
       if (known[location] && known[location+1] && !wr_wait[location_bank(location)] &&
-          !(wr_valid && wr.set == location_set(location) && wr.way == location_way(location))) begin
+          !presented(location_set(location), location_way(location))) begin
         rd_valid = 1'b1;
         rd = '{
             set: location_set(location),
@@ -525,15 +574,16 @@ module tb_sol_data;
   task automatic idle_inputs();
     rd_valid = 1'b0;
     rd       = '0;
-    wr_valid = 1'b0;
+    wr_valid = '0;
     wr       = '0;
   endtask
 
   // every location written once so its stored code is known
   task automatic fill_all();
     for (int unsigned location = 0; location < LOCATIONS; location++) begin
-      wr_valid = 1'b1;
-      wr = '{
+      automatic int unsigned port = location_bank(location) % BANKS;
+      wr_valid[port] = 1'b1;
+      wr[port] = '{
           set: location_set(location),
           way: location_way(location),
           beat: location_beat(location),
@@ -541,9 +591,10 @@ module tb_sol_data;
           poison: '0
       };
       step(1'b0, -1);
-      while (!write_taken) step(1'b0, -1);
+      while (!write_taken[port]) step(1'b0, -1);
+      wr_valid[port] = 1'b0;
     end
-    wr_valid = 1'b0;
+    wr_valid = '0;
     repeat (4) step(1'b0, -1);
   endtask
 
@@ -580,8 +631,8 @@ module tb_sol_data;
     $display("tb_sol_data seed %0d", seed);
 
     cycle = 0;
-    hold_bank = 0;
-    refused_run = 0;
+    foreach (hold_bank[port]) hold_bank[port] = 0;
+    foreach (refused_run[port]) refused_run[port] = 0;
     reset_reference();
     rst_n = 1'b0;
     idle_inputs();
@@ -594,6 +645,7 @@ module tb_sol_data;
 
     // reads and writes on a few rows, then errors as well
     read_percent   = 60;
+    write_percent  = 40;
     inject_percent = 0;
     repeat (TRAFFIC_CYCLES) step(1'b1, -1);
     check(CHECK_SCRUB, scrub_writes == 0, "scrub write without an injected error");
@@ -610,11 +662,28 @@ module tb_sol_data;
           "%0d errors still stored after two sweeps", error_count - errors_before));
     check(CHECK_SCRUB, scrub_writes > 0, "no scrub write seen");
 
-    // a write kept out of its sub-bank by back-to-back reads raises wait
+    // Streaming load of a dirty miss stream at 0.4 lines per cycle: 0.4 write beats per port
+    // and 0.4 reads per cycle. The waits are printed, the checks are those of any traffic.
+    read_percent  = 44;
+    write_percent = 46;
+    measuring     = 1'b1;
+    repeat (TRAFFIC_CYCLES) step(1'b1, -1);
+    measuring = 1'b0;
+    $display("streaming load: %0.3f writes per cycle, %0.2f cycles presented per write, %0.3f reads per cycle, %0.2f reads queued on average",
+             real'(measure_writes) / real'(measure_cycles),
+             real'(measure_presented) / real'(measure_writes),
+             real'(measure_reads) / real'(measure_cycles),
+             real'(measure_queued) / real'(measure_cycles));
+    read_percent  = 60;
+    write_percent = 40;
+
+    // a write kept out of its sub-bank by back-to-back reads raises wait, on each port
     read_percent   = 100;
     inject_percent = 0;
     repeat (400) step(1'b1, 1);
-    check(CHECK_WRITE_WAIT, passes[CHECK_WRITE_WAIT] > 0, "wait never checked");
+    check(CHECK_WRITE_WAIT, wr_wait_seen[1], "wait of sub-bank 1 never raised");
+    repeat (400) step(1'b1, 2);
+    check(CHECK_WRITE_WAIT, wr_wait_seen[2], "wait of sub-bank 2 never raised");
 
     // reset in mid-traffic, then a read and a write in the first cycle
     read_percent = 60;
@@ -636,25 +705,37 @@ module tb_sol_data;
     end
     landings.delete();
     reset_reference();
-    refused_run = 0;
+    foreach (refused_run[port]) refused_run[port] = 0;
     rst_n = 1'b1;
     since_reset = 0;
     if (known[0] && known[1]) begin
       rd_valid = 1'b1;
       rd = '{set: location_set(0), way: location_way(0), dest: DEST_WB, dest_id: trk_id_t'(3)};
     end
-    wr_valid = 1'b1;
-    wr = '{
+    // location 13 is on sub-bank 2 and location 7 on sub-bank 1
+    wr_valid = '0;
+    wr_valid[2] = 1'b1;
+    wr_valid[1] = 1'b1;
+    wr[2] = '{
         set: location_set(13),
         way: location_way(13),
         beat: location_beat(13),
         data: random_beat(),
         poison: '0
     };
+    wr[1] = '{
+        set: location_set(7),
+        way: location_way(7),
+        beat: location_beat(7),
+        data: random_beat(),
+        poison: '0
+    };
     step(1'b0, -1);
-    check(CHECK_RESET, !write_taken, "write taken in the first cycle after reset");
+    check(CHECK_RESET, !write_taken[2] && !write_taken[1],
+          "write taken in the first cycle after reset");
     step(1'b0, -1);
-    check(CHECK_RESET, write_taken, "write refused in the second cycle after reset");
+    check(CHECK_RESET, write_taken[2] && write_taken[1],
+          "write refused in the second cycle after reset");
     fill_all();
     repeat (TRAFFIC_CYCLES / 2) step(1'b1, -1);
     repeat (8) step(1'b0, -1);
@@ -668,8 +749,11 @@ module tb_sol_data;
       else groups_failed++;
     end
     $display("errors found %0d, scrub writes %0d", error_count, scrub_writes);
+    check(CHECK_WRITE_READY, passed_waiting_port > 0,
+          "no write taken beside a port that waits for a queued read of its line");
     $display("reads started %0d, queued reads passed %0d, queue peak %0d, writes behind a queued read %0d",
              starts, out_of_order, queue_peak, same_line_waits);
+    $display("writes taken beside a port waiting for a queued read %0d", passed_waiting_port);
     $display("%0d passed, %0d failed", groups_passed, groups_failed);
     if (groups_failed != 0) $fatal(1, "tb_sol_data failed");
     $finish;

@@ -32,7 +32,7 @@ Solsona-LLC is a shared, inclusive last-level cache for 16 cores with MESI priva
 What is built and tested today:
 
 - 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice for reads and one eviction queue per core, per-slice credits for reads and credits of their own for Evict and WriteBack, the one-uncredited-WriteBack rule, and a request-grant-accept return matcher that runs every cycle.
-- Per slice: 48 trackers and 12 eviction trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
+- Per slice: 48 trackers and 12 eviction trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with a write port each, SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
 - Read lookups issue every cycle, and the data array queues the line reads they cause (eight entries) and starts one every two cycles. Evict and WriteBack trackers free as soon as their work is done and leave their acknowledgement in a per-slice queue with a pick per core. The allocation line compare runs over two stages, and credits return from a register.
 - The relocating inclusion policy: a victim that cores hold is moved by a relocation slot to a set found in a two-level bitmap, its directory entry points to the new place, and it returns home or is written back when its last holder leaves. Lines reached through a pointer are read at the latency of any hit. Relocating is the reset policy, and the classic back-invalidating policy is selected by a commit.
 - The non-inclusive policy: a victim that cores hold leaves the LLC without a snoop and its directory entry is marked LLC-absent. A read of such a line snoops an owner first and fills from its dirty answer or from memory, and a WriteBack places it in the LLC again.
@@ -54,7 +54,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.459 | `make test` (`r8_hit_rate`) |
 | hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
 | streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.417 | `make test` (`r12_stream`); phases in `make perf-stream` |
-| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.226, missed (single array write port) | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
+| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | not measured on the RTL with a write port per sub-bank; 0.226 with the single write port before it | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
 | inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 41 and 37 relocations | `make test` (`uc1_relocating`, seeds 1 and 2, 8,000 cycles of traffic) |
 | the same seeds in the classic policy | back-invalidations seen | 344 and 397 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2, 8,000 cycles of traffic) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`, 24,000 cycles of traffic) |
