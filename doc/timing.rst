@@ -117,6 +117,32 @@ Slice on the RTL of this release
 
 The lookup stage now meets the clock with +279.2 ps into ``dec_q``, and ``rdata_o`` is no longer among the worst output paths. The worst paths of the slice are those of the acknowledgement pick and the dataless response, which come from the tracker entry state through the per-core pick in the same cycle.
 
+Data array alone
+----------------
+
+``make synth-unit-sol_data`` synthesizes the data array alone at full size with the same constraints, so its port paths meet the 30% budget. The run was made on the RTL with the single write port, before the write port per sub-bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - worst setup slack (ps)
+     - path
+   * - register to register
+     - +250.0
+     - group read register of sub-bank 2 through the correction into the scrub queue
+   * - input to register
+     - +617.4
+     - ``wr_i`` through the line compare with the read queue, the write ready and the read start into ``pin_req_q``
+   * - register to output
+     - +70.9
+     - group read register of sub-bank 2 through the correction to ``rsp_o``
+   * - input to output
+     - +391.5
+     - ``wr_i`` to ``wr_ready_o``
+
+The unit meets the clock alone, with 424k cells, most of them the distribution registers of the four sub-banks. The -158.2 ps of ``u_data`` inside the slice therefore comes from an input that arrives later than the 30% budget. ``wr_i`` comes from the tracker's write queues and the slot turn, which start at registers, while ``rd_valid_i`` arrives behind the victim line check of the tag pipeline, so the read request is taken as the failing input. The RTL now lets ``rd_valid_i`` enter only the last gate of each read select (the pin request, the scrub choice, the queue push and the start), and the row and destination selects no longer depend on it. That RTL has not been synthesized, because one run of the unit takes over an hour on the shared machine, so the slack of the slice on it is not known.
+
 Tag pipeline alone
 ------------------
 

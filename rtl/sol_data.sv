@@ -57,14 +57,17 @@ module sol_data
   // read schedule
   logic                                          start;
   logic                                          bypass;
+  logic                                          bypass_ready;
   data_rd_t                                      start_rd;
   bank_t                                         arrive_bank;
-  key_t                                          read_key;
+  row_t                                          read_row;
   key_t                                          follow_key;
   row_t                                          next_read_row;
   logic                                          follow_valid_q;
   data_rd_t                                      follow_q;
   logic       [       BANKS-1:0]                 read_next;
+  logic       [       BANKS-1:0]                 read_held;
+  logic       [       BANKS-1:0]                 read_arrive;
 
   // read stages: on the wrapper pins, on the macro pins, in the macro, in the group register
   logic                                          issue_valid_q;
@@ -103,7 +106,10 @@ module sol_data
   key_t       [ SCRUB_DEPTH-1:0]                 scrub_key;
   logic       [ SCRUB_DEPTH-1:0]                 scrub_cancel;
   logic       [ SCRUB_DEPTH-1:0]                 scrub_eligible;
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_eligible_read;
   logic       [ SCRUB_DEPTH-1:0]                 scrub_issue;
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_issue_idle;
+  logic       [ SCRUB_DEPTH-1:0]                 scrub_issue_read;
   logic       [ SCRUB_DEPTH-1:0]                 scrub_free;
   logic       [ SCRUB_DEPTH-1:0]                 scrub_slot;
   logic       [ SCRUB_DEPTH-1:0][DATA_ROW_W-1:0] scrub_code;
@@ -183,9 +189,10 @@ module sol_data
   // back by a write in its first cycle at the head, when it is the only entry.
   assign queue_pop = queue_valid_q[0] && !follow_valid_q && !write_to[head_bank];
   assign arrive_bank = rd_i.set[BANK_W-1:0];
-  assign bypass = rd_valid_i && !follow_valid_q && !queue_pop && !write_to[arrive_bank];
+  assign bypass_ready = !follow_valid_q && !queue_pop && !write_to[arrive_bank];
+  assign bypass = rd_valid_i && bypass_ready;
   assign start = queue_pop || bypass;
-  assign queue_push = rd_valid_i && !bypass;
+  assign queue_push = rd_valid_i && !bypass_ready;
   assign start_rd = queue_pop ? queue_q[0] : rd_i;
 
   // queue update
@@ -228,14 +235,18 @@ module sol_data
   assign rd_free_o = (DATA_QUEUE_W + 1)'(DATA_QUEUE) - queue_count_q;
 
   // beat 0 is on the pins in the cycle after the start and beat 1 in the cycle after that
-  assign read_key = key_of(start_rd.set, start_rd.way, 1'b0);
+  // rd_valid_i arrives late behind the victim line check, so it only enters the last gate of
+  // each read select. No read starts while a beat 1 follows, so the row select needs no start.
+  assign read_row = {start_rd.set[LLC_SET_BITS-1:BANK_W], start_rd.way, 1'b0};
   assign follow_key = key_of(follow_q.set, follow_q.way, 1'b1);
-  assign next_read_row = start ? read_key[ROW_W-1:0] : follow_key[ROW_W-1:0];
+  assign next_read_row = follow_valid_q ? follow_key[ROW_W-1:0] : read_row;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      read_next[bank] = (start && read_key[ROW_W+:BANK_W] == bank_t'(bank)) ||
+      read_held[bank] = (queue_pop && head_bank == bank_t'(bank)) ||
           (follow_valid_q && follow_key[ROW_W+:BANK_W] == bank_t'(bank));
+      read_arrive[bank] = bypass_ready && arrive_bank == bank_t'(bank);
+      read_next[bank] = read_held[bank] || (rd_valid_i && read_arrive[bank]);
     end
   end
 
@@ -245,7 +256,7 @@ module sol_data
       follow_q       <= '0;
     end else begin
       follow_valid_q <= start;
-      if (start) begin
+      if (!follow_valid_q) begin
         follow_q <= start_rd;
       end
     end
@@ -294,8 +305,8 @@ module sol_data
       out_stale_q   <= 1'b0;
     end else begin
       issue_valid_q <= start || follow_valid_q;
-      issue_q       <= start ? start_rd : follow_q;
-      issue_beat_q  <= !start;
+      issue_q       <= follow_valid_q ? follow_q : start_rd;
+      issue_beat_q  <= follow_valid_q;
       dist_valid_q  <= issue_valid_q;
       dist_q        <= issue_q;
       dist_beat_q   <= issue_beat_q;
@@ -346,19 +357,28 @@ module sol_data
       scrub_key[slot] = key_of(scrub_q[slot].set, scrub_q[slot].way, scrub_q[slot].beat);
       scrub_cancel[slot] = scrub_valid_q[slot] && written(scrub_key[slot]);
       scrub_eligible[slot] = scrub_valid_q[slot] && !scrub_cancel[slot] &&
-          !read_next[scrub_key[slot][ROW_W+:BANK_W]] && !write_to[scrub_key[slot][ROW_W+:BANK_W]];
+          !read_held[scrub_key[slot][ROW_W+:BANK_W]] && !write_to[scrub_key[slot][ROW_W+:BANK_W]];
+      scrub_eligible_read[slot] = scrub_eligible[slot] && !read_arrive[scrub_key[slot][ROW_W+:BANK_W]];
     end
   end
 
+  // the choice is made for both outcomes of the arriving read and taken by rd_valid_i
   always_comb begin
-    scrub_issue = '0;
+    scrub_issue_idle = '0;
+    scrub_issue_read = '0;
     for (int slot = SCRUB_DEPTH - 1; slot >= 0; slot--) begin
       if (scrub_eligible[slot]) begin
-        scrub_issue = '0;
-        scrub_issue[slot] = 1'b1;
+        scrub_issue_idle = '0;
+        scrub_issue_idle[slot] = 1'b1;
+      end
+      if (scrub_eligible_read[slot]) begin
+        scrub_issue_read = '0;
+        scrub_issue_read[slot] = 1'b1;
       end
     end
   end
+
+  assign scrub_issue = rd_valid_i ? scrub_issue_read : scrub_issue_idle;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
@@ -445,13 +465,13 @@ module sol_data
     end else begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         pin_req_q[bank] <= read_next[bank] || write_to[bank] || scrub_to[bank];
-        pin_we_q[bank]  <= !read_next[bank] && (write_to[bank] || scrub_to[bank]);
-        if (read_next[bank]) begin
-          pin_addr_q[bank] <= next_read_row;
-        end else if (write_to[bank]) begin
+        pin_we_q[bank]  <= write_to[bank] || scrub_to[bank];
+        if (write_to[bank]) begin
           pin_addr_q[bank] <= write_addr[bank];
-        end else if (scrub_here[bank]) begin
+        end else if (scrub_to[bank]) begin
           pin_addr_q[bank] <= scrub_row[bank];
+        end else if (read_held[bank] || read_arrive[bank]) begin
+          pin_addr_q[bank] <= next_read_row;
         end
       end
     end
