@@ -35,14 +35,14 @@ Targets
    * - 0.45 hit lines per cycle per slice
      - 0.459, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the registered slice outputs). The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.417 with clean victims (0.419 before the registered slice outputs) and 0.226 with dirty victims (on the RTL before them) (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
+     - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.417 with clean victims (0.419 before the registered slice outputs) and 0.226 with dirty victims (on the RTL before them) (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream was limited to 0.25 by the data array's single write port (design-review row Q7), which accepted 0.91 beats per cycle in that test. The data array now has a write port per sub-bank and the tracker unit two write stages (rows B1 to B3), and ``r10_dirty_stream`` has not yet been run on that RTL, so the dirty figure is not shown and the test stays among the known failures.
    * - at least 60% of a slice's throughput during a retirement walk
      - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release gives -428.8 ps worst setup slack for the whole design and +40.9 ps hold. ``make synth-slice`` on the RTL of this release gives -416.5 ps for the slice alone (chapter on timing). The ingress and the registers were not synthesized again. These paths fail:
 
        * the acknowledgement pick of the tracker's output unit, -416.5 ps from the state of a tracker entry into the priority register of a core's acknowledgement arbiter, -311.5 ps from ``rsp_grant_i`` into the same register, and -352.7 ps from the entry state to ``rsp_o``. The candidate vector of each core must be registered, and the dataless response staged per core like the data response. ``make synth-unit-sol_tracker`` has never finished, because the ABC mapping of the line compare ``u_cam`` (82,042 gates) did not end within an hour on the shared machine.
-       * ``u_mem`` at -227.4 ps and ``u_data`` at -158.2 ps on paths the run did not list, and the ingress at -310.9 ps in the whole design of the start of this release (-119.9 ps alone, from the inputs of its port blocks).
+       * ``u_mem`` at -227.4 ps and ``u_data`` at -158.2 ps on paths the run did not list (``u_data`` meets the clock alone in ``make synth-unit-sol_data``, and the late read request of the tag pipeline is taken as its failing input, whose logic in the data array is now shortened but not yet synthesized), and the ingress at -310.9 ps in the whole design of the start of this release (-119.9 ps alone, from the inputs of its port blocks).
        * the tag pipeline at -109.8 ps on a port path that the run did not list, and -245.3 ps from ``cfg_i`` to ``walk_grant_o`` in the slice alone. Its lookup stage now meets the clock (+279.2 ps into ``dec_q``). ``make synth-unit-sol_tagpipe`` gives -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o`` against the 30% budget of a unit alone.
 
 Failing tests
@@ -80,6 +80,7 @@ Checks
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.
 * ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist had finished floorplanning but not placement at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
 * After floorplanning, before placement, the layout top fails setup at WC by 280.2 ps on the lookup-stage path of the tag pipeline. That run used the RTL before the row decode moved to the output stage, which meets the clock on that path in ``make synth-slice``.
+* The write port per sub-bank and the shortened read request path of the data array have been run in the data array and slice unit tests only (``make unit-data``, seeds 1 and 6, and ``make unit-slice``, seeds 1 to 8). The top-level testbench was not rebuilt on that RTL, so ``r10_dirty_stream``, ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``smoke``, ``random`` and ``make perf-stream`` have not been run on it, and the figures of this chapter and of the performance chapter are those of the RTL before it.
 * ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.
 
 
@@ -94,8 +95,10 @@ Weaknesses
 * A core that holds rdata or rsp ready low can still stop other cores' requests to a slice through their requests that wait for lines on which it has an open request, because each of those holds a general tracker (design-review row G1). The limit of 16 open requests per port and slice bounds only the core's own requests.
 * One tracker per slice is kept out of the credits for internal requests (design-review row M1). A credit recall from the ingress would keep all 48 trackers for core requests. The completion bound of a command by address in the chapter on the interface does not count the requests ahead of it on its line (row M3), and the chapters on the ingress and the interface still state the credit limits of 48 offered trackers (row M4).
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
-* A write of a line whose data array read still waits in the read queue is refused until that read starts, which can take 16 cycles behind a full queue. The tracker's write stage and the slot turn are in order, so the writes behind it wait as well. Such a refusal does not count towards ``wr_wait_o``.
-* The data array accepts one write beat per cycle. A dirty streaming miss writes four beats (its fill and the core's WriteBack) and reads two, so the write port alone limits dirty streaming to 0.25 lines per cycle per slice. A second write port on another sub-bank, with a second write stage in the tracker unit, is needed for 0.4.
+* A write of a line whose data array read still waits in the read queue is refused until that read starts, which can take 16 cycles behind a full queue. The tracker's queue and the slot turn of that sub-bank are in order, so the writes behind it for the same sub-bank wait as well, while the other sub-banks go on. Such a refusal does not count towards ``wr_wait_o``.
+* Each array write port carries one sub-bank, so a stream whose sets fall on one sub-bank is still limited to one write beat per cycle. The tracker unit moves at most two beats per cycle into the port queues, one for the even and one for the odd sub-banks.
+* The second array write stage of the tracker unit (its arbiter, the line buffer read port ``LBUF_PORT_ARRAY_ODD`` and the four port queues) has not been synthesized, because ``make synth-unit-sol_tracker`` does not finish (design-review row B3). Its read port has the depth of the first one.
+* ``sol_perf_mon`` prints the write beats and refusals summed over the four ports, not one row per port as design-review row B2 asked.
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
 * A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees. ``reloc_lost_victim`` forces this case. The reviewed fix is to back-invalidate such a victim with every core as a target and count it as an inclusion victim, which bounds the miss by the completion bound. It is not built.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
