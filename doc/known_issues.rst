@@ -61,7 +61,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - missed target
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
-     - The test passed on the RTL and test set-up before this release's merge, with 544,442 checks. After the merge of the row decode in the output stage of the tag pipeline, the registered slice outputs and the traffic set-up that the test now shares with ``policy_cycle``, core 15 holds none of the four lines that keep their slice at the check after the commit back to eight slices, and the other 610,761 checks pass. Whether the lines were taken by a snoop of the design (a directory victim may take them) or left the core by its own eviction has not been analysed, so the change to two slices is not released
+     - The expectation of the test is wrong, not the design. A run with ``+TRACE_LINE=00680010002`` on this RTL shows core 15 granted M for that line at cycle 30155 and a SnpInvalidate from tracker 23 of slice 1 at cycle 30296, answered dirty. The line keeps slice 1 under both counts, so the flush of the commit does not act on it, and the slice wrote it to memory only at cycle 46488, long after the flush. The snoop was therefore a directory victim, which the directory takes whenever a miss finds its set full. With two active slices the directory has half as many entries as the private caches have lines (256 against 512 in the reduced build, and the same ratio at full size), so directory victims are frequent while core 15 stores the four lines, and each of them lost its owner this way. The test must keep the other cores' traffic out of the directory sets of those four lines from before the parking until the check, as ``policy_cycle`` does for its relocated lines. That change has not been run, so the test stays a known failure. The earlier pass with 544,442 checks was a matter of timing
 
 Checks
 ------
