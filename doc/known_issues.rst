@@ -18,9 +18,9 @@ Features not built
    * - quarantine release
      - Invalidate and clean-and-invalidate by set and way release a quarantined tag entry, but refuse with the error flag while the set's directory row holds an entry of that set at home that matches no tag (row W2). Marked directory sets are cleared only by reset.
    * - marks cleared by whole-cache clean-and-invalidate
-     - The marks of the directory sets are cleared only by reset. Clearing them needs a clear path into the marked-set records of ``sol_dir``, a rule for marks raised during the job, and, in the non-inclusive policy, a way to reach lines whose absent entry was lost (design-review row J4).
+     - The marks of the directory sets are cleared only by reset. Clearing them needs a clear path into the marked-set records of ``sol_dir``, a rule for marks raised during the job, and, in the non-inclusive policy, a way to reach lines whose absent entry was lost (design-review row J4). A design was reviewed (rows H1 to H7): a whole-cache invalidate or clean-and-invalidate in the relocating or classic policy releases the quarantined directory entries in its directory scan, flags a relocated way left for its tag scan, and when it ends without error clears the records and the whole-slice mark that existed at its start, keeping those raised while it ran. Nothing is cleared in the non-inclusive policy. Its RTL is not in this release.
    * - marked directory sets
-     - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3). It is kept only while the LLC copy is still marked private, which ``err_dir_marked_writeback`` covers.
+     - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3). It is kept only while the LLC copy is still marked private, which ``err_dir_marked_writeback`` covers. The snoop of the sender, with a second pass that keeps a dirty answer, was reviewed (rows H1 to H6), and its RTL is not in this release. The walk that restores the pointers of relocated lines homed in a marked set is not built either.
 
 Targets
 -------
@@ -98,6 +98,9 @@ Weaknesses
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
+* In the relocating and classic policies a miss in a marked directory set snoops nobody and fills from memory. When the line is a relocated one whose pointer was lost with its home entry, memory may be older than the relocated copy, and the read returns the older value without poison (design-review row H4).
+* In the non-inclusive policy a WriteBack in a marked set that finds neither tag nor entry is kept without a snoop of its sender, so a stale WriteBack that waited in its eviction queue can overwrite a newer value written back by a later owner (design-review row H3). This was found by review and has no test.
+* A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and does not treat the line as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design and has no test.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.

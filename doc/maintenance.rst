@@ -242,6 +242,15 @@ The job error is the OR, over the walkers of the job, of the error flags of the 
 
 Whole-cache clean-and-invalidate does not clear the marks of the directory sets in this release (see the chapter on known issues).
 
+Relocated lines of a marked set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A relocated line whose home entry was quarantined has lost its pointer, and the tag scan of a job skips relocated ways. These rules apply to the walk that restores such pointers (design-review case S3), which is not built in this release.
+
+* The walk reads the tag rows for valid relocated ways whose home directory set is marked and gives each one a pointer again in a free entry of its home row, with ``reloc_dirty`` set because its state is unknown and every core listed as a holder.
+* A relocated line whose home row already holds a tag or an entry for the line gets no pointer. Such a home copy was filled from memory by a read that came before the walk (design-review row H4), so the relocated copy may be the newer one. The walk leaves it in its way and reports an error.
+* In the relocating and classic policies a miss in a marked set must wait until the walk has run there, because the line may be a relocated one whose pointer was lost. Until the walk is built such misses are served from memory, which the chapter on known issues lists.
+
 Duration
 ~~~~~~~~
 
