@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# usage: syn/pnr_report.sh REPORTS_DIR LOGS_DIR
+# usage: syn/pnr_report.sh TOP REPORTS_DIR LOGS_DIR
 set -euo pipefail
 
-reports=$1
-logs=$2
+top=$1
+reports=$2
+logs=$3
 status=0
 
 fail() {
@@ -20,8 +21,8 @@ need "$reports/6_signoff.rpt"
 need "$logs/5_2_route.log"
 
 # cells after synthesis, the total of the hierarchy when the top was mapped by module
-cells=$(awk '/^=== design hierarchy ===/ { hier = 1 } hier && $NF == "sol_pnr_slice" && $1 ~ /^[0-9]+$/ { print $1; exit }' \
-  "$reports/synth_stat.txt")
+cells=$(awk '/^=== design hierarchy ===/ { hier = 1 } hier && $NF == top && $1 ~ /^[0-9]+$/ { print $1; exit }' \
+  top="$top" "$reports/synth_stat.txt")
 [[ -n $cells ]] || cells=$(awk '/^ *[0-9]+ +[0-9.eE+]+ +cells$/ { n = $1 } END { if (n != "") print n }' \
   "$reports/synth_stat.txt")
 [[ $cells =~ ^[0-9]+$ ]] || { echo "FAIL no cell count in $reports/synth_stat.txt"; exit 1; }

@@ -54,42 +54,55 @@ synth-unit-%:
 	$(SYN_FLOW) DESIGN_NAME=$* synth
 	$(call syn_sta,$*,$(call syn_netlist,$*))
 
-# Layout takes slice 0 at reduced size with its ingress and the registers through the
-# flow, on a copy of rtl/ taken when the run starts.
+# Layout goes unit by unit, because slice 0 with its ingress and registers is about
+# 560,000 cells at the layout sizes and the flow needs about 18 GB for 60,000. Each unit
+# of the layout top, or each sub-unit of a unit that stays far past 40,000 cells, is its
+# own design of the flow with the same configuration and SDC, on a copy of rtl/ taken
+# when the run starts. Units run one at a time, those with known long paths first.
 PNR_DIR   := $(BUILD)/pnr
 PNR_CORES ?= 3
+PNR_UNITS ?= sol_quiesce sol_tracker_out sol_mem sol_data sol_ingress_port sol_tagpipe_lookup sol_dir \
+             sol_csr sol_maint sol_snoop sol_reloc sol_tracker_cam sol_tracker_entry sol_ingress_reqxbar \
+             sol_tagpipe_issue sol_tagpipe_lock sol_tagpipe_decide sol_tracker_lbuf
 
-PNR_FLOW = $(SYN_FLOW) DESIGN_NAME=sol_pnr_slice "SOL_SIZES=$(PNR_SIZES)" NUM_CORES=$(PNR_CORES)
-PNR_REPORTS = $(abspath $(PNR_DIR))/reports/asap7/sol_pnr_slice/base
-PNR_LOGS    = $(abspath $(PNR_DIR))/logs/asap7/sol_pnr_slice/base
+PNR_FLOW    = $(SYN_FLOW) "SOL_SIZES=$(PNR_SIZES)" NUM_CORES=$(PNR_CORES)
+pnr_reports = $(abspath $(PNR_DIR))/reports/asap7/$(1)/base
+pnr_logs    = $(abspath $(PNR_DIR))/logs/asap7/$(1)/base
 
-.PHONY: pnr-src pnr-synth pnr-finish pnr-report
+.PHONY: pnr-src pnr-synth pnr-report
 pnr-src:
 	rm -rf $(PNR_DIR)/src
 	mkdir -p $(PNR_DIR)/src
 	cp -r rtl $(PNR_DIR)/src
 	date -u +%FT%TZ > $(PNR_DIR)/src/snapshot_time.txt
 
+# the whole layout top through synthesis only, for its cell count and make gate-reset
 pnr-synth: FLOW_WORK = $(PNR_DIR)
 pnr-synth: FLOW_SRC = $(PNR_DIR)/src
 pnr-synth: pnr-src
-	$(PNR_FLOW) synth
+	$(PNR_FLOW) DESIGN_NAME=sol_pnr_slice synth
 	@awk '/^=== design hierarchy ===/ { hier = 1 } hier && $$NF == "sol_pnr_slice" { print "cells after synthesis: " $$1; found = 1 } \
-	  END { exit !found }' $(PNR_REPORTS)/synth_stat.txt
+	  END { exit !found }' $(call pnr_reports,sol_pnr_slice)/synth_stat.txt
 
+# A unit that fails goes on to the next, and the report then fails for it.
 pnr: pnr-src
-	$(MAKE) --no-print-directory pnr-finish
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report; exit $$status
 
-# the flow from where it stopped, on the copy already taken
-pnr-finish: FLOW_WORK = $(PNR_DIR)
-pnr-finish: FLOW_SRC = $(PNR_DIR)/src
-pnr-finish:
-	$(PNR_FLOW) finish || { $(PNR_FLOW) elapsed; exit 1; }
-	$(MAKE) --no-print-directory pnr-report
+# one unit from where it stopped, on the copy already taken
+pnr-unit-%: FLOW_WORK = $(PNR_DIR)
+pnr-unit-%: FLOW_SRC = $(PNR_DIR)/src
+pnr-unit-%:
+	$(PNR_FLOW) DESIGN_NAME=$* finish || { $(PNR_FLOW) DESIGN_NAME=$* elapsed; exit 1; }
 
-# figures of the finished layout, failing on a missing report or a line it cannot read
+# figures of every unit, failing on a missing report, a line it cannot read or an unmet figure
 pnr-report:
-	syn/pnr_report.sh $(PNR_REPORTS) $(PNR_LOGS)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  echo "== $$unit"; \
+	  syn/pnr_report.sh $$unit $(call pnr_reports,$$unit) $(call pnr_logs,$$unit) || status=1; \
+	done; exit $$status
 
 # The layout netlist, started from X in Icarus with the library's cell models, must leave
 # reset with every output known and then serve a read miss, an eviction and a read hit.
@@ -101,7 +114,7 @@ GATE_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 .PHONY: gate-reset
 gate-reset:
-	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make pnr first"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make pnr-synth first"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	iverilog -g2012 $(addprefix -D,$(PNR_SIZES)) -s sol_gate_reset_tb -o $(GATE_DIR)/reset.vvp \
 	  $(PNR_DIR)/src/rtl/sol_pkg.sv dv/gate/sol_gate_reset_tb.sv dv/gate/sol_gate_macros.sv \
