@@ -14,9 +14,12 @@ SMALL_F := rtl/sol_llc_small.f
 VLT     := rtl/lint/verilator.vlt
 FLOW_HOME ?= /opt/orfs/flow
 
-# package sizes of the layout top, which a second top-level testbench build also takes
+# Package sizes of the layout, which a second top-level testbench build also takes. The
+# tag and directory rows are under the flop limit of sol_ram_1p at these sizes, and the
+# limit of zero puts them in macros to keep the layout units small.
 PNR_SIZES ?= SOL_NUM_CORES=4 SOL_GENERAL_TRACKERS=8 SOL_EVICT_TRACKERS=4 SOL_WB_ENTRIES=4 \
-             SOL_WRITE_TABLE=8 SOL_DATA_QUEUE=4 SOL_LLC_SET_BITS=4 SOL_DIR_SET_BITS=3
+             SOL_WRITE_TABLE=8 SOL_DATA_QUEUE=4 SOL_LLC_SET_BITS=4 SOL_DIR_SET_BITS=3 \
+             SOL_RAM_FLOP_MAX_BITS=0
 
 # Verilator's C++ goes through ccache when the machine has it, with the cache inside the build folder
 ifneq ($(shell command -v ccache),)

@@ -71,6 +71,11 @@ The layout top (``make pnr``) and a second build of the top-level testbench take
    * - ``SOL_DIR_SET_BITS``
      - ``SOL_LLC_SET_BITS - 1``
      - 3
+   * - ``SOL_RAM_FLOP_MAX_BITS``
+     - 4,096
+     - 0
+
+``SOL_RAM_FLOP_MAX_BITS`` is the largest array that ``sol_ram_1p`` builds from flops. At zero every tag, directory and data row array is placed in fakeram7 macros, which changes the area but not the timing seen at the ports, because the wrapper has the same read latency with flops and with macros.
 
 The core count must be a power of two. The sum of the general and eviction trackers must not be a power of two, because the index one past the last tracker marks a queued acknowledgement, and neither it nor the write table may exceed the 64 AXI IDs. The directory must not have more sets than the LLC.
 

@@ -5,7 +5,7 @@ The block is verified at its top level by a module-based SystemVerilog testbench
 
 One Verilator build of the reduced configuration (``SOL_LLC_SET_BITS`` = 4, 16 LLC sets and 8 directory sets of 16 ways per slice) runs every test. A test is selected with ``+TEST=name`` and ``+SEED=n``. ``make test`` builds the testbench once into ``build/dv`` and runs each test of the list below on its fixed seeds. A run passes when its binary exits with status 0, and its last line of its own output is ``N passed, M failed``, where N and M count individual checks.
 
-A second build (``build/dv_pnr``) takes the package sizes of the layout top (4 cores, 8 general and 4 eviction trackers, 4 writeback entries, 8 write table entries, a read queue of 4, 16 LLC sets and 8 directory sets) and runs ``smoke.1`` and ``random.1`` in ``make test`` (``make dv-pnr-test``). It shows that the testbench and the design follow the package at sizes other than the full ones. On the current RTL both pass in ``make dv-pnr-test``, with 137 and 333,283 checks, and the random test counts 4 inclusion victims in the classic policy. The other tests assume 16 cores and are not run there.
+A second build (``build/dv_pnr``) takes the package sizes of the layout (4 cores, 8 general and 4 eviction trackers, 4 writeback entries, 8 write table entries, a read queue of 4, 16 LLC sets and 8 directory sets, with the tag and directory rows in macros) and runs ``smoke.1`` and ``random.1`` in ``make test`` (``make dv-pnr-test``). It shows that the testbench and the design follow the package at sizes other than the full ones, and that the rows behave the same in macros as in flops. On the current RTL both pass in ``make dv-pnr-test``, with 137 and 330,747 checks, and the random test counts 4 inclusion victims in the classic policy. The other tests assume 16 cores and are not run there.
 
 Testbench
 ---------

@@ -22,6 +22,9 @@
 `ifndef SOL_DATA_QUEUE
 `define SOL_DATA_QUEUE 8
 `endif
+`ifndef SOL_RAM_FLOP_MAX_BITS
+`define SOL_RAM_FLOP_MAX_BITS 4096
+`endif
 
 package sol_pkg;
 
@@ -53,6 +56,8 @@ package sol_pkg;
   localparam int unsigned WT_W = $clog2(WRITE_TABLE);
   localparam int unsigned NUM_PARTS = 16;
   localparam int unsigned PART_W = $clog2(NUM_PARTS);
+  // largest single-port RAM built from flops, larger ones take fakeram7 macros
+  localparam int unsigned RAM_FLOP_MAX_BITS = `SOL_RAM_FLOP_MAX_BITS;
 
   // addresses and data
   localparam int unsigned PA_W = 48;

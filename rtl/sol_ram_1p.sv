@@ -17,7 +17,7 @@ module sol_ram_1p #(
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned FLOP_MAX_BITS = sol_pkg::RAM_FLOP_MAX_BITS;
   localparam bit USE_MACROS = WIDTH * DEPTH > FLOP_MAX_BITS;
 
   // fakeram7 tiling
