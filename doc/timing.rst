@@ -216,12 +216,59 @@ Tracker unit run
 
 ``make synth-unit-sol_tracker SYN_THREADS=2`` was run once more on the RTL before the registered slice outputs, with its 48 general and 12 eviction trackers, and stopped after one hour without a netlist. It had passed elaboration, the coarse passes and the ABC mapping of every arbiter and of ``sol_tracker`` itself, and had spent the last 46 minutes in the ABC mapping (speed script) of the line compare ``u_cam``. The ABC input of ``u_cam`` holds 82,042 gates, about 53,000 of two inputs and 23,000 of three, most of them the line compares: the request in the allocation stage against the line and secondary line of all 60 trackers, the two victim lines of the tag pipeline against the same 120 lines, and the request and the recheck against the 66 held lines, about 490 compares of 42 bits. In those 46 minutes ABC got 4.5 minutes of processor time on the shared machine, so the run does not show whether the structure or the load stalls it. The line buffers and the 60 tracker entries had not been reached.
 
-Layout at reduced size
-----------------------
+Layout unit by unit
+-------------------
 
-``make pnr`` takes the layout top ``sol_pnr_slice`` (``syn/sol_pnr_slice.sv``) through the OpenROAD flow for ASAP7. It holds slice 0, the ingress and the register block. The other seven slices are absent, never return a credit, and their lanes of the ingress are removed by synthesis. The package sizes are those of ``PNR_SIZES`` in the Makefile: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice. The flow runs on a copy of ``rtl/`` taken when the run starts.
+``make pnr`` lays out the layout top ``sol_pnr_slice`` (``syn/sol_pnr_slice.sv``) through the OpenROAD flow for ASAP7, one unit at a time. The layout top holds slice 0, the ingress, the maintenance unit, the full quiesce and the register block. The other seven slices are absent and never return a credit. The package sizes are those of ``PNR_SIZES`` in the Makefile: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice. ``SOL_RAM_FLOP_MAX_BITS=0`` places the tag and directory rows in fakeram7 macros, which they are at full size, instead of flops.
 
-One configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``) serve synthesis and layout. The clock is 1,739 ps (575 MHz) in both corners of the flow (``CORNERS = WC BC``). Every input and output has its own maximum and minimum delay:
+The whole top is not laid out. Its synthesis by the flow gave 562,796 cells with the rows in flops (on the RTL before this release's merges), and the flow needs about 18 GB for 60,000 ASAP7 cells, which the shared machine cannot give. Each unit of ``sol_pnr_slice`` is therefore its own design of the flow, and a unit that stays far past 40,000 cells at the layout sizes is replaced by its sub-units. Every unit uses the same configuration (``syn/config.mk``) and SDC (``syn/constraint.sdc``) and runs on a copy of ``rtl/`` taken when ``make pnr`` starts. ``PNR_UNITS`` in ``syn/syn.mk`` lists the units in the order they run, and ``make pnr-unit-<module>`` runs one of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - part of
+     - cells in the layout top
+     - laid out
+   * - ``sol_quiesce``
+     - layout top
+     - merged into the top by synthesis
+     - whole
+   * - ``sol_maint``
+     - layout top
+     - 11,144
+     - whole
+   * - ``sol_csr``
+     - layout top
+     - 16,494
+     - whole
+   * - ``sol_ingress_port``
+     - ``sol_ingress`` (112,712)
+     - 12,550 each
+     - port 0 for the four ports, which differ only in ``CORE_ID``
+   * - ``sol_ingress_reqxbar``
+     - ``sol_ingress``
+     - 14,043
+     - whole
+   * - ``sol_tracker_out``, ``sol_tracker_cam``, ``sol_tracker_entry``, ``sol_tracker_lbuf``
+     - ``sol_tracker`` (114,170)
+     - 5,740, 12,340, 1,711 each and 65,768
+     - whole, tracker entry 0 for the twelve entries
+   * - ``sol_tagpipe_lookup``, ``sol_dir``, ``sol_tagpipe_issue``, ``sol_tagpipe_lock``, ``sol_tagpipe_decide``
+     - ``sol_tagpipe`` (233,335 with the rows in flops)
+     - 9,334, 75,874 with its rows in flops, 2,575, 1,030 and 47,158
+     - whole, directory rows in macros
+   * - ``sol_data``, ``sol_mem``, ``sol_snoop``, ``sol_reloc``
+     - ``sol_slice``
+     - 25,143, 27,142, 7,799 and 7,660
+     - whole
+
+The cell counts are those of the synthesis of the whole top. A unit laid out alone keeps every port, so logic that synthesis removes in the layout top stays in it, for example the lanes of the absent slices in the ingress request crossbar. The logic of a unit outside its sub-units is not laid out: the return crossbars and delivery decode of the ingress (about 22,000 cells), the arbiters, queues and allocation of the tracker (9,782), the issue stage, tag rows and write-back path of the tag pipeline (20,916 and the tag macros), the slot queues of the slice (about 6,000) and the reset synchronizer. Paths that cross from one unit into another are timed only in synthesis (``make synth``, ``make synth-slice``).
+
+Constraints
+~~~~~~~~~~~
+
+The clock is 1,739 ps (575 MHz) in both corners of the flow (``CORNERS = WC BC``). Every input and output has its own maximum and minimum delay:
 
 .. list-table::
    :header-rows: 1
@@ -236,72 +283,38 @@ One configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``) serve
      - 521.7 ps (30% of the period)
      - -20 ps
 
+The delays are taken from the clock pin of one flop of the unit (``-reference_pin``), because a neighbour block sits on the same balanced clock tree. Taken from the ideal clock, every short path from an input to a flop of a unit alone misses hold by the insertion delay of its clock tree, and the first run of ``sol_tracker_out`` stopped in clock tree synthesis after 3,291 hold buffers for 1,522 such endpoints at -107 ps. Before clock tree synthesis, and in ``make synth``, the clock is ideal and the reference adds nothing.
+
 The only exception is ``rst_ni``, which is asserted asynchronously and released through ``sol_rst_sync``, so it is not timed as data.
 
-``make pnr-report`` reads the reports of a finished run and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets and the worst and total negative setup and hold slack of each corner. The last two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. The target fails when a report or a section is missing, when a line cannot be read, and when a figure is not met.
+``make pnr-report`` reads the reports of every unit and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets and the worst and total negative setup and hold slack of each corner. The last two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. The target fails when a report or a section is missing, when a line cannot be read, and when a figure is not met.
 
 Results
 ~~~~~~~
 
-Synthesis of the layout top by the flow (``make pnr`` on the current RTL, step ``1_2_yosys``) gives 562,796 cells and 90,967 um2, fourteen times the 40,000 cells at which the flow runs in reasonable time. The four data sub-banks are placed as macros (four ``fakeram7_256x256`` and four ``fakeram7_256x32``). Every other array is built from flops.
+Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>`` on the current RTL, with the SDC above. Slack is in ps, and the hold figures are those after the flow's hold repair.
 
 .. list-table::
    :header-rows: 1
 
-   * - block
-     - cells
-     - largest parts
-   * - tag pipeline
-     - 233,335
-     - tag rows 76,448, directory with its rows 75,874, decision stage 47,158
-   * - tracker
-     - 114,170
-     - line buffers 65,768, tracker entries 20,540
-   * - ingress
-     - 112,712
-     - four ports 74,638, read data crossbar 17,337, request crossbar 14,043
-   * - memory interface
-     - 27,142
-     -
-   * - data array
-     - 25,143
-     - eight macros
-   * - registers
-     - 16,494
-     -
-   * - maintenance
-     - 11,144
-     -
-   * - snoop unit
-     - 7,799
-     -
-   * - relocation
-     - 7,660
-     -
-   * - relocation beat queue
-     - 5,758
-     -
+   * - unit
+     - cells after synthesis
+     - setup at WC
+     - hold at WC
+     - setup at BC
+     - hold at BC
+     - unrouted nets
+     - router violations
+   * - ``sol_quiesce``
+     - 101
+     - +894.8
+     - +56.1
+     - +1,073.5
+     - +41.3
+     - 0
+     - 0
 
-At 16 sets a bank of tag rows holds 3,776 bits and a bank of directory rows 2,078 bits, both under the 4,096 bits at which ``sol_ram_1p`` places macros, so the rows are flops with their write and read multiplexers. The decision stage, the SECDED decoders of 16 tag and 16 directory entries and the 256-bit data paths do not shrink with any of the size defines.
-
-The floorplan report of the run (``2_floorplan_final.rpt``) gives the timing before placement:
-
-.. list-table::
-   :header-rows: 1
-
-   * - path group
-     - worst setup slack at WC (ps)
-     - worst path
-   * - ``clk_i``
-     - -280.2
-     - ``cmp_op_q`` of the tag pipeline's lookup stage through the tag row select (542 ps), the SECDED decoder of one way and the victim choice into ``dec_q``, arriving at 2,011 ps
-   * - asynchronous
-     - -2,626.7
-     - release of ``rst_ni`` from ``sol_rst_sync`` to the register block, on the reset net that is not yet buffered before placement
-
-An earlier run synthesized a layout top whose port list was older than the current slice, ingress and register block, so the hold input of the ingress, the eviction credits and the maintenance and quiesce ports were left open (549,437 cells). It was stopped after floorplanning.
-
-The ``clk_i`` path is the lookup-stage path of the known issues, so it needs the RTL change listed there. The run of the connected top had not finished placement at the end of this release, so placement, clock tree, routing and the two-corner figures of ``make pnr-report`` have not been reached.
+The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (65,768 cells) and ``sol_tagpipe_decide`` (47,158) stay past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
 Gate-level reset test
 ~~~~~~~~~~~~~~~~~~~~~

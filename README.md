@@ -64,7 +64,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 98.9% of lines, 99.0% of branches, every cover bin hit or excluded with its reason | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -416.5 ps in the slice alone, from the tracker entry state through the acknowledgement pick (`make synth-slice` on this RTL), and -428.8 ps for the whole design on the RTL at the start of this release (see `doc/timing.rst`) | `make synth`, `make synth-slice` |
-| layout of one slice with its ingress and registers at the layout sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not shown: synthesis gives 562,796 cells against an aim of about 40,000, the layout had not reached placement at the end of this release, and its floorplan has -280.2 ps at WC on the tag pipeline's lookup stage (see `doc/timing.rst`) | `make pnr` |
+| layout of one slice with its ingress and registers at the layout sizes, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not shown: of the 18 units only `sol_quiesce` has been laid out (101 cells, +894.8 ps setup and +56.1 ps hold at WC, +1,073.5 and +41.3 ps at BC, 0 unrouted nets, 0 violations); the others were not run (see `doc/timing.rst`) | `make pnr`, `make pnr-report` |
 | synthesized layout netlist in Icarus from unknown values | every control output known after reset, one test passes | met for reset: every control output known, 1,471 checks passed, ready 6 cycles after reset; the test is the gate-level testbench's own read miss, eviction and read hit, not a test of `tb_top` | `make gate-reset` |
 
 The throughput and relocation figures are from the reduced build (16 LLC sets per slice). The use case 1 tests give each group of four cores a partition of four ways, because at that size one directory set covers two LLC sets, so with full way masks a set never has every way held while its directory set has room, and no relocation would be needed.
@@ -87,7 +87,7 @@ The throughput and relocation figures are from the reduced build (16 LLC sets pe
 | rtl/sol_llc.f | full size, for synthesis (macros are black boxes) |
 | rtl/sol_llc_sim.f | full size with the macro simulation models |
 | rtl/sol_llc_small.f | reduced size (16 LLC sets and 8 directory sets per slice) with the macro models, used by the tests |
-| `PNR_SIZES` in the Makefile | layout sizes: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice; taken by `make pnr` and by a second top-level testbench build that runs `smoke.1` and `random.1` in `make test` |
+| `PNR_SIZES` in the Makefile | layout sizes: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice, with the tag and directory rows in macros (`SOL_RAM_FLOP_MAX_BITS=0`); taken by `make pnr` and by a second top-level testbench build that runs `smoke.1` and `random.1` in `make test` |
 
 ## Use
 
@@ -105,9 +105,10 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make dv-retire-rate` | the retirement-walk throughput test in a build of 1,024 sets per slice (not part of CI) |
 | `make model` | the two rumur models (not part of CI) |
 | `make synth` | ASAP7 synthesis and timing of every unit at full size (not part of CI) |
-| `make pnr` | layout of slice 0 with its ingress and registers at the layout sizes of the builds table, through the OpenROAD flow at 575 MHz in the WC and BC corners, then `make pnr-report` (not part of CI; has not completed, see the known issues) |
-| `make pnr-synth` | the flow's synthesis step of the layout top alone, with its cell count |
-| `make pnr-report` | cells, router violations, unrouted nets and the setup and hold slack of each corner of a finished layout; fails on a missing report, an unreadable line or an unmet figure |
+| `make pnr` | layout of the units of slice 0, its ingress, the maintenance unit, the full quiesce and the registers at the layout sizes of the builds table, one unit at a time through the OpenROAD flow at 575 MHz in the WC and BC corners, then `make pnr-report` (not part of CI; the units are listed in `PNR_UNITS` in `syn/syn.mk` and in `doc/timing.rst`) |
+| `make pnr-unit-<module>` | layout of one unit, on the copy of `rtl/` that `make pnr` or `make pnr-src` took |
+| `make pnr-synth` | the flow's synthesis step of the whole layout top `sol_pnr_slice`, with its cell count, for `make gate-reset` |
+| `make pnr-report` | cells, router violations, unrouted nets and the setup and hold slack of each corner of every unit; fails on a missing report, an unreadable line or an unmet figure |
 | `make gate-reset` | the layout top's synthesized netlist in Icarus from unknown values: every control output known through reset, a status read, a read miss, an eviction and a read hit |
 
 CI runs `bash .ci/run`, which runs `make elab` alone and then `make dv-build lint test coverage formal mutants` in one make with a job per core. The longest top-level runs (`DV_FIRST` in `dv/dv.mk`) start first. The tests of `make dv-long` run in CI at their shorter length. The full-length runs of `make dv-long` and the targets `make dv-retire-rate`, `make perf-stream`, `make model`, `make synth` and `make pnr` run outside CI.
