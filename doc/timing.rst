@@ -221,7 +221,7 @@ Layout unit by unit
 
 ``make pnr`` lays out the layout top ``sol_pnr_slice`` (``syn/sol_pnr_slice.sv``) through the OpenROAD flow for ASAP7, one unit at a time. The layout top holds slice 0, the ingress, the maintenance unit, the full quiesce and the register block. The other seven slices are absent and never return a credit. The package sizes are those of ``PNR_SIZES`` in the Makefile: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice. ``SOL_RAM_FLOP_MAX_BITS=0`` places the tag and directory rows in fakeram7 macros, which they are at full size, instead of flops.
 
-The whole top is not laid out. Its synthesis by the flow gave 562,796 cells with the rows in flops (on the RTL before this release's merges), and the flow needs about 18 GB for 60,000 ASAP7 cells, which the shared machine cannot give. Each unit of ``sol_pnr_slice`` is therefore its own design of the flow, and a unit that stays far past 40,000 cells at the layout sizes is replaced by its sub-units. Every unit uses the same configuration (``syn/config.mk``) and SDC (``syn/constraint.sdc``) and runs on a copy of ``rtl/`` taken when ``make pnr`` starts. ``PNR_UNITS`` in ``syn/syn.mk`` lists the units in the order they run, and ``make pnr-unit-<module>`` runs one of them.
+The whole top is not laid out. Its synthesis by the flow (``make pnr-synth`` on the current RTL) gives 468,836 cells with the rows in macros, and the flow needs about 18 GB for 60,000 ASAP7 cells, which the shared machine cannot give. Each unit of ``sol_pnr_slice`` is therefore its own design of the flow, and a unit that stays far past 40,000 cells at the layout sizes is replaced by its sub-units. Every unit uses the same configuration (``syn/config.mk``) and SDC (``syn/constraint.sdc``) and runs on a copy of ``rtl/`` taken when ``make pnr`` starts. ``PNR_UNITS`` in ``syn/syn.mk`` lists the units in the order they run, and ``make pnr-unit-<module>`` runs one of them.
 
 .. list-table::
    :header-rows: 1
@@ -240,30 +240,34 @@ The whole top is not laid out. Its synthesis by the flow gave 562,796 cells with
      - whole
    * - ``sol_csr``
      - layout top
-     - 16,494
+     - 17,369
      - whole
    * - ``sol_ingress_port``
-     - ``sol_ingress`` (112,712)
-     - 12,550 each
+     - ``sol_ingress`` (113,626)
+     - 18,743 to 18,802 each
      - port 0 for the four ports, which differ only in ``CORE_ID``
    * - ``sol_ingress_reqxbar``
      - ``sol_ingress``
-     - 14,043
+     - 14,676
      - whole
    * - ``sol_tracker_out``, ``sol_tracker_cam``, ``sol_tracker_entry``, ``sol_tracker_lbuf``
-     - ``sol_tracker`` (114,170)
-     - 5,740, 12,340, 1,711 each and 65,768
+     - ``sol_tracker`` (132,485)
+     - 14,286, 12,479, 1,728 each and 75,284
      - whole, tracker entry 0 for the twelve entries
-   * - ``sol_tagpipe_lookup``, ``sol_dir``, ``sol_tagpipe_issue``, ``sol_tagpipe_lock``, ``sol_tagpipe_decide``
-     - ``sol_tagpipe`` (233,335 with the rows in flops)
-     - 9,334, 75,874 with its rows in flops, 2,575, 1,030 and 47,158
+   * - ``sol_tagpipe_lookup``, ``sol_dir``, ``sol_tagpipe_issue``, ``sol_tagpipe_lock``
+     - ``sol_tagpipe`` (116,798)
+     - 4,030, 23,412, 2,606 and 1,071
      - whole, directory rows in macros
+   * - ``sol_tagpipe_decide_read``, ``sol_tagpipe_decide_notice``, ``sol_tagpipe_decide_move``, ``sol_tagpipe_decide_maint``
+     - ``sol_tagpipe_decide`` (58,874) in ``sol_tagpipe``
+     - 8,278, 7,540, 4,113 and 24,942
+     - whole
    * - ``sol_data``, ``sol_mem``, ``sol_snoop``, ``sol_reloc``
-     - ``sol_slice``
-     - 25,143, 27,142, 7,799 and 7,660
+     - ``sol_slice`` (325,258)
+     - 24,959, 27,354, 10,244 and 7,660
      - whole
 
-The cell counts are those of the synthesis of the whole top. A unit laid out alone keeps every port, so logic that synthesis removes in the layout top stays in it, for example the lanes of the absent slices in the ingress request crossbar. The logic of a unit outside its sub-units is not laid out: the return crossbars and delivery decode of the ingress (about 22,000 cells), the arbiters, queues and allocation of the tracker (9,782), the issue stage, tag rows and write-back path of the tag pipeline (20,916 and the tag macros), the slot queues of the slice (about 6,000) and the reset synchronizer. Paths that cross from one unit into another are timed only in synthesis (``make synth``, ``make synth-slice``).
+The cell counts are those of the synthesis of the whole top, where each unit has its own module. A unit laid out alone keeps every port, so logic that synthesis removes in the layout top stays in it, for example the lanes of the absent slices in the ingress request crossbar. The logic of a unit outside its sub-units is not laid out: the return crossbars and delivery decode of the ingress (23,865 cells), the arbiters, queues and allocation of the tracker (10,118), the issue stage, row decode and write path of the tag pipeline (21,217 and the tag macros), the merge of the decision stage (14,001), the slot queues of the slice and the reset synchronizer. Paths that cross from one unit into another are timed only in synthesis (``make synth``, ``make synth-slice``). ``sol_tracker_lbuf`` is a flat array of flops with no sub-units and stays past 40,000 cells.
 
 Constraints
 ~~~~~~~~~~~
@@ -314,7 +318,7 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
 
-The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (65,768 cells) and ``sol_tagpipe_decide`` (47,158) stay past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
+The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
 Gate-level reset test
 ~~~~~~~~~~~~~~~~~~~~~

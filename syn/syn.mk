@@ -58,12 +58,13 @@ synth-unit-%:
 # 560,000 cells at the layout sizes and the flow needs about 18 GB for 60,000. Each unit
 # of the layout top, or each sub-unit of a unit that stays far past 40,000 cells, is its
 # own design of the flow with the same configuration and SDC, on a copy of rtl/ taken
-# when the run starts. Units run one at a time, those with known long paths first.
+# when the run starts. Units run one at a time, in the order of the list.
 PNR_DIR   := $(BUILD)/pnr
 PNR_CORES ?= 3
-PNR_UNITS ?= sol_quiesce sol_tracker_out sol_mem sol_data sol_ingress_port sol_tagpipe_lookup sol_dir \
-             sol_csr sol_maint sol_snoop sol_reloc sol_tracker_cam sol_tracker_entry sol_ingress_reqxbar \
-             sol_tagpipe_issue sol_tagpipe_lock sol_tagpipe_decide sol_tracker_lbuf
+PNR_UNITS ?= sol_quiesce sol_tracker_out sol_tracker_entry sol_tagpipe_lock sol_tagpipe_issue \
+             sol_tagpipe_lookup sol_mem sol_data sol_ingress_port sol_dir sol_csr sol_maint sol_snoop \
+             sol_reloc sol_tracker_cam sol_ingress_reqxbar sol_tagpipe_decide_read \
+             sol_tagpipe_decide_notice sol_tagpipe_decide_move sol_tagpipe_decide_maint sol_tracker_lbuf
 
 PNR_FLOW    = $(SYN_FLOW) "SOL_SIZES=$(PNR_SIZES)" NUM_CORES=$(PNR_CORES)
 pnr_reports = $(abspath $(PNR_DIR))/reports/asap7/$(1)/base
