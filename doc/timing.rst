@@ -323,7 +323,7 @@ The other units of ``PNR_UNITS`` were not laid out in this release, because the 
 Gate-level reset test
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-reset`` compiles the flow's synthesized netlist of the layout top (``1_2_yosys.v``) in Icarus with the platform's cell models and the testbench's own models of the macros, because the project's macro models do not compile in Icarus 13. Every flop and macro holds X when reset is asserted. The testbench checks every control output in every cycle and each payload output while its valid is high, waits for ``core_req_ready_o`` and reads STATUS, then core 0 reads a line that misses and is filled from memory, evicts it, and core 1 reads it again from the data array. It checks the address of the AXI read and the data, transaction id, error and poison of every beat.
+``make gate-reset`` compiles the flow's synthesized netlist of the whole layout top (``1_2_yosys.v`` of ``make pnr-synth``) in Icarus with the platform's cell models and the testbench's own models of the macros, because the project's macro models do not compile in Icarus 13. Every flop and macro holds X when reset is asserted. The testbench checks every control output in every cycle and each payload output while its valid is high, waits for ``core_req_ready_o`` and reads STATUS, then core 0 reads a line that misses and is filled from memory, evicts it, and core 1 reads it again from the data array. It checks the address of the AXI read and the data, transaction id, error and poison of every beat.
 
 .. list-table::
    :header-rows: 1
@@ -331,12 +331,12 @@ Gate-level reset test
    * - figure
      - result
    * - checks
-     - 1,471 passed, 0 failed
+     - 1,486 passed, 0 failed
    * - cycles from the end of reset to ``core_req_ready_o`` on every port
      - 6
    * - read miss, from acceptance to the second beat, memory answering in the cycle after the AR
-     - 19 cycles
+     - 20 cycles
    * - read hit after the eviction, from acceptance to the second beat
      - 16 cycles
 
-The run was made on the netlist of the connected layout top from the current RTL. On the netlist of the earlier run, whose ingress hold input was open, ``core_req_ready_o`` stayed unknown after reset, which is how the open ports were found.
+The run was made on the netlist of the layout top from ``make pnr-synth`` on the current RTL, with the tag and directory rows in macros. On the netlist of the earlier run, whose ingress hold input was open, ``core_req_ready_o`` stayed unknown after reset, which is how the open ports were found.
