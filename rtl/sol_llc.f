@@ -8,6 +8,7 @@ rtl/sol_ingress_match.sv
 rtl/sol_ingress_outq.sv
 rtl/sol_ingress_retxbar.sv
 rtl/sol_ingress.sv
+rtl/sol_tracker_cam_match.sv
 rtl/sol_tracker_cam.sv
 rtl/sol_tracker_entry.sv
 rtl/sol_tracker_lbuf.sv

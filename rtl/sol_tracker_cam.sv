@@ -29,7 +29,7 @@ module sol_tracker_cam
     output trk_vec_t pending_o,
 
     // lines on their way to memory or held by relocation slots
-    input mem_line_t [HELD_LINES-1:0] mem_lines_i,
+    input mem_line_t [ HELD_LINES-1:0] mem_lines_i,
     input mem_line_t [RELOC_SLOTS-1:0] slot_lines_i,
     input logic                        hand_valid_i,
     input line_t                       hand_line_i,
@@ -48,94 +48,132 @@ module sol_tracker_cam
 );
 
   // wait chains
-  trk_vec_t                wait_line_q;
-  trk_vec_t                wait_line_d;
-  trk_vec_t                wait_mem_q;
-  trk_vec_t                wait_mem_d;
-  trk_id_t  [TRACKERS-1:0] pred_q;
-  trk_id_t  [TRACKERS-1:0] pred_d;
-  trk_vec_t                pred_sec_q;
-  trk_vec_t                pred_sec_d;
-  trk_vec_t                tail_q;
-  trk_vec_t                tail_d;
-  trk_vec_t                sec_tail_q;
-  trk_vec_t                sec_tail_d;
+  trk_vec_t                                   wait_line_q;
+  trk_vec_t                                   wait_line_d;
+  trk_vec_t                                   wait_mem_q;
+  trk_vec_t                                   wait_mem_d;
+  trk_id_t   [  TRACKERS-1:0]                 pred_q;
+  trk_id_t   [  TRACKERS-1:0]                 pred_d;
+  trk_vec_t                                   pred_sec_q;
+  trk_vec_t                                   pred_sec_d;
+  trk_vec_t                                   tail_q;
+  trk_vec_t                                   tail_d;
+  trk_vec_t                                   sec_tail_q;
+  trk_vec_t                                   sec_tail_d;
 
   // age order, older_q[i][j] is set when tracker i was allocated before tracker j
-  trk_vec_t [TRACKERS-1:0] older_q;
-  trk_vec_t [TRACKERS-1:0] older_d;
+  trk_vec_t  [  TRACKERS-1:0]                 older_q;
+  trk_vec_t  [  TRACKERS-1:0]                 older_d;
 
   // line compare of the request in the allocation stage
-  trk_vec_t                prim_hit;
-  trk_vec_t                sec_hit;
-  trk_vec_t                take_hit;
-  logic                    alloc_mem_match;
-  logic                    alloc_fast;
+  trk_vec_t                                   prim_hit;
+  trk_vec_t                                   sec_hit;
+  trk_vec_t                                   take_hit;
+  logic                                       alloc_mem_match;
+  logic                                       alloc_fast;
 
   // decision stage, one cycle after allocation
-  logic                    decide_valid_q;
-  trk_id_t                 decide_index_q;
-  line_t                   decide_line_q;
-  trk_vec_t                prim_match_q;
-  trk_vec_t                sec_match_q;
-  logic                    mem_match_q;
-  trk_vec_t                pending_q;
-  trk_vec_t                pending_d;
-  trk_vec_t                decided;
-  trk_vec_t                prim_tail;
-  trk_vec_t                sec_tail;
-  trk_vec_t                pred_cand;
-  trk_id_t                 pred_index;
-  logic                    decide_mem_match;
-  trk_vec_t                released;
+  logic                                       decide_valid_q;
+  trk_id_t                                    decide_index_q;
+  line_t                                      decide_line_q;
+  trk_vec_t                                   prim_match_q;
+  trk_vec_t                                   sec_match_q;
+  logic                                       mem_match_q;
+  trk_vec_t                                   pending_q;
+  trk_vec_t                                   pending_d;
+  trk_vec_t                                   decided;
+  trk_vec_t                                   prim_tail;
+  trk_vec_t                                   sec_tail;
+  trk_vec_t                                   pred_cand;
+  trk_id_t                                    pred_index;
+  logic                                       decide_mem_match;
+  trk_vec_t                                   released;
 
-  trk_vec_t                recheck_req;
-  trk_vec_t                recheck_gnt;
-  trk_id_t                 recheck_index;
-  logic                    recheck_valid;
-  logic                    recheck_mem_match;
+  trk_vec_t                                   recheck_req;
+  trk_vec_t                                   recheck_gnt;
+  // only the grant vector of the recheck is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_id_t                                    recheck_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       recheck_valid;
+  logic                                       recheck_mem_match;
 
-  trk_vec_t                wb_cand;
-  trk_vec_t                wb_oldest;
-  logic                    wb_alloc_cand;
+  trk_vec_t                                   wb_cand;
+  trk_vec_t                                   wb_oldest;
+  logic                                       wb_alloc_cand;
 
-  function automatic logic mem_hit(mem_line_t [HELD_LINES-1:0] lines, line_t line);
-    logic hit;
-    hit = 1'b0;
-    for (int k = 0; k < HELD_LINES; k++) begin
-      hit |= lines[k].valid && lines[k].line == line;
-    end
-    return hit;
-  endfunction
+  // compares, one match module per key
+  mem_line_t [2*TRACKERS-1:0]                 tracker_lines;
+  logic      [2*TRACKERS-1:0]                 alloc_hit;
+  logic      [           1:0][2*TRACKERS-1:0] victim_hit;
+  logic      [HELD_LINES-1:0]                 alloc_held_hit;
+  logic      [HELD_LINES-1:0]                 recheck_held_hit;
+  line_t                                      recheck_line;
 
-  function automatic logic tracker_hit(trk_vec_t busy, line_t [TRACKERS-1:0] line_of,
-                                       trk_vec_t sec_valid, line_t [TRACKERS-1:0] sec_line,
-                                       line_t line);
-    logic hit;
-    hit = 1'b0;
+  always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      hit |= busy[t] && line_of[t] == line;
-      hit |= sec_valid[t] && sec_line[t] == line;
+      tracker_lines[t].valid          = busy_i[t];
+      tracker_lines[t].line           = line_i[t];
+      tracker_lines[TRACKERS+t].valid = sec_valid_i[t];
+      tracker_lines[TRACKERS+t].line  = sec_line_i[t];
     end
-    return hit;
-  endfunction
+  end
+
+  sol_tracker_cam_match #(
+      .ENTRIES(2 * TRACKERS)
+  ) u_alloc_match (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .lines_i(tracker_lines),
+      .key_i  (alloc_line_i),
+      .hit_o  (alloc_hit)
+  );
+
+  for (genvar i = 0; i < 2; i++) begin : gen_victim
+    sol_tracker_cam_match #(
+        .ENTRIES(2 * TRACKERS)
+    ) u_victim_match (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .lines_i(tracker_lines),
+        .key_i  (cam_line_i[i]),
+        .hit_o  (victim_hit[i])
+    );
+  end
+
+  sol_tracker_cam_match #(
+      .ENTRIES(HELD_LINES)
+  ) u_alloc_held_match (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .lines_i(mem_lines_i),
+      .key_i  (alloc_line_i),
+      .hit_o  (alloc_held_hit)
+  );
+
+  sol_tracker_cam_match #(
+      .ENTRIES(HELD_LINES)
+  ) u_recheck_held_match (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .lines_i(mem_lines_i),
+      .key_i  (recheck_line),
+      .hit_o  (recheck_held_hit)
+  );
 
   // line compare in the allocation stage
   // A request that matches nothing starts at once. Any match, even with a tracker that frees
   // in this cycle, defers the decision to the next cycle, which keeps free_i and sec_drop_i
   // off the start path.
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      prim_hit[t] = busy_i[t] && line_i[t] == alloc_line_i;
-      sec_hit[t]  = sec_valid_i[t] && sec_line_i[t] == alloc_line_i;
-    end
+    prim_hit = alloc_hit[TRACKERS-1:0];
+    sec_hit = alloc_hit[2*TRACKERS-1:TRACKERS];
     take_hit = '0;
     take_hit[sec_set_i.tracker] = sec_set_i.valid && sec_set_i.line == alloc_line_i;
   end
 
   // a line handed to a slot in this cycle shows in the slot's line from the next
-  assign alloc_mem_match = mem_hit(mem_lines_i, alloc_line_i) ||
-      (hand_valid_i && hand_line_i == alloc_line_i);
+  assign alloc_mem_match = |alloc_held_hit || (hand_valid_i && hand_line_i == alloc_line_i);
   assign alloc_fast = !(|prim_hit || |sec_hit || |take_hit || alloc_mem_match);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,7 +202,7 @@ module sol_tracker_cam
     decided = '0;
     decided[decide_index_q] = decide_valid_q;
     prim_tail = prim_match_q & tail_q & busy_i & ~free_i;
-    sec_tail  = sec_match_q & sec_tail_q & busy_i & ~sec_drop_i;
+    sec_tail = sec_match_q & sec_tail_q & busy_i & ~sec_drop_i;
     if (sec_set_i.valid && sec_set_i.line == decide_line_q) begin
       sec_tail[sec_set_i.tracker] = 1'b1;
     end
@@ -203,8 +241,15 @@ module sol_tracker_cam
       .gnt_valid_o(recheck_valid)
   );
 
-  assign recheck_mem_match = mem_hit(mem_lines_i, line_i[recheck_index]) ||
-      (hand_valid_i && hand_line_i == line_i[recheck_index]);
+  // the recheck key is selected by the one-hot grant, not by its index
+  always_comb begin
+    recheck_line = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      recheck_line |= recheck_gnt[t] ? line_i[t] : '0;
+    end
+  end
+
+  assign recheck_mem_match = |recheck_held_hit || (hand_valid_i && hand_line_i == recheck_line);
 
   always_comb begin
     wait_line_d = wait_line_q & ~released;
@@ -290,7 +335,7 @@ module sol_tracker_cam
     cam_hit_o = 1'b0;
     for (int i = 0; i < 2; i++) begin
       if (cam_valid_i && cam_line_valid_i[i]) begin
-        cam_hit_o |= tracker_hit(busy_i, line_i, sec_valid_i, sec_line_i, cam_line_i[i]);
+        cam_hit_o |= |victim_hit[i];
         cam_hit_o |= sec_set_i.valid && sec_set_i.line == cam_line_i[i];
         cam_hit_o |= alloc_valid_i && alloc_line_i == cam_line_i[i];
         cam_hit_o |= arrive_valid_i && arrive_line_i == cam_line_i[i];
@@ -328,6 +373,8 @@ module sol_tracker_cam
 
   // assertions
   `SOL_ASSERT(one_predecessor, $onehot0(pred_cand), clk_i, rst_ni)
+  `SOL_ASSERT(recheck_key_onehot, $onehot0(recheck_gnt) && recheck_valid == |recheck_gnt, clk_i,
+              rst_ni)
   `SOL_ASSERT(alloc_into_free, alloc_valid_i |-> !busy_i[alloc_index_i], clk_i, rst_ni)
   `SOL_ASSERT(waiters_are_busy, ((wait_line_q | wait_mem_q) & ~busy_i) == '0, clk_i, rst_ni)
   `SOL_ASSERT(wait_one_kind, (wait_line_q & wait_mem_q) == '0, clk_i, rst_ni)
@@ -336,8 +383,8 @@ module sol_tracker_cam
   `SOL_ASSERT(pending_is_decided, pending_q == decided, clk_i, rst_ni)
   `SOL_ASSERT(pending_waits_for_nothing, (pending_q & (wait_line_q | wait_mem_q)) == '0, clk_i,
               rst_ni)
-  `SOL_ASSERT(pending_not_allocated, !(alloc_valid_i && decide_valid_q &&
-                                       alloc_index_i == decide_index_q), clk_i, rst_ni)
+  `SOL_ASSERT(pending_not_allocated,
+              !(alloc_valid_i && decide_valid_q && alloc_index_i == decide_index_q), clk_i, rst_ni)
 
   for (genvar w = 0; w < TRACKERS; w++) begin : gen_check
     `SOL_ASSERT(predecessor_holds_line,
@@ -388,9 +435,10 @@ module sol_tracker_cam
     end
   end
 
-  `SOL_ASSERT(no_take_after_fast_start,
-              fast_valid_q |-> !(sec_set_i.valid && sec_set_i.line == fast_line_q) &&
-              !(hand_valid_i && hand_line_i == fast_line_q), clk_i, rst_ni)
+  `SOL_ASSERT(
+      no_take_after_fast_start,
+      fast_valid_q |-> !(sec_set_i.valid && sec_set_i.line == fast_line_q) && !(hand_valid_i && hand_line_i == fast_line_q),
+      clk_i, rst_ni)
 `endif
 
 endmodule

@@ -44,7 +44,7 @@ rr_arb: prep -top fv_rr_arb_5
 tagpipe_lock: prep -top fv_tagpipe_lock_10
 ingress_credit: read_slang -DFORMAL -I. sol_pkg.sv sol_rr_arb.sv sol_ingress_pkg.sv sol_ingress_reqxbar.sv fv_ingress_credit.sv fv_tops.sv --top fv_ingress_credit_full
 ingress_credit: prep -top fv_ingress_credit_full
-tracker_cam: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_rr_arb.sv sol_tracker_pkg.sv sol_tracker_cam.sv fv_tracker_cam.sv fv_tops.sv --top fv_tracker_cam_four
+tracker_cam: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_rr_arb.sv sol_tracker_pkg.sv sol_tracker_cam_match.sv sol_tracker_cam.sv fv_tracker_cam.sv fv_tops.sv --top fv_tracker_cam_four
 tracker_cam: prep -top fv_tracker_cam_four
 reloc_bitmap: read_slang -DFORMAL -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_reloc_bitmap.sv fv_reloc_bitmap.sv fv_tops.sv --top fv_reloc_bitmap_sets
 reloc_bitmap: prep -top fv_reloc_bitmap_sets
@@ -65,6 +65,7 @@ rtl/sol_tagpipe_lock.sv
 rtl/sol_ingress_pkg.sv
 rtl/sol_ingress_reqxbar.sv
 rtl/sol_tracker_pkg.sv
+rtl/sol_tracker_cam_match.sv
 rtl/sol_tracker_cam.sv
 rtl/sol_reloc_bitmap.sv
 rtl/sol_tagpipe_pkg.sv

@@ -3,6 +3,7 @@ rtl/sol_ingress_pkg.sv
 rtl/sol_tagpipe_lock.sv
 rtl/sol_ingress_reqxbar.sv
 rtl/sol_tracker_pkg.sv
+rtl/sol_tracker_cam_match.sv
 rtl/sol_tracker_cam.sv
 rtl/sol_reloc_bitmap.sv
 rtl/sol_tagpipe_pkg.sv

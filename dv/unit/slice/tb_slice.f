@@ -3,6 +3,7 @@
 -f rtl/sol_common.f
 rtl/sol_tracker_pkg.sv
 rtl/sol_tagpipe_pkg.sv
+rtl/sol_tracker_cam_match.sv
 rtl/sol_tracker_cam.sv
 rtl/sol_tracker_entry.sv
 rtl/sol_tracker_lbuf.sv
