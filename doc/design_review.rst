@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) and the registered first beat and next snoop of every core on the slice's outputs (row O1) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2), the registered first beat and next snoop of every core on the slice's outputs (row O1), and the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -600,3 +600,28 @@ Findings
      - minor
      - One record multiplexer, selected by the pick of the granted core, loads that core's stage in its grant cycle. An empty stage is loaded directly from a request that targets its core. An assertion requires a stage to be empty only while its core has no unsent snoop.
      - assertion ``stage_empty_only_when_idle`` in ``sol_snoop``; slice unit test; top-level tests ``err_snoop_timeout`` and ``random``; ``make synth-unit-sol_snoop``
+   * - A1
+     - Closing the three tracker paths of ``make synth-slice`` (-416.5, -352.7 and -311.5 ps) leaves the slice short of 575 MHz, because the same run fails on ``cfg_i`` to ``walk_grant_o`` (-245.3 ps), in ``u_mem`` (-227.4 ps), in ``u_data`` (-158.2 ps) and on a port path of the tag pipeline (-109.8 ps). An acceptance on the three paths alone would hide them.
+     - moderate
+     - The change is judged on every path group and unit of ``make synth-slice`` before and after, and the other failures stay in the known issues with their figures.
+     - ``make synth-slice`` (chapter on timing)
+   * - A2
+     - The per-core loaders of the dataless stages cost about 42,000 two-input gates (19,400 two-input multiplexer equivalents) and 2,160 candidate flops, about the size that row O1 rejected for the snoop stages.
+     - minor
+     - The tracker candidates cover only the 48 general trackers, because eviction trackers acknowledge only through the queue. That brings the loaders to about 36,000 gates and the candidate flops to 1,968. One loader per core is kept, because a shared loader for the reload in the grant cycle would put the grant ahead of the record multiplexer.
+     - assertion ``evict_tracker_no_rsp`` in ``sol_tracker_out``; slice unit test; ``make synth-slice``
+   * - A3
+     - The split of the line compare rests on the stalled ABC run of ``u_cam``, which got 4.5 minutes of processor time in 46 minutes on the shared machine. If the load stalled it, the split alone does not make ``make synth-unit-sol_tracker`` finish.
+     - minor
+     - The split is kept, because it changes no cycle. Whether the unit run finishes is stated from a run of the split RTL, not claimed in advance.
+     - ``make synth-unit-sol_tracker`` (chapter on timing)
+   * - A4
+     - The new match module must be in the file list of the formal task ``tracker_cam`` and of the lint and elaboration builds, and the one-hot recheck key is line 0 when no tracker is granted.
+     - minor
+     - The module is in every file list. The recheck result is used only with the grant's valid bit, and an assertion requires a one-hot grant vector that agrees with it.
+     - ``make formal-tracker_cam``, ``make lint``, assertion ``recheck_key_onehot`` in ``sol_tracker_cam``; ``make elab`` not run
+   * - A5
+     - The chapter on the tracker still describes the acknowledgement pick in the grant cycle, the turns at the grant and a dataless Upgrade grant offered in the cycle its tracker enters ``OUT_OFFER``.
+     - minor
+     - The chapters on the tracker and on timing and the known issues describe the stages, the turns at the stage load and the latency of one more cycle for the dataless Upgrade grant.
+     - none (documents)

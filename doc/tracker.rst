@@ -24,7 +24,7 @@ Files
    * - ``sol_tracker_lbuf.sv``
      - the 60 line buffers in flops, their write sources and three read ports
    * - ``sol_tracker_out.sv``
-     - per-core selection, the registered first beat of each core's next data response, data and dataless response offers, beat sequencing, acknowledgement queue
+     - per-core selection, the registered first beat of each core's next data response, the staged dataless response of each core, data and dataless response offers, beat sequencing, acknowledgement queue
    * - ``sol_snoop.sv``
      - snoop records per tracker, per-core offers, response and data collection, completion report, timeout
 
@@ -289,14 +289,38 @@ A staged tracker stays in ``OUT_OFFER`` until it is sent, and its beat 0 is fina
 
 From ``req_i`` to beat 0 on ``rdata_o`` an unloaded hit takes 12 cycles, so with the ingress timing of the table the first beat reaches the port 15 cycles after acceptance, against the 16-cycle requirement.
 
-Acknowledgement queue
----------------------
+Dataless responses and the acknowledgement queue
+------------------------------------------------
 
-The queue in ``sol_tracker_out`` has 75 slots (``ACK_SLOTS``) of core, transaction, kind, a credit flag and the kind of that credit. A push writes the lowest free slot. For every core the slots of that core form a candidate vector, and a round-robin pick is registered one cycle ahead of the grant, leaving out the slot sent in the current cycle. ``rsp_offer_o`` for a core is set when its tracker pick or its queue pick is valid. A grant sends the queued acknowledgement or the tracker's dataless response, and the two take turns when both wait. A queued acknowledgement is offered two cycles after its push.
+Dataless responses are the dataless Upgrade grant of a general tracker (``CHAN_RSP``) and the Evict and WriteBack acknowledgements of the queue. Like the data responses, they leave from a stage per core. A stage holds the message as it goes on ``rsp_o`` (tracker index or ``ACK_TRACKER``, kind and transaction) and, for an acknowledgement, its credit flag and the kind of that credit. A grant sends the stage of the granted core through one multiplexer, and an acknowledgement returns its credit at that send when it keeps one.
+
+The queue in ``sol_tracker_out`` has 75 slots (``ACK_SLOTS``) of core, transaction, kind, a credit flag and the kind of that credit. A push writes the lowest free slot. Both kinds of response reach a stage through registered candidate vectors, one pair per core:
+
+* the general trackers that offer a dataless response to the core and are neither staged nor loaded in the current cycle (eviction trackers acknowledge only through the queue)
+* the valid slots of the core that are not loaded in the current cycle
+
+A round-robin pick per core works on each vector, so the picks start at registers. A stage that is empty, or is sent in the current cycle, loads a valid pick at the end of the cycle through a one-hot multiplexer. A core with both kinds waiting takes a tracker response and a queued acknowledgement in turn, so neither holds the other's credits back. A loaded acknowledgement leaves its slot at once. ``rsp_offer_o`` for a core is set while its stage is full or one of its picks is valid, and the granted core is masked in its grant cycle, so an offer always promises a full stage in the next cycle.
+
+A tracker in ``OUT_OFFER`` leaves it only when its staged response is sent, and it frees only after the delivery report, so a staged response can neither be withdrawn nor lost when its tracker frees or is reused. The staged tracker is marked until the send and is left out of the candidates until then. A response sent in a cycle is left out of the candidates of the next, in which its tracker is already in ``OUT_SENT``.
+
+The count of queued acknowledgements (``ack_count_o``) covers those in slots and those in stages, every acknowledgement not yet sent, so the early credit rule and ``empty_o`` see a staged acknowledgement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - response
+     - first offer
+     - first grant
+   * - dataless Upgrade grant, tracker enters ``OUT_OFFER`` in cycle n
+     - n+1
+     - n+2
+   * - acknowledgement pushed in cycle n
+     - n+2
+     - n+3
 
 A core that holds its rsp ready low does not hold back another core's acknowledgements, because each core has its own pick. Nothing in the pipeline or the trackers waits for the queue.
 
-The queue cannot overflow. A slot without the credit flag is written only while fewer than 16 slots are valid, so at most 16 slots lack the flag. Every slot with the flag holds one of the 59 offered credits (47 general and 12 eviction). Hence at most 75 slots are valid.
+The queue cannot overflow. An acknowledgement without the credit flag is pushed only while fewer than 16 are counted, so at most 16 lack the flag. Every one with the flag holds one of the 59 offered credits (47 general and 12 eviction). The slots hold a part of the counted acknowledgements, so at most 75 are valid.
 
 Order against later requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -364,7 +388,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 Assertions
 ----------
 
-Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, general credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free general trackers other than the kept one, eviction credits always equal to the free eviction trackers, an eviction credit spent only by Evict or WriteBack, an eviction tracker that holds nothing else, a free slot for every push, at most 16 queued acknowledgements without a credit, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, a grant that finds a full stage, a staged response still offered to its core with the header it was loaded with, a snoop stage that matches its record and is empty only while its core has no unsent snoop, and output registers held until their ready.
+Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, general credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free general trackers other than the kept one, eviction credits always equal to the free eviction trackers, an eviction credit spent only by Evict or WriteBack, an eviction tracker that holds nothing else, a free slot for every push, at most 16 queued acknowledgements without a credit, a queued count equal to the valid slots and the staged acknowledgements, a dataless stage that still matches its tracker's offer, no dataless response from an eviction tracker, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, a grant that finds a full stage, a staged response still offered to its core with the header it was loaded with, a snoop stage that matches its record and is empty only while its core has no unsent snoop, and output registers held until their ready.
 
 Verification
 ------------

@@ -35,6 +35,21 @@ package sol_tracker_pkg;
     rsp_kind_e kind;
   } ack_t;
 
+  // dataless responses come from general trackers only
+  localparam int unsigned GENERAL_W = GENERAL_TRACKERS > 1 ? $clog2(GENERAL_TRACKERS) : 1;
+  typedef logic [GENERAL_TRACKERS-1:0] general_vec_t;
+  typedef logic [GENERAL_W-1:0] general_id_t;
+
+  // dataless response in a core's output stage, a queued acknowledgement when ack is set
+  typedef struct packed {
+    logic      ack;
+    logic      credit;
+    logic      evict;
+    trk_id_t   tracker;
+    txn_t      txn;
+    rsp_kind_e kind;
+  } rsp_stage_t;
+
   typedef enum logic [2:0] {
     ENTRY_FREE       = 3'd0,
     ENTRY_WAIT       = 3'd1,
