@@ -20,7 +20,7 @@ Files
    * - ``sol_tracker_cam.sv``
      - line compare at allocation, wait chains, memory line checks, victim check for the tag pipeline, age order and WriteBack beat matching
    * - ``sol_tracker_cam_match.sv``
-     - one key against a vector of lines, instantiated once per key for the tracker lines and for the held lines
+     - one key against a vector of lines, one instance per key for the tracker lines and for the held lines
    * - ``sol_tracker_lbuf.sv``
      - the 60 line buffers in flops, their write sources and three read ports
    * - ``sol_tracker_out.sv``
@@ -131,7 +131,7 @@ A match with a tracker that frees in the allocation cycle also defers the decisi
 
 A waiter is released when its predecessor frees or, if it waits for the predecessor's secondary line, when the predecessor gives that line up. Since every waiter waits for the tracker allocated just before it on its line, waiters on one line are released oldest first. A released waiter and a waiter for memory lines compare their line with the held lines again, one tracker per cycle in round-robin order, and start when no entry matches. The released waiter is checked as well because the line it waited for can have gone to the writeback buffer as a dirty inclusion victim.
 
-Every line compare is an instance of ``sol_tracker_cam_match``, one per key. The request in the allocation stage and each of the two victim lines of the tag pipeline are compared with the 120 tracker lines (the line and the secondary line of every tracker), and the request and the recheck key with the 66 held lines. Hierarchical synthesis maps each of the two sizes once. The recheck key is selected from the tracker lines by the one-hot grant of the recheck arbiter, not by its index.
+Every line compare is an instance of ``sol_tracker_cam_match``, one per key. The request in the allocation stage and each of the two victim lines of the tag pipeline are compared with the 120 tracker lines (the line and the secondary line of every tracker), and the request and the recheck key with the 66 held lines. Hierarchical synthesis maps each instance as a module of its own, so no single mapping holds all of the compares. The recheck key is selected from the tracker lines by the one-hot grant of the recheck arbiter, not by its index.
 
 Victim check
 ------------

@@ -1,7 +1,7 @@
 `include "sol_assert.svh"
 
-// Kept as a module of its own so that hierarchical synthesis maps the compares once per size
-// rather than once per key inside the line compare.
+// A module of its own, so that hierarchical synthesis maps the compares of each key apart
+// from the rest of the line compare.
 module sol_tracker_cam_match
   import sol_pkg::*;
 #(
