@@ -604,22 +604,22 @@ Findings
      - Closing the three tracker paths of ``make synth-slice`` (-416.5, -352.7 and -311.5 ps) leaves the slice short of 575 MHz, because the same run fails on ``cfg_i`` to ``walk_grant_o`` (-245.3 ps), in ``u_mem`` (-227.4 ps), in ``u_data`` (-158.2 ps) and on a port path of the tag pipeline (-109.8 ps). An acceptance on the three paths alone would hide them.
      - moderate
      - The change is judged on every path group and unit of ``make synth-slice`` before and after, and the other failures stay in the known issues with their figures.
-     - ``make synth-slice`` (chapter on timing)
+     - ``make synth-slice``, not completed on this RTL (chapter on timing)
    * - A2
      - The per-core loaders of the dataless stages cost about 42,000 two-input gates (19,400 two-input multiplexer equivalents) and 2,160 candidate flops, about the size that row O1 rejected for the snoop stages.
      - minor
      - The tracker candidates cover only the 48 general trackers, because eviction trackers acknowledge only through the queue. That brings the loaders to about 36,000 gates and the candidate flops to 1,968. One loader per core is kept, because a shared loader for the reload in the grant cycle would put the grant ahead of the record multiplexer.
-     - assertion ``evict_tracker_no_rsp`` in ``sol_tracker_out``; slice unit test; ``make synth-slice``
+     - assertion ``evict_tracker_no_rsp`` in ``sol_tracker_out``; slice unit test, seeds 1 to 8. The area has not been measured by synthesis
    * - A3
      - The split of the line compare rests on the stalled ABC run of ``u_cam``, which got 4.5 minutes of processor time in 46 minutes on the shared machine. If the load stalled it, the split alone does not make ``make synth-unit-sol_tracker`` finish.
      - minor
      - The split is kept, because it changes no cycle. Whether the unit run finishes is stated from a run of the split RTL, not claimed in advance.
-     - ``make synth-unit-sol_tracker`` (chapter on timing)
+     - ``make synth-unit-sol_tracker``, stopped before it finished (chapter on timing)
    * - A4
      - The new match module must be in the file list of the formal task ``tracker_cam`` and of the lint and elaboration builds, and the one-hot recheck key is line 0 when no tracker is granted.
      - minor
      - The module is in every file list. The recheck result is used only with the grant's valid bit, and an assertion requires a one-hot grant vector that agrees with it.
-     - ``make formal-tracker_cam``, ``make lint``, assertion ``recheck_key_onehot`` in ``sol_tracker_cam``; ``make elab`` not run
+     - ``make formal-tracker_cam`` (PASS), the five steps of ``make lint``, assertion ``recheck_key_onehot`` in ``sol_tracker_cam``; ``make elab`` not run
    * - A5
      - The chapter on the tracker still describes the acknowledgement pick in the grant cycle, the turns at the grant and a dataless Upgrade grant offered in the cycle its tracker enters ``OUT_OFFER``.
      - minor

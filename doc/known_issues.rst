@@ -33,7 +33,7 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.459, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the registered slice outputs). The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
+     - 0.456, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the dataless response stages). The registered slice outputs measured 0.459 and 0.454. The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
      - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.417 with clean victims (0.419 before the registered slice outputs) and 0.226 with dirty victims (on the RTL before them) (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream is limited to 0.25 by the data array's single write port (design-review row Q7), which accepts 0.91 beats per cycle in that test.
    * - at least 60% of a slice's throughput during a retirement walk
@@ -41,7 +41,7 @@ Targets
    * - 575 MHz on ASAP7
      - not met. One full ``make synth`` of the RTL at the start of this release gives -428.8 ps worst setup slack for the whole design and +40.9 ps hold. ``make synth-slice`` on the RTL of this release gives -416.5 ps for the slice alone (chapter on timing). The ingress and the registers were not synthesized again. These paths fail:
 
-       * the acknowledgement pick of the tracker's output unit, -416.5 ps from the state of a tracker entry into the priority register of a core's acknowledgement arbiter, -311.5 ps from ``rsp_grant_i`` into the same register, and -352.7 ps from the entry state to ``rsp_o``. The candidate vector of each core must be registered, and the dataless response staged per core like the data response. ``make synth-unit-sol_tracker`` has never finished, because the ABC mapping of the line compare ``u_cam`` (82,042 gates) did not end within an hour on the shared machine.
+       * the acknowledgement pick of the tracker's output unit, -416.5 ps from the state of a tracker entry into the priority register of a core's acknowledgement arbiter, -311.5 ps from ``rsp_grant_i`` into the same register, and -352.7 ps from the entry state to ``rsp_o``, on the RTL before the dataless response stages. The stages and the registered candidates now take every pick out of the grant cycle, but the RTL with them has not been synthesized (chapter on timing, section Dataless response stages and split line compare). ``make synth-unit-sol_tracker`` has never finished. The line compare ``u_cam`` is now split into match modules that are mapped one at a time, and in the one run on that RTL the rest of ``u_cam`` and each match module mapped within minutes, but the run was stopped before the output unit, the line buffers and the entries.
        * ``u_mem`` at -227.4 ps and ``u_data`` at -158.2 ps on paths the run did not list, and the ingress at -310.9 ps in the whole design of the start of this release (-119.9 ps alone, from the inputs of its port blocks).
        * the tag pipeline at -109.8 ps on a port path that the run did not list, and -245.3 ps from ``cfg_i`` to ``walk_grant_o`` in the slice alone. Its lookup stage now meets the clock (+279.2 ps into ``dec_q``). ``make synth-unit-sol_tagpipe`` gives -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o`` against the 30% budget of a unit alone.
 
@@ -69,6 +69,8 @@ Checks
 * The CI run is beyond its aim of half an hour, or not shown within it. Two runs of ``bash .ci/run`` on clean clones of the integrated RTL of this release took 39.9 and 34.3 minutes on the shared machine beside other heavy jobs. In the second, every check passed except elaboration, which the kernel ended for lack of memory, and which passes alone (chapter on verification, section Continuous integration). ``.ci/run`` now runs elaboration alone before the other checks, which adds its 8 minutes to the run, and has not been run whole in that order.
 * ``make coverage`` gives 98.9% of the line points and 99.0% of the branch points of the RTL (3,682 of 3,723 and 1,204 of 1,216) in the second of those runs. Every cover bin is hit except the six request bins excluded with their reasons in the chapter on verification.
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.
+* Mutant rows 21 (``rtl/sol_tracker_cam.sv``) and 33 (``rtl/sol_tracker_out.sv``) name lines of files changed by the split line compare and the dataless response stages. Their lines are unchanged, and the rows have not been rerun on this RTL.
+* ``rtl/sol_tracker.sv`` and ``rtl/sol_tracker_entry.sv`` hold about 727 and 663 lines outside comments, blank lines and port lists, past the split at about 600 lines of logic that the house style asks for. They are not split in this release, because the second write stage of the tracker is being added in the same files.
 * ``make pnr`` has not completed. At the layout sizes (4 cores, 8 general and 4 eviction trackers, 16 LLC sets and 8 directory sets) the flow's synthesis gives 562,796 cells, fourteen times the 40,000 at which the flow runs in reasonable time (chapter on timing, section Layout at reduced size). The tag and directory rows of 16 ways stay under the macro threshold of ``sol_ram_1p`` and are built from flops, the tracker line buffers are flops, and the decision stage, the SECDED decoders and the 256-bit paths do not shrink with the size defines, so no size the package allows comes near 40,000 cells. The run of the flow on that netlist had finished floorplanning but not placement at the end of this release, so every net routed, no router violation and no negative slack at WC and BC are not shown. A layout near 40,000 cells needs the tag and directory rows in macros at every size, or a layout unit by unit.
 * After floorplanning, before placement, the layout top fails setup at WC by 280.2 ps on the lookup-stage path of the tag pipeline. That run used the RTL before the row decode moved to the output stage, which meets the clock on that path in ``make synth-slice``.
 * ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.

@@ -216,6 +216,26 @@ Tracker unit run
 
 ``make synth-unit-sol_tracker SYN_THREADS=2`` was run once more on the RTL before the registered slice outputs, with its 48 general and 12 eviction trackers, and stopped after one hour without a netlist. It had passed elaboration, the coarse passes and the ABC mapping of every arbiter and of ``sol_tracker`` itself, and had spent the last 46 minutes in the ABC mapping (speed script) of the line compare ``u_cam``. The ABC input of ``u_cam`` holds 82,042 gates, about 53,000 of two inputs and 23,000 of three, most of them the line compares: the request in the allocation stage against the line and secondary line of all 60 trackers, the two victim lines of the tag pipeline against the same 120 lines, and the request and the recheck against the 66 held lines, about 490 compares of 42 bits. In those 46 minutes ABC got 4.5 minutes of processor time on the shared machine, so the run does not show whether the structure or the load stalls it. The line buffers and the 60 tracker entries had not been reached.
 
+Dataless response stages and split line compare
+-----------------------------------------------
+
+The acknowledgement pick and the dataless response no longer run in the grant cycle. Each core has a stage for its next dataless response, loaded from registered candidate vectors of the general trackers and of the acknowledgement slots (chapter on the tracker and snoop unit). The register-to-register path is now a candidate register through one 75-way round-robin pick and a 75-way one-hot AND-OR into the stage, instead of two picks in series, and ``rsp_o`` passes one 16-to-1 multiplexer of stage flops selected by ``rsp_grant_i``, like beat 0 of ``rdata_o``. The line compares of ``u_cam`` are split into five instances of ``sol_tracker_cam_match`` (three of 120 entries, two of 66), which hierarchical synthesis maps one at a time, and the recheck key is selected one-hot.
+
+The baseline is the ``make synth-slice`` run of the section on the slice above, which a ``make synth`` of the same RTL reproduced to the picosecond in every block and path group. In that run ``u_cam`` was mapped as one module of the slice, and the whole slice took 81 minutes, 48 of them in ABC. Neither change has a timing figure yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - RTL
+     - outcome
+   * - ``make synth-unit-sol_tracker SYN_THREADS=2``
+     - split line compare, output unit before the stages
+     - stopped after 126 minutes on the loaded shared machine, 63 of them in ABC. It had mapped the 54 arbiters, ``sol_tracker`` itself, the rest of ``u_cam`` and three of the five match modules, and was mapping the fourth. The rest of ``u_cam`` and each match module took minutes, where the flat ``u_cam`` of the earlier run had not ended after 46. The output unit, the line buffers and the 60 entries were not reached, so there is no figure
+   * - ``make synth-slice SYN_THREADS=2``
+     - both changes
+     - stopped after 25 minutes in the coarse passes, before any mapping, to leave the shared machine to the build of the top-level testbench, so no figure
+
 Layout at reduced size
 ----------------------
 

@@ -51,7 +51,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 |---|---|---|---|
 | read hit, acceptance to first beat | at most 16 cycles | 15 cycles | `make test` (`hit_latency`) |
 | read hit through a relocation pointer | at most 16 cycles | 15 cycles | `make test` (`reloc_pointer_hit`) |
-| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.459 | `make test` (`r8_hit_rate`) |
+| hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.456 | `make test` (`r8_hit_rate`) |
 | hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
 | streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.417 | `make test` (`r12_stream`); phases in `make perf-stream` |
 | dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.226, missed (single array write port) | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
