@@ -208,7 +208,7 @@ A tracker beat and an array beat of the same beat in the same cycle also leave t
 Writes and the write table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An entry is ready when both beats are present, auto release is set or the entry was released, it is not yet sent, and no older entry of the same line is present. Each cycle a round-robin arbiter picks one ready entry. The pick issues when its line is in no write table entry, a table entry is free and the AW register is free or handed over. It then takes the lowest free table entry as AWID, loads AW with AWUSER set when any of its eight words is poisoned, and joins the W order queue. A pick whose line is in the table moves the arbiter on and is tried again later, so a second write to a line waits for the first one's B without blocking other lines.
+An entry is ready when both beats are present, auto release is set or the entry was released, it is not yet sent, and no older entry of the same line is present. Each cycle a round-robin arbiter picks one ready entry, other than the one already staged, into a pick stage that holds the entry and its line. The staged entry issues in a later cycle when it is still ready, its line is in no write table entry, a table entry is free and the AW register is free or handed over. It then takes the lowest free table entry as AWID, loads AW with AWUSER set when any of its eight words is poisoned, and joins the W order queue. The arbiter loads the stage in the cycle in which it is empty or its entry leaves, so writes can issue in consecutive cycles. A staged entry whose line is in the table, or which is no longer ready, leaves the stage and is picked again later, so a second write to a line waits for the first one's B without blocking other lines. The stage keeps the arbiter, the line multiplexer and the table compare in separate cycles, and it adds one cycle from ready to AW.
 
 W beats leave in AW order from a 16-entry queue of buffer indices. They do not wait for the AW handshake. Beat 1 has WLAST, WSTRB is all ones and WUSER holds the beat's poison bits. The buffer entry is freed when its beat 1 is loaded into the W register.
 
@@ -253,7 +253,7 @@ Throughput
      - 0.4 a cycle
      - 1 a cycle
    * - writeback buffer
-     - about 9 cycles per line (array beats 4 and 5 cycles after allocation, issue, two W beats), 3 to 4 entries
+     - about 10 cycles per line (array beats 4 and 5 cycles after allocation, pick, issue, two W beats), 4 entries
      - 16 entries
    * - write table
      - address issue to B response plus one cycle, 0.4 x 100 = 40 entries at a write latency of 100 cycles

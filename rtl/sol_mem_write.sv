@@ -71,12 +71,18 @@ module sol_mem_write
   wb_id_t                                  array_entry;
   wb_vec_t                                 ready;
 
-  // address issue
+  // address pick and issue
+  wb_vec_t                                 pick_request;
   wb_vec_t                                 pick;
   wb_id_t                                  pick_id;
   logic                                    pick_valid;
-  line_t                                   pick_line;
-  logic                                    pick_poisoned;
+  logic                                    pick_load;
+  logic                                    staged_valid_q;
+  wb_vec_t                                 staged_q;
+  wb_id_t                                  staged_id_q;
+  line_t                                   staged_line_q;
+  logic                                    staged_ready;
+  logic                                    staged_leave;
   logic                                    pick_blocked;
   logic                                    aw_room;
   logic                                    issue;
@@ -196,7 +202,7 @@ module sol_mem_write
           wb_drop_q[entry] <= (wb_drop_q[entry] || release_drop[entry]) && array_pend_i[entry];
           wb_have_q[entry] <= wb_have_q[entry] | tracker_write[entry] | array_write[entry];
           wb_tracker_q[entry] <= wb_tracker_q[entry] | tracker_write[entry];
-          if (issue && pick[entry]) begin
+          if (issue && staged_q[entry]) begin
             wb_sent_q[entry] <= 1'b1;
           end
           wb_after_q[entry] <= wb_after_q[entry] & ~freed;
@@ -242,24 +248,44 @@ module sol_mem_write
     end
   end
 
+  // The pick is staged for a cycle, and the write table is compared with the staged line.
+  // The staged entry is left out of the next pick.
+  assign pick_request = ready & ~(staged_valid_q ? staged_q : '0);
+
   sol_rr_arb #(
       .N(WB_ENTRIES)
   ) u_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (ready),
-      .advance_i  (issue || pick_blocked),
+      .req_i      (pick_request),
+      .advance_i  (pick_load),
       .gnt_o      (pick),
       .gnt_idx_o  (pick_id),
       .gnt_valid_o(pick_valid)
   );
 
-  assign pick_line = wb_line_q[pick_id];
-  assign pick_poisoned = |wb_poison_q[pick_id];
+  assign pick_load = !staged_valid_q || staged_leave;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_valid_q <= 1'b0;
+      staged_q       <= '0;
+      staged_id_q    <= '0;
+      staged_line_q  <= '0;
+    end else if (pick_load) begin
+      staged_valid_q <= pick_valid;
+      staged_q       <= pick;
+      staged_id_q    <= pick_id;
+      staged_line_q  <= wb_line_q[pick_id];
+    end
+  end
+
+  // the entry is checked again, because its array beats may still be owed
+  assign staged_ready = |(ready & staged_q);
 
   always_comb begin
     for (int unsigned index = 0; index < WRITE_TABLE; index++) begin
-      table_match[index] = wt_valid_q[index] && wt_line_q[index] == pick_line;
+      table_match[index] = wt_valid_q[index] && wt_line_q[index] == staged_line_q;
     end
   end
 
@@ -274,10 +300,11 @@ module sol_mem_write
     end
   end
 
-  // a blocked pick moves the arbiter on, so other lines are not held behind it
-  assign pick_blocked = pick_valid && |table_match;
+  // a blocked or stale pick leaves the stage, so other lines are not held behind it
+  assign pick_blocked = staged_valid_q && (|table_match || !staged_ready);
   assign aw_room = !aw_valid_q || m_axi_awready_i;
-  assign issue = pick_valid && !pick_blocked && |table_lowest && aw_room;
+  assign issue = staged_valid_q && !pick_blocked && |table_lowest && aw_room;
+  assign staged_leave = issue || pick_blocked;
 
   // write table
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -288,7 +315,7 @@ module sol_mem_write
       for (int unsigned index = 0; index < WRITE_TABLE; index++) begin
         if (issue && table_lowest[index]) begin
           wt_valid_q[index] <= 1'b1;
-          wt_line_q[index]  <= pick_line;
+          wt_line_q[index]  <= staged_line_q;
         end else if (b_valid_q && b_id == wt_id_t'(index)) begin
           wt_valid_q[index] <= 1'b0;
         end
@@ -306,8 +333,8 @@ module sol_mem_write
     end else if (issue) begin
       aw_valid_q    <= 1'b1;
       aw_id_q       <= table_id;
-      aw_line_q     <= pick_line;
-      aw_poisoned_q <= pick_poisoned;
+      aw_line_q     <= staged_line_q;
+      aw_poisoned_q <= |wb_poison_q[staged_id_q];
     end else if (m_axi_awready_i) begin
       aw_valid_q <= 1'b0;
     end
@@ -336,7 +363,7 @@ module sol_mem_write
       .rst_ni     (rst_ni),
       .in_valid_i (issue),
       .in_ready_o (order_ready),
-      .in_data_i  (pick_id),
+      .in_data_i  (staged_id_q),
       .out_valid_o(order_valid),
       .out_ready_i(order_pop),
       .out_data_o (order_id),
