@@ -176,7 +176,7 @@ Return crossbar
 
 The rdata, rsp and snp channels each have their own matcher and grant registers and work the same way. In every cycle a slice offers the set of cores it has a message for. A request from slice s to core c is formed when all of these hold:
 
-* ``init_done_i`` is set,
+* ``init_done_i`` was set in the cycle before (the matchers take it from a register, which keeps its fanout off the match, and no slice offers before a request has been accepted),
 * slice s offers core c,
 * the output queue of core c on that channel has room for the whole message,
 * for rdata, slice s and core c were not matched in the previous cycle.
@@ -190,7 +190,7 @@ A slice may answer a grant with valid low when it has withdrawn the item. The in
 Output queues
 -------------
 
-Each core has one queue per return channel. The head of the queue drives the core's valid and payload, and an empty queue passes an arriving entry straight through. Space is reserved at match time with a credit counter per queue, which starts at the queue depth, drops by the message size at each match, rises by one for each entry the core takes and rises by the message size for a withdrawn grant. A match needs a credit count of at least the message size. The counter is registered, so an entry taken by the core is seen by the matcher one cycle later, and the depths below are the smallest that keep a port at one beat or message per cycle.
+Each core has one queue per return channel. The head of the queue drives the core's valid and payload, and an empty queue passes an arriving entry straight through. Space is reserved at match time with a credit counter per queue, which starts at the queue depth, drops by the message size at each match, rises by one for each entry the core takes and rises by the message size for a withdrawn grant. A match needs a credit count of at least the message size. The counter is registered, and its next value is formed with and without the match's reservation so that the match only selects between them. An entry taken by the core is seen by the matcher one cycle later, and the depths below are the smallest that keep a port at one beat or message per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -255,7 +255,7 @@ In the hit path of the Architecture overview, the ingress has cycles 1 and 2 for
 Initialization and reset
 ------------------------
 
-Until ``init_done_i`` is set, the ready outputs of req, wdata and snprsp are low, no match is made, and the valid outputs of rsp, rdata and snp therefore stay low. Requests can be accepted in the first cycle in which ``init_done_i`` is set. Every queue, counter, pointer and register that carries control state is reset by ``rst_ni``. The credit counters restart at zero, so the slices must return their credits again after a reset.
+Until ``init_done_i`` is set, the ready outputs of req, wdata and snprsp are low, no match is made (until the cycle after it is set), and the valid outputs of rsp, rdata and snp therefore stay low. Requests can be accepted in the first cycle in which ``init_done_i`` is set. Every queue, counter, pointer and register that carries control state is reset by ``rst_ni``. The credit counters restart at zero, so the slices must return their credits again after a reset.
 
 Hold and idle
 -------------

@@ -103,6 +103,7 @@ module sol_ingress
   delivery_t      [ NUM_CORES-1:0]                 rsp_delivery;
   logic           [ NUM_CORES-1:0]                 port_idle;
   logic                                            idle_q;
+  logic                                            return_open_q;
 
   // core ports
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
@@ -211,13 +212,23 @@ module sol_ingress
   assign idle_o = idle_q;
 
   // return crossbars
+  // The crossbars see the end of initialization a cycle late, which removes the fanout of
+  // init_done_i from the match. No slice offers before a request has been accepted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_open_q <= 1'b0;
+    end else begin
+      return_open_q <= init_done_i;
+    end
+  end
+
   sol_ingress_retxbar #(
       .T            (slc_rdata_t),
       .MESSAGE_BEATS(BEATS)
   ) u_rdata_xbar (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .init_done_i (init_done_i),
+      .init_done_i (return_open_q),
       .offer_i     (slc_rdata_offer_i),
       .grant_o     (slc_rdata_grant_o),
       .valid_i     (slc_rdata_valid_i),
@@ -237,7 +248,7 @@ module sol_ingress
   ) u_rsp_xbar (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .init_done_i (init_done_i),
+      .init_done_i (return_open_q),
       .offer_i     (slc_rsp_offer_i),
       .grant_o     (slc_rsp_grant_o),
       .valid_i     (slc_rsp_valid_i),
@@ -257,7 +268,7 @@ module sol_ingress
   ) u_snp_xbar (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .init_done_i (init_done_i),
+      .init_done_i (return_open_q),
       .offer_i     (slc_snp_offer_i),
       .grant_o     (slc_snp_grant_o),
       .valid_i     (slc_snp_valid_i),

@@ -24,6 +24,8 @@ module sol_ingress_outq #(
 
   logic [COUNT_W-1:0] credit_q;
   logic [COUNT_W-1:0] credit_d;
+  logic [COUNT_W-1:0] credit_kept;
+  logic [COUNT_W-1:0] credit_taken;
   logic [COUNT_W-1:0] count;
   logic               push_ready;
   logic               pop;
@@ -50,17 +52,17 @@ module sol_ingress_outq #(
   // credits count free entries less those reserved by grants in flight
   assign room_o = credit_q >= MESSAGE;
 
+  // The sum without the reservation is formed first, and the late reserve_i only selects.
   always_comb begin
-    credit_d = credit_q;
-    if (reserve_i) begin
-      credit_d = credit_d - MESSAGE;
-    end
+    credit_kept = credit_q;
     if (cancel_i) begin
-      credit_d = credit_d + MESSAGE;
+      credit_kept = credit_kept + MESSAGE;
     end
     if (pop) begin
-      credit_d = credit_d + 1'b1;
+      credit_kept = credit_kept + 1'b1;
     end
+    credit_taken = credit_kept - MESSAGE;
+    credit_d = reserve_i ? credit_taken : credit_kept;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
