@@ -150,7 +150,7 @@ The arbiter grants at most one operation per cycle. An eligible move operation o
 
 Every operation works on the row of its line's set, except ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which work on the row of ``op.set``. The same rules apply to the operations of trackers and slots. An operation is eligible when all of these hold:
 
-* initialization is done and ``quiesce_i`` is low,
+* initialization is done and ``quiesce_i`` is low, in this cycle and in the cycle before,
 * no operation on the same directory row was granted one or two cycles before, which also covers the same tag row because two sets that share a tag row share the directory row,
 * no operation to the same bank was granted five cycles before, because that operation's write lands on the edge of this read,
 * for ``TP_READ``, ``TP_MAINT``, ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which may read data, and for ``TP_WRITEBACK`` in the non-inclusive policy, ``data_rd_free_i`` is larger than the number of these operations granted in the five cycles before, and ``data_wr_wait_i`` of the bank is low,
@@ -159,6 +159,8 @@ Every operation works on the row of its line's set, except ``TP_MOVE_PLACE`` and
 Operations that may read data issue in consecutive cycles. The data array starts one line read every two cycles at most and queues the others (see the data array chapter). An operation granted in u sends its read in u+5, and until then only the reads of the operations granted in u-5 to u-1 can enter the queue, one per cycle. ``data_rd_free_i`` counts the free entries at the start of the cycle, so the rule above leaves room for every one of these reads and for the new one, even when the queue does not drain at all. The queue has eight entries (``DATA_QUEUE``). Six of them let a run of operations that read nothing (a miss with a clean or invalid victim) issue in every cycle, and the other two absorb a burst of about ten hits before the rate of one read every two cycles stalls the issue.
 
 These operations reserve a writeback entry at issue, because they may need one for a victim. A ``TP_WRITEBACK`` needs one only when its line is LLC-absent, which the issue stage cannot tell, so every WriteBack is treated so in the non-inclusive policy, the only one in which absent lines exist. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
+
+The arbiter registers the inclusion policy and opens one cycle after ``quiesce_i`` falls or initialization ends. A commit loads the active policy at the edge at which ``quiesce_i`` falls, so the held cycle is the only one in which the registered policy is old, and every grant sees the committed policy. The row, bank, data-read and reservation facts and the walk charge of every candidate are decoded beside the arbitration, and the grant selects those of the granted operation for the issue history and ``walk_spend_o``. Both rows a candidate may name (from ``op.line`` and from ``op.set``) are compared with the history, and the kind of operation chooses the result.
 
 The maintenance walker's ``TP_WALK`` obeys the same rules and is granted only in a cycle in which no move or tracker operation is eligible. Once ``walk_urgent_i`` is set (the walker has waited 32 cycles), it masks the tracker grant until the walker is granted. The chapter on maintenance describes the operation.
 

@@ -96,6 +96,7 @@ module sol_tagpipe
   // issue
   logic   grant_valid;
   tp_op_t grant_op;
+  logic   grant_spend;
 
   sol_tagpipe_issue u_issue (
       .clk_i         (clk_i),
@@ -116,7 +117,8 @@ module sol_tagpipe
       .grant_o       (op_grant_o),
       .walk_grant_o  (walk_grant_o),
       .grant_valid_o (grant_valid),
-      .grant_op_o    (grant_op)
+      .grant_op_o    (grant_op),
+      .grant_spend_o (grant_spend)
   );
 
   // stage registers, named by the cycle in which they hold the operation
@@ -438,9 +440,7 @@ module sol_tagpipe
     if (!rst_ni) begin
       walk_spend_o <= '0;
     end else begin
-      walk_spend_o <= 2'(grant_valid && (grant_op.op inside {TP_WALK, TP_MAINT, TP_MOVE_PLACE, TP_MOVE_POINTER} ||
-                                         (grant_op.op == TP_MOVE_TAKE && grant_op.maint != MAINT_NONE))) +
-                      2'(wb_alloc_valid_o && chk_q.op.op == TP_MAINT);
+      walk_spend_o <= 2'(grant_valid && grant_spend) + 2'(wb_alloc_valid_o && chk_q.op.op == TP_MAINT);
     end
   end
 

@@ -455,12 +455,20 @@ module tb_tagpipe;
 
   issued_t issued[6];
 
+  // issue opens one cycle after initialization ends or quiesce falls
+  bit issue_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_open_q <= 1'b0;
+    else issue_open_q <= init_done && !quiesce;
+  end
+
   function automatic bit eligible(int t);
     dir_set_t dset = dset_of(op[t].line);
     logic [BANK_W-1:0] bank = dset[BANK_W-1:0];
     bit read = op[t].op == TP_READ;
     int reserved = 0;
-    if (!op_valid[t] || quiesce || !init_done) return 1'b0;
+    if (!op_valid[t] || quiesce || !init_done || !issue_open_q) return 1'b0;
     for (int k = 1; k <= 2; k++) begin
       if (issued[k].valid && issued[k].dset == dset) return 1'b0;
     end
