@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) and the registered first beat and next snoop of every core on the slice's outputs (row O1) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), and the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -600,3 +600,18 @@ Findings
      - minor
      - One record multiplexer, selected by the pick of the granted core, loads that core's stage in its grant cycle. An empty stage is loaded directly from a request that targets its core. An assertion requires a stage to be empty only while its core has no unsent snoop.
      - assertion ``stage_empty_only_when_idle`` in ``sol_snoop``; slice unit test; top-level tests ``err_snoop_timeout`` and ``random``; ``make synth-unit-sol_snoop``
+   * - U1
+     - Registering ``init_done_i`` for the whole ingress would make the ports ready one cycle after it rises, against the ingress chapter (requests accepted in its first cycle) and the initialization case of the ingress unit test.
+     - minor
+     - Only the three return matchers take the registered copy. The ports keep ``init_done_i``, so their ready rises as before. No slice offers before a request was accepted, so the lag drops no return.
+     - ingress unit test (initialization case, seeds 1 and 2)
+   * - U2
+     - The whole-design miss of the ingress (-310.9 ps) is not addressed by the change, because the slice's offers leave from registers and the likely start is a slice output formed from tracker state (``rsp_o``), and the change runs only unit synthesis.
+     - minor
+     - None in this change. The ingress's own share is measured alone, and a whole-design run was not made on this RTL, so the whole-design figure stays unshown (known issues).
+     - ``make synth-unit-sol_ingress``; the whole design not run
+   * - U3
+     - No delay estimate showed that ``op_i`` to ``op_grant_o`` (-306.4 ps alone) closes. Only the row compare without the row multiplexer and the walker term shorten it, and the candidate's eligibility, the 60-way age reduction and the grant remain.
+     - minor
+     - The issue stage was synthesized alone after the change and its figure is given in the chapter on timing. Taking the spacing compares of operations already valid in the cycle before from registers is the next step and is not built.
+     - ``make synth-unit-sol_tagpipe_issue``

@@ -42,7 +42,7 @@ Targets
      - not met. One full ``make synth`` of the RTL at the start of this release gives -428.8 ps worst setup slack for the whole design and +40.9 ps hold. ``make synth-slice`` on the RTL of this release gives -416.5 ps for the slice alone (chapter on timing). The ingress and the registers were not synthesized again. These paths fail:
 
        * the acknowledgement pick of the tracker's output unit, -416.5 ps from the state of a tracker entry into the priority register of a core's acknowledgement arbiter, -311.5 ps from ``rsp_grant_i`` into the same register, and -352.7 ps from the entry state to ``rsp_o``. The candidate vector of each core must be registered, and the dataless response staged per core like the data response. ``make synth-unit-sol_tracker`` has never finished, because the ABC mapping of the line compare ``u_cam`` (82,042 gates) did not end within an hour on the shared machine.
-       * ``u_mem`` at -227.4 ps and ``u_data`` at -158.2 ps on paths the run did not list, and the ingress at -310.9 ps in the whole design of the start of this release (-119.9 ps alone, from the inputs of its port blocks).
+       * ``u_data`` at -158.2 ps on a path the run did not list, and the ingress at -310.9 ps in the whole design of the start of this release, also not listed. The memory interface (-227.4 ps in that slice run) now stages its writeback pick and meets the clock alone with +212.1 ps (``make synth-unit-sol_mem``), and the slice has not been synthesized with it.
        * the tag pipeline at -109.8 ps on a port path that the run did not list, and -245.3 ps from ``cfg_i`` to ``walk_grant_o`` in the slice alone. Its lookup stage now meets the clock (+279.2 ps into ``dec_q``). ``make synth-unit-sol_tagpipe`` gives -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o`` against the 30% budget of a unit alone.
 
 Failing tests

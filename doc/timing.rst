@@ -216,6 +216,31 @@ Tracker unit run
 
 ``make synth-unit-sol_tracker SYN_THREADS=2`` was run once more on the RTL before the registered slice outputs, with its 48 general and 12 eviction trackers, and stopped after one hour without a netlist. It had passed elaboration, the coarse passes and the ABC mapping of every arbiter and of ``sol_tracker`` itself, and had spent the last 46 minutes in the ABC mapping (speed script) of the line compare ``u_cam``. The ABC input of ``u_cam`` holds 82,042 gates, about 53,000 of two inputs and 23,000 of three, most of them the line compares: the request in the allocation stage against the line and secondary line of all 60 trackers, the two victim lines of the tag pipeline against the same 120 lines, and the request and the recheck against the 66 held lines, about 490 compares of 42 bits. In those 46 minutes ABC got 4.5 minutes of processor time on the shared machine, so the run does not show whether the structure or the load stalls it. The line buffers and the 60 tracker entries had not been reached.
 
+Memory interface, issue stage and ingress
+-----------------------------------------
+
+The three units were synthesized alone with their unit targets, so their port paths meet the 30% budget. The slice and the whole design were not synthesized on this RTL.
+
+In ``sol_mem`` the write issue took the round-robin pick of a ready writeback entry, the 16 to 1 multiplexer of its line, the compare with the 48 lines of the write table and the issue enables of the table in one cycle. The pick now loads a stage (``staged_q``, ``staged_line_q``), and the table is compared with the staged line in the next cycle (chapter on the data array and memory interface).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sol_mem``, ``make synth-unit-sol_mem``
+     - cells
+     - worst setup (ps)
+     - worst path
+   * - before the pick stage
+     - 107,673
+     - -235.8 (registers +139.1, inputs to registers -235.8, registers to outputs +642.1, inputs to outputs +212.1), hold +37.3
+     - ``wb_pend_i`` through the ready vector, the pick arbiter ``u_pick``, the line multiplexer and the table compare into ``wt_valid_q`` and ``wt_line_q``, arriving at 1,939.0 ps
+   * - with the pick stage
+     - 106,898
+     - +212.1 (registers +655.3, inputs to registers +292.8, registers to outputs +639.6), hold +37.3
+     - ``m_axi_r_i`` to ``fill_o``, an input-to-output path. Between registers the worst path is the pick into ``staged_line_q``.
+
+The -227.4 ps of ``u_mem`` in the slice (table of this release's slice run) is on the RTL before the stage, and that run did not list the path. In the unit run before the stage every failing path is one of the pick and table compare, so the slice path is probably among them, which has not been shown.
+
 Layout at reduced size
 ----------------------
 
