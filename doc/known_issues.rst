@@ -43,7 +43,7 @@ Targets
 
        * the acknowledgement pick of the tracker's output unit, -416.5 ps from the state of a tracker entry into the priority register of a core's acknowledgement arbiter, -311.5 ps from ``rsp_grant_i`` into the same register, and -352.7 ps from the entry state to ``rsp_o``. The candidate vector of each core must be registered, and the dataless response staged per core like the data response. ``make synth-unit-sol_tracker`` has never finished, because the ABC mapping of the line compare ``u_cam`` (82,042 gates) did not end within an hour on the shared machine.
        * ``u_data`` at -158.2 ps on a path the run did not list, and the ingress at -310.9 ps in the whole design of the start of this release, also not listed. The memory interface (-227.4 ps in that slice run) now stages its writeback pick and meets the clock alone with +212.1 ps (``make synth-unit-sol_mem``), and the slice has not been synthesized with it.
-       * the tag pipeline at -109.8 ps on a port path that the run did not list, and -245.3 ps from ``cfg_i`` to ``walk_grant_o`` in the slice alone. Its lookup stage now meets the clock (+279.2 ps into ``dec_q``). ``make synth-unit-sol_tagpipe`` gives -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o`` against the 30% budget of a unit alone.
+       * the tag pipeline at -109.8 ps on a port path that the run did not list, and -245.3 ps from ``cfg_i`` to ``walk_grant_o`` in the slice alone. Its lookup stage now meets the clock (+279.2 ps into ``dec_q``). ``make synth-unit-sol_tagpipe`` gives -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o`` against the 30% budget of a unit alone. The issue stage now registers the policy, decodes the facts of each candidate beside the arbitration and keeps the walker's OR off the tracker grant (chapter on the tag pipeline), which takes ``cfg_i`` off the path to ``walk_grant_o``. Neither the slice nor the tag pipeline has been synthesized with that change.
 
 Failing tests
 -------------
@@ -102,5 +102,5 @@ Weaknesses
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
-* ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. These paths were not changed here. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. If it is the issue arbiter, the grant must be formed from requests registered a cycle earlier.
+* ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. The issue stage has since been shortened without a new stage, and whether that closes these paths has not been shown (design-review row U3). If it does not, the spacing compares of operations that were already valid in the cycle before can be taken from registers, leaving only a rising operation on the same-cycle path.
 * Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that. An assertion in ``sol_slice`` flags an overflow.
