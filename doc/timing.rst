@@ -241,6 +241,10 @@ In ``sol_mem`` the write issue took the round-robin pick of a ready writeback en
 
 The -227.4 ps of ``u_mem`` in the slice (table of this release's slice run) is on the RTL before the stage, and that run did not list the path. In the unit run before the stage every failing path is one of the pick and table compare, so the slice path is probably among them, which has not been shown.
 
+The tag pipeline's issue stage keeps its single cycle and was shortened in three places (chapter on the tag pipeline): the inclusion policy comes from a register, the history and the walk charge take the facts of the granted candidate instead of decoding the granted operation, and the tracker grant no longer waits for the walker grant, which needs the OR of every tracker's eligibility. ``make synth-unit-sol_tagpipe_issue`` was started on this RTL and had not finished the ABC mapping of the arbiter after an hour on the shared machine, where it got about 5% of a processor. The figure before the change is that of the tag pipeline alone in the section above (-306.4 ps from ``op_i`` to ``op_grant_o``).
+
+In the ingress the worst path alone (-119.9 ps) ran from ``init_done_i``, with its fanout of 99, through the request of a return matcher, the match and the reservation into the credit counter of a core's output queue. The matchers now take the end of initialization from a register, and the credit counter forms its next value with and without the reservation before the match selects it. From the slices' offer inputs the same path had +155.2 ps alone before the change (``report_checks`` on the ingress netlist of a ``make synth`` run of the earlier RTL). ``make synth-unit-sol_ingress`` was started on this RTL and had not finished by the end of this release.
+
 Layout at reduced size
 ----------------------
 
