@@ -613,5 +613,5 @@ Findings
    * - U3
      - No delay estimate showed that ``op_i`` to ``op_grant_o`` (-306.4 ps alone) closes. Only the row compare without the row multiplexer and the walker term shorten it, and the candidate's eligibility, the 60-way age reduction and the grant remain.
      - minor
-     - The issue stage was synthesized alone after the change and its figure is given in the chapter on timing. Taking the spacing compares of operations already valid in the cycle before from registers is the next step and is not built.
-     - ``make synth-unit-sol_tagpipe_issue``
+     - Open. The unit run of the issue stage after the change did not finish its mapping on the shared machine, so the closure is not shown (known issues). Taking the spacing compares of operations already valid in the cycle before from registers is the next step and is not built.
+     - ``make synth-unit-sol_tagpipe_issue`` (not finished)

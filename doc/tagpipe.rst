@@ -411,6 +411,6 @@ Not built
 Verification
 ------------
 
-The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, a model of the data array's read queue that drains at a random rate below one read every two cycles and must never overflow, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, and further single-bit errors while half of the line compares answer with a hit, where at least one error must be reported only after a cancelled pass over it. It changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds passed before the read queue, and seeds 1 and 2 pass with it and with the row decode in the output stage.
+The unit testbench (``dv/unit/tagpipe``) runs the reduced build. A tracker model issues operations from 48 trackers on six LLC sets, two pairs of which share a directory set, with 28 lines per set and 16 cores, so that inclusion victims, directory victims, replays, cancels and forwarding are frequent. Core models hold MESI states and send Evict and WriteBack notices that may be overtaken by other requests, and a few requests stand for races lost in the ingress (Upgrade from I, notices from cores that hold nothing). Snoops are answered at once by the core rules. The line compare is answered from the tracker model, with 3% spurious hits. A reference of all rows checks each result (status, hit and way, grant, dataless, snoop targets and operation, victim fields and counts, data reads and writeback entries), the legality of each victim (allowed, not locked, invalid first) and each directory victim (no free entry, not locked), that no victim of a cancelled operation was locked either, the arbiter's grant against its own model of the issue rules, a model of the data array's read queue that drains at a random rate below one read every two cycles and must never overflow, each holder against the reference directory, and the RAM contents through the backdoor at the end. It injects single-bit and double-bit errors in tags and directory entries, and further single-bit errors while half of the line compares answer with a hit, where at least one error must be reported only after a cancelled pass over it. It changes policy, masks and retired ways at quiesce points, and resets the unit in mid-traffic. It prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed (1 by default), and ``+trace=LINE`` prints each result that involves the line given in hexadecimal. Eight seeds passed before the read queue, and seeds 1 and 2 pass with it, with the row decode in the output stage and with the issue held for a cycle after quiesce, which the testbench's model of the issue rules holds as well.
 
 The lookup keeps the former serial way choice, with the partition rule in front of the classes, as a simulation-only reference. Two assertions (``classes_match_reference``, ``aging_matches_reference``) require the invalid way, the victim way and the aged SRRIP state of every operation to equal it, because no testbench checks which legal way is chosen. They run in every simulation of the unit, so the slice test and the top-level tests check the placements of the relocating policy as well. The timing of the lookup and decision stages is given in the chapter on timing.

@@ -245,6 +245,30 @@ The tag pipeline's issue stage keeps its single cycle and was shortened in three
 
 In the ingress the worst path alone (-119.9 ps) ran from ``init_done_i``, with its fanout of 99, through the request of a return matcher, the match and the reservation into the credit counter of a core's output queue. The matchers now take the end of initialization from a register, and the credit counter forms its next value with and without the reservation before the match selects it. From the slices' offer inputs the same path had +155.2 ps alone before the change (``report_checks`` on the ingress netlist of a ``make synth`` run of the earlier RTL). ``make synth-unit-sol_ingress`` was started on this RTL and had not finished by the end of this release.
 
+The three changes were run together in the unit tests of the memory interface (seeds 1 and 2), the ingress (1 and 2), the tag pipeline (1 and 2) and the slice (1 to 8), and in the top-level tests below, each of which passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - figure
+     - before the changes
+   * - ``hit_latency.1``
+     - 15 cycles
+     - 15 cycles
+   * - ``r8_hit_rate.1``
+     - 0.459 lines per cycle per slice
+     - 0.459
+   * - ``r9_hit_rate_stall.1``
+     - 0.454 lines per cycle per slice
+     - 0.454
+   * - ``r12_stream.1``
+     - 0.417 lines per cycle per slice
+     - 0.417
+   * - ``smoke.1`` and ``random.1``
+     - 137 and 414,587 checks passed
+     - 137 and 415,295
+
 Layout at reduced size
 ----------------------
 
