@@ -160,13 +160,13 @@ module sol_tagpipe_issue
   assign data_room = 32'(data_rd_free_i) > 32'(reads_ahead);
 
   // candidate facts
-  function automatic facts_t facts_of(tp_op_t op, incl_policy_e incl);
+  function automatic facts_t facts_of(tp_op_t candidate, incl_policy_e incl);
     facts_t facts;
-    facts.dir_set = line_dir_set(row_line(op));
-    facts.read = reads_data(op, incl);
-    facts.reserve = reserves(op, incl);
-    facts.spend = op.op inside {TP_WALK, TP_MAINT, TP_MOVE_PLACE, TP_MOVE_POINTER} ||
-        (op.op == TP_MOVE_TAKE && op.maint != MAINT_NONE);
+    facts.dir_set = line_dir_set(row_line(candidate));
+    facts.read = reads_data(candidate, incl);
+    facts.reserve = reserves(candidate, incl);
+    facts.spend = candidate.op inside {TP_WALK, TP_MAINT, TP_MOVE_PLACE, TP_MOVE_POINTER} ||
+        (candidate.op == TP_MOVE_TAKE && candidate.maint != MAINT_NONE);
     return facts;
   endfunction
 
