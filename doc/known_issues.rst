@@ -39,7 +39,7 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7
-     - not met. One full ``make synth`` of the RTL at the start of this release gives -428.8 ps worst setup slack for the whole design and +40.9 ps hold. ``make synth-slice`` on the RTL of this release gives -416.5 ps for the slice alone (chapter on timing). The ingress and the registers were not synthesized again. These paths fail:
+     - not met. A full ``make synth`` of the RTL before this release's timing changes gives -416.5 ps worst setup slack for the whole design and +30.5 ps hold, with the ingress at -161.0 ps and the registers at +179.5 ps (chapter on timing). The RTL with the changes has not been synthesized whole. These paths fail on the RTL before them:
 
        * the acknowledgement pick of the tracker's output unit, -416.5 ps from the state of a tracker entry into the priority register of a core's acknowledgement arbiter, -311.5 ps from ``rsp_grant_i`` into the same register, and -352.7 ps from the entry state to ``rsp_o``, on the RTL before the dataless response stages. The stages and the registered candidates now take every pick out of the grant cycle, but the RTL with them has not been synthesized (chapter on timing, section Dataless response stages and split line compare). ``make synth-unit-sol_tracker`` has never finished. The line compare ``u_cam`` is now split into match modules that are mapped one at a time, and in the one run on that RTL the rest of ``u_cam`` and each match module mapped within minutes, but the run was stopped before the output unit, the line buffers and the entries.
        * ``u_data`` at -158.2 ps on a path the run did not list (``u_data`` meets the clock alone in ``make synth-unit-sol_data``, and the late read request of the tag pipeline is taken as its failing input, whose logic in the data array is now shortened but not yet synthesized), and the ingress at -310.9 ps in the whole design of the start of this release (-119.9 ps alone, from the inputs of its port blocks). The memory interface (-227.4 ps in that slice run) now stages its writeback pick and meets the clock alone with +212.1 ps (``make synth-unit-sol_mem``), and the slice has not been synthesized with it.

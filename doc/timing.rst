@@ -6,7 +6,7 @@ Timing
 Results
 -------
 
-The figures below come from one ``make synth`` run of the RTL at the start of this release. That RTL has the 48 general and 12 eviction trackers, the registered fill beat, the registered snoop timeout, the split way classes of the lookup, the full quiesce and the walker jobs. It has none of this release's changes (the row decode in the output stage of the tag pipeline, the registered slice outputs and the split modules of the decision stage and the register block), whose unit runs are given in the sections after the table. The slice rows give the slice synthesized alone (``build/synth/sol_slice/summary.txt``), so its port paths meet the 30% budget. The whole-design rows give the slice, the ingress and the registers timed together.
+The figures below come from one ``make synth`` run of an earlier RTL. That RTL has the 48 general and 12 eviction trackers, the registered fill beat, the registered snoop timeout, the split way classes of the lookup, the full quiesce and the walker jobs. It has none of the later changes (the row decode in the output stage of the tag pipeline, the registered slice outputs and the split modules of the decision stage and the register block), whose unit runs are given in the sections after the table. The slice rows give the slice synthesized alone (``build/synth/sol_slice/summary.txt``), so its port paths meet the 30% budget. The whole-design rows give the slice, the ingress and the registers timed together.
 
 .. list-table::
    :header-rows: 1
@@ -61,6 +61,41 @@ The figures below come from one ``make synth`` run of the RTL at the start of th
      -
 
 In the whole design the slice's output paths meet the ingress instead of the 30% budget, and the worst of them are not among the listed paths, so the -778.8 ps of the slice alone is an upper bound on their miss. The lookup stage measured -369.5 ps against the -340 ps expected from the split of its way classes.
+
+Whole design before the timing changes of this release
+------------------------------------------------------
+
+A second ``make synth`` was run on the RTL of the slice section below, with the row decode in the output stage and the registered slice outputs, before the changes of the later sections. It took 2 hours 22 minutes with ``SYN_THREADS=3`` on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - worst setup (ps)
+     - worst path
+   * - whole design, ``sol_llc``
+     - 2,035,252 (one slice, ingress, registers, top)
+     - -416.5, hold +30.5
+     - tracker entry state (``op_o`` of entry 32) through the acknowledgement pick (``u_out.gen_ack_core[0].u_ack_arb``) into its ``priority_q``
+   * - slice, ``gen_slice[0].u_slice``
+     - 1,554,835
+     - -416.5
+     - as above
+   * - ``u_ingress``
+     - 451,610
+     - -161.0 in the whole design
+     - not listed by the run
+   * - ``u_csr``
+     - 18,157
+     - +179.5 in the whole design, +528.0 alone
+     -
+   * - top
+     - 10,650
+     - +216.4
+     -
+
+The path groups of the whole design are -416.5 ps between registers, +214.6 ps from inputs to registers, +279.2 ps from registers to outputs and +182.7 ps from inputs to outputs. ``dec_q`` of the tag pipeline is met by +406.0 ps and ``chk_q`` by +123.6 ps.
 
 Slice on the RTL of this release
 --------------------------------
