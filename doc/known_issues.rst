@@ -81,6 +81,7 @@ Checks
 * Mutant rows 21 (``rtl/sol_tracker_cam.sv``) and 33 (``rtl/sol_tracker_out.sv``) name lines of files changed by the split line compare and the dataless response stages. Their lines are unchanged, and the rows have not been rerun on this RTL.
 * ``rtl/sol_tracker.sv`` and ``rtl/sol_tracker_entry.sv`` hold about 727 and 663 lines outside comments, blank lines and port lists, past the split at about 600 lines of logic that the house style asks for. They are not split in this release, because the second write stage of the tracker is being added in the same files.
 * ``make pnr`` has not completed. The layout top is laid out unit by unit (chapter on timing, section Layout unit by unit), and of the 21 units in ``PNR_UNITS`` only those in the results table of that section have been laid out. The others were not run, because the shared machine seldom had the 14 GB free that a layout is started with and gave each run little processor time, so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes, because it is one flat array of flops.
+* The layout of ``sol_tracker_out`` fails setup at WC by 152.3 ps (total -1,329.9 ps) on the path from the tracker entry state (``trk_i``) through the pick of the dataless response to ``rsp_o``, which takes 848 ps inside the unit against the 695.6 ps that the port budgets leave (chapter on timing, section Layout unit by unit). Routing, hold and the BC corner are met.
 * The logic of the ingress, the tracker, the tag pipeline and the slice outside the sub-units that ``make pnr`` lays out is not laid out, among it the return crossbars of the ingress and the arbiters and queues of the tracker. The paths between units are timed only in synthesis.
 * ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout has not finished. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.
 * ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout is made unit by unit and no routed netlist of the whole top exists. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.
