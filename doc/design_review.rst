@@ -629,17 +629,17 @@ Findings
      - The bound of 16 open requests counts requests whose response the core has not taken. A read miss's tracker finishes its array writes after the delivery, so a core can hold up to 32 trackers of a slice for about 60 cycles.
      - minor
      - The interface specification states the bound as requests whose response has not been taken and adds that trackers still finishing their array writes free without the core.
-     - top-level test ``rsp_stall_evict``, not yet run
+     - top-level test ``rsp_stall_evict`` (0.453 hit lines per cycle per slice for the other cores)
    * - G7
      - A pass mark of 0.45 x 15/16 for the other cores' hit rate is looser than the requirement supports, because the slice and not the cores limits the hit rate.
      - minor
      - ``rsp_stall_evict`` checks at least 0.45 hit lines per cycle per slice.
-     - top-level test ``rsp_stall_evict``, not yet run
+     - top-level test ``rsp_stall_evict`` (0.453 hit lines per cycle per slice for the other cores)
    * - G8
      - Reading the port's own counter in the test takes an expected value from the design.
      - minor
      - The test counts core 0's open requests per slice from the core model's own transfers, from the request transfer to the last rdata beat or the rsp transfer.
-     - top-level test ``rsp_stall_evict``, not yet run
+     - top-level test ``rsp_stall_evict`` (0.453 hit lines per cycle per slice for the other cores)
    * - G9
      - The limit caps one core's miss bandwidth, to 32 requests open with two active slices, which the specification does not say.
      - minor
@@ -649,7 +649,7 @@ Findings
      - With two write ports that each serve two sub-banks from one queue in order, each port carries 0.8 beats per cycle at 0.4 lines per cycle and loses 0.1 to 0.16 more to writes refused for a read on the head's sub-bank, while the writes to its other sub-bank wait behind. At 0.9 to 0.96 of its cycles the wait per beat passes the 5.7 cycles that the miss hold can spend (47 general credits at 0.4 allow at most 113.5 cycles, against 107.8 for a clean miss), so the stream settles below 0.4.
      - serious
      - Each sub-bank drains on its own. ``sol_data`` has one write port per sub-bank with the ready rules of the single port, and the tracker unit loads a two-entry queue per sub-bank from two write stages (even and odd sub-banks), each with its own arbiter and line buffer read port. A tracker competes only while its sub-bank's queue has room, so a refused write holds back only its own sub-bank. Each port then carries 0.4 beats per cycle at the target.
-     - ``tb_sol_data`` streaming phase (``make unit-data``, seeds 1 and 6); top-level test ``r10_dirty_stream`` and ``make perf-stream``, not yet run on this RTL
+     - ``tb_sol_data`` streaming phase (``make unit-data``, seeds 1 and 6); top-level test ``r10_dirty_stream`` (0.378, below the target); ``make perf-stream`` not run on this RTL
    * - B2
      - The performance monitor reads the write handshake of ``u_data`` as one port, so it would count at most one beat per cycle.
      - minor

@@ -33,9 +33,9 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.456, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the dataless response stages). The registered slice outputs measured 0.459 and 0.454. The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
+     - 0.456, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the integrated RTL of this release). The registered slice outputs measured 0.459 and 0.454. The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - met with clean victims, missed with dirty victims. With the eviction trackers this release measures 0.417 with clean victims (0.419 before the registered slice outputs) and 0.226 with dirty victims (on the RTL before them) (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream was limited to 0.25 by the data array's single write port (design-review row Q7), which accepted 0.91 beats per cycle in that test. The data array now has a write port per sub-bank and the tracker unit two write stages (rows B1 to B3), and ``r10_dirty_stream`` has not yet been run on that RTL, so the dirty figure is not shown and the test stays among the known failures.
+     - met with clean victims, missed with dirty victims. The integrated RTL of this release measures 0.418 with clean victims and 0.378 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream was limited to 0.25 by the data array's single write port (design-review row Q7), which accepted 0.91 beats per cycle in that test. With a write port per sub-bank in the data array and two write stages in the tracker unit (rows B1 to B3) the dirty stream rose from 0.226 to 0.378, still short of 0.4, so the test stays among the known failures. Where the remaining cycles go has not been analysed with ``make perf-stream``.
    * - at least 60% of a slice's throughput during a retirement walk
      - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7
@@ -57,14 +57,8 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - first failure
      - status
    * - ``r10_dirty_stream.1``
-     - measured throughput 0.226 below the target of 0.4 (see the targets above)
-     - missed target
-   * - ``c1_fairness.1``
-     - ``c1_others_hit_lines_per_cycle_per_slice_rsp_held 0.358 below target 0.422`` at cycle 16498
-     - design fault (design-review row C1). Cores 1 to 15 reach 0.448 hit lines per cycle per slice while core 0 takes its responses, and 0.358 while core 0 holds rsp ready low with 64 Evicts to slice 0 awaiting their acknowledgement, on the RTL before the limit of open requests per port
-   * - ``rsp_stall_evict.1``
-     - not yet run
-     - The test of the limit of open requests per port was written with the limit, and the top-level testbench with both has not been run yet. Neither have ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``smoke`` and ``random`` on this RTL. The limit was checked by the ingress unit test (seeds 1 and 2) and ``make lint-verilator-small``.
+     - ``dirty_stream_lines_per_cycle_per_slice 0.378 below target 0.400`` at cycle 8010
+     - missed target (see the targets above)
    * - ``reloc_lost_victim.1``
      - not yet run
      - The test of a relocating miss beside held lines with lost directory entries is expected to fail by the completion watchdog until the back-invalidation of such a victim is built (see the weaknesses).

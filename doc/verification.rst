@@ -1000,7 +1000,7 @@ The four tests new in this release and the two use case 4 tests, whose streaming
      - 115,669
      - pass. Each round has 64 held dirty lines in the retired ways and counts 64 relocations, of which 60, 22, 42 and 56 lines moved between the write of the whole-cache clean and DONE. If the walk pauses while the job runs, as the chapter on maintenance states, most of these moves fell in the drain before the job. The ports do not show which, and the test does not separate them
 
-``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic``, ``k2_walker_clean`` and ``s5_reloc_behind_walker`` are in ``DV_TESTS``, and ``c1_fairness`` in ``DV_KNOWN``.
+``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic``, ``k2_walker_clean`` and ``s5_reloc_behind_walker`` are in ``DV_TESTS``, and ``c1_fairness`` moved from ``DV_KNOWN`` to them once it passed on the RTL with the limit of open requests per port (0.449 hit lines per cycle per slice for cores 1 to 15 with core 0 taking its responses and 0.455 with core 0 holding rsp ready low and 17 Evicts awaiting their acknowledgement). ``rsp_stall_evict`` passes on that RTL with 0.453.
 
 Questions on the specification
 ------------------------------
