@@ -165,7 +165,7 @@ Counters and events
 Slots and configuration
 -----------------------
 
-A commit does not wait for the slots. Each placement uses the configuration that is active when it issues, so a move that spans a commit follows the new masks from its next placement on. The slot writes and the tracker writes share the data array's write port of their sub-bank through a round-robin choice in the slice, and the same holds for the writeback beats and releases into ``sol_mem``.
+A commit does not wait for the slots. Each placement uses the configuration that is active when it issues, so a move that spans a commit follows the new masks from its next placement on. The slot writes and the tracker writes share the data array's write port of their sub-bank through a round-robin choice in the slice. The writeback beats and releases of the slots go into ``sol_mem`` through a port of their own.
 
 Pipeline and tracker rules
 --------------------------
@@ -179,7 +179,8 @@ The tag pipeline and the tracker unit implement the chapter with these rules.
 * A take returns ``RES_DONE`` with ``way_valid`` clear, ``rel_valid`` set and the line in ``vic_line``. The tracker clears its way from its location record at that result. It issues the take only once every array write it started has been accepted.
 * A result whose way lies in another set than its row (a pointer hit or a return) claims no way of its row in the write register. The tracker's record locks the way from the result cycle on, and a relocated way is never a victim or target in the meantime.
 * Replayed tracker operations also try again when a slot's free bit rises or a slot clears either half of its location record.
-* The array write port of each sub-bank is shared by round robin between the slots and the tracker unit, and a write that the data array refuses keeps its turn until accepted. Writeback beats and releases into ``sol_mem`` have no ready on either side, so those of the trackers pass at once and those of the slots wait in a queue of four beats and one of four releases. ``sol_mem`` writes an entry out only once both beats and the release are in, so this order is safe.
+* The array write port of each sub-bank is shared by round robin between the slots and the tracker unit, and a write that the data array refuses keeps its turn until accepted.
+* The writeback buffer of ``sol_mem`` takes the beats and releases of the slots on a port of their own beside the trackers' port, one message on each port in every cycle, so a run of tracker beats never delays or loses a slot beat. Neither port has a ready, because the tracker's beats are snoop data from the ingress. A writeback entry has one writer, so the two ports never name the same entry, and ``sol_mem_write`` and ``sol_slice`` assert this. A slot beat takes precedence over an array beat of its entry, as a tracker beat does.
 * The slice's ``idle_o`` does not include the slots, because a commit does not wait for them.
 
 Errors during a move

@@ -167,6 +167,7 @@ Memory interface
 * ``wb_free_o``: free writeback entries. ``wb_alloc_*``: the pipeline allocates one per cycle at most and gets its index in the same cycle.
 * The data read into an entry comes on the data array response with destination ``DEST_WB``. Beats written through ``wbdata_*`` take precedence over array data for the same beat.
 * ``wb_release_*``: the tracker releases an entry allocated without ``auto_release``. With ``drop`` set the entry is freed without a write.
+* ``slot_wbdata_*`` and ``slot_release_*``: the same beats and releases from the relocation slots, on a port of their own that is taken in every cycle beside the tracker's. The two ports never name the same entry.
 * ``lines_o``: every line held in the writeback buffer or in the write table. A request for one of these lines waits until it leaves.
 * ``wr_resp_*``: one cycle after each B handshake, the line of that write and whether the response was an error. A maintenance tracker waits for it.
 

@@ -36,6 +36,10 @@ module sol_mem
     input  mem_wbdata_t                     wbdata_i,
     input  logic                            wb_release_valid_i,
     input  mem_wb_release_t                 wb_release_i,
+    input  logic                            slot_wbdata_valid_i,
+    input  mem_wbdata_t                     slot_wbdata_i,
+    input  logic                            slot_release_valid_i,
+    input  mem_wb_release_t                 slot_release_i,
     output mem_line_t       [MEM_LINES-1:0] lines_o,
     output logic                            wr_resp_valid_o,
     output line_t                           wr_resp_line_o,
@@ -97,38 +101,42 @@ module sol_mem
 
   // writes
   sol_mem_write u_write (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .active_i          (active_q),
-      .m_axi_awvalid_o   (m_axi_awvalid_o),
-      .m_axi_awready_i   (m_axi_awready_i),
-      .m_axi_aw_o        (m_axi_aw_o),
-      .m_axi_wvalid_o    (m_axi_wvalid_o),
-      .m_axi_wready_i    (m_axi_wready_i),
-      .m_axi_w_o         (m_axi_w_o),
-      .m_axi_bvalid_i    (m_axi_bvalid_i),
-      .m_axi_bready_o    (m_axi_bready_o),
-      .m_axi_b_i         (m_axi_b_i),
-      .wb_free_o         (wb_free_o),
-      .wb_alloc_valid_i  (wb_alloc_valid_i),
-      .wb_alloc_i        (wb_alloc_i),
-      .wb_alloc_id_o     (wb_alloc_id_o),
-      .data_rsp_valid_i  (data_rsp_valid_i),
-      .data_rsp_i        (data_rsp_i),
-      .array_pend_i      (wb_pend_i),
-      .wbdata_valid_i    (wbdata_valid_i),
-      .wbdata_i          (wbdata_i),
-      .wb_release_valid_i(wb_release_valid_i),
-      .wb_release_i      (wb_release_i),
-      .lines_o           (lines_o),
-      .error_valid_o     (write_error),
-      .error_line_o      (write_error_line),
-      .resp_valid_o      (wr_resp_valid_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .active_i            (active_q),
+      .m_axi_awvalid_o     (m_axi_awvalid_o),
+      .m_axi_awready_i     (m_axi_awready_i),
+      .m_axi_aw_o          (m_axi_aw_o),
+      .m_axi_wvalid_o      (m_axi_wvalid_o),
+      .m_axi_wready_i      (m_axi_wready_i),
+      .m_axi_w_o           (m_axi_w_o),
+      .m_axi_bvalid_i      (m_axi_bvalid_i),
+      .m_axi_bready_o      (m_axi_bready_o),
+      .m_axi_b_i           (m_axi_b_i),
+      .wb_free_o           (wb_free_o),
+      .wb_alloc_valid_i    (wb_alloc_valid_i),
+      .wb_alloc_i          (wb_alloc_i),
+      .wb_alloc_id_o       (wb_alloc_id_o),
+      .data_rsp_valid_i    (data_rsp_valid_i),
+      .data_rsp_i          (data_rsp_i),
+      .array_pend_i        (wb_pend_i),
+      .wbdata_valid_i      (wbdata_valid_i),
+      .wbdata_i            (wbdata_i),
+      .wb_release_valid_i  (wb_release_valid_i),
+      .wb_release_i        (wb_release_i),
+      .slot_wbdata_valid_i (slot_wbdata_valid_i),
+      .slot_wbdata_i       (slot_wbdata_i),
+      .slot_release_valid_i(slot_release_valid_i),
+      .slot_release_i      (slot_release_i),
+      .lines_o             (lines_o),
+      .error_valid_o       (write_error),
+      .error_line_o        (write_error_line),
+      .resp_valid_o        (wr_resp_valid_o)
   );
 
   // write responses go to the trackers by line
   assign wr_resp_line_o = write_error_line;
-  assign wr_resp_err_o  = write_error;
+  assign wr_resp_err_o = write_error;
 
   // fill requests
   // The requests pass a fall-through queue whose ready comes from its count alone, so the late

@@ -26,6 +26,10 @@ module sol_mem_write
     input  mem_wbdata_t                     wbdata_i,
     input  logic                            wb_release_valid_i,
     input  mem_wb_release_t                 wb_release_i,
+    input  logic                            slot_wbdata_valid_i,
+    input  mem_wbdata_t                     slot_wbdata_i,
+    input  logic                            slot_release_valid_i,
+    input  mem_wb_release_t                 slot_release_i,
     output mem_line_t       [MEM_LINES-1:0] lines_o,
     output logic                            error_valid_o,
     output line_t                           error_line_o,
@@ -66,6 +70,7 @@ module sol_mem_write
   wb_vec_t                                 sent_out;
   wb_vec_t                                 freed;
   logic       [ WB_ENTRIES-1:0][BEATS-1:0] tracker_write;
+  logic       [ WB_ENTRIES-1:0][BEATS-1:0] slot_write;
   logic       [ WB_ENTRIES-1:0][BEATS-1:0] array_write;
   logic                                    array_valid;
   wb_id_t                                  array_entry;
@@ -146,9 +151,11 @@ module sol_mem_write
       for (int unsigned beat = 0; beat < BEATS; beat++) begin
         tracker_write[entry][beat] = wbdata_valid_i && wbdata_i.entry == wb_id_t'(entry) &&
             wbdata_i.beat == 1'(beat);
+        slot_write[entry][beat] = slot_wbdata_valid_i && slot_wbdata_i.entry == wb_id_t'(entry) &&
+            slot_wbdata_i.beat == 1'(beat);
         array_write[entry][beat] = array_valid && array_entry == wb_id_t'(entry) &&
             data_rsp_i.beat == 1'(beat) && !tracker_write[entry][beat] &&
-            !wb_tracker_q[entry][beat];
+            !slot_write[entry][beat] && !wb_tracker_q[entry][beat];
       end
     end
   end
@@ -157,9 +164,11 @@ module sol_mem_write
   always_comb begin
     for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
       release_keep[entry] = wb_release_valid_i && wb_release_i.entry == wb_id_t'(entry) &&
-          !wb_release_i.drop;
+          !wb_release_i.drop ||
+          slot_release_valid_i && slot_release_i.entry == wb_id_t'(entry) && !slot_release_i.drop;
       release_drop[entry] = wb_release_valid_i && wb_release_i.entry == wb_id_t'(entry) &&
-          wb_release_i.drop;
+          wb_release_i.drop ||
+          slot_release_valid_i && slot_release_i.entry == wb_id_t'(entry) && slot_release_i.drop;
     end
   end
 
@@ -200,8 +209,9 @@ module sol_mem_write
             wb_released_q[entry] <= 1'b1;
           end
           wb_drop_q[entry] <= (wb_drop_q[entry] || release_drop[entry]) && array_pend_i[entry];
-          wb_have_q[entry] <= wb_have_q[entry] | tracker_write[entry] | array_write[entry];
-          wb_tracker_q[entry] <= wb_tracker_q[entry] | tracker_write[entry];
+          wb_have_q[entry] <= wb_have_q[entry] | tracker_write[entry] | slot_write[entry] |
+              array_write[entry];
+          wb_tracker_q[entry] <= wb_tracker_q[entry] | tracker_write[entry] | slot_write[entry];
           if (issue && staged_q[entry]) begin
             wb_sent_q[entry] <= 1'b1;
           end
@@ -217,6 +227,9 @@ module sol_mem_write
         if (tracker_write[entry][beat]) begin
           wb_data_q[entry][beat]   <= wbdata_i.data;
           wb_poison_q[entry][beat] <= wbdata_i.poison;
+        end else if (slot_write[entry][beat]) begin
+          wb_data_q[entry][beat]   <= slot_wbdata_i.data;
+          wb_poison_q[entry][beat] <= slot_wbdata_i.poison;
         end else if (array_write[entry][beat]) begin
           wb_data_q[entry][beat]   <= data_rsp_i.data;
           wb_poison_q[entry][beat] <= data_rsp_i.poison;
@@ -458,6 +471,23 @@ module sol_mem_write
               rst_ni)
   `SOL_ASSERT(release_only_held, wb_release_valid_i |-> !wb_auto_q[wb_release_i.entry], clk_i,
               rst_ni)
+  `SOL_ASSERT_KNOWN(slot_wbdata_valid_known, slot_wbdata_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(slot_release_valid_known, slot_release_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT(slot_beat_to_entry, slot_wbdata_valid_i |-> wb_valid_q[slot_wbdata_i.entry], clk_i,
+              rst_ni)
+  `SOL_ASSERT(slot_beat_before_send, slot_wbdata_valid_i |-> !wb_sent_q[slot_wbdata_i.entry],
+              clk_i, rst_ni)
+  `SOL_ASSERT(slot_release_to_entry, slot_release_valid_i |-> wb_valid_q[slot_release_i.entry],
+              clk_i, rst_ni)
+  `SOL_ASSERT(slot_release_once, slot_release_valid_i |-> !wb_released_q[slot_release_i.entry],
+              clk_i, rst_ni)
+  `SOL_ASSERT(slot_release_only_held, slot_release_valid_i |-> !wb_auto_q[slot_release_i.entry],
+              clk_i, rst_ni)
+  `SOL_ASSERT(writers_apart, (tracker_write & slot_write) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(
+      releases_apart,
+      wb_release_valid_i && slot_release_valid_i |-> wb_release_i.entry != slot_release_i.entry,
+      clk_i, rst_ni)
   `SOL_ASSERT(freed_once, (drop_now & sent_out) == '0, clk_i, rst_ni)
   `SOL_ASSERT(pending_entry_kept, (alloc_lowest & array_pend_i) == '0, clk_i, rst_ni)
   `SOL_ASSERT(dropped_entry_idle, (wb_drop_q & ~wb_valid_q) == '0, clk_i, rst_ni)

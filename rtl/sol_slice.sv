@@ -116,10 +116,6 @@ module sol_slice
   logic                            wb_alloc_valid;
   mem_wb_alloc_t                   wb_alloc;
   wb_id_t                          wb_alloc_id;
-  logic                            wbdata_valid;
-  mem_wbdata_t                     wbdata;
-  logic                            wb_release_valid;
-  mem_wb_release_t                 wb_release;
   mem_line_t       [MEM_LINES-1:0] mem_lines;
   logic                            wr_resp_valid;
   line_t                           wr_resp_line;
@@ -385,57 +381,6 @@ module sol_slice
 
   assign slot_wr_ready = |(data_wr_ready & slot_wins & slot_here);
 
-  // Writeback beats and releases have no ready, so a slot's beat or release that meets one
-  // of the trackers waits in a small queue. The memory unit writes an entry out only once
-  // both beats and the release are in, so the order between them does not matter.
-  localparam int unsigned SLOT_QUEUE = 4;
-
-  logic                            slot_beat_ready;
-  logic                            slot_beat_out;
-  mem_wbdata_t                     slot_beat_head;
-  logic                            slot_rel_ready;
-  logic [$clog2(SLOT_QUEUE+1)-1:0] slot_beat_count;
-  logic [$clog2(SLOT_QUEUE+1)-1:0] slot_rel_count;
-  logic                            slot_rel_out;
-  mem_wb_release_t                 slot_rel_head;
-
-  sol_fifo #(
-      .T    (mem_wbdata_t),
-      .DEPTH(SLOT_QUEUE),
-      .FALL_THROUGH(1'b1)
-  ) u_slot_beats (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (slot_wbdata_valid),
-      .in_ready_o (slot_beat_ready),
-      .in_data_i  (slot_wbdata),
-      .out_valid_o(slot_beat_out),
-      .out_ready_i(!trk_wbdata_valid),
-      .out_data_o (slot_beat_head),
-      .count_o    (slot_beat_count)
-  );
-
-  sol_fifo #(
-      .T    (mem_wb_release_t),
-      .DEPTH(SLOT_QUEUE),
-      .FALL_THROUGH(1'b1)
-  ) u_slot_releases (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (slot_release_valid),
-      .in_ready_o (slot_rel_ready),
-      .in_data_i  (slot_release),
-      .out_valid_o(slot_rel_out),
-      .out_ready_i(!trk_release_valid),
-      .out_data_o (slot_rel_head),
-      .count_o    (slot_rel_count)
-  );
-
-  assign wbdata_valid     = trk_wbdata_valid || slot_beat_out;
-  assign wbdata           = trk_wbdata_valid ? trk_wbdata : slot_beat_head;
-  assign wb_release_valid = trk_release_valid || slot_rel_out;
-  assign wb_release       = trk_release_valid ? trk_release : slot_rel_head;
-
   sol_data u_data (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -455,44 +400,48 @@ module sol_slice
   );
 
   sol_mem u_mem (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .m_axi_awvalid_o   (m_axi_awvalid_o),
-      .m_axi_awready_i   (m_axi_awready_i),
-      .m_axi_aw_o        (m_axi_aw_o),
-      .m_axi_wvalid_o    (m_axi_wvalid_o),
-      .m_axi_wready_i    (m_axi_wready_i),
-      .m_axi_w_o         (m_axi_w_o),
-      .m_axi_bvalid_i    (m_axi_bvalid_i),
-      .m_axi_bready_o    (m_axi_bready_o),
-      .m_axi_b_i         (m_axi_b_i),
-      .m_axi_arvalid_o   (m_axi_arvalid_o),
-      .m_axi_arready_i   (m_axi_arready_i),
-      .m_axi_ar_o        (m_axi_ar_o),
-      .m_axi_rvalid_i    (m_axi_rvalid_i),
-      .m_axi_rready_o    (m_axi_rready_o),
-      .m_axi_r_i         (m_axi_r_i),
-      .ar_valid_i        (ar_valid),
-      .ar_i              (ar),
-      .ar_ready_o        (ar_ready),
-      .fill_valid_o      (fill_valid),
-      .fill_o            (fill),
-      .wb_free_o         (wb_free),
-      .wb_alloc_valid_i  (wb_alloc_valid),
-      .wb_alloc_i        (wb_alloc),
-      .wb_alloc_id_o     (wb_alloc_id),
-      .data_rsp_valid_i  (data_rsp_valid),
-      .data_rsp_i        (data_rsp),
-      .wb_pend_i         (data_wb_pend),
-      .wbdata_valid_i    (wbdata_valid),
-      .wbdata_i          (wbdata),
-      .wb_release_valid_i(wb_release_valid),
-      .wb_release_i      (wb_release),
-      .lines_o           (mem_lines),
-      .wr_resp_valid_o   (wr_resp_valid),
-      .wr_resp_line_o    (wr_resp_line),
-      .wr_resp_err_o     (wr_resp_err),
-      .err_o             (err_o[ERR_SRC_MEM])
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .m_axi_awvalid_o     (m_axi_awvalid_o),
+      .m_axi_awready_i     (m_axi_awready_i),
+      .m_axi_aw_o          (m_axi_aw_o),
+      .m_axi_wvalid_o      (m_axi_wvalid_o),
+      .m_axi_wready_i      (m_axi_wready_i),
+      .m_axi_w_o           (m_axi_w_o),
+      .m_axi_bvalid_i      (m_axi_bvalid_i),
+      .m_axi_bready_o      (m_axi_bready_o),
+      .m_axi_b_i           (m_axi_b_i),
+      .m_axi_arvalid_o     (m_axi_arvalid_o),
+      .m_axi_arready_i     (m_axi_arready_i),
+      .m_axi_ar_o          (m_axi_ar_o),
+      .m_axi_rvalid_i      (m_axi_rvalid_i),
+      .m_axi_rready_o      (m_axi_rready_o),
+      .m_axi_r_i           (m_axi_r_i),
+      .ar_valid_i          (ar_valid),
+      .ar_i                (ar),
+      .ar_ready_o          (ar_ready),
+      .fill_valid_o        (fill_valid),
+      .fill_o              (fill),
+      .wb_free_o           (wb_free),
+      .wb_alloc_valid_i    (wb_alloc_valid),
+      .wb_alloc_i          (wb_alloc),
+      .wb_alloc_id_o       (wb_alloc_id),
+      .data_rsp_valid_i    (data_rsp_valid),
+      .data_rsp_i          (data_rsp),
+      .wb_pend_i           (data_wb_pend),
+      .wbdata_valid_i      (trk_wbdata_valid),
+      .wbdata_i            (trk_wbdata),
+      .wb_release_valid_i  (trk_release_valid),
+      .wb_release_i        (trk_release),
+      .slot_wbdata_valid_i (slot_wbdata_valid),
+      .slot_wbdata_i       (slot_wbdata),
+      .slot_release_valid_i(slot_release_valid),
+      .slot_release_i      (slot_release),
+      .lines_o             (mem_lines),
+      .wr_resp_valid_o     (wr_resp_valid),
+      .wr_resp_line_o      (wr_resp_line),
+      .wr_resp_err_o       (wr_resp_err),
+      .err_o               (err_o[ERR_SRC_MEM])
   );
 
   sol_snoop u_snoop (
@@ -537,8 +486,7 @@ module sol_slice
     if (!rst_ni) begin
       empty_q <= 1'b0;
     end else begin
-      empty_q <= trk_empty && snoop_idle && reloc_idle && mem_empty && slot_beat_count == '0 &&
-          slot_rel_count == '0;
+      empty_q <= trk_empty && snoop_idle && reloc_idle && mem_empty;
     end
   end
 
@@ -550,8 +498,12 @@ module sol_slice
   assign unused_next = ^{data_next.set, data_next.way};
 
   `SOL_ASSERT(slot_turn_on_own_bank, (slot_wins & ~slot_here) == '0, clk_i, rst_ni)
-  `SOL_ASSERT(slot_beat_queued, slot_wbdata_valid |-> slot_beat_ready, clk_i, rst_ni)
-  `SOL_ASSERT(slot_release_queued, slot_release_valid |-> slot_rel_ready, clk_i, rst_ni)
+  `SOL_ASSERT(slot_beat_apart,
+              slot_wbdata_valid && trk_wbdata_valid |-> slot_wbdata.entry != trk_wbdata.entry,
+              clk_i, rst_ni)
+  `SOL_ASSERT(slot_release_apart,
+              slot_release_valid && trk_release_valid |-> slot_release.entry != trk_release.entry,
+              clk_i, rst_ni)
   `SOL_ASSERT(array_beat_to_pending_entry,
               data_rsp_valid && data_rsp.dest == DEST_WB |-> data_wb_pend[data_rsp.dest_id[WB_W-1:0]],
               clk_i, rst_ni)

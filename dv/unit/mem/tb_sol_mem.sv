@@ -32,6 +32,7 @@ module tb_sol_mem;
     int         age;
     bit         from_array[BEATS];
     bit         from_tracker[BEATS];
+    bit         by_slot;
     bit         array_sent[BEATS];
     bit         tracker_sent[BEATS];
     beat_data_t array_data[BEATS];
@@ -113,6 +114,12 @@ module tb_sol_mem;
   mem_wbdata_t                     wbdata;
   logic                            wb_release_valid;
   mem_wb_release_t                 wb_release;
+  logic                            slot_wbdata_valid;
+  mem_wbdata_t                     slot_wbdata;
+  logic                            slot_release_valid;
+  mem_wb_release_t                 slot_release;
+  int unsigned                     tracker_beat_percent = 30;
+  int unsigned                     slot_beats_beside = 0;
   mem_line_t       [MEM_LINES-1:0] lines;
   err_rec_t                        err;
   logic                            wr_resp_valid;
@@ -120,44 +127,48 @@ module tb_sol_mem;
   logic                            wr_resp_err;
 
   sol_mem dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .m_axi_awvalid_o   (awvalid),
-      .m_axi_awready_i   (awready),
-      .m_axi_aw_o        (aw),
-      .m_axi_wvalid_o    (wvalid),
-      .m_axi_wready_i    (wready),
-      .m_axi_w_o         (w),
-      .m_axi_bvalid_i    (bvalid),
-      .m_axi_bready_o    (bready),
-      .m_axi_b_i         (b),
-      .m_axi_arvalid_o   (arvalid),
-      .m_axi_arready_i   (arready),
-      .m_axi_ar_o        (ar_out),
-      .m_axi_rvalid_i    (rvalid),
-      .m_axi_rready_o    (rready),
-      .m_axi_r_i         (r),
-      .ar_valid_i        (ar_valid),
-      .ar_i              (ar),
-      .ar_ready_o        (ar_ready),
-      .fill_valid_o      (fill_valid),
-      .fill_o            (fill),
-      .wb_free_o         (wb_free),
-      .wb_alloc_valid_i  (wb_alloc_valid),
-      .wb_alloc_i        (wb_alloc),
-      .wb_alloc_id_o     (wb_alloc_id),
-      .data_rsp_valid_i  (data_rsp_valid),
-      .data_rsp_i        (data_rsp),
-      .wb_pend_i         ('0),
-      .wbdata_valid_i    (wbdata_valid),
-      .wbdata_i          (wbdata),
-      .wb_release_valid_i(wb_release_valid),
-      .wb_release_i      (wb_release),
-      .lines_o           (lines),
-      .wr_resp_valid_o   (wr_resp_valid),
-      .wr_resp_line_o    (wr_resp_line),
-      .wr_resp_err_o     (wr_resp_err),
-      .err_o             (err)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .m_axi_awvalid_o     (awvalid),
+      .m_axi_awready_i     (awready),
+      .m_axi_aw_o          (aw),
+      .m_axi_wvalid_o      (wvalid),
+      .m_axi_wready_i      (wready),
+      .m_axi_w_o           (w),
+      .m_axi_bvalid_i      (bvalid),
+      .m_axi_bready_o      (bready),
+      .m_axi_b_i           (b),
+      .m_axi_arvalid_o     (arvalid),
+      .m_axi_arready_i     (arready),
+      .m_axi_ar_o          (ar_out),
+      .m_axi_rvalid_i      (rvalid),
+      .m_axi_rready_o      (rready),
+      .m_axi_r_i           (r),
+      .ar_valid_i          (ar_valid),
+      .ar_i                (ar),
+      .ar_ready_o          (ar_ready),
+      .fill_valid_o        (fill_valid),
+      .fill_o              (fill),
+      .wb_free_o           (wb_free),
+      .wb_alloc_valid_i    (wb_alloc_valid),
+      .wb_alloc_i          (wb_alloc),
+      .wb_alloc_id_o       (wb_alloc_id),
+      .data_rsp_valid_i    (data_rsp_valid),
+      .data_rsp_i          (data_rsp),
+      .wb_pend_i           ('0),
+      .wbdata_valid_i      (wbdata_valid),
+      .wbdata_i            (wbdata),
+      .wb_release_valid_i  (wb_release_valid),
+      .wb_release_i        (wb_release),
+      .slot_wbdata_valid_i (slot_wbdata_valid),
+      .slot_wbdata_i       (slot_wbdata),
+      .slot_release_valid_i(slot_release_valid),
+      .slot_release_i      (slot_release),
+      .lines_o             (lines),
+      .wr_resp_valid_o     (wr_resp_valid),
+      .wr_resp_line_o      (wr_resp_line),
+      .wr_resp_err_o       (wr_resp_err),
+      .err_o               (err)
   );
 
   // results
@@ -511,9 +522,13 @@ module tb_sol_mem;
         entries[entry].tracker_data[beat]   = random_beat();
         entries[entry].tracker_poison[beat] = random_poison();
       end
+      entries[entry].by_slot = 1'b0;
       if (!wb_alloc.auto_release && chance(20)) begin
         entries[entry].from_array   = '{1'b0, 1'b0};
         entries[entry].from_tracker = '{1'b1, 1'b1};
+        // a slot's return to memory brings both beats on its own port and is never dropped
+        entries[entry].by_slot      = chance(50);
+        if (entries[entry].by_slot) entries[entry].drop = 1'b0;
       end
       inflight[wb_alloc.line] = open_writes(wb_alloc.line) + 1;
       if (!entries[entry].drop) begin
@@ -535,6 +550,13 @@ module tb_sol_mem;
     end
     if (wbdata_valid) begin
       entries[wbdata.entry].tracker_sent[wbdata.beat] = 1'b1;
+    end
+    if (slot_wbdata_valid) begin
+      entries[slot_wbdata.entry].tracker_sent[slot_wbdata.beat] = 1'b1;
+      if (wbdata_valid) slot_beats_beside++;
+    end
+    if (slot_release_valid) begin
+      entries[slot_release.entry].released = 1'b1;
     end
     if (wb_release_valid) begin
       entries[wb_release.entry].released = 1'b1;
@@ -677,8 +699,8 @@ module tb_sol_mem;
     wbdata_valid <= 1'b0;
     pick = -1;
     for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
-      if (pick < 0 && entries[entry].busy && chance(
-              30
+      if (pick < 0 && entries[entry].busy && !entries[entry].by_slot && chance(
+              tracker_beat_percent
           ) && ((entries[entry].from_tracker[0] && !entries[entry].tracker_sent[0]) ||
                 (entries[entry].from_tracker[1] && !entries[entry].tracker_sent[1]))) begin
         pick = entry;
@@ -697,11 +719,38 @@ module tb_sol_mem;
       };
     end
 
+    // slot beats in order, then the release, in any cycle whatever the tracker port does
+    slot_wbdata_valid  <= 1'b0;
+    slot_release_valid <= 1'b0;
+    pick = -1;
+    for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
+      if (pick < 0 && entries[entry].busy && entries[entry].by_slot && !entries[entry].released &&
+          chance(50)) begin
+        pick = entry;
+      end
+    end
+    if (pick >= 0) begin
+      if (!entries[pick].tracker_sent[0] || !entries[pick].tracker_sent[1]) begin
+        bit beat = entries[pick].tracker_sent[0];
+        slot_wbdata_valid <= 1'b1;
+        slot_wbdata <= '{
+            entry: wb_id_t'(pick),
+            beat: beat,
+            data: entries[pick].tracker_data[beat],
+            poison: entries[pick].tracker_poison[beat]
+        };
+      end else begin
+        slot_release_valid <= 1'b1;
+        slot_release <= '{entry: wb_id_t'(pick), drop: 1'b0};
+      end
+    end
+
     // release once every beat is in, as a tracker releases only after its snoops
     wb_release_valid <= 1'b0;
     pick = -1;
     for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
       if (pick < 0 && entries[entry].busy && !entries[entry].auto_release &&
+          !entries[entry].by_slot &&
           !entries[entry].released && all_beats_in(
               wb_id_t'(entry)
           ) && chance(
@@ -753,6 +802,10 @@ module tb_sol_mem;
     wbdata           = '0;
     wb_release_valid = 1'b0;
     wb_release       = '0;
+    slot_wbdata_valid  = 1'b0;
+    slot_wbdata        = '0;
+    slot_release_valid = 1'b0;
+    slot_release       = '0;
   endtask
 
   task automatic observe_and_drive(bit traffic);
@@ -865,6 +918,15 @@ module tb_sol_mem;
     observe_and_drive(1'b1);
     error_rate = 5;
     run_traffic(TRAFFIC_CYCLES);
+
+    // tracker beats in most cycles while slots write theirs beside them
+    error_rate = 0;
+    tracker_beat_percent = 100;
+    slot_beats_beside = 0;
+    run_traffic(TRAFFIC_CYCLES);
+    tracker_beat_percent = 30;
+    check(CHECK_BUFFER, slot_beats_beside > 0, "no slot beat beside a tracker beat");
+    $display("slot beats beside tracker beats: %0d", slot_beats_beside);
 
     // dirty victims at 0.4 a cycle against a fixed write latency
     streaming  = 1'b1;
