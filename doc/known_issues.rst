@@ -67,7 +67,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - The test of the limit of open requests per port was written with the limit, and the top-level testbench with both has not been run yet. Neither have ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``smoke`` and ``random`` on this RTL. The limit was checked by the ingress unit test (seeds 1 and 2) and ``make lint-verilator-small``.
    * - ``reloc_lost_victim.1``
      - not yet run
-     - The test of a relocating miss beside held lines with lost directory entries is expected to fail by the completion watchdog until the back-invalidation of such a victim is built (see the weaknesses).
+     - The test of a relocating miss beside held lines with lost directory entries. The back-invalidation of such a victim is built, and the top-level testbench with it has not been run yet. The tag pipeline unit test runs the classic policy only, so it does not reach the case.
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
      - The expectation of the test is wrong, not the design. A run with ``+TRACE_LINE=00680010002`` on this RTL shows core 15 granted M for that line at cycle 30155 and a SnpInvalidate from tracker 23 of slice 1 at cycle 30296, answered dirty. The line keeps slice 1 under both counts, so the flush of the commit does not act on it, and the slice wrote it to memory only at cycle 46488, long after the flush. The snoop was therefore a directory victim, which the directory takes whenever a miss finds its set full. With two active slices the directory has half as many entries as the private caches have lines (256 against 512 in the reduced build, and the same ratio at full size), so directory victims are frequent while core 15 stores the four lines, and each of them lost its owner this way. The test must keep the other cores' traffic out of the directory sets of those four lines from before the parking until the check, as ``policy_cycle`` does for its relocated lines. That change has not been run, so the test stays a known failure. The earlier pass with 544,442 checks was a matter of timing
@@ -102,7 +102,6 @@ Weaknesses
 * The second array write stage of the tracker unit (its arbiter, the line buffer read port ``LBUF_PORT_ARRAY_ODD`` and the four port queues) has not been synthesized, because ``make synth-unit-sol_tracker`` does not finish (design-review row B3). Its read port has the depth of the first one.
 * ``sol_perf_mon`` prints the write beats and refusals summed over the four ports, not one row per port as design-review row B2 asked.
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
-* A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees. ``reloc_lost_victim`` forces this case. The reviewed fix is to back-invalidate such a victim with every core as a target and count it as an inclusion victim, which bounds the miss by the completion bound. It is not built.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.

@@ -158,7 +158,7 @@ Counters and events
    * - relocations
      - every ``TP_MOVE_POINTER`` result, one per completed relocation
    * - inclusion victims
-     - every LLC victim with holders that is back-invalidated (classic policy only)
+     - every LLC victim with holders that is back-invalidated. In the relocating policy only a held victim whose directory entry was lost to an uncorrectable error is counted (see Pipeline and tracker rules)
    * - directory victims
      - every directory entry taken from holders to make room, in every policy
 
@@ -172,7 +172,7 @@ Pipeline and tracker rules
 
 The tag pipeline and the tracker unit implement the chapter with these rules.
 
-* A relocating miss whose held victim has no valid directory entry, which happens only in a set marked after an uncorrectable directory error, returns ``RES_REPLAY``. Such a victim is never handed to a slot.
+* A relocating miss whose held victim has no valid directory entry, which happens only in a set marked after an uncorrectable directory error, back-invalidates that victim as in the classic policy. Its holders are unknown, so every core is snooped with SnpInvalidate, and the inclusion-victim counter counts the victim. Such a victim is never handed to a slot, because no entry could take its pointer. The miss is therefore held to the bound of the Interface specification (section Completion bound).
 * The partition rule of a placement refuses a way only when it is the last way of some partition's mask in the row that is neither relocated nor retired. A partition that already has no such way refuses nothing, and quarantined ways count as usable for the rule. Home and drop placements are not subject to it.
 * A slot loads its location record one cycle after the result that gives it the entry or the way. For that cycle the registered result stands in as a record, and a relocating miss also claims its victim's entry in the write register, so the entry and the placed way are locked without a gap.
 * A pointer hit changes the replacement state of neither its home row nor the row of the relocated way.

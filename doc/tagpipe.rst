@@ -215,7 +215,7 @@ The classes of a placement are formed beside those of the other operations from 
 
 In the classic policy a read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. In the relocating policy such a victim keeps its entry and goes to a slot, and the miss needs an entry of its own. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss with no allowed way returns ``RES_REPLAY``. In the classic policy a victim with private copies brings its entry along, so the LLC victim and the directory victim of one operation cannot be the same line. In the non-inclusive policy such a victim keeps its entry, which is marked LLC-absent (see below), and the miss needs an entry of its own as in the relocating policy.
 
-The relocation chapter describes the move operations, pointer hits and returns. A relocating miss whose held victim has no entry in a marked set, which happens only after an uncorrectable directory error, returns ``RES_REPLAY``, because the victim's holders are unknown.
+The relocation chapter describes the move operations, pointer hits and returns. A relocating miss whose held victim has no entry in a marked set, which happens only after an uncorrectable directory error, back-invalidates that victim as in the classic policy, with every core as a target, and counts an inclusion victim. The victim cannot go to a slot, because no entry could take its pointer.
 
 LLC-absent entries
 ~~~~~~~~~~~~~~~~~~

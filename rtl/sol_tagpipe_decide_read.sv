@@ -191,27 +191,24 @@ module sol_tagpipe_decide_read
           if (from_victim) begin
             d.cam_llc     = 1'b1;
             d.victim_line = victim_line;
-            if (victim_priv && incl_i == POLICY_RELOCATING && !absent_read) begin
-              // Held victim handed to a slot with its beats, its entry stays and is claimed.
-              // One without an entry lost it to a quarantine, so it is not taken at all.
-              if (victim_dir_found) begin
-                d.take_valid     = 1'b1;
-                d.take.slot      = reloc_slot_pick;
-                d.take.kind      = MOVE_RELOCATE;
-                d.take.line      = victim_line;
-                d.take.part      = tag_i.entries[tag_i.victim_way].part;
-                d.take.dirty     = victim_dirty;
-                d.take.dir_way   = victim_dir_way;
-                d.reloc_read     = 1'b1;
-                d.res.rel_valid  = 1'b1;
-                d.res.vic_line   = victim_line;
-                d.hold_dir_valid = 1'b1;
-                d.hold_dir_way   = victim_dir_way;
-                entry_needed     = 1'b1;
-                slot_needed      = !reloc_slot_any;
-              end else begin
-                d.res.status = RES_REPLAY;
-              end
+            // Held victim handed to a slot with its beats, its entry stays and is claimed. One
+            // whose entry was lost to a quarantine has no entry for a pointer, so it falls through
+            // to the inclusion victim below and every core is snooped.
+            if (victim_priv && victim_dir_found && incl_i == POLICY_RELOCATING && !absent_read) begin
+              d.take_valid     = 1'b1;
+              d.take.slot      = reloc_slot_pick;
+              d.take.kind      = MOVE_RELOCATE;
+              d.take.line      = victim_line;
+              d.take.part      = tag_i.entries[tag_i.victim_way].part;
+              d.take.dirty     = victim_dirty;
+              d.take.dir_way   = victim_dir_way;
+              d.reloc_read     = 1'b1;
+              d.res.rel_valid  = 1'b1;
+              d.res.vic_line   = victim_line;
+              d.hold_dir_valid = 1'b1;
+              d.hold_dir_way   = victim_dir_way;
+              entry_needed     = 1'b1;
+              slot_needed      = !reloc_slot_any;
             end else if (victim_priv && victim_dir_found &&
                          (incl_i == POLICY_NON_INCLUSIVE || absent_read)) begin
               // held victim dropped without a snoop, its entry kept as LLC-absent
