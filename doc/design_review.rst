@@ -509,7 +509,7 @@ Findings
      - A core that holds its rsp ready low and keeps evicting to one slice leaves its acknowledgements queued with their credits once 16 are queued. After the 12 eviction credits its evictions spill into the general credits, and after 47 of those every other core's reads to that slice stop until the core accepts. The eviction trackers raise the credits such a core can hold from 47 to 59.
      - moderate
      - Each port accepts a request for a slice only while fewer than 16 of its requests there are open, until the core takes the response, so a stalled core holds at most 16 trackers or credits of a slice (rows G1 and G6 give what this does not cover). The sink modes of the ingress unit test's slice models now answer every request.
-     - ingress unit test (seeds 1 and 2); top-level tests ``rsp_stall_evict`` and ``c1_fairness``
+     - ingress unit test (seeds 1 and 2); top-level tests ``rsp_stall_evict`` (passes) and ``c1_fairness`` (passes, 0.449 and 0.455 hit lines per cycle per slice for cores 1 to 15 with core 0 taking its responses and holding rsp ready low)
    * - C2
      - The first sizing counted the credit loop for evictions but not for reads. With it, the reads of a 0.4 stream need about 45 of the 47 general credits, and 8 eviction credits at an average load of 7.4 would spill into the general credits often.
      - minor
@@ -629,22 +629,22 @@ Findings
      - The bound of 16 open requests counts requests whose response the core has not taken. A read miss's tracker finishes its array writes after the delivery, so a core can hold up to 32 trackers of a slice for about 60 cycles.
      - minor
      - The interface specification states the bound as requests whose response has not been taken and adds that trackers still finishing their array writes free without the core.
-     - top-level test ``rsp_stall_evict``, not yet run
+     - top-level test ``rsp_stall_evict`` (passes, 0.453 hit lines per cycle per slice for cores 1 to 15 and at most 16 open requests of core 0 at slice 0)
    * - G7
      - A pass mark of 0.45 x 15/16 for the other cores' hit rate is looser than the requirement supports, because the slice and not the cores limits the hit rate.
      - minor
      - ``rsp_stall_evict`` checks at least 0.45 hit lines per cycle per slice.
-     - top-level test ``rsp_stall_evict``, not yet run
+     - top-level test ``rsp_stall_evict`` (passes, 0.453 hit lines per cycle per slice for cores 1 to 15 and at most 16 open requests of core 0 at slice 0)
    * - G8
      - Reading the port's own counter in the test takes an expected value from the design.
      - minor
      - The test counts core 0's open requests per slice from the core model's own transfers, from the request transfer to the last rdata beat or the rsp transfer.
-     - top-level test ``rsp_stall_evict``, not yet run
+     - top-level test ``rsp_stall_evict`` (passes, 0.453 hit lines per cycle per slice for cores 1 to 15 and at most 16 open requests of core 0 at slice 0)
    * - G9
      - The limit caps one core's miss bandwidth, to 32 requests open with two active slices, which the specification does not say.
      - minor
      - The interface specification states the cap next to the limit. The required figures use 16 requesters, about 3.3 open requests per core and slice at 0.4 lines per cycle, so they are not affected.
-     - top-level tests ``r12_stream`` and ``r8_hit_rate``, not yet run with the limit
+     - top-level tests ``r12_stream`` (passes, 0.418 lines per cycle per slice) and ``r8_hit_rate`` (passes, 0.456), run with the limit
    * - B1
      - With two write ports that each serve two sub-banks from one queue in order, each port carries 0.8 beats per cycle at 0.4 lines per cycle and loses 0.1 to 0.16 more to writes refused for a read on the head's sub-bank, while the writes to its other sub-bank wait behind. At 0.9 to 0.96 of its cycles the wait per beat passes the 5.7 cycles that the miss hold can spend (47 general credits at 0.4 allow at most 113.5 cycles, against 107.8 for a clean miss), so the stream settles below 0.4.
      - serious

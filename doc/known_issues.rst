@@ -59,15 +59,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - measured throughput 0.226 below the target of 0.4 (see the targets above)
      - missed target
-   * - ``c1_fairness.1``
-     - ``c1_others_hit_lines_per_cycle_per_slice_rsp_held 0.358 below target 0.422`` at cycle 16498
-     - design fault (design-review row C1). Cores 1 to 15 reach 0.448 hit lines per cycle per slice while core 0 takes its responses, and 0.358 while core 0 holds rsp ready low with 64 Evicts to slice 0 awaiting their acknowledgement, on the RTL before the limit of open requests per port
-   * - ``rsp_stall_evict.1``
-     - not yet run
-     - The test of the limit of open requests per port was written with the limit, and the top-level testbench with both has not been run yet. Neither have ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``smoke`` and ``random`` on this RTL. The limit was checked by the ingress unit test (seeds 1 and 2) and ``make lint-verilator-small``.
-   * - ``reloc_lost_victim.1``
-     - not yet run
-     - The test of a relocating miss beside held lines with lost directory entries. The back-invalidation of such a victim is built, and the top-level testbench with it has not been run yet. The tag pipeline unit test runs the classic policy only, so it does not reach the case.
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
      - The expectation of the test is wrong, not the design. A run with ``+TRACE_LINE=00680010002`` on this RTL shows core 15 granted M for that line at cycle 30155 and a SnpInvalidate from tracker 23 of slice 1 at cycle 30296, answered dirty. The line keeps slice 1 under both counts, so the flush of the commit does not act on it, and the slice wrote it to memory only at cycle 46488, long after the flush. The snoop was therefore a directory victim, which the directory takes whenever a miss finds its set full. With two active slices the directory has half as many entries as the private caches have lines (256 against 512 in the reduced build, and the same ratio at full size), so directory victims are frequent while core 15 stores the four lines, and each of them lost its owner this way. The test must keep the other cores' traffic out of the directory sets of those four lines from before the parking until the check, as ``policy_cycle`` does for its relocated lines. That change has not been run, so the test stays a known failure. The earlier pass with 544,442 checks was a matter of timing

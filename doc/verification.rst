@@ -1000,7 +1000,45 @@ The four tests new in this release and the two use case 4 tests, whose streaming
      - 115,669
      - pass. Each round has 64 held dirty lines in the retired ways and counts 64 relocations, of which 60, 22, 42 and 56 lines moved between the write of the whole-cache clean and DONE. If the walk pauses while the job runs, as the chapter on maintenance states, most of these moves fell in the drain before the job. The ports do not show which, and the test does not separate them
 
-``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic``, ``k2_walker_clean`` and ``s5_reloc_behind_walker`` are in ``DV_TESTS``, and ``c1_fairness`` in ``DV_KNOWN``.
+``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic``, ``k2_walker_clean`` and ``s5_reloc_behind_walker`` are in ``DV_TESTS``. ``c1_fairness`` stayed in ``DV_KNOWN`` until the run below.
+
+The RTL with the limit of open requests per port, the writeback port of the relocation slots and the back-invalidation of a held victim whose directory entry was lost was run with the binary and arguments of ``make test``, one test at a time. ``c1_fairness``, ``rsp_stall_evict`` and ``reloc_lost_victim`` passed and moved from ``DV_KNOWN`` to ``DV_TESTS``. The other tests of ``DV_TESTS`` and the known failures were not run on this RTL. ``make unit-mem`` (seeds 1 and 2), ``make unit-slice`` (seeds 1 to 8), ``make unit-tagpipe`` (seeds 1 and 2) and ``make lint`` passed on the same RTL, and mutant row 17 was killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``reloc_lost_victim`` 1
+     - 259
+     - pass. The miss completes 47 cycles after its request, within the completion bound of 50,176, with one inclusion victim counted and no relocation
+   * - ``rsp_stall_evict`` 1
+     - 476,270
+     - pass, 0.453 hit lines per cycle per slice for cores 1 to 15 (target 0.45) and at most 16 open requests of core 0 at slice 0
+   * - ``c1_fairness`` 1
+     - 885,987
+     - pass, 0.449 hit lines per cycle per slice for cores 1 to 15 while core 0 takes its responses and 0.455 while it holds rsp ready low (target 0.422), with at most 3 and 17 Evicts of core 0 awaiting their acknowledgement
+   * - ``hit_latency`` 1
+     - 393
+     - pass, first beat 15 cycles after acceptance
+   * - ``r8_hit_rate`` 1
+     - 490,374
+     - pass, 0.456 hit lines per cycle per slice
+   * - ``r12_stream`` 1
+     - 1,095,897
+     - pass, 0.418 lines per cycle per slice
+   * - ``smoke`` 1
+     - 137
+     - pass
+   * - ``random`` 1
+     - 415,103
+     - pass, 8,000 cycles of random traffic in the classic policy
+   * - ``reloc_data_error`` 1
+     - 423
+     - pass, one relocation
+
+In ``c1_fairness`` the lines of core 0 are its own, so no read of another core waits on a line for which core 0 has an open request. The case of design-review row G1 is therefore not exercised, and it stays open.
 
 Questions on the specification
 ------------------------------
