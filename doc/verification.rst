@@ -1002,7 +1002,7 @@ The four tests new in this release and the two use case 4 tests, whose streaming
 
 ``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic``, ``k2_walker_clean`` and ``s5_reloc_behind_walker`` are in ``DV_TESTS``. ``c1_fairness`` stayed in ``DV_KNOWN`` until the run below.
 
-The RTL with the limit of open requests per port, the writeback port of the relocation slots and the back-invalidation of a held victim whose directory entry was lost was run with the binary and arguments of ``make test``, one test at a time. ``c1_fairness``, ``rsp_stall_evict`` and ``reloc_lost_victim`` passed and moved from ``DV_KNOWN`` to ``DV_TESTS``. The other tests of ``DV_TESTS`` and the known failures were not run on this RTL. ``make unit-mem`` (seeds 1 and 2), ``make unit-slice`` (seeds 1 to 8), ``make unit-tagpipe`` (seeds 1 and 2) and ``make lint`` passed on the same RTL, and mutant row 17 was killed.
+The RTL with the limit of open requests per port, the writeback port of the relocation slots and the back-invalidation of a held victim whose directory entry was lost was run with the binary and arguments of ``make test``, one test at a time. ``c1_fairness``, ``rsp_stall_evict`` and ``reloc_lost_victim`` passed and moved from ``DV_KNOWN`` to ``DV_TESTS``. The relocation tests in the table were run because both changes act on relocation slots or held victims. The other tests of ``DV_TESTS`` and the known failures were not run on this RTL. ``make unit-mem`` (seeds 1 and 2), ``make unit-slice`` (seeds 1 to 8), ``make unit-tagpipe`` (seeds 1 and 2) and ``make lint`` passed on the same RTL, and mutant row 17 was killed.
 
 .. list-table::
    :header-rows: 1
@@ -1037,6 +1037,21 @@ The RTL with the limit of open requests per port, the writeback port of the relo
    * - ``reloc_data_error`` 1
      - 423
      - pass, one relocation
+   * - ``reloc_return`` 1
+     - 2,263
+     - pass
+   * - ``reloc_dir_victim`` 1
+     - 3,476
+     - pass
+   * - ``err_dir`` 1
+     - 167
+     - pass
+   * - ``reloc_race_evict`` 1
+     - 13,756
+     - pass
+   * - ``uc1_relocating`` 1
+     - 414,225
+     - pass, 41 relocations and no inclusion victim
 
 In ``c1_fairness`` the lines of core 0 are its own, so no read of another core waits on a line for which core 0 has an open request. The case of design-review row G1 is therefore not exercised, and it stays open.
 
