@@ -1052,6 +1052,21 @@ The RTL with the limit of open requests per port, the writeback port of the relo
    * - ``uc1_relocating`` 1
      - 414,225
      - pass, 41 relocations and no inclusion victim
+   * - ``uc1_relocating`` 2
+     - 413,759
+     - pass, 35 relocations and no inclusion victim
+   * - ``reloc_pointer_hit`` 1
+     - 2,441
+     - pass, first beat 15 cycles after acceptance
+   * - ``reloc_target_in_flight`` 1
+     - 62,809
+     - pass
+   * - ``reloc_partition_full`` 1
+     - 5,769
+     - pass
+   * - ``maint_reloc`` 1
+     - 875
+     - pass
 
 In ``c1_fairness`` the lines of core 0 are its own, so no read of another core waits on a line for which core 0 has an open request. The case of design-review row G1 is therefore not exercised, and it stays open.
 
