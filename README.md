@@ -53,9 +53,9 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | read hit through a relocation pointer | at most 16 cycles | 15 cycles | `make test` (`reloc_pointer_hit`) |
 | hit throughput, 16 requesters over 8 slices | at least 0.45 lines per cycle per slice | 0.456 | `make test` (`r8_hit_rate`) |
 | hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
-| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.417 | `make test` (`r12_stream`); phases in `make perf-stream` |
+| streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.418 | `make test` (`r12_stream`); phases in `make perf-stream` |
 | dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | not measured on the RTL with a write port per sub-bank; 0.226 with the single write port before it | `make test` (`r10_dirty_stream`, known issue); phases in `make perf-stream` |
-| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 41 and 37 relocations | `make test` (`uc1_relocating`, seeds 1 and 2, 8,000 cycles of traffic) |
+| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 41 and 35 relocations | `make test` (`uc1_relocating`, seeds 1 and 2, 8,000 cycles of traffic) |
 | the same seeds in the classic policy | back-invalidations seen | 344 and 397 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2, 8,000 cycles of traffic) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`, 24,000 cycles of traffic) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
