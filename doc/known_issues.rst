@@ -59,9 +59,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - ``dirty_stream_lines_per_cycle_per_slice 0.378 below target 0.400`` at cycle 8010
      - missed target (see the targets above)
-   * - ``reloc_lost_victim.1``
-     - not yet run
-     - The test of a relocating miss beside held lines with lost directory entries is expected to fail by the completion watchdog until the back-invalidation of such a victim is built (see the weaknesses).
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
      - The expectation of the test is wrong, not the design. A run with ``+TRACE_LINE=00680010002`` on this RTL shows core 15 granted M for that line at cycle 30155 and a SnpInvalidate from tracker 23 of slice 1 at cycle 30296, answered dirty. The line keeps slice 1 under both counts, so the flush of the commit does not act on it, and the slice wrote it to memory only at cycle 46488, long after the flush. The snoop was therefore a directory victim, which the directory takes whenever a miss finds its set full. With two active slices the directory has half as many entries as the private caches have lines (256 against 512 in the reduced build, and the same ratio at full size), so directory victims are frequent while core 15 stores the four lines, and each of them lost its owner this way. The test must keep the other cores' traffic out of the directory sets of those four lines from before the parking until the check, as ``policy_cycle`` does for its relocated lines. That change has not been run, so the test stays a known failure. The earlier pass with 544,442 checks was a matter of timing
@@ -97,7 +94,6 @@ Weaknesses
 * The second array write stage of the tracker unit (its arbiter, the line buffer read port ``LBUF_PORT_ARRAY_ODD`` and the four port queues) has not been synthesized, because ``make synth-unit-sol_tracker`` does not finish (design-review row B3). Its read port has the depth of the first one.
 * ``sol_perf_mon`` prints the write beats and refusals summed over the four ports, not one row per port as design-review row B2 asked.
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
-* A relocating miss whose held victim has lost its directory entry in a marked set replays, and replays again for as long as the replacement policy picks that victim and no other way frees. ``reloc_lost_victim`` forces this case. The reviewed fix is to back-invalidate such a victim with every core as a target and count it as an inclusion victim, which bounds the miss by the completion bound. It is not built.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
@@ -115,4 +111,3 @@ Weaknesses
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.
 * ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. The issue stage has since been shortened without a new stage, and whether that closes these paths has not been shown (design-review row U3). If it does not, the spacing compares of operations that were already valid in the cycle before can be taken from registers, leaving only a rising operation on the same-cycle path.
-* Writeback beats and releases of the slots wait behind those of the trackers instead of taking turns, because neither side has a ready. The two slots send at most four beats and two releases before their next moves, which the queues of four hold, but a long run of tracker beats could in principle delay the queue past that, because the tracker's beats are snoop data from the ingress that cannot wait. An assertion in ``sol_slice`` flags an overflow. The reviewed fix is a beat and release port of the slots' own into the writeback buffer, beside the trackers' port, so that no arbitration remains. It is not built.
