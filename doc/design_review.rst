@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) and the registered first beat and next snoop of every core on the slice's outputs (row O1) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not built in this release. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) and the registered first beat and next snoop of every core on the slice's outputs (row O1) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -258,8 +258,8 @@ Findings
    * - M2
      - Walkers with several internal requests in flight would either keep the credits of every tracker they use or take trackers whose credits the ingress holds.
      - serious once walkers exist
-     - This release runs at most one internal request per slice. The controller and the slice's walker take turns on that tracker. More internal trackers are needed for the whole-cache commands.
-     - top-level tests ``maint_set_way`` and ``retire_walk``
+     - Outside a walker job a slice runs at most one internal request, and the controller and the slice's walker take turns on the kept tracker. A walker job, which runs only inside the full quiesce with the ingress held and idle, borrows the 47 credited trackers as well and keeps up to 48 requests in flight. A borrowed tracker is never returned as a credit, and the job ends only after all of them have freed. The tracker's credit assertion counts the borrowed trackers, and an assertion in ``sol_llc`` requires the hold while trackers are lent.
+     - top-level tests ``maint_set_way``, ``retire_walk`` and ``maint_whole_cache``; maintenance unit test (jobs with 48 requests in flight)
    * - M3
      - The completion bound of a command by address does not count the requests ahead of it on its line, the wait for an allocation cycle or its own write response.
      - minor
@@ -588,13 +588,13 @@ Findings
    * - K1
      - With up to 48 requests of a walker job in flight, the job bound assumed that each completes within one request bound T (2M + S + 128). A ``JOB_ABSENT`` on 48 LLC-absent entries held in M by cores that answer after S cycles needs one of the 16 writeback entries per request from its first ``TP_MAINT`` until the answer is written out, so the requests run in three waves and the last one is in flight about 3S + M + 60 cycles (about 650 cycles at M = 86 and S = 200, against T = 500). The job bound, and the full-quiesce bound built on it, would not hold.
      - serious
-     - Open, because the walker with several requests in flight is not built in this release. The bound of that walker is to count the requests that progress together, at least min(48, ``WB_ENTRIES``) = 16 per window of T, which gives 15 N_r + (ceil(N_q / 16) + 3) T for N_r scan reads and N_q requests of a slice.
-     - none (not built). The planned test holds 48 LLC-absent entries in M with delayed snoop answers and checks the bound.
+     - The job bound counts the requests that progress together, at least min(48, ``WB_ENTRIES``) = 16 per window of T, which gives J = 15 N_r + (ceil(N_q / 16) + 3) T for N_r scan reads and N_q requests of a slice (chapter on maintenance, section Walker jobs, Duration).
+     - no top-level test yet
    * - K2
      - A whole-slice clean of the reduced build (256 dirty lines without holders) measured from the start to the end of the job cannot reach 0.35 lines per cycle at an 86-cycle memory, because the first and the last tracker hold of about 120 cycles each weigh heavily on so short a job (about 0.33 expected).
      - minor
-     - Open, because the walker with several requests in flight is not built in this release. The planned test measures the rate in steady state, from the first completion to the last request issued, and compares the whole job with the bound of row K1.
-     - none (not built)
+     - The rate is to be measured in steady state, from the first completion of the job to its last request taken, and the whole job compared with the bound of row K1.
+     - no test yet
    * - O1
      - Loading each of the 16 snoop stages from its own core's pick builds 16 record multiplexers of about 43 bits by 60 inputs, about 40,600 two-input multiplexer equivalents, close to the size of the whole snoop unit, although a stage can take a pick only in the grant cycle of its core and so at most one core per cycle.
      - minor

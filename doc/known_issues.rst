@@ -12,7 +12,7 @@ Features not built
    * - item
      - consequence
    * - maintenance walkers (``sol_maint``)
-     - Commands by address and by set and way, the way-retirement walk, the walker jobs and the full quiesce around them are built. Each slice runs one internal request at a time (design-review row M2), so a job on a full slice of dirty lines lasts millions of cycles (chapter on maintenance, section Walker jobs), and every core request waits at its port for that time. Walker jobs with several requests in flight have been reviewed (design-review rows K1 and K2) but are not built.
+     - Commands by address and by set and way, the way-retirement walk, the walker jobs and the full quiesce around them are built. A walker job keeps up to 48 internal requests in flight per slice, while commands and the retirement walk run one at a time on the kept tracker (design-review row M2).
    * - lines the retirement walk leaves
      - A quarantined way, and a line whose home entry is quarantined so that no request by address reaches it, are left in a retired way when the walk completes (rows W4 and W15). The walk does not log them.
    * - quarantine release
@@ -93,7 +93,7 @@ Weaknesses
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
 * The tag pipeline unit test drives the classic policy only.
-* The maintenance unit test (``tb_maint``) runs retirement walks and walker jobs only between commands, never beside them, and checks the order of the scan reads only through the lines they find.
+* The maintenance unit test (``tb_maint``) runs retirement walks and walker jobs only between commands, never beside them, and checks the order of the scan reads only through the lines they find and the start of the tag scan after the last directory request. No test starts a job while a retirement step has its request in flight (design-review row J7).
 * The formal proof of the directory decision checks the grant of a read only in sets that are not marked. In a marked set it checks only that no exclusive entry lists two cores.
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).

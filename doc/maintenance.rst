@@ -24,7 +24,7 @@ Built in this release
    * - way retirement walk
      - built and tested
    * - walker jobs of the full quiesce (whole cache, slice count flush, LLC-absent entries)
-     - built. The row scans are tested in the tag pipeline unit test.
+     - built, with up to 48 internal requests in flight per slice. The row scans are tested in the tag pipeline unit test.
    * - walk that leaves the non-inclusive policy
      - runs at the full quiesce point as ``JOB_ABSENT``
    * - full quiesce and change of the active slice count
@@ -63,6 +63,8 @@ Sequence in the tracker
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each slice offers 47 of its 48 general trackers (and its 12 eviction trackers) to the ingress as credits and keeps one general tracker for internal requests, so an internal request makes progress under full load and in an idle slice, where the ingress holds every credit and no tracker frees. While it waits, the slice returns no credits. It enters the allocation stage in the first cycle in which no core request arrives, which happens at the latest once the ingress has used the credits it holds. It then runs the line compare like a core request, and its tracker is not returned as a credit when it frees.
+
+While a walker job runs on the slice (``maint_lend_i``, the walker's ``job_busy_o``), internal requests may also take the 47 credited general trackers, so up to 48 are in flight. This is safe because a job runs only inside the full quiesce, where the ingress is held and idle and cannot use the credits it holds. A borrowed tracker, like the kept one, is not returned as a credit when it frees. The job ends only after every one of its requests has freed its tracker, so when the hold ends the credits again match the free trackers. The eviction trackers are never lent. The tracker reports completions of internal requests as a registered count (``maint_count_o``, 0 to 48) with ``maint_done_o`` set when the count is not zero and ``maint_err_o`` the OR of their error flags, one cycle after the trackers free.
 
 1. The tracker issues ``TP_MAINT``. When the command needs snoops (an exclusive holder for clean, any holder otherwise), the operation writes nothing and returns the targets, the way and the directory entry. The tracker holds both in its location record.
 2. The snoop goes out. For clean and clean-and-invalidate a dirty answer lands in the line buffer and is written into the LLC at the line's way before the next step. For invalidate it is dropped.
@@ -123,7 +125,7 @@ A locked way returns ``RES_REPLAY`` and the walker issues the release again. Cle
 Walker
 ~~~~~~
 
-Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. The slice keeps a single tracker for internal requests (design-review row M2), so the controller and the walker of a slice take turns on one internal-request port. The port is given to one side at a time and kept until that side's request completes. The walker runs one set/way command at a time.
+Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. Outside a job the slice keeps a single tracker for internal requests, so the controller and the walker of a slice take turns on one internal-request port. The port is given to one side at a time and kept until that side's request completes. The walker runs one set/way command at a time. While a job runs, the port is the walker's alone. It streams the job's requests, one per cycle at most, and passes the slice's completion count to the job (section Walker jobs).
 
 .. list-table::
    :header-rows: 1
@@ -152,6 +154,12 @@ Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. T
    * - ``req_done_i``, ``req_err_i``
      - in
      - completion of that request
+   * - ``job_done_i``
+     - in
+     - requests of the job completed in the cycle, and ``req_err_i`` the OR of their error flags
+   * - ``stream_o``
+     - out
+     - the job owns the port and streams its requests
    * - ``job_start_i``, ``job_i``, ``job_op_i``, ``job_slices_i``
      - in
      - start of a job on this slice, as at ``sol_maint``
@@ -186,14 +194,14 @@ Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. T
      - unchanged
      - ``llc_hit`` when a way at or after ``op.way`` holds a line that the directory scan cannot have reached: valid, not quarantined, not relocated, and not private unless the directory set is marked. The lowest such way is returned in ``way`` and its line in ``vic_line``. ``poison_err`` when the row holds a quarantined way.
 
-``way_valid`` and ``dir_valid`` stay clear in every walker result, so the write register claims nothing for it. The walker is granted in a cycle in which no move operation and no tracker operation is eligible, under the same row, bank and data spacing rules as any operation. After 32 cycles without a grant it raises ``walk_urgent_o``, which masks the tracker grant until the walker is granted, because the spacing rules can keep it from issuing in any single cycle.
+``way_valid`` and ``dir_valid`` stay clear in every walker result, so the write register claims nothing for it. The walker is granted in a cycle in which no move operation and no tracker operation is eligible, under the same row, bank and data spacing rules as any operation. After 32 cycles without a grant it raises ``walk_urgent_o``, which masks the tracker grant until the walker is granted, because the spacing rules can keep it from issuing in any single cycle. A scan read of a job raises ``walk_urgent_o`` from its first cycle, because no core operation runs during a job and the job's reads are at most one in two cycles.
 
 Whole-cache commands
 --------------------
 
 A whole-cache command runs at the full quiesce point, so no core request and no relocation runs beside it and no line can move behind the walker (design-review case S5). It is served by the walker job ``JOB_CACHE`` on every active slice, described under Walker jobs below. The command completes when every walker has finished and every write response has returned, and its error flag is the job error.
 
-The design target is up to 16 internal requests in flight per slice. This release keeps a single internal tracker per slice (design-review row M2), so a walker issues one request at a time and the duration of a full cache is long (section Walker jobs, Duration).
+A job keeps up to 48 internal requests in flight per slice, so a whole-slice clean of dirty lines runs close to the rate at which the trackers and the AXI write channel can take lines (section Walker jobs, Duration).
 
 Walker jobs
 -----------
@@ -223,7 +231,11 @@ A job is started by ``job_start_i`` on every slice that is active under the coun
 Scan order
 ~~~~~~~~~~
 
-The walker keeps a cursor of row and index. It reads the row with ``WALK_DIR`` (or ``WALK_TAGS``) from the cursor's index. A result with ``llc_hit`` names the lowest candidate at or after that index. The walker serves its line when the job acts on it and waits for the request to complete, then reads the same row again from the next index. A result without ``llc_hit``, or a candidate at index 15, moves the cursor to index 0 of the next row. Each row therefore costs one read per candidate plus one. An entry that stays valid after its request (clean) is not visited twice, because the cursor has moved past it. A scan that returns ``RES_REPLAY`` is read again at the same cursor.
+The job (``sol_maint_job``) keeps four cursors of row and index, each on a row of its own. A cursor reads its row with ``WALK_DIR`` (or ``WALK_TAGS``) from its index. A result with ``llc_hit`` names the lowest candidate at or after that index. When the job acts on the line, the line goes into a request queue of eight places, and the cursor reads the same row again from the next index without waiting for the request. A result without ``llc_hit``, or a candidate at index 15, moves the cursor to index 0 of the next row that no cursor has taken, and a cursor that finds no such row stops. Each row therefore costs one read per candidate plus one. An entry that stays valid after its request (clean) is not visited twice, because the cursor has moved past it. A scan that returns ``RES_REPLAY`` is read again at the same cursor.
+
+The four cursors share one offer to the tag pipeline. The offer is held until its grant, and the next one is made no earlier than the second cycle after it, so the job reads at most once every two cycles. The lowest cursor that is ready goes first. Results return in grant order, which tells the job the cursor of each result. A cursor offers a read only while the queued lines and the reads on their way are fewer than eight, so every result finds a place in the queue. The head of the queue is offered on the internal-request port while fewer than 48 requests of the job are in flight. The count of requests in flight rises with each request taken and falls by the slice's completion count.
+
+The tag scan of a slice starts only after every request of its directory scan has completed (no cursor active, the queue empty and no request in flight), and the job ends in the same way after the last pass. A line that the directory scan served is therefore seen by the tag scan in its final state. Two requests of a job on lines of one set (or one directory set) meet in the tag pipeline and the trackers exactly as two core requests do. No line enters the slice during a job, because no core request and no relocation runs and a job's take of a relocated line hands nothing to a slot, so the scan sees a fixed set of lines.
 
 A line counts as covered, and the tag scan leaves it, when it is private in an unmarked set. Such a line has a directory entry, so the directory scan served it. A private line of a marked set may have lost its entry, so the tag scan serves it, and the command by address snoops every core for it. A relocated line is held, so it is served through its home entry in the directory scan. The tag scan skips relocated ways because the command by address cannot reach their line from the tag.
 
@@ -245,39 +257,41 @@ Whole-cache clean-and-invalidate does not clear the marks of the directory sets 
 Duration
 ~~~~~~~~
 
-A scan read is bounded like the set/way walker operation, at 33 cycles, and takes about 8 cycles in a quiet slice. A request is bounded by 2M + S + 128 cycles, and the bound F of a job follows in section Completion bounds. At full size (4,096 sets, 2,048 directory sets of 16 entries) the scans alone take up to 104,448 reads, and a full cache needs one request per line, 65,536 per slice, plus one per LLC-absent entry. The slices run their walkers in parallel, so the whole cache takes as long as its fullest slice.
+Let T = 2M + S + 128 be the bound of one internal request, N_r the scan reads of a job on a slice (one per row plus one per candidate found) and N_q its requests. A job on a slice ends within
 
-The table below estimates the duration of a slice at full size from about 8 cycles per scan read, about 20 cycles per request that writes nothing to memory and about 120 cycles per request that writes a line (an 86-cycle memory). These figures are estimates and have not been measured.
+J = 15 N_r + (ceil(N_q / 16) + 3) T
+
+cycles of its start. The bound follows in three steps.
+
+1. A scan read of a job is urgent, so it is granted within 5 cycles of its offer (row spacing of 2 cycles and bank spacing of 5). The next offer follows no earlier than the second cycle after the grant, the result is back 6 cycles after the grant, and its cursor is ready in the cycle after. While no cursor is held back by the queue, each read therefore takes at most 6 cycles of the offer and at most 8 more in which every active cursor waits for a result. The term 15 N_r counts every read as if it were on one cursor, so it holds for any spread of lines over rows.
+2. The queue holds back a cursor only while four or more lines are queued. The queue drains one line per cycle while fewer than 48 requests are in flight, and a line joins it at most every two cycles, so this happens only while 48 requests are in flight and in the four cycles after. A request that reads a dirty line or snoops an LLC-absent entry holds one of the 16 writeback entries, and each entry is held for at most T, so every window of T in which the queue is full completes at least 16 requests. The time the queue holds the scan back is at most (ceil(N_q / 16) + 1) T.
+3. The barrier between the passes and the end of the job each wait at most T for the last requests.
+
+The slices run their walkers in parallel, so a job takes J of its fullest slice. At full size with every line dirty and no holders, N_r = 2,048 + 4,096 + 65,536 = 71,680 and N_q = 65,536, so J = 1,075,200 + 4,099 T cycles.
+
+The rate expected in practice is set by the trackers. A clean of a dirty line without holders holds its tracker for about 120 cycles at an 86-cycle memory (allocation, one ``TP_MAINT``, the data read, the AXI write and its response), so 48 trackers carry about 0.4 lines per cycle. The data array reads a line at most every two cycles and the W channel takes two beats per line, so the AXI write bandwidth is 0.5 lines per cycle, and the job's scan reads at most one line every two cycles. The design target is 0.35 lines per cycle per slice for a whole-slice clean of dirty lines without holders, measured in steady state, from the first completion of the job to its last request taken (design-review row K2).
 
 .. list-table::
    :header-rows: 1
 
-   * - job and contents of the slice
+   * - job and contents of a slice at full size
      - requests
-     - cycles
+     - cycles (estimate)
      - time at 575 MHz
-   * - ``JOB_CACHE`` clean-and-invalidate, every way valid and dirty, no holders
+   * - ``JOB_CACHE`` clean or clean-and-invalidate, every way valid and dirty, no holders
      - 65,536
-     - about 8.4 million
-     - about 15 ms
-   * - ``JOB_CACHE`` clean-and-invalidate, every way valid and clean, no holders
-     - 65,536
-     - about 1.9 million
-     - about 3.3 ms
+     - about 190,000
+     - about 0.33 ms
    * - ``JOB_FLUSH`` of a slice going offline
      - as ``JOB_CACHE``
      - as ``JOB_CACHE``
      - as ``JOB_CACHE``
    * - ``JOB_FLUSH`` from 4 to 8 slices, every way valid and dirty
      - 32,768
-     - about 4.5 million
-     - about 8 ms
-   * - ``JOB_ABSENT``, every directory entry LLC-absent and clean
-     - 32,768
-     - about 1 million
-     - about 2 ms
+     - about 160,000, set by the scan of every line at a little under one read every two cycles
+     - about 0.28 ms
 
-Durations of this order are a weakness of this release (design-review row M2), because every core request waits at the port during the full quiesce.
+These durations are estimates from the target rate and the scan rate.
 
 Reconfiguration
 ---------------
@@ -429,7 +443,7 @@ Completion bounds
 
 The interface specification states the bound B of a transaction in normal operation (section Completion bound). Maintenance and reconfiguration lengthen it as the interface specification lists there. A command by address itself completes within 2B of the write of MAINT_CMD, because it can wait for one walker request on its slice's internal-request port before its own. A set/way command takes one ``TP_WALK`` and at most one internal request, so it completes within 2B plus 40 cycles. On a quarantined way it adds one ``TP_WALK`` per directory row of the slice, at most 33 cycles each, and one internal request per pointer found.
 
-A full quiesce lasts at most B for the transactions in the cache to drain, F for its jobs, 2M for the last write responses and 64 cycles for the pipeline quiesce and the load. F is the duration J of one job (section Walker jobs, Duration), and 2J for a commit that leaves the non-inclusive policy and changes the slice count, which runs two jobs.
+A full quiesce lasts at most B for the transactions in the cache to drain, F for its jobs, 2M for the last write responses and 64 cycles for the pipeline quiesce and the load. F is the bound J of one job on the fullest slice (section Walker jobs, Duration), and the sum of the two jobs' bounds for a commit that leaves the non-inclusive policy and changes the slice count.
 
 Reset
 -----
@@ -454,4 +468,4 @@ The sequencer and the maintenance controller with its walkers have self-checking
      - 400 requests with random job sets (none, JOB_ABSENT, JOB_FLUSH, both, or JOB_CACHE with its operation), ingress and slice reports that stay busy for a random time after each phase starts, random internal requests, walkers that rise in the cycle after each start, stay busy for 1 to 24 cycles and report an error in 30% of jobs, a request withdrawn 0 to 5 cycles after ready, and resets in mid-sequence. A reference model of the state table above predicts the hold, ready, error and job start of every cycle and the job, operation and slice count at each start. The testbench also checks that each requested job starts exactly once, JOB_ABSENT ahead of JOB_FLUSH, and that the error at ready is the OR of the job errors.
    * - ``tb_maint``
      - reduced (``SOL_LLC_SET_BITS`` = 4)
-     - ``sol_maint`` with its eight walkers against a tag model of every slice and a model of each slice's internal-request port. 600 commands alternate at random between commands by address under a random slice count and set/way commands, some on quarantined ways with relocated lines pointing at them and a release that is refused in 30% of cases. The tag pipeline model grants at random (always once ``walk_urgent_o`` is set), answers six cycles after the grant and replays 10% of operations, and the port model takes requests with random ready and completes them after 0 to 12 cycles, with an error in 25% of those that write memory. Every granted walker operation and every request is checked against the step the command has reached under the rules above (home slice, operation, line, mode, set, way and row), ``done_o`` must come exactly once per command within four cycles of its last step with the expected error flag, and nothing may be issued without a command. Three retirement walks run between the commands, each over a random retired mask, and must evacuate every line of the retired ways of every slice before ``retire_busy_o`` falls. Resets are applied in mid-command. Twelve walker jobs of random kind, operation and slice counts run between the commands on rows that hold LLC-absent, quarantined, relocated and private entries. Every scan operation must come from an active slice with the job's operation, every request must name a line that the job acts on under the job table above, in its own slice and only once, and when ``job_busy_o`` falls every such line must have been served and ``job_err_o`` must equal the OR of the request errors and of the flagged rows of the strict walkers.
+     - ``sol_maint`` with its eight walkers against a tag model of every slice and a model of each slice's internal-request port. 600 commands alternate at random between commands by address under a random slice count and set/way commands, some on quarantined ways with relocated lines pointing at them and a release that is refused in 30% of cases. The tag pipeline model grants at random (always once ``walk_urgent_o`` is set), answers six cycles after the grant and replays 10% of operations, and the port model takes requests with random ready and completes them after 0 to 12 cycles, with an error in 25% of those that write memory. Every granted walker operation and every request is checked against the step the command has reached under the rules above (home slice, operation, line, mode, set, way and row), ``done_o`` must come exactly once per command within four cycles of its last step with the expected error flag, and nothing may be issued without a command. Three retirement walks run between the commands, each over a random retired mask, and must evacuate every line of the retired ways of every slice before ``retire_busy_o`` falls. Resets are applied in mid-command. Twelve walker jobs of random kind, operation and slice counts run between the commands on rows that hold LLC-absent, quarantined, relocated and private entries. During a job the port model holds every request it takes for 0 to 60 cycles, and for 100 to 400 cycles in every third job, reports the completions of a cycle as a count and fails 3% of them. Every scan operation must come from an active slice with the job's operation, no directory scan may follow the first tag scan of a slice and that first tag scan must find no request or read of the job in flight, every request must name a line that the job acts on under the job table above, in its own slice and only once, no more than 48 requests may be in flight on a slice, ``lend_o`` must be set exactly for the slices of a running job, and when ``job_busy_o`` falls every such line must have been served and ``job_err_o`` must equal the OR of the request errors and of the flagged rows of the strict walkers. The run must reach 48 requests in flight on a slice and more than one scan read in flight.

@@ -41,7 +41,7 @@ Delivery
 Maintenance requests
 ~~~~~~~~~~~~~~~~~~~~
 
-``sol_maint`` sends a command by address (``maint_i``: operation and line) to the home slice with ``maint_valid_i`` and holds it until ``maint_ready_o``. The slice reports completion with a one-cycle ``maint_done_o`` and ``maint_err_o`` when its tracker frees. At most one command is in the slices at a time.
+``sol_maint`` sends a command by address (``maint_i``: operation and line) to the home slice with ``maint_valid_i`` and holds it until ``maint_ready_o``. The slice reports completions one cycle after the trackers free, as a count on ``maint_count_o`` with ``maint_done_o`` set when it is not zero and ``maint_err_o`` the OR of their error flags. At most one command is in the slices at a time. A walker job on the slice sets ``maint_lend_i`` and may then have up to 48 requests in the slice (chapter on maintenance, section Walker jobs).
 
 Tracker and tag pipeline
 ------------------------

@@ -90,7 +90,7 @@ The credit of an Evict or WriteBack depends on the queue. When fewer than 16 ack
 
 The number of eviction trackers follows from the streaming phases in the chapter on performance (section Sizing). In the clean stream at 0.42 lines per cycle the ingress never ran out of eviction credits.
 
-An internal request (maintenance by address, ``maint_valid_i``) takes the kept general tracker, never an eviction tracker. While it waits, neither credit register is set, and the request is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The tracker of an internal request adds nothing to the owed count when it frees, so the kept tracker is free again. The sequence of an internal request is given in the chapter on maintenance.
+An internal request (maintenance by address, ``maint_valid_i``) takes the kept general tracker, never an eviction tracker. While it waits, neither credit register is set, and the request is allocated in the first cycle without a core request. A tracker kept free only at credit return would not work, because in an idle slice the ingress holds every credit and no tracker frees. The tracker of an internal request adds nothing to the owed count when it frees, so the kept tracker is free again. While ``maint_lend_i`` is set (a walker job runs on the slice inside the full quiesce), further internal requests take the lowest free general trackers, whose credits the held ingress keeps, and none of them adds to the owed count when it frees. The credit assertion counts every internal tracker beyond the first as borrowed. The sequence of an internal request is given in the chapter on maintenance.
 
 Line compare and wait chains
 ----------------------------

@@ -32,6 +32,7 @@ rtl/sol_reloc.sv
 rtl/sol_data.sv
 rtl/sol_mem_write.sv
 rtl/sol_mem.sv
+rtl/sol_maint_job.sv
 rtl/sol_maint_walk.sv
 rtl/sol_maint.sv
 rtl/sol_quiesce.sv

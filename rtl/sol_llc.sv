@@ -101,6 +101,8 @@ module sol_llc
   maint_req_t  [NUM_SLICES-1:0]                  slc_maint;
   logic        [NUM_SLICES-1:0]                  slc_maint_ready;
   logic        [NUM_SLICES-1:0]                  slc_maint_done;
+  maint_count_t [NUM_SLICES-1:0]                 slc_maint_count;
+  logic        [NUM_SLICES-1:0]                  slc_maint_lend;
   logic        [NUM_SLICES-1:0]                  slc_maint_err;
   logic        [NUM_SLICES-1:0]                  slc_walk_valid;
   tp_op_t      [NUM_SLICES-1:0]                  slc_walk;
@@ -208,8 +210,10 @@ module sol_llc
         .deliver_i      (slc_deliver[s]),
         .maint_valid_i  (slc_maint_valid[s]),
         .maint_i        (slc_maint[s]),
+        .maint_lend_i   (slc_maint_lend[s]),
         .maint_ready_o  (slc_maint_ready[s]),
         .maint_done_o   (slc_maint_done[s]),
+        .maint_count_o  (slc_maint_count[s]),
         .maint_err_o    (slc_maint_err[s]),
         .walk_valid_i   (slc_walk_valid[s]),
         .walk_i         (slc_walk[s]),
@@ -265,6 +269,7 @@ module sol_llc
       .req_o      (slc_maint),
       .req_ready_i(slc_maint_ready),
       .done_i     (slc_maint_done),
+      .count_i    (slc_maint_count),
       .err_i      (slc_maint_err),
       .walk_valid_o(slc_walk_valid),
       .walk_o     (slc_walk),
@@ -281,7 +286,8 @@ module sol_llc
       .job_op_i   (job_op),
       .job_slices_i(job_slices),
       .job_busy_o (job_busy),
-      .job_err_o  (job_err)
+      .job_err_o  (job_err),
+      .lend_o     (slc_maint_lend)
   );
 
   // full quiesce
@@ -472,5 +478,6 @@ module sol_llc
               rst_n)
   `SOL_ASSERT(axi_quiet_in_init,
               !init_done |-> {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o} == '0, clk_i, rst_n)
+  `SOL_ASSERT(lend_under_hold, slc_maint_lend != '0 |-> hold, clk_i, rst_n)
 
 endmodule

@@ -28,13 +28,15 @@ module sol_maint
     input  slice_count_e job_slices_i,
     output logic         job_busy_o,
     output logic         job_err_o,
+    output logic         [NUM_SLICES-1:0] lend_o,
 
     // internal requests to the slices
     output logic       [NUM_SLICES-1:0] req_valid_o,
     output maint_req_t [NUM_SLICES-1:0] req_o,
     input  logic       [NUM_SLICES-1:0] req_ready_i,
-    input  logic       [NUM_SLICES-1:0] done_i,
-    input  logic       [NUM_SLICES-1:0] err_i,
+    input  logic         [NUM_SLICES-1:0] done_i,
+    input  maint_count_t [NUM_SLICES-1:0] count_i,
+    input  logic         [NUM_SLICES-1:0] err_i,
 
     // walker operations in the tag pipelines
     output logic    [NUM_SLICES-1:0] walk_valid_o,
@@ -78,6 +80,9 @@ module sol_maint
   maint_req_t   [NUM_SLICES-1:0] walker_req_line;
   logic         [NUM_SLICES-1:0] walker_ready;
   logic         [NUM_SLICES-1:0] walker_req_done;
+  maint_count_t [NUM_SLICES-1:0] walker_job_done;
+  logic         [NUM_SLICES-1:0] walker_stream;
+  logic         [NUM_SLICES-1:0] streaming;
   logic         [NUM_SLICES-1:0] walker_busy;
   logic         [NUM_SLICES-1:0] slice_active;
   logic         [NUM_SLICES-1:0] slice_kept;
@@ -144,6 +149,7 @@ module sol_maint
   end
 
   assign job_busy_o = |walker_job_busy;
+  assign lend_o     = walker_job_busy;
   assign job_err_o  = |(walker_job_err & slice_active);
 
   assign done_o = (state_q == MAINT_WAIT && ctrl_done[slice_q]) ||
@@ -153,7 +159,10 @@ module sol_maint
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
 
     // The port is handed to one side and held until its request completes, so the request on
-    // it stays stable while it waits for the tracker.
+    // it stays stable while it waits for the tracker. A job streams its requests on the free
+    // port and takes its completions as a count.
+    assign streaming[s] = port_q[s] == PORT_FREE && walker_stream[s];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         port_q[s]        <= PORT_FREE;
@@ -161,7 +170,7 @@ module sol_maint
       end else begin
         unique case (port_q[s])
           PORT_FREE: begin
-            if (walker_req[s] || ctrl_req[s]) begin
+            if ((walker_req[s] && !walker_stream[s]) || ctrl_req[s]) begin
               port_q[s]        <= PORT_OFFER;
               port_walker_q[s] <= walker_req[s];
             end
@@ -173,12 +182,13 @@ module sol_maint
       end
     end
 
-    assign req_valid_o[s]     = port_q[s] == PORT_OFFER;
-    assign req_o[s]           = port_walker_q[s] ? walker_req_line[s] : req_q;
-    assign ctrl_ready[s]      = req_ready_i[s] && !port_walker_q[s];
-    assign walker_ready[s]    = req_ready_i[s] && port_walker_q[s];
+    assign req_valid_o[s]     = port_q[s] == PORT_OFFER || (streaming[s] && walker_req[s]);
+    assign req_o[s]           = port_walker_q[s] || streaming[s] ? walker_req_line[s] : req_q;
+    assign ctrl_ready[s]      = req_ready_i[s] && port_q[s] == PORT_OFFER && !port_walker_q[s];
+    assign walker_ready[s]    = req_ready_i[s] && (port_walker_q[s] || streaming[s]);
     assign ctrl_done[s]       = done_i[s] && port_q[s] == PORT_FLIGHT && !port_walker_q[s];
     assign walker_req_done[s] = done_i[s] && port_q[s] == PORT_FLIGHT && port_walker_q[s];
+    assign walker_job_done[s] = port_q[s] == PORT_FREE ? count_i[s] : '0;
 
     sol_maint_walk u_walk (
         .clk_i           (clk_i),
@@ -211,10 +221,15 @@ module sol_maint
         .req_o           (walker_req_line[s]),
         .req_ready_i     (walker_ready[s]),
         .req_done_i      (walker_req_done[s]),
-        .req_err_i       (err_i[s])
+        .job_done_i      (walker_job_done[s]),
+        .req_err_i       (err_i[s]),
+        .stream_o        (walker_stream[s])
     );
 
-    `SOL_ASSERT(done_only_in_flight, done_i[s] |-> port_q[s] == PORT_FLIGHT, clk_i, rst_ni)
+    `SOL_ASSERT(done_only_in_flight, done_i[s] |-> port_q[s] == PORT_FLIGHT || streaming[s], clk_i, rst_ni)
+    `SOL_ASSERT(count_with_done, done_i[s] == (count_i[s] != '0), clk_i, rst_ni)
+    `SOL_ASSERT(one_done_outside_job, done_i[s] && !walker_job_busy[s] |-> count_i[s] == 1, clk_i, rst_ni)
+    `SOL_ASSERT(stream_on_free_port, walker_stream[s] |-> port_q[s] == PORT_FREE, clk_i, rst_ni)
     `SOL_ASSERT(request_held, req_valid_o[s] && !req_ready_i[s] |=> req_valid_o[s] && $stable(req_o[s]),
                 clk_i, rst_ni)
   end

@@ -42,12 +42,14 @@ module sol_maint_walk
     input  tp_res_t walk_res_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // internal request
-    output logic       req_valid_o,
-    output maint_req_t req_o,
-    input  logic       req_ready_i,
-    input  logic       req_done_i,
-    input  logic       req_err_i
+    // internal request, streamed while a job runs
+    output logic         req_valid_o,
+    output maint_req_t   req_o,
+    input  logic         req_ready_i,
+    input  logic         req_done_i,
+    input  maint_count_t job_done_i,
+    input  logic         req_err_i,
+    output logic         stream_o
 );
 
   localparam int unsigned URGENT_WAIT = 32;
@@ -62,8 +64,7 @@ module sol_maint_walk
   // what the walker serves at the moment
   typedef enum logic [1:0] {
     OWNER_CMD    = 2'd0,
-    OWNER_RETIRE = 2'd1,
-    OWNER_JOB    = 2'd2
+    OWNER_RETIRE = 2'd1
   } owner_e;
 
   typedef enum logic [2:0] {
@@ -112,26 +113,13 @@ module sol_maint_walk
   way_t                              next_way;
   way_t                              first_way;
 
-  logic                              job_q;
-  logic                              job_d;
-  walk_job_e                         job_kind_q;
-  maint_op_e                         job_op_q;
-  slice_count_e                      job_slices_q;
-  logic                              dir_pass_q;
-  logic                              dir_pass_d;
-  set_t                              scan_set_q;
-  set_t                              scan_set_d;
-  way_t                              scan_index_q;
-  way_t                              scan_index_d;
-  logic                              scan_done_q;
-  logic                              scan_done_d;
-  logic                              job_strict_q;
-  logic                              job_err_q;
-  logic                              job_err_d;
-  way_t                              found_index;
-  logic                              row_end;
-  logic                              last_row;
-  logic                              job_acts;
+  logic                              job_busy;
+  logic                              job_run;
+  logic                              job_walk_valid;
+  tp_op_t                            job_walk;
+  logic                              job_res_valid;
+  logic                              job_req_valid;
+  maint_req_t                        job_req;
 
   function automatic way_t lowest(way_vec_t vec);
     way_t way;
@@ -156,20 +144,6 @@ module sol_maint_walk
   assign first_way = lowest(mask_q);
   assign budget_ok = budget_q >= 0;
 
-  // job scan: the found entry or way, and whether the job acts on its line
-  assign found_index = dir_pass_q ? walk_res_i.dir_way : walk_res_i.way;
-  assign row_end     = !walk_res_i.llc_hit || found_index == '1;
-  assign last_row    = dir_pass_q ? scan_set_q == set_t'(DIR_SETS - 1) : scan_set_q == set_t'(LLC_SETS - 1);
-
-  always_comb begin
-    unique case (job_kind_q)
-      JOB_FLUSH: job_acts = slice_hash(walk_res_i.vic_line, job_slices_q) != slice_i;
-      JOB_ABSENT: job_acts = walk_res_i.absent;
-      default: job_acts = 1'b1;
-    endcase
-    job_acts &= walk_res_i.llc_hit;
-  end
-
   // sequence of a command and of the walk
   always_comb begin
     state_d      = state_q;
@@ -184,12 +158,6 @@ module sol_maint_walk
     walk_way_d   = walk_way_q;
     last_line_d  = last_line_q;
     last_valid_d = last_valid_q;
-    job_d        = job_q;
-    dir_pass_d   = dir_pass_q;
-    scan_set_d   = scan_set_q;
-    scan_index_d = scan_index_q;
-    scan_done_d  = scan_done_q;
-    job_err_d    = job_err_q;
     unique case (state_q)
       // a set/way command goes before the walk's next step
       WALK_IDLE: begin
@@ -200,9 +168,8 @@ module sol_maint_walk
           cmd_pend_d   = 1'b0;
           row_d        = '0;
           err_d        = 1'b0;
-        end else if (job_q) begin
-          state_d = WALK_READ;
-          owner_d = OWNER_JOB;
+        end else if (job_busy) begin
+          state_d = WALK_IDLE;
         end else if (retire_q && budget_ok) begin
           state_d = WALK_READ;
           mode_d  = WALK_ENTRY;
@@ -217,27 +184,6 @@ module sol_maint_walk
           line_d = walk_res_i.vic_line;
           if (walk_res_i.status == RES_REPLAY) begin
             state_d = owner_q == OWNER_RETIRE ? WALK_IDLE : WALK_READ;
-          end else if (owner_q == OWNER_JOB) begin
-            job_err_d = job_err_q || (job_strict_q && walk_res_i.poison_err);
-            if (row_end && last_row) begin
-              scan_done_d  = !dir_pass_q || job_kind_q == JOB_ABSENT;
-              dir_pass_d   = 1'b0;
-              scan_set_d   = '0;
-              scan_index_d = '0;
-            end else if (row_end) begin
-              scan_set_d   = scan_set_q + 1'b1;
-              scan_index_d = '0;
-            end else begin
-              scan_index_d = found_index + 1'b1;
-            end
-            if (job_acts) begin
-              state_d = WALK_REQUEST;
-            end else if (scan_done_d) begin
-              state_d = WALK_IDLE;
-              job_d   = 1'b0;
-            end else begin
-              state_d = WALK_READ;
-            end
           end else if (owner_q == OWNER_RETIRE) begin
             // A line found again right after its evacuation cannot be reached by address, so
             // the walk leaves it rather than stop.
@@ -299,11 +245,7 @@ module sol_maint_walk
       // the walk reads the same way again after each evacuation
       WALK_WAIT: begin
         if (req_done_i) begin
-          if (owner_q == OWNER_JOB) begin
-            state_d   = scan_done_q ? WALK_IDLE : WALK_READ;
-            job_d     = !scan_done_q;
-            job_err_d = job_err_q || req_err_i;
-          end else if (owner_q == OWNER_RETIRE) begin
+          if (owner_q == OWNER_RETIRE) begin
             state_d      = WALK_IDLE;
             last_line_d  = line_q;
             last_valid_d = 1'b1;
@@ -323,15 +265,6 @@ module sol_maint_walk
       walk_set_d   = '0;
       walk_way_d   = lowest(retired_i);
       last_valid_d = 1'b0;
-    end
-
-    if (job_start_i) begin
-      job_d        = 1'b1;
-      dir_pass_d   = 1'b1;
-      scan_set_d   = '0;
-      scan_index_d = '0;
-      scan_done_d  = 1'b0;
-      job_err_d    = 1'b0;
     end
   end
 
@@ -353,16 +286,6 @@ module sol_maint_walk
       walk_way_q   <= '0;
       last_line_q  <= '0;
       last_valid_q <= 1'b0;
-      job_q        <= 1'b0;
-      job_kind_q   <= JOB_NONE;
-      job_op_q     <= MAINT_NONE;
-      job_slices_q <= SLICES_8;
-      dir_pass_q   <= 1'b0;
-      scan_set_q   <= '0;
-      scan_index_q <= '0;
-      scan_done_q  <= 1'b0;
-      job_strict_q <= 1'b0;
-      job_err_q    <= 1'b0;
     end else begin
       state_q      <= state_d;
       mode_q       <= mode_d;
@@ -376,18 +299,6 @@ module sol_maint_walk
       walk_way_q   <= walk_way_d;
       last_line_q  <= last_line_d;
       last_valid_q <= last_valid_d;
-      job_q        <= job_d;
-      dir_pass_q   <= dir_pass_d;
-      scan_set_q   <= scan_set_d;
-      scan_index_q <= scan_index_d;
-      scan_done_q  <= scan_done_d;
-      job_err_q    <= job_err_d;
-      if (job_start_i) begin
-        job_kind_q   <= job_i;
-        job_op_q     <= job_i == JOB_CACHE ? job_op_i : MAINT_CLEAN_INVALIDATE;
-        job_slices_q <= job_slices_i;
-        job_strict_q <= job_strict_i;
-      end
       if (cmd_valid_i) begin
         op_q  <= cmd_op_i;
         set_q <= cmd_set_i;
@@ -399,11 +310,39 @@ module sol_maint_walk
     end
   end
 
+  // job with several requests in flight, once the step of a retirement walk has completed
+  assign job_run       = job_busy && state_q == WALK_IDLE;
+  assign job_res_valid = walk_res_valid_i && state_q != WALK_RESULT;
+
+  sol_maint_job u_job (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slice_i         (slice_i),
+      .start_i         (job_start_i),
+      .job_i           (job_i),
+      .op_i            (job_op_i),
+      .slices_i        (job_slices_i),
+      .strict_i        (job_strict_i),
+      .run_i           (job_run),
+      .busy_o          (job_busy),
+      .err_o           (job_err_o),
+      .walk_valid_o    (job_walk_valid),
+      .walk_o          (job_walk),
+      .walk_grant_i    (walk_grant_i && job_walk_valid),
+      .walk_res_valid_i(job_res_valid),
+      .walk_res_i      (walk_res_i),
+      .req_valid_o     (job_req_valid),
+      .req_o           (job_req),
+      .req_ready_i     (req_ready_i && job_run),
+      .done_i          (job_done_i),
+      .err_i           (req_err_i)
+  );
+
   // share of the walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       budget_q <= BUDGET_W'(BUDGET_MAX);
-    end else if (!retire_q || job_q) begin
+    end else if (!retire_q || job_busy) begin
       budget_q <= BUDGET_W'(BUDGET_MAX);
     end else begin
       budget_q <= (budget_q < $signed(BUDGET_W'(BUDGET_MAX)) ? budget_q + 1'b1 : budget_q) -
@@ -423,7 +362,9 @@ module sol_maint_walk
     end
   end
 
-  assign walk_urgent_o = wait_q == WAIT_W'(URGENT_WAIT);
+  // Job reads go ahead of the trackers from the first cycle. No core operation runs during a job,
+  // and the reads leave the trackers every other cycle at least.
+  assign walk_urgent_o = wait_q == WAIT_W'(URGENT_WAIT) || job_walk_valid;
 
   // operation
   always_comb begin
@@ -437,14 +378,6 @@ module sol_maint_walk
         walk_o.way   = walk_way_q;
         walk_o.maint = MAINT_CLEAN;
       end
-      OWNER_JOB: begin
-        walk_o.walk    = dir_pass_q ? WALK_DIR : WALK_TAGS;
-        walk_o.set     = scan_set_q;
-        walk_o.way     = scan_index_q;
-        walk_o.dir_way = scan_index_q;
-        walk_o.maint   = job_op_q;
-        walk_o.line    = dir_pass_q ? line_t'(scan_set_q[DIR_SET_BITS-1:0]) : '0;
-      end
       default: begin
         walk_o.walk  = mode_q;
         walk_o.set   = set_q;
@@ -453,9 +386,12 @@ module sol_maint_walk
         walk_o.line  = mode_q == WALK_POINTER ? line_t'(row_q) : '0;
       end
     endcase
+    if (job_walk_valid) begin
+      walk_o = job_walk;
+    end
   end
 
-  assign walk_valid_o = state_q == WALK_READ;
+  assign walk_valid_o = state_q == WALK_READ || job_walk_valid;
 
   always_comb begin
     req_o.op       = op_q;
@@ -466,31 +402,32 @@ module sol_maint_walk
         req_o.op       = MAINT_CLEAN_INVALIDATE;
         req_o.evacuate = 1'b1;
       end
-      OWNER_JOB: req_o.op = job_op_q;
       default: ;
     endcase
+    if (job_run) begin
+      req_o = job_req;
+    end
   end
 
-  assign req_valid_o = state_q == WALK_REQUEST;
+  assign req_valid_o = state_q == WALK_REQUEST || (job_run && job_req_valid);
 
   assign done_o = state_q == WALK_FINISH;
   assign err_o  = err_q;
   assign busy_o = retire_q;
-  assign job_busy_o = job_q;
-  assign job_err_o  = job_err_q;
+  assign job_busy_o = job_busy;
+  assign stream_o   = job_run;
 
-  `SOL_ASSERT(command_not_pending, cmd_valid_i |-> !cmd_pend_q && !job_q &&
+  `SOL_ASSERT(command_not_pending, cmd_valid_i |-> !cmd_pend_q && !job_busy &&
               (state_q == WALK_IDLE || owner_q == OWNER_RETIRE), clk_i, rst_ni)
-  `SOL_ASSERT(job_when_free, job_start_i |-> !job_q && !cmd_pend_q && (state_q == WALK_IDLE ||
+  `SOL_ASSERT(job_when_free, job_start_i |-> !job_busy && !cmd_pend_q && (state_q == WALK_IDLE ||
               owner_q == OWNER_RETIRE), clk_i, rst_ni)
   `SOL_ASSERT(job_known, job_start_i |-> job_i != JOB_NONE &&
               (job_i != JOB_CACHE || job_op_i != MAINT_NONE), clk_i, rst_ni)
-  `SOL_ASSERT(job_reads_in_order, walk_res_valid_i && owner_q == OWNER_JOB &&
-              walk_res_i.status != RES_REPLAY && walk_res_i.llc_hit |-> found_index >= scan_index_q,
-              clk_i, rst_ni)
   `SOL_ASSERT(command_known, cmd_valid_i |-> cmd_op_i != MAINT_NONE, clk_i, rst_ni)
   `SOL_ASSERT(grant_when_asked, walk_grant_i |-> walk_valid_o, clk_i, rst_ni)
-  `SOL_ASSERT(result_when_waiting, walk_res_valid_i |-> state_q == WALK_RESULT, clk_i, rst_ni)
+  `SOL_ASSERT(result_when_waiting, walk_res_valid_i |-> state_q == WALK_RESULT || job_busy, clk_i, rst_ni)
+  `SOL_ASSERT(job_alone, job_busy |-> state_q == WALK_IDLE || owner_q == OWNER_RETIRE, clk_i, rst_ni)
+  `SOL_ASSERT(job_reads_alone, job_walk_valid |-> state_q == WALK_IDLE, clk_i, rst_ni)
   `SOL_ASSERT(ready_when_asked, req_ready_i |-> req_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(done_when_waiting, req_done_i |-> state_q == WALK_WAIT, clk_i, rst_ni)
   `SOL_ASSERT(request_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,

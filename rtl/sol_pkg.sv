@@ -362,6 +362,9 @@ package sol_pkg;
     line_t     line;
   } maint_req_t;
 
+  // internal requests completed by a slice in one cycle
+  typedef logic [$clog2(GENERAL_TRACKERS + 1)-1:0] maint_count_t;
+
   // target of a command by set and way
   typedef struct packed {
     slice_id_t slice;

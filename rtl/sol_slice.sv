@@ -27,11 +27,13 @@ module sol_slice
     input  trk_vec_t    deliver_i,
 
     // maintenance requests
-    input  logic       maint_valid_i,
-    input  maint_req_t maint_i,
-    output logic       maint_ready_o,
-    output logic       maint_done_o,
-    output logic       maint_err_o,
+    input  logic         maint_valid_i,
+    input  maint_req_t   maint_i,
+    input  logic         maint_lend_i,
+    output logic         maint_ready_o,
+    output logic         maint_done_o,
+    output maint_count_t maint_count_o,
+    output logic         maint_err_o,
 
     // maintenance walker
     input  logic    walk_valid_i,
@@ -187,8 +189,10 @@ module sol_slice
       .deliver_i         (deliver_i),
       .maint_valid_i     (maint_valid_i),
       .maint_i           (maint_i),
+      .maint_lend_i      (maint_lend_i),
       .maint_ready_o     (maint_ready_o),
       .maint_done_o      (maint_done_o),
+      .maint_count_o     (maint_count_o),
       .maint_err_o       (maint_err_o),
       .empty_o           (trk_empty),
       .rdata_offer_o     (rdata_offer_o),

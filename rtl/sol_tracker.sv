@@ -22,11 +22,13 @@ module sol_tracker
     input  trk_vec_t   deliver_i,
 
     // maintenance requests
-    input  logic       maint_valid_i,
-    input  maint_req_t maint_i,
-    output logic       maint_ready_o,
-    output logic       maint_done_o,
-    output logic       maint_err_o,
+    input  logic         maint_valid_i,
+    input  maint_req_t   maint_i,
+    input  logic         maint_lend_i,
+    output logic         maint_ready_o,
+    output logic         maint_done_o,
+    output maint_count_t maint_count_o,
+    output logic         maint_err_o,
     output logic       empty_o,
 
     // responses
@@ -106,6 +108,9 @@ module sol_tracker
   logic                                        maint_take;
   trk_vec_t                                    maint_free;
   trk_vec_t                                    maint_err;
+  maint_count_t                                maint_done_q;
+  maint_count_t                                maint_done_d;
+  logic                                        maint_err_q;
 
   // tracker state
   trk_vec_t                                    busy;
@@ -321,9 +326,28 @@ module sol_tracker
   assign credit_o = credit_q;
   assign evict_credit_o = evict_credit_q;
 
-  // completion of an internal request
-  assign maint_done_o = |(free & maint_free);
-  assign maint_err_o = |(free & maint_free & maint_err);
+  // Internal requests complete as a registered count, because a walker job can free several
+  // trackers in one cycle.
+  always_comb begin
+    maint_done_d = '0;
+    for (int t = 0; t < GENERAL_TRACKERS; t++) begin
+      maint_done_d += maint_count_t'(free[t] && maint_free[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_done_q <= '0;
+      maint_err_q  <= 1'b0;
+    end else begin
+      maint_done_q <= maint_done_d;
+      maint_err_q  <= |(free & maint_free & maint_err);
+    end
+  end
+
+  assign maint_done_o  = maint_done_q != '0;
+  assign maint_count_o = maint_done_q;
+  assign maint_err_o  = maint_err_q;
 
   // line compare, wait chains, age order
   always_comb begin
@@ -774,6 +798,8 @@ module sol_tracker
   logic                reserve_idle;
   logic                alloc_general;
   logic                alloc_evict;
+  logic [CREDIT_W-1:0] maint_count;
+  logic [CREDIT_W-1:0] borrowed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -798,6 +824,16 @@ module sol_tracker
     end
   end
 
+  // A walker job lends the credited trackers, so every internal request beyond the first holds a
+  // tracker whose credit the ingress keeps.
+  always_comb begin
+    maint_count = CREDIT_W'(alloc_maint_q);
+    for (int t = 0; t < GENERAL_TRACKERS; t++) begin
+      maint_count += CREDIT_W'(maint_free[t]);
+    end
+    borrowed = maint_count == '0 ? '0 : maint_count - 1'b1;
+  end
+
   assign reserve_idle  = !alloc_maint_q && maint_free == '0;
   assign alloc_general = alloc_valid_q && !alloc_req_q.evict_credit;
   assign alloc_evict   = alloc_valid_q && alloc_req_q.evict_credit;
@@ -810,7 +846,7 @@ module sol_tracker
               int'(alloc_general && !alloc_maint_q) + int'(ack_held) <= GENERAL_TRACKERS - 1,
               clk_i, rst_ni)
   `SOL_ASSERT(credits_match_free_trackers,
-              init_seen_q |-> int'(idle_count) ==
+              init_seen_q |-> int'(idle_count) + int'(borrowed) ==
               int'(outstanding_q) + int'(owed_q) + int'(credit_q) + int'(alloc_general) +
               int'(reserve_idle) + int'(ack_held),
               clk_i, rst_ni)
@@ -819,6 +855,8 @@ module sol_tracker
               int'(evict_outstanding_q) + int'(evict_owed_q) + int'(evict_credit_q) +
               int'(alloc_evict) + int'(ack_evict_held),
               clk_i, rst_ni)
+  `SOL_ASSERT(borrow_only_when_lent, borrowed != '0 |-> maint_lend_i, clk_i, rst_ni)
+  `SOL_ASSERT(maint_finds_tracker, maint_take |-> int'(idle_count) > int'(alloc_general), clk_i, rst_ni)
 `endif
 
   for (genvar t = GENERAL_TRACKERS; t < TRACKERS; t++) begin : gen_evict_check
@@ -835,7 +873,8 @@ module sol_tracker
               req_valid_i && req_i.evict_credit |-> req_i.op inside {REQ_EVICT, REQ_WRITEBACK},
               clk_i, rst_ni)
   `SOL_ASSERT(no_credit_before_init_evict, !init_seen_q |-> !evict_credit_o, clk_i, rst_ni)
-  `SOL_ASSERT(one_maint_request, maint_take |-> maint_free == '0 && !alloc_maint_q, clk_i, rst_ni)
+  `SOL_ASSERT(one_maint_request, maint_take && !maint_lend_i |-> maint_free == '0 && !alloc_maint_q, clk_i,
+              rst_ni)
   `SOL_ASSERT(maint_held, maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable(maint_i),
               clk_i, rst_ni)
   `SOL_ASSERT(deliver_to_busy, (deliver_i & ~busy) == '0, clk_i, rst_ni)

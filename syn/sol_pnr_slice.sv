@@ -99,6 +99,8 @@ module sol_pnr_slice
   maint_req_t    [NUM_SLICES-1:0]                  slc_maint;
   logic          [NUM_SLICES-1:0]                  slc_maint_ready;
   logic          [NUM_SLICES-1:0]                  slc_maint_done;
+  maint_count_t  [NUM_SLICES-1:0]                  slc_maint_count;
+  logic          [NUM_SLICES-1:0]                  slc_maint_lend;
   logic          [NUM_SLICES-1:0]                  slc_maint_err;
   logic          [NUM_SLICES-1:0]                  slc_walk_valid;
   tp_op_t        [NUM_SLICES-1:0]                  slc_walk;
@@ -205,8 +207,10 @@ module sol_pnr_slice
       .deliver_i       (slc_deliver[0]),
       .maint_valid_i   (slc_maint_valid[0]),
       .maint_i         (slc_maint[0]),
+      .maint_lend_i    (slc_maint_lend[0]),
       .maint_ready_o   (slc_maint_ready[0]),
       .maint_done_o    (slc_maint_done[0]),
+      .maint_count_o   (slc_maint_count[0]),
       .maint_err_o     (slc_maint_err[0]),
       .walk_valid_i    (slc_walk_valid[0]),
       .walk_i          (slc_walk[0]),
@@ -259,6 +263,7 @@ module sol_pnr_slice
     assign slc_evict_credit[s]   = 1'b0;
     assign slc_maint_ready[s]    = 1'b0;
     assign slc_maint_done[s]     = 1'b0;
+    assign slc_maint_count[s]    = '0;
     assign slc_maint_err[s]      = 1'b0;
     assign slc_walk_grant[s]     = 1'b0;
     assign slc_walk_res_valid[s] = 1'b0;
@@ -290,6 +295,7 @@ module sol_pnr_slice
       .req_o           (slc_maint),
       .req_ready_i     (slc_maint_ready),
       .done_i          (slc_maint_done),
+      .count_i         (slc_maint_count),
       .err_i           (slc_maint_err),
       .walk_valid_o    (slc_walk_valid),
       .walk_o          (slc_walk),
@@ -306,7 +312,8 @@ module sol_pnr_slice
       .job_op_i        (job_op),
       .job_slices_i    (job_slices),
       .job_busy_o      (job_busy),
-      .job_err_o       (job_err)
+      .job_err_o       (job_err),
+      .lend_o          (slc_maint_lend)
   );
 
   // full quiesce

@@ -55,6 +55,8 @@ module tb_maint;
   maint_req_t   [NUM_SLICES-1:0]         req;
   logic         [NUM_SLICES-1:0]         req_ready;
   logic         [NUM_SLICES-1:0]         slice_done;
+  maint_count_t [NUM_SLICES-1:0]         slice_count;
+  logic         [NUM_SLICES-1:0]         slice_lend;
   logic         [NUM_SLICES-1:0]         slice_err;
   logic         [NUM_SLICES-1:0]         walk_valid;
   tp_op_t       [NUM_SLICES-1:0]         walk;
@@ -83,10 +85,12 @@ module tb_maint;
       .job_slices_i    (job_slices),
       .job_busy_o      (job_busy),
       .job_err_o       (job_err),
+      .lend_o          (slice_lend),
       .req_valid_o     (req_valid),
       .req_o           (req),
       .req_ready_i     (req_ready),
       .done_i          (slice_done),
+      .count_i         (slice_count),
       .err_i           (slice_err),
       .walk_valid_o    (walk_valid),
       .walk_o          (walk),
@@ -220,8 +224,8 @@ module tb_maint;
 
   // tag pipeline model: a walker operation is answered RESULT_DELAY cycles after its grant
 
-  int      result_wait [NUM_SLICES];
-  tp_res_t result_value[NUM_SLICES];
+  int      result_wait [NUM_SLICES][$];
+  tp_res_t result_value[NUM_SLICES][$];
 
   function automatic tp_res_t walk_result(int s, tp_op_t op, bit replay);
     tp_res_t result;
@@ -283,12 +287,13 @@ module tb_maint;
     return result;
   endfunction
 
-  // internal-request port model of each slice
+  // internal-request port model of each slice, several requests in flight during a job
 
-  bit         port_busy [NUM_SLICES];
-  int         port_wait [NUM_SLICES];
-  maint_req_t port_req  [NUM_SLICES];
-  bit         port_fault[NUM_SLICES];
+  maint_req_t port_req  [NUM_SLICES][$];
+  int         port_wait [NUM_SLICES][$];
+  bit         port_fault[NUM_SLICES][$];
+  maint_req_t ended_req  [NUM_SLICES][$];
+  bit         ended_fault[NUM_SLICES][$];
 
   // expected command
 
@@ -338,6 +343,10 @@ module tb_maint;
   int         jobs_run;
   int         job_requests;
   int         job_flagged;
+  bit         job_tag_pass[NUM_SLICES];
+  int         job_most_reads;
+  int         job_most_requests;
+  bit         job_slow;
 
   task automatic start_command();
     cmd_kind   = chance(50) ? CMD_ADDRESS : CMD_SET_WAY;
@@ -431,6 +440,8 @@ module tb_maint;
       if (flagged) job_flagged++;
       job_expect_err |= flagged && job_strict[s];
     end
+    for (int s = 0; s < NUM_SLICES; s++) job_tag_pass[s] = 1'b0;
+    job_slow = jobs_run % 3 == 1;
     jobs_run++;
   endtask
 
@@ -452,6 +463,16 @@ module tb_maint;
       default: ok = 1'b0;
     endcase
     return ok;
+  endfunction
+
+  // the tag pass of a slice starts only once every request of its directory pass has completed
+  function automatic bit tag_pass_in_order(int s, tp_op_t op);
+    if (op.walk == WALK_DIR) return !job_tag_pass[s];
+    if (!job_tag_pass[s]) begin
+      job_tag_pass[s] = 1'b1;
+      return port_req[s].size() == 0 && result_wait[s].size() == 0;
+    end
+    return 1'b1;
   endfunction
 
   // the result the walker takes at this edge moves the command on
@@ -554,6 +575,7 @@ module tb_maint;
     job_slices   = SLICES_8;
     req_ready    = '0;
     slice_done   = '0;
+    slice_count  = '0;
     slice_err    = '0;
     walk_grant   = '0;
     walk_res_valid = '0;
@@ -563,8 +585,11 @@ module tb_maint;
     retire_on    = 1'b0;
     gap          = rand_range(1, 4);
     for (int s = 0; s < NUM_SLICES; s++) begin
-      result_wait[s] = 0;
-      port_busy[s]   = 1'b0;
+      result_wait[s].delete();
+      result_value[s].delete();
+      port_req[s].delete();
+      port_wait[s].delete();
+      port_fault[s].delete();
       retire_last_valid[s] = 1'b0;
     end
   endtask
@@ -578,6 +603,7 @@ module tb_maint;
     job_start    = 1'b0;
     walk_res_valid = '0;
     slice_done   = '0;
+    slice_count  = '0;
     slice_err    = '0;
     walk_spend   = '0;
     start_retire = 1'b0;
@@ -609,24 +635,30 @@ module tb_maint;
     for (int s = 0; s < NUM_SLICES; s++) begin
       walk_grant[s] = walk_valid[s] && chance(walk_urgent[s] ? 100 : 40);
       walk_spend[s] = 2'(walk_grant[s]);
-      if (result_wait[s] > 0) begin
-        result_wait[s]--;
-        if (result_wait[s] == 0) begin
-          walk_res_valid[s] = 1'b1;
-          walk_res[s]       = result_value[s];
-        end
+      foreach (result_wait[s][k]) result_wait[s][k]--;
+      if (result_wait[s].size() > 0 && result_wait[s][0] == 0) begin
+        walk_res_valid[s] = 1'b1;
+        walk_res[s]       = result_value[s].pop_front();
+        void'(result_wait[s].pop_front());
       end
 
       req_ready[s] = req_valid[s] && chance(50);
-      if (port_busy[s]) begin
-        if (port_wait[s] > 0) begin
-          port_wait[s]--;
+      ended_req[s].delete();
+      ended_fault[s].delete();
+      for (int k = port_req[s].size() - 1; k >= 0; k--) begin
+        if (port_wait[s][k] > 0) begin
+          port_wait[s][k]--;
         end else begin
-          slice_done[s] = 1'b1;
-          slice_err[s]  = port_fault[s];
-          port_busy[s]  = 1'b0;
+          ended_req[s].push_front(port_req[s][k]);
+          ended_fault[s].push_front(port_fault[s][k]);
+          slice_err[s] |= port_fault[s][k];
+          port_req[s].delete(k);
+          port_wait[s].delete(k);
+          port_fault[s].delete(k);
         end
       end
+      slice_done[s]  = ended_req[s].size() > 0;
+      slice_count[s] = maint_count_t'(ended_req[s].size());
     end
 
     #1;
@@ -634,30 +666,37 @@ module tb_maint;
     // checks of the cycle, then the model takes the edge
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (walk_grant[s]) begin
+        tp_res_t result;
         check(walk_expected(s, walk[s]), $sformatf("slice %0d walk op mode %s set %0d way %0d row %0d op %s unexpected",
                                                    s, walk[s].walk.name(), walk[s].set, walk[s].way,
                                                    walk[s].line[DIR_SET_BITS-1:0], walk[s].maint.name()));
-        result_wait[s]  = RESULT_DELAY;
-        result_value[s] = walk_result(s, walk[s], chance(10));
-        if (result_value[s].status == RES_REPLAY) count_replay++;
+        check(!job_on || tag_pass_in_order(s, walk[s]), $sformatf("slice %0d %s read before the directory pass has completed",
+                                                                   s, walk[s].walk.name()));
+        result = walk_result(s, walk[s], chance(10));
+        result_wait[s].push_back(RESULT_DELAY);
+        result_value[s].push_back(result);
+        if (result.status == RES_REPLAY) count_replay++;
+        if (job_on && result_wait[s].size() > job_most_reads) job_most_reads = result_wait[s].size();
       end
       if (walk_res_valid[s]) take_result(s, walk_res[s]);
 
       if (req_ready[s]) begin
         check(request_expected(s, req[s]), $sformatf("slice %0d request %s line %h evacuate %0b unexpected",
                                                      s, req[s].op.name(), req[s].line, req[s].evacuate));
-        check(!port_busy[s], "request while the port is in flight");
-        port_busy[s]  = 1'b1;
-        port_wait[s]  = rand_range(0, 12);
-        port_req[s]   = req[s];
-        port_fault[s] = req[s].op != MAINT_INVALIDATE && chance(25);
+        check(job_on || port_req[s].size() == 0, "request while the port is in flight");
+        check(port_req[s].size() < GENERAL_TRACKERS, "more job requests in flight than general trackers");
+        check(slice_lend[s] == (job_on && s < job_old_count), "trackers lent outside a job");
+        port_req[s].push_back(req[s]);
+        port_wait[s].push_back(!job_on ? rand_range(0, 12) : job_slow ? rand_range(100, 400) : rand_range(0, 60));
+        port_fault[s].push_back(req[s].op != MAINT_INVALIDATE && chance(job_on ? 3 : 25));
+        if (job_on && port_req[s].size() > job_most_requests) job_most_requests = port_req[s].size();
         if (!retire_on && !job_on) step = STEP_WAIT;
         if (job_on && job_lines.exists(req[s].line)) begin
           job_lines.delete(req[s].line);
           job_requests++;
         end
       end
-      if (slice_done[s]) request_done(s, port_req[s], slice_err[s]);
+      foreach (ended_req[s][k]) request_done(s, ended_req[s][k], ended_fault[s][k]);
     end
 
     if (cmd_kind != CMD_NONE) begin
@@ -742,11 +781,12 @@ module tb_maint;
     check(count_replay > 10 && resets > 3, "coverage: replays and resets");
     check(retire_moves > 50, "coverage: evacuations");
     check(jobs_run == JOBS && job_requests > 200 && job_flagged > 0, "coverage: walker jobs");
+    check(job_most_reads > 1 && job_most_requests == GENERAL_TRACKERS, "coverage: job reads and requests in flight together");
     $display("seed %0d: %0d commands (%0d by address, %0d by set and way), %0d pointer reads, %0d releases (%0d refused), %0d replays, %0d resets, %0d retirement walks with %0d reads and %0d evacuations",
              seed, commands, count_kind[int'(CMD_ADDRESS)], count_kind[int'(CMD_SET_WAY)], count_pointer,
              count_release, count_refused, count_replay, resets, retire_walks, retire_reads, retire_moves);
-    $display("seed %0d: %0d walker jobs with %0d requests, %0d slices with flagged rows", seed, jobs_run,
-             job_requests, job_flagged);
+    $display("seed %0d: %0d walker jobs with %0d requests, %0d slices with flagged rows, at most %0d reads and %0d requests in flight in a slice",
+             seed, jobs_run, job_requests, job_flagged, job_most_reads, job_most_requests);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

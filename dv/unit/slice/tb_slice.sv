@@ -65,6 +65,7 @@ module tb_slice;
   err_rec_t    [ERR_SOURCES-1:0] err;
   logic                          maint_ready;
   logic                          maint_done;
+  maint_count_t                  maint_count;
   logic                          maint_err;
   logic                          walk_grant;
   logic                          walk_res_valid;
@@ -96,8 +97,10 @@ module tb_slice;
       .deliver_i      (deliver),
       .maint_valid_i  (1'b0),
       .maint_i        ('0),
+      .maint_lend_i   (1'b0),
       .maint_ready_o  (maint_ready),
       .maint_done_o   (maint_done),
+      .maint_count_o  (maint_count),
       .maint_err_o    (maint_err),
       .walk_valid_i   (1'b0),
       .walk_i         ('0),
@@ -157,7 +160,7 @@ module tb_slice;
 
   // no internal request is sent here, so the maintenance outputs stay quiet
   always @(posedge clk) begin
-    if (rst_n && (maint_ready || maint_done || maint_err || walk_grant || walk_res_valid)) begin
+    if (rst_n && (maint_ready || maint_done || maint_count != '0 || maint_err || walk_grant || walk_res_valid)) begin
       check(1'b0, "maintenance handshake or completion without an internal request");
     end
   end
