@@ -259,7 +259,7 @@ Findings
      - Walkers with several internal requests in flight would either keep the credits of every tracker they use or take trackers whose credits the ingress holds.
      - serious once walkers exist
      - Outside a walker job a slice runs at most one internal request, and the controller and the slice's walker take turns on the kept tracker. A walker job, which runs only inside the full quiesce with the ingress held and idle, borrows the 47 credited trackers as well and keeps up to 48 requests in flight. A borrowed tracker is never returned as a credit, and the job ends only after all of them have freed. The tracker's credit assertion counts the borrowed trackers, and an assertion in ``sol_llc`` requires the hold while trackers are lent.
-     - top-level tests ``maint_set_way``, ``retire_walk`` and ``maint_whole_cache``; maintenance unit test (jobs with 48 requests in flight)
+     - top-level tests ``maint_set_way``, ``retire_walk``, ``maint_whole_cache``, ``whole_clean_rate`` and ``k1_absent_bound``; maintenance unit test (jobs with 48 requests in flight)
    * - M3
      - The completion bound of a command by address does not count the requests ahead of it on its line, the wait for an allocation cycle or its own write response.
      - minor
@@ -589,12 +589,12 @@ Findings
      - With up to 48 requests of a walker job in flight, the job bound assumed that each completes within one request bound T (2M + S + 128). A ``JOB_ABSENT`` on 48 LLC-absent entries held in M by cores that answer after S cycles needs one of the 16 writeback entries per request from its first ``TP_MAINT`` until the answer is written out, so the requests run in three waves and the last one is in flight about 3S + M + 60 cycles (about 650 cycles at M = 86 and S = 200, against T = 500). The job bound, and the full-quiesce bound built on it, would not hold.
      - serious
      - The job bound counts the requests that progress together, at least min(48, ``WB_ENTRIES``) = 16 per window of T, which gives J = 15 N_r + (ceil(N_q / 16) + 3) T for N_r scan reads and N_q requests of a slice (chapter on maintenance, section Walker jobs, Duration).
-     - no top-level test yet
+     - top-level test ``k1_absent_bound`` (48 LLC-absent entries of one slice held in M, snoop answers 200 cycles late, whole-cache clean-and-invalidate checked against J)
    * - K2
      - A whole-slice clean of the reduced build (256 dirty lines without holders) measured from the start to the end of the job cannot reach 0.35 lines per cycle at an 86-cycle memory, because the first and the last tracker hold of about 120 cycles each weigh heavily on so short a job (about 0.33 expected).
      - minor
-     - The rate is to be measured in steady state, from the first completion of the job to its last request taken, and the whole job compared with the bound of row K1.
-     - no test yet
+     - The test measures the rate of each slice in steady state, from the first completion of the job to its last request taken, against 0.35 lines per cycle, and compares the whole job with the bound of row K1.
+     - top-level test ``whole_clean_rate``
    * - O1
      - Loading each of the 16 snoop stages from its own core's pick builds 16 record multiplexers of about 43 bits by 60 inputs, about 40,600 two-input multiplexer equivalents, close to the size of the whole snoop unit, although a stage can take a pick only in the grant cycle of its core and so at most one core per cycle.
      - minor

@@ -62,6 +62,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
      - The test passed on the RTL and test set-up before this release's merge, with 544,442 checks. After the merge of the row decode in the output stage of the tag pipeline, the registered slice outputs and the traffic set-up that the test now shares with ``policy_cycle``, core 15 holds none of the four lines that keep their slice at the check after the commit back to eight slices, and the other 610,761 checks pass. Whether the lines were taken by a snoop of the design (a directory victim may take them) or left the core by its own eviction has not been analysed, so the change to two slices is not released
+   * - ``whole_clean_rate.1``, ``k1_absent_bound.1``
+     - ``whole-cache MAINT_CLEAN: irq_o low after DONE`` (and the same for MAINT_CLEAN_INVALIDATE), the only failure of each run
+     - The set-up of both tests did not enable the maintenance interrupt. Every check of the job passed in that run (the job bound, the rate, memory and the arrays). The set-up now enables it, and the tests have not been run again.
 
 Checks
 ------
@@ -94,6 +97,7 @@ Weaknesses
 * The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
 * The tag pipeline unit test drives the classic policy only.
 * The maintenance unit test (``tb_maint``) runs retirement walks and walker jobs only between commands, never beside them, and checks the order of the scan reads only through the lines they find and the start of the tag scan after the last directory request. No test starts a job while a retirement step has its request in flight (design-review row J7).
+* The full-quiesce bound of the top-level testbench (``full_quiesce_bound`` in ``dv/tb/sol_tb_pkg.sv``) charges every row and every way a serial read and request, so it is far above the job bound J. Only ``whole_clean_rate`` and ``k1_absent_bound`` check a job against J, and they take M and S from the testbench's worst-case figures, which include queueing behind 48 reads, so J is loose there as well (1,073 cycles against 16,184 in ``k1_absent_bound``).
 * The formal proof of the directory decision checks the grant of a read only in sets that are not marked. In a marked set it checks only that no exclusive entry lists two cores.
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).

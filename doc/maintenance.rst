@@ -291,7 +291,23 @@ The rate expected in practice is set by the trackers. A clean of a dirty line wi
      - about 160,000, set by the scan of every line at a little under one read every two cycles
      - about 0.28 ms
 
-These durations are estimates from the target rate and the scan rate.
+These durations are estimates from the target rate and the scan rate. The measured figures of the reduced build are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (reduced build, 86-cycle memory)
+     - contents of each slice
+     - job cycles of the fullest slice, and J
+     - steady rate per slice
+   * - ``whole_clean_rate`` (``make test``), whole-cache clean
+     - 256 dirty lines without holders
+     - 732 on every slice, J = 35,132
+     - 0.433 on every slice
+   * - ``k1_absent_bound`` (``make test``), whole-cache clean-and-invalidate in the non-inclusive policy
+     - 48 LLC-absent entries and 16 lines held in M, snoop answers 200 cycles late (slice 0)
+     - 1,073 on slice 0, J = 16,184
+     - not measured
 
 Reconfiguration
 ---------------

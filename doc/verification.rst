@@ -385,6 +385,12 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``maint_whole_cache``
      - 1
      - in the relocating policy, clean, invalidate and clean-and-invalidate of the whole cache over dirty lines without holders, a modified line, a dirty shared line and two relocated dirty lines. After clean memory holds the latest value of every line by backdoor, the holders are unchanged except that no core keeps E or M, and no LLC line or relocated entry is dirty. After invalidate memory is unchanged and no tag or directory entry is valid. After clean-and-invalidate memory holds every latest value and no entry is valid. Each command then runs once under traffic, with BUSY after the write, DONE within the full-quiesce bound and ``irq_o`` raised and cleared. Last, in the non-inclusive policy, each command on LLC-absent entries with a dirty owner and with two sharers: clean keeps the entry absent and downgrades the owner, the others leave nothing valid
+   * - ``whole_clean_rate``
+     - 1
+     - design-review row K2: every way of every slice holds a dirty line that no core holds (2,048 lines parked by 16 cores), the memory answers in 86 cycles, and a whole-cache clean runs. Each slice must issue exactly one request per line, its job must end within the bound J of the chapter on maintenance (section Walker jobs, Duration) for its rows and lines, and its rate from the first completion of the job to its last request taken must be at least 0.35 lines per cycle. After the clean memory holds the latest value of every line and every line is still in the LLC, clean.
+   * - ``k1_absent_bound``
+     - 1
+     - design-review row K1: in the non-inclusive policy with all cores in a two-way partition, eight lines stored in each of eight sets of slice 0 leave 48 LLC-absent entries and 16 LLC lines, all held in M. With every snoop answer 200 cycles late, a whole-cache clean-and-invalidate must end within J on slice 0, leave no holder and no valid tag or directory entry, and leave memory with the latest value of every line.
 
 Measured targets
 ----------------
@@ -434,6 +440,10 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
      - ``r17_retire_rate`` (``make dv-retire-rate``, 1,024 sets per slice)
      - at least 0.6
      - slice throughput during a retirement walk over that before it, both printed as ``slice_lines_per_cycle_before_walk`` and ``slice_lines_per_cycle_during_walk``, with the walk length as ``retire_walk_cycles``
+   * - ``whole_clean_sliceN_steady_lines_per_cycle``
+     - ``whole_clean_rate``
+     - at least 0.35
+     - requests taken by slice N from the first completion of its job to its last request taken, divided by the cycles of that window. The job cycles of every slice are printed as ``whole_clean_sliceN_job_cycles`` beside J.
 
 Planned cases
 -------------
@@ -905,6 +915,41 @@ The last changes to the tests change the set-up of ``policy_cycle`` after its tw
 ``policy_cycle`` 1 and 2 were started with the new set-up and stopped unfinished after 361 s of wall time (about one CPU-minute each), because at that share of the machine they could not end in the time left. ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1 were not run on the shared set-up task.
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
+
+Walker jobs with several requests in flight were run on their RTL with the binary and arguments of ``make test``, each test alone. The two new tests failed their first run only on the interrupt check after DONE, because their set-up did not enable the interrupt. Their job figures below are from that run, and the rerun with the interrupt enabled is listed in the chapter on known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seeds
+     - checks passed
+     - result
+   * - ``policy_cycle`` 1, ``reset_mid_walk`` 1, ``slices_8_4_8`` 1
+     - 1,622,939, 1,706,282, 643,024
+     - pass
+   * - ``maint_whole_cache`` 1, ``reset_mid_quiesce`` 1
+     - 484,441, 699,469
+     - pass
+   * - ``maint_random`` 1, 2, 3
+     - 200,857, 185,692, 202,879
+     - pass
+   * - ``retire_walk`` 1, 2
+     - 600,715, 571,591
+     - pass
+   * - ``random`` 1, ``smoke`` 1
+     - 415,295, 137
+     - pass
+   * - ``maint_clean``, ``maint_invalidate``, ``maint_clean_invalidate``, ``maint_reloc``, ``maint_set_way``, ``maint_quarantine``, ``noninc_maint``, seed 1 each
+     - 352, 249, 184, 867, 1,625, 1,062, 2,409
+     - pass
+   * - ``whole_clean_rate`` 1
+     - 141,858, 1 failed
+     - every slice 732 job cycles against J = 35,132, 264 scan reads, 256 requests, 48 in flight at most, 0.433 lines per cycle in steady state. The one failure is the interrupt check.
+   * - ``k1_absent_bound`` 1
+     - 3,956, 1 failed
+     - slice 0 1,073 job cycles against J = 16,184, 88 scan reads, 64 requests, 48 in flight at most. The one failure is the interrupt check.
+
+``smoke`` 1 and ``random`` 1 at the layout sizes (``make dv-pnr-test``) and ``r17_retire_rate`` were not run, because each needs a top-level build of its own.
 
 Questions on the specification
 ------------------------------

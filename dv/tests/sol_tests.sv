@@ -50,6 +50,16 @@ package sol_tests_pkg;
   localparam int unsigned IRQ_COMMIT = 4;
   localparam int unsigned IRQ_MAINT = 5;
 
+  // walker job of each slice as the job monitor saw it at the internal-request ports
+  longint unsigned job_start_cycle;
+  longint unsigned job_end_cycle[NUM_SLICES];
+  longint unsigned job_first_done[NUM_SLICES];
+  longint unsigned job_last_issue[NUM_SLICES];
+  int unsigned job_issued[NUM_SLICES];
+  int unsigned job_steady_issued[NUM_SLICES];
+  int unsigned job_reads[NUM_SLICES];
+  int unsigned job_most_flight[NUM_SLICES];
+
   // tag pipeline cancels seen by the monitor bound into every slice
   int unsigned pipe_cancels;
   int unsigned pipe_cancel_same_set;
@@ -4437,6 +4447,158 @@ package sol_tests_pkg;
       reg_write(REG_IRQ_ENABLE, 32'h0);
     endtask
 
+    // walker job bound
+
+    // The bound of one slice's job from its rows and the lines a scan finds, taken by backdoor
+    // before the job: one read per row plus one per candidate, and one request per candidate.
+    function void job_size(int unsigned slice, output int unsigned reads, output int unsigned requests);
+      requests = 0;
+      for (int unsigned set = 0; set < LLC_SETS; set++)
+        for (int unsigned way = 0; way < LLC_WAYS; way++)
+          if (arrays.tag_entry(slice, set, way).valid) requests++;
+      for (int unsigned d = 0; d < DIR_SETS; d++)
+        for (int unsigned e = 0; e < DIR_WAYS; e++)
+          if (arrays.dir_entry(slice, d, e).valid) requests++;
+      reads = LLC_SETS + DIR_SETS + requests;
+    endfunction
+
+    function longint unsigned job_bound(int unsigned reads, int unsigned requests);
+      longint unsigned worst_s;
+      longint unsigned request_bound;
+      worst_s = 0;
+      for (int c = 0; c < NUM_CORES; c++)
+        if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
+      request_bound = 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
+      return 15 * 64'(reads) + (64'((requests + WB_ENTRIES - 1) / WB_ENTRIES) + 3) * request_bound;
+    endfunction
+
+    // Every slice's job against its bound, and the steady rate of the slices from the first
+    // completion to the last request issued where min_rate is not zero.
+    task job_report(string name, int unsigned reads[NUM_SLICES], int unsigned requests[NUM_SLICES], real min_rate);
+      longint unsigned took;
+      longint unsigned bound;
+      real rate;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (requests[s] == 0) continue;
+        took = job_end_cycle[s] - job_start_cycle;
+        bound = job_bound(reads[s], requests[s]);
+        check(job_end_cycle[s] > job_start_cycle, $sformatf("%s: slice %0d shows no end of its job", name, s));
+        check(job_issued[s] > 0 && job_issued[s] <= requests[s],
+              $sformatf("%s: slice %0d issued %0d requests for %0d lines", name, s, job_issued[s], requests[s]));
+        $display("MEASURED %s_slice%0d_job_cycles %0d bound %0d, %0d reads (%0d by the rows and lines), %0d requests, at most %0d in flight",
+                 name, s, took, bound, job_reads[s], reads[s], job_issued[s], job_most_flight[s]);
+        check(took <= bound, $sformatf("%s: slice %0d job took %0d cycles, bound %0d", name, s, took, bound));
+        if (min_rate == 0.0) continue;
+        rate = real'(job_steady_issued[s]) / real'(job_last_issue[s] - job_first_done[s] + 1);
+        measured($sformatf("%s_slice%0d_steady_lines_per_cycle", name, s), rate, min_rate, 1'b0);
+      end
+    endtask
+
+    // A whole-cache clean of a cache whose every way holds a dirty line that no core holds,
+    // with an 86-cycle memory.
+    task test_whole_clean_rate();
+      line_t lines[$];
+      int unsigned reads[NUM_SLICES];
+      int unsigned requests[NUM_SLICES];
+      int unsigned tags;
+      int unsigned entries;
+      bit ok;
+      quiet_settings();
+      mem_ctl.fixed_latency(86);
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT);
+
+      // core i parks way i's line of every set
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned i = 0; i < LLC_WAYS; i++) lines.push_back(make_line(s, set, i, 54));
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        fork
+          automatic int unsigned core = c;
+          begin
+            for (int unsigned k = core; k < lines.size(); k += NUM_CORES) park_line(lines[k], 1'b1, core);
+          end
+        join_none
+      end
+      wait fork;
+      wait_idle();
+      snapshot(1'b0);
+      count_valid(tags, entries);
+      require(tags == NUM_SLICES * LLC_SETS * LLC_WAYS && entries == 0 && dirty_in_llc() == tags,
+              $sformatf("every way dirty and no holder before the clean (%0d tags, %0d entries, %0d dirty)", tags,
+                        entries, dirty_in_llc()));
+      for (int unsigned s = 0; s < NUM_SLICES; s++) job_size(s, reads[s], requests[s]);
+
+      maint_whole(MAINT_CLEAN, ok);
+      if (!ok) return;
+      job_report("whole_clean", reads, requests, 0.35);
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        check(job_issued[s] == LLC_SETS * LLC_WAYS, $sformatf("whole clean: slice %0d issued %0d requests", s,
+                                                             job_issued[s]));
+      foreach (ref_model.lines[l])
+        check(mem_image.read_data(l) == ref_model.latest(l), $sformatf("after clean: memory lacks %s", hex_line(l)));
+      snapshot(1'b0);
+      count_valid(tags, entries);
+      check(tags == NUM_SLICES * LLC_SETS * LLC_WAYS && dirty_in_llc() == 0,
+            $sformatf("after clean: %0d tags valid, %0d dirty lines", tags, dirty_in_llc()));
+      quiesce_check("whole-cache clean of a full cache", 1'b1);
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+    endtask
+
+    // Row K1 of the design review: 48 LLC-absent entries of one slice held in M by cores whose
+    // snoop answers are delayed, so their requests contend for the writeback entries.
+    task test_k1_absent_bound();
+      line_t line;
+      line_t held[$];
+      int unsigned reads[NUM_SLICES];
+      int unsigned requests[NUM_SLICES];
+      int unsigned absent;
+      int unsigned tags;
+      int unsigned entries;
+      bit ok;
+      quiet_settings();
+      mem_ctl.fixed_latency(86);
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT);
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].part = part_t'(RELOC_PART);
+
+      // eight lines stored in each of eight sets of a two-way partition leave six absent per set
+      for (int unsigned set = 0; set < DIR_SETS; set++)
+        for (int unsigned i = 0; i < 8; i++) begin
+          line = make_line(0, set, i, 55);
+          do_cmd((set * 8 + i) % NUM_CORES, CMD_STORE, line);
+          held.push_back(line);
+        end
+      wait_idle();
+      snapshot(1'b0);
+      absent = 0;
+      for (int unsigned d = 0; d < DIR_SETS; d++)
+        for (int unsigned e = 0; e < DIR_WAYS; e++)
+          if (arrays.dir_entry(0, d, e).valid && arrays.dir_entry(0, d, e).llc_absent) absent++;
+      require(absent == 48, $sformatf("48 LLC-absent entries in slice 0, %0d seen", absent));
+      for (int unsigned s = 0; s < NUM_SLICES; s++) job_size(s, reads[s], requests[s]);
+
+      // the whole-cache command snoops every holder, each answer 200 cycles late
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].snp_delay_min = 200;
+        core_ctl[c].snp_delay_max = 200;
+      end
+      maint_whole(MAINT_CLEAN_INVALIDATE, ok);
+      if (!ok) return;
+      job_report("k1_absent", reads, requests, 0.0);
+      check(!any_holder(held), "after clean-and-invalidate: a core still holds a stored line");
+      foreach (ref_model.lines[l])
+        check(mem_image.read_data(l) == ref_model.latest(l), $sformatf("after clean-and-invalidate: memory lacks %s",
+                                                                      hex_line(l)));
+      snapshot(1'b0);
+      count_valid(tags, entries);
+      check(tags == 0 && entries == 0, $sformatf("after clean-and-invalidate: %0d tag and %0d directory entries valid",
+                                                 tags, entries));
+      quiet_settings();
+      quiesce_check("whole-cache clean-and-invalidate of LLC-absent lines", 1'b1);
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+    endtask
+
     task test_smoke();
       line_t l;
       quiet_settings();
@@ -4517,6 +4679,8 @@ package sol_tests_pkg;
         "slices_8_2_8": test_slices_8_2_8();
         "reset_mid_quiesce": test_reset_mid_quiesce();
         "maint_whole_cache": test_maint_whole_cache();
+        "whole_clean_rate": test_whole_clean_rate();
+        "k1_absent_bound": test_k1_absent_bound();
         default: begin
           fail($sformatf("unknown test %s", name));
           return;
@@ -4617,4 +4781,70 @@ bind sol_tagpipe sol_pipe_monitor u_pipe_monitor (
   .fwd_hist_i      (fwd_hist_q),
   .claim_llc_lock_i(claim_llc_lock),
   .claim_dir_lock_i(claim_dir_lock)
+);
+
+// Records each slice's walker job at its internal-request port: the start, the first completion,
+// every request issued, every scan read granted and the fall of the lend.
+module sol_job_monitor
+  import sol_pkg::*;
+  import sol_tb_pkg::*;
+(
+  input logic                            clk_i,
+  input logic                            rst_ni,
+  input logic                            job_start_i,
+  input logic         [NUM_SLICES-1:0]   lend_i,
+  input logic         [NUM_SLICES-1:0]   req_valid_i,
+  input logic         [NUM_SLICES-1:0]   req_ready_i,
+  input maint_count_t [NUM_SLICES-1:0]   count_i,
+  input logic         [NUM_SLICES-1:0]   walk_grant_i
+);
+
+  logic [NUM_SLICES-1:0] lend_seen;
+  int unsigned           flight[NUM_SLICES];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && job_start_i) begin
+      sol_tests_pkg::job_start_cycle = cycle;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        sol_tests_pkg::job_end_cycle[s] = 0;
+        sol_tests_pkg::job_first_done[s] = 0;
+        sol_tests_pkg::job_last_issue[s] = 0;
+        sol_tests_pkg::job_issued[s] = 0;
+        sol_tests_pkg::job_steady_issued[s] = 0;
+        sol_tests_pkg::job_reads[s] = 0;
+        sol_tests_pkg::job_most_flight[s] = 0;
+        flight[s] = 0;
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (rst_ni && lend_i[s]) begin
+        if (walk_grant_i[s]) sol_tests_pkg::job_reads[s]++;
+        if (count_i[s] != '0) begin
+          if (sol_tests_pkg::job_first_done[s] == 0) sol_tests_pkg::job_first_done[s] = cycle;
+          flight[s] -= int'(count_i[s]);
+        end
+        if (req_valid_i[s] && req_ready_i[s]) begin
+          sol_tests_pkg::job_issued[s]++;
+          sol_tests_pkg::job_last_issue[s] = cycle;
+          if (sol_tests_pkg::job_first_done[s] != 0) sol_tests_pkg::job_steady_issued[s]++;
+          flight[s]++;
+          if (flight[s] > sol_tests_pkg::job_most_flight[s]) sol_tests_pkg::job_most_flight[s] = flight[s];
+        end
+      end
+      if (rst_ni && lend_seen[s] && !lend_i[s]) sol_tests_pkg::job_end_cycle[s] = cycle;
+      lend_seen[s] = rst_ni && lend_i[s];
+    end
+  end
+
+endmodule
+
+bind sol_llc sol_job_monitor u_job_monitor (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_n),
+  .job_start_i (job_start),
+  .lend_i      (slc_maint_lend),
+  .req_valid_i (slc_maint_valid),
+  .req_ready_i (slc_maint_ready),
+  .count_i     (slc_maint_count),
+  .walk_grant_i(slc_walk_grant)
 );
