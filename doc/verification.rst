@@ -916,7 +916,7 @@ The last changes to the tests change the set-up of ``policy_cycle`` after its tw
 
 The streaming tests also report where the time goes. With clean victims a miss takes 152 cycles on average from the request transfer to its last beat, and each core keeps 28 fills of its 32 lines in flight. In 59% of all core cycles a request waits at a port that is not ready (26% an eviction, 33% a read). With dirty victims a miss takes 159 cycles, each core keeps 19 fills in flight, and in 78% of all core cycles a request waits at a port that is not ready (65% a read, 13% an eviction). The slices are out of trackers at this miss latency in both cases.
 
-Walker jobs with several requests in flight were run on their RTL with the binary and arguments of ``make test``, each test alone. The two new tests failed their first run only on the interrupt check after DONE, because their set-up did not enable the interrupt. Their job figures below are from that run, and the rerun with the interrupt enabled is listed in the chapter on known issues.
+Walker jobs with several requests in flight were run on their RTL with the binary and arguments of ``make test``, each test alone. The two new tests failed their first run only on the interrupt check after DONE, because their set-up did not enable the interrupt, and passed with the same job figures once it did.
 
 .. list-table::
    :header-rows: 1
@@ -943,11 +943,11 @@ Walker jobs with several requests in flight were run on their RTL with the binar
      - 352, 249, 184, 867, 1,625, 1,062, 2,409
      - pass
    * - ``whole_clean_rate`` 1
-     - 141,858, 1 failed
-     - every slice 732 job cycles against J = 35,132, 264 scan reads, 256 requests, 48 in flight at most, 0.433 lines per cycle in steady state. The one failure is the interrupt check.
+     - 141,863
+     - pass, every slice 732 job cycles against J = 35,132, 264 scan reads, 256 requests, 48 in flight at most, 0.433 lines per cycle in steady state
    * - ``k1_absent_bound`` 1
-     - 3,956, 1 failed
-     - slice 0 1,073 job cycles against J = 16,184, 88 scan reads, 64 requests, 48 in flight at most. The one failure is the interrupt check.
+     - 3,961
+     - pass, slice 0 1,073 job cycles against J = 16,184, 88 scan reads, 64 requests, 48 in flight at most
 
 ``smoke`` 1 and ``random`` 1 at the layout sizes (``make dv-pnr-test``) and ``r17_retire_rate`` were not run, because each needs a top-level build of its own.
 

@@ -28,10 +28,11 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             uc4_partition.1 uc4_partition.2 repartition.1 repartition.2 reset_mid_commit.1 reset_mid_commit.2 \
             first_cycle_after_reset.1 r12_stream.1 slices_8_4_8.1 maint_whole_cache.1 reset_mid_quiesce.1 \
             counters.1 uc4_isolation.1 uc4_isolation.2 uc4_isolation.3 uc4_isolation.4 reset_mid_walk.1 \
+            whole_clean_rate.1 k1_absent_bound.1 \
             policy_cycle.1 policy_cycle.2
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 slices_8_2_8.1 whole_clean_rate.1 k1_absent_bound.1
+DV_KNOWN := r10_dirty_stream.1 slices_8_2_8.1
 
 # test.seed of either list that run longest, started ahead of the others so that none of them
 # is left to start near the end of a parallel run
