@@ -949,7 +949,7 @@ Walker jobs with several requests in flight were run on their RTL with the binar
      - 3,961
      - pass, slice 0 1,073 job cycles against J = 16,184, 88 scan reads, 64 requests, 48 in flight at most
 
-``smoke`` 1 and ``random`` 1 at the layout sizes (``make dv-pnr-test``) and ``r17_retire_rate`` were not run, because each needs a top-level build of its own.
+On the same RTL ``make lint`` and ``make elab`` pass, the maintenance unit test passes on seeds 1 and 2 (77,202 and 71,260 checks, with 48 requests and three scan reads in flight at most), the quiesce unit test on seeds 1 and 2 (64,803 and 66,441), the slice unit test on seeds 1 to 8, the formal task ``quiesce_bound`` ends in PASS, and mutant rows 29, 30 and 31 are killed. ``smoke`` 1 and ``random`` 1 at the layout sizes (``make dv-pnr-test``) and ``r17_retire_rate`` were not run, because each needs a top-level build of its own, and neither were ``make coverage`` and the other formal tasks.
 
 Questions on the specification
 ------------------------------
