@@ -444,6 +444,12 @@ The cases below are those that live reconfiguration and maintenance need at the 
      - ``first_cycle_after_reset``, ``reset_traffic`` 1 and 2, ``reset_mid_walk``, ``reset_mid_quiesce``
    * - every counter of the register map
      - ``counters`` (each counter of every slice against the count of a directed step, and the victim counters also against the back-invalidations of the reference model), and the victim counters against the reference model in ``uc1_relocating``, ``uc1_classic``, ``uc1_noninclusive`` and ``retire_walk``
+   * - ``whole_clean_rate``
+     - 1
+     - design-review row K2: every way of every slice holds a dirty line that no core holds (2,048 lines parked by 16 cores), the memory answers in 86 cycles, and a whole-cache clean runs. Each slice must issue exactly one request per line, its job must end within the bound J of the chapter on maintenance (section Walker jobs, Duration) for its rows and lines, and its rate from the first completion of the job to its last request taken must be at least 0.35 lines per cycle. After the clean memory holds the latest value of every line and every line is still in the LLC, clean.
+   * - ``k1_absent_bound``
+     - 1
+     - design-review row K1: in the non-inclusive policy with all cores in a two-way partition, eight lines stored in each of eight sets of slice 0 leave 48 LLC-absent entries and 16 LLC lines, all held in M. With every snoop answer 200 cycles late, a whole-cache clean-and-invalidate must end within J on slice 0, leave no holder and no valid tag or directory entry, and leave memory with the latest value of every line.
 
 Measured targets
 ----------------
@@ -501,6 +507,10 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
      - ``k2_walker_clean``
      - at most J
      - cycles from the write of MAINT_CMD to the rise of ``irq_o``. J = 33 · 17 · (LLC_SETS + DIR_SETS) + 256 · (2M + S + 128) is the bound of a job on 256 lines per slice that the chapter on maintenance states (section Walker jobs), with M and S taken as for the completion bound. The test also prints the lowest steady rate of the eight slices as ``walker_clean_steady_lines_per_cycle`` and the whole command's rate as ``walker_clean_job_lines_per_cycle``, for which the specification states no target
+   * - ``whole_clean_sliceN_steady_lines_per_cycle``
+     - ``whole_clean_rate``
+     - at least 0.35
+     - requests taken by slice N from the first completion of its job to its last request taken, divided by the cycles of that window. The job cycles of every slice are printed as ``whole_clean_sliceN_job_cycles`` beside J.
 
 Planned cases
 -------------
@@ -1069,6 +1079,41 @@ The RTL with the limit of open requests per port, the writeback port of the relo
      - pass
 
 In ``c1_fairness`` the lines of core 0 are its own, so no read of another core waits on a line for which core 0 has an open request. The case of design-review row G1 is therefore not exercised, and it stays open.
+
+Walker jobs with several requests in flight were run on their RTL with the binary and arguments of ``make test``, each test alone. The two new tests failed their first run only on the interrupt check after DONE, because their set-up did not enable the interrupt, and passed with the same job figures once it did.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seeds
+     - checks passed
+     - result
+   * - ``policy_cycle`` 1, ``reset_mid_walk`` 1, ``slices_8_4_8`` 1
+     - 1,622,939, 1,706,282, 643,024
+     - pass
+   * - ``maint_whole_cache`` 1, ``reset_mid_quiesce`` 1
+     - 484,441, 699,469
+     - pass
+   * - ``maint_random`` 1, 2, 3
+     - 200,857, 185,692, 202,879
+     - pass
+   * - ``retire_walk`` 1, 2
+     - 600,715, 571,591
+     - pass
+   * - ``random`` 1, ``smoke`` 1
+     - 415,295, 137
+     - pass
+   * - ``maint_clean``, ``maint_invalidate``, ``maint_clean_invalidate``, ``maint_reloc``, ``maint_set_way``, ``maint_quarantine``, ``noninc_maint``, seed 1 each
+     - 352, 249, 184, 867, 1,625, 1,062, 2,409
+     - pass
+   * - ``whole_clean_rate`` 1
+     - 141,863
+     - pass, every slice 732 job cycles against J = 35,132, 264 scan reads, 256 requests, 48 in flight at most, 0.433 lines per cycle in steady state
+   * - ``k1_absent_bound`` 1
+     - 3,961
+     - pass, slice 0 1,073 job cycles against J = 16,184, 88 scan reads, 64 requests, 48 in flight at most
+
+On the same RTL ``make lint`` and ``make elab`` pass, the maintenance unit test passes on seeds 1 and 2 (77,202 and 71,260 checks, with 48 requests and three scan reads in flight at most), the quiesce unit test on seeds 1 and 2 (64,803 and 66,441), the slice unit test on seeds 1 to 8, the formal task ``quiesce_bound`` ends in PASS, and mutant rows 29, 30 and 31 are killed. ``smoke`` 1 and ``random`` 1 at the layout sizes (``make dv-pnr-test``) and ``r17_retire_rate`` were not run, because each needs a top-level build of its own, and neither were ``make coverage`` and the other formal tasks.
 
 Questions on the specification
 ------------------------------

@@ -2,6 +2,7 @@
 +incdir+rtl
 +incdir+dv/unit/common
 rtl/sol_pkg.sv
+rtl/sol_maint_job.sv
 rtl/sol_maint_walk.sv
 rtl/sol_maint.sv
 dv/unit/maint/tb_maint.sv
