@@ -4954,6 +4954,8 @@ package sol_tests_pkg;
       end
       reg_write(REG_IRQ_ENABLE, 32'h0);
       require(moved_total > 0, "a line moved between the write of the whole-cache clean and DONE");
+    endtask
+
     // walker job bound
 
     // The bound of one slice's job from its rows and the lines a scan finds, taken by backdoor
