@@ -333,6 +333,14 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +33.0
      - 0
      - 0
+   * - ``sol_tagpipe_lock``
+     - 851
+     - +719.2
+     - +63.4
+     - +995.3
+     - +29.1
+     - 0
+     - 0
 
 ``sol_tracker_out`` fails setup at WC on paths from an input to an output. The worst runs from the state of a tracker entry (``trk_i``) through the pick of the dataless response to ``rsp_o`` and takes 848 ps inside the unit, where the two port budgets of 521.7 ps leave 695.6 ps. It is the path from the tracker entry state to ``rsp_o`` that ``make synth-slice`` lists among the slice outputs, so it is fixed in the RTL of the tracker and not in the layout.
 
