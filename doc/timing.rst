@@ -291,6 +291,8 @@ The delays are taken from the clock pin of one flop of the unit (``-reference_pi
 
 The only exception is ``rst_ni``, which is asserted asynchronously and released through ``sol_rst_sync``, so it is not timed as data.
 
+A small unit with wide ports can have more pins than its die edge holds at the flow's default spacing of two tracks. ``sol_tagpipe_issue`` has 1,391 pins for 2,549 instances and stopped in pin placement, so ``syn/config.mk`` lets pins sit on every track (``PLACE_PINS_ARGS``). The units laid out before that change (``sol_quiesce``, ``sol_tracker_out``, ``sol_tracker_entry`` and ``sol_tagpipe_lock``) have the default spacing.
+
 ``make pnr-report`` reads the reports of every unit and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets and the worst and total negative setup and hold slack of each corner. The last two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. The target fails when a report or a section is missing, when a line cannot be read, and when a figure is not met.
 
 Results

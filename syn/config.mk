@@ -55,6 +55,10 @@ export POST_FINAL_REPORT_TCL = $(SOL_SYN_DIR)/pnr_signoff.tcl
 # layout
 export CORE_UTILIZATION = 40
 
+# A small unit with wide ports has more pins than its die edge holds at the default
+# spacing of two tracks, so pins may sit on every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Timing repair works on the worst 5% of failing endpoints and skips the last gasp,
 # because a full pass over a slice takes hours on a shared machine.
 export TNS_END_PERCENT = 5
