@@ -343,10 +343,18 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +29.1
      - 0
      - 0
+   * - ``sol_tagpipe_issue``
+     - 2,549
+     - -198.6 (total -16,805.7)
+     - +33.5
+     - +269.2
+     - +30.1
+     - 0
+     - 0
 
 ``sol_tracker_out`` fails setup at WC on paths from an input to an output. The worst runs from the state of a tracker entry (``trk_i``) through the pick of the dataless response to ``rsp_o`` and takes 848 ps inside the unit, where the two port budgets of 521.7 ps leave 695.6 ps. It is the path from the tracker entry state to ``rsp_o`` that ``make synth-slice`` lists among the slice outputs, so it is fixed in the RTL of the tracker and not in the layout.
 
-``sol_tagpipe_issue`` was in detailed routing at the end of this release, with 307 violations after the second iteration of the router, so it has no figures yet. The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
+The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
 Gate-level reset test
 ~~~~~~~~~~~~~~~~~~~~~
