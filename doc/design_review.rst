@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals, and their RTL is not in this release. Of the changes of rows G1 to G9, only the limit of open requests is built. The writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are not. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7) before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2) were reviewed as a proposal, and their RTL is not in this release. Of the changes of rows G1 to G9, only the limit of open requests is built. The writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are not. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -661,40 +661,40 @@ Findings
      - Open. The new read port has the depth of the existing array read port, and the path is recorded as untimed in the chapter on timing.
      - not synthesized
    * - H1
-     - The second pass of a WriteBack in a marked set may take a way with a dirty victim, which needs a data read and a writeback entry, but the issue stage reserves neither for ``TP_WRITEBACK`` outside the non-inclusive policy. With the last entry reserved by a read granted a cycle earlier, the victim's dirty data would be overwritten, or the data read queue would overflow.
+     - The second pass of a WriteBack in a marked set may take a way with a dirty victim, which needs a data read and a writeback entry, but the issue stage reserved neither for ``TP_WRITEBACK`` outside the non-inclusive policy. With the last entry reserved by a read granted a cycle earlier, the victim's dirty data would be overwritten, or the data read queue would overflow.
      - serious
-     - The issue rules are to count a ``TP_WRITEBACK`` with ``op.snooped`` set as an operation that reads data and reserves a writeback entry in every policy (``reads_data`` and ``reserves`` in ``sol_tagpipe_pkg``). Not in this release.
-     - none (not built). The planned cover is the issue assertions ``data_queue_room`` and ``writeback_reserved`` and the top-level test ``err_dir_marked_writeback_snoop``.
+     - The issue rules count a ``TP_WRITEBACK`` with ``op.snooped`` set as an operation that reads data and reserves a writeback entry in every policy (``reads_data`` and ``reserves`` in ``sol_tagpipe_pkg``).
+     - assertions ``data_queue_room`` and ``writeback_reserved`` of ``sol_tagpipe_issue``; top-level test ``err_dir_marked_writeback_snoop``. The tag pipeline unit test (seeds 1 and 2) issues the second pass only after a clean answer, and its arbiter reference counts that pass as an operation that reads data.
    * - H2
-     - In the relocating and classic policies the second pass would replay while every way it could take holds a line that cores keep, so a WriteBack in a set of held lines could wait for ever.
+     - In the relocating and classic policies the second pass replayed while every way it could take held a line that cores keep, so a WriteBack in a set of held lines could wait for ever.
      - serious
-     - When the chosen way holds a line that cores keep, the second pass is to return ``stale`` and drop the data, as every such WriteBack does today, and ways without holders are to be chosen first in every policy. Not in this release.
-     - none (not built)
+     - When the chosen way holds a line that cores keep, the second pass returns ``stale`` and the data is dropped, as every WriteBack in that case was before this change. A later read of the line returns poison while the set holds the quarantined tag. For a relocated line whose pointer was lost it returns memory's value, which the chapter on known issues lists. Ways without holders are chosen first in every policy.
+     - none (no test fills a marked set with held lines)
    * - H3
-     - In the non-inclusive policy a WriteBack in a marked set with neither tag nor entry is kept without a snoop. A stale WriteBack that waited in its eviction queue while a ReadUnique took its data, and the new owner wrote the line back and lost it to a miss, overwrites the newer value.
+     - In the non-inclusive policy a WriteBack in a marked set with neither tag nor entry was kept without a snoop. A stale WriteBack that waited in its eviction queue while a ReadUnique took its data and the new owner wrote the line back would overwrite the newer value.
      - serious
-     - Such a WriteBack is to snoop its sender like any WriteBack in a marked set that no entry names, and to be kept only on a dirty answer. Not in this release, which the chapter on known issues lists.
-     - none (not built)
+     - Such a WriteBack snoops its sender like any WriteBack in a marked set that no entry names, and is kept only on a dirty answer.
+     - none (the non-inclusive rules for marked sets have no directed test)
    * - H4
-     - A relocated line whose pointer was lost in a marked set can be read before its holder writes it back. The read misses at home, snoops nobody and fills from memory, and a walk that restores pointers would then find the line at home and drop the relocated copy.
+     - A relocated line whose pointer was lost in a marked set can be read before its holder writes it back. The read misses at home, snoops nobody and fills from memory, and the walk that restores pointers would then call the relocated copy older and drop it.
      - serious
-     - Open for the walk that restores pointers, which is not built. The chapter on maintenance states the rules for that walk and that misses in a marked set must wait for it. Reads are served from memory there today, which the chapter on known issues lists.
+     - Open for the walk that restores pointers, which is not built. The chapter on maintenance states that a relocated copy is dropped only when the home copy was placed by a kept WriteBack, and that misses in a marked set should wait for that walk. Reads are still served from memory there, which the chapter on known issues lists.
      - none (not built)
    * - H5
      - The proposal said that a snoop timeout ends the WriteBack's snoop as stale, but the snoop unit keeps waiting after it reports the timeout.
      - minor
-     - The WriteBack is to wait for its sender's answer like every snoop. No change to the snoop unit.
+     - The WriteBack waits for its sender's answer like every snoop. No change to the snoop unit.
      - none
    * - H6
      - The planned race variant of ``err_dir_marked_writeback_snoop`` cannot reach a sender that answers not held, because a read in a set holding a quarantined tag returns poison and snoops nobody.
      - minor
-     - The variant is to be built from a set marked through another entry and a ReadUnique that snoops the sender while its WriteBack waits at the ingress.
-     - none (not built)
+     - The variant is left out. A stale WriteBack in a marked set needs a set marked through another entry and a ReadUnique that snoops the sender while its WriteBack waits at the ingress.
+     - none (the stale case of the second pass has no directed test)
    * - H7
-     - A directory entry that becomes quarantined after the directory scan of a whole-cache invalidation has read its row is not released, so a rule that the job releases every quarantined entry would not hold.
+     - A directory entry that becomes quarantined after the directory scan of a cache walk has read its row is not released, so the rule that the job releases every quarantined entry does not hold.
      - minor
-     - The rule is to cover only entries quarantined before the scan read their row. A later one stays and keeps its row marked through its own contents.
-     - none (not built)
+     - The rule covers only entries quarantined before the scan read their row. A later one stays and keeps its row marked through its own contents.
+     - top-level test ``maint_whole_marks`` for entries quarantined before the job
    * - A1
      - Closing the three tracker paths of ``make synth-slice`` (-416.5, -352.7 and -311.5 ps) leaves the slice short of 575 MHz, because the same run fails on ``cfg_i`` to ``walk_grant_o`` (-245.3 ps), in ``u_mem`` (-227.4 ps), in ``u_data`` (-158.2 ps) and on a port path of the tag pipeline (-109.8 ps). An acceptance on the three paths alone would hide them.
      - moderate

@@ -16,11 +16,11 @@ Features not built
    * - lines the retirement walk leaves
      - A quarantined way, and a line whose home entry is quarantined so that no request by address reaches it, are left in a retired way when the walk completes (rows W4 and W15). The walk does not log them.
    * - quarantine release
-     - Invalidate and clean-and-invalidate by set and way release a quarantined tag entry, but refuse with the error flag while the set's directory row holds an entry of that set at home that matches no tag (row W2). Marked directory sets are cleared only by reset.
-   * - marks cleared by whole-cache clean-and-invalidate
-     - The marks of the directory sets are cleared only by reset. Clearing them needs a clear path into the marked-set records of ``sol_dir``, a rule for marks raised during the job, and, in the non-inclusive policy, a way to reach lines whose absent entry was lost (design-review row J4). A design was reviewed (rows H1 to H7): a whole-cache invalidate or clean-and-invalidate in the relocating or classic policy releases the quarantined directory entries in its directory scan, flags a relocated way left for its tag scan, and when it ends without error clears the records and the whole-slice mark that existed at its start, keeping those raised while it ran. Nothing is cleared in the non-inclusive policy. Its RTL is not in this release.
+     - Invalidate and clean-and-invalidate by set and way release a quarantined tag entry, but refuse with the error flag while the set's directory row holds an entry of that set at home that matches no tag (row W2). Releasing it properly needs the walker to invalidate that entry's holders by address first and the command by address to treat such an entry as LLC-absent, so that a dirty answer reaches memory. Neither is built.
+   * - marks in the non-inclusive policy
+     - A whole-cache invalidation clears the marks of the directory sets only in the relocating and classic policies (design-review row J4). In the non-inclusive policy they are cleared only by reset, because no scan can reach a held line whose LLC-absent entry was lost.
    * - marked directory sets
-     - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. A WriteBack in a marked set does not snoop its sender (design-review case S3). It is kept only while the LLC copy is still marked private, which ``err_dir_marked_writeback`` covers. The snoop of the sender, with a second pass that keeps a dirty answer, was reviewed (rows H1 to H6), and its RTL is not in this release. The walk that restores the pointers of relocated lines homed in a marked set is not built either.
+     - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. The walk that restores the pointers of relocated lines homed in a marked set (design-review case S3) is not built, so a read of such a line misses at home and is served from memory, which may be older than the relocated copy (row H4).
 
 Targets
 -------
@@ -68,9 +68,15 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``reloc_lost_victim.1``
      - not yet run
      - The test of a relocating miss beside held lines with lost directory entries is expected to fail by the completion watchdog until the back-invalidation of such a victim is built (see the weaknesses).
+   * - ``err_dir_marked_writeback_snoop.1``
+     - not yet run
+     - The test of the WriteBack snoop in a marked set was written with its RTL, and the top-level testbench with both has not been run yet.
+   * - ``maint_whole_marks.1``
+     - not yet run
+     - The test of the marks cleared by a whole-cache clean-and-invalidate was written with its RTL, and the top-level testbench with both has not been run yet.
    * - ``slices_8_2_8.1``
      - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
-     - The expectation of the test is wrong, not the design. A run with ``+TRACE_LINE=00680010002`` on this RTL shows core 15 granted M for that line at cycle 30155 and a SnpInvalidate from tracker 23 of slice 1 at cycle 30296, answered dirty. The line keeps slice 1 under both counts, so the flush of the commit does not act on it, and the slice wrote it to memory only at cycle 46488, long after the flush. The snoop was therefore a directory victim, which the directory takes whenever a miss finds its set full. With two active slices the directory has half as many entries as the private caches have lines (256 against 512 in the reduced build, and the same ratio at full size), so directory victims are frequent while core 15 stores the four lines, and each of them lost its owner this way. The test must keep the other cores' traffic out of the directory sets of those four lines from before the parking until the check, as ``policy_cycle`` does for its relocated lines. That change has not been run, so the test stays a known failure. The earlier pass with 544,442 checks was a matter of timing
+     - The expectation of the test is wrong, not the design. A run with ``+TRACE_LINE=00680010002`` on this RTL shows core 15 granted M for that line at cycle 30155 and a SnpInvalidate from tracker 23 of slice 1 at cycle 30296, answered dirty. The line keeps slice 1 under both counts, so the flush of the commit does not act on it, and the slice wrote it to memory only at cycle 46488, long after the flush. The snoop was therefore a directory victim, which the directory takes whenever a miss finds its set full. With two active slices the directory has half as many entries as the private caches have lines (256 against 512 in the reduced build, and the same ratio at full size), so directory victims are frequent while core 15 stores the four lines, and each of them lost its owner this way. The test must keep the other cores' traffic out of the directory sets of those four lines from before the parking until the check, as ``policy_cycle`` does for its relocated lines. The test now does so in ``slice_step``, and has not been run with that change yet, so it stays a known failure. The earlier pass with 544,442 checks was a matter of timing
 
 Checks
 ------
@@ -112,10 +118,10 @@ Weaknesses
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
 * The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) and the replay of a WriteBack whose only way is held by a line with a lost entry have no directed test.
-* In the relocating and classic policies a miss in a marked directory set snoops nobody and fills from memory. When the line is a relocated one whose pointer was lost with its home entry, memory may be older than the relocated copy, and the read returns the older value without poison (design-review row H4).
-* In the non-inclusive policy a WriteBack in a marked set that finds neither tag nor entry is kept without a snoop of its sender, so a stale WriteBack that waited in its eviction queue can overwrite a newer value written back by a later owner (design-review row H3). This was found by review and has no test.
-* A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and does not treat the line as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design and has no test.
-* An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy, and a WriteBack there is to snoop its sender and keep the data only on a dirty answer. No test of this case exists yet.
+* In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated.
+* The stale case of the WriteBack snoop in a marked set (a sender that answers not held) has no directed test (row H6).
+* A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and treats the line as held in the LLC, not as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design and has no test.
+* An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy. A WriteBack there already snoops its sender and keeps the data only on a dirty answer. No test of this case exists yet.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built.

@@ -102,7 +102,7 @@ LLC-absent entries, quarantine and marked sets
 
 An LLC-absent directory entry has holders but no LLC copy. Clean downgrades its exclusive holder and writes a dirty answer straight to memory through a writeback entry, keeping the entry LLC-absent. Invalidate and clean-and-invalidate invalidate every holder and free the entry, and clean-and-invalidate writes a dirty answer to memory. The first ``TP_MAINT`` returns ``absent`` with the snoop and, except for invalidate, allocates the writeback entry (``vic_wb``, ``auto_release`` clear). The snoop data goes to that entry, the tracker releases it once every holder has answered (with ``drop`` when no answer was dirty) and waits for the write response of a dirty answer. The final ``TP_MAINT`` writes the entry and no tag. A clean that finds no exclusive holder needs no snoop and writes nothing to memory, because memory is current for an absent line that no core holds in E or M.
 
-A quarantined tag entry is never matched, so a command by address does not reach it. It is cleared only by invalidate or clean-and-invalidate by set and way, which write nothing to memory because its contents are unknown. A command by address in a marked directory set that finds its line private in the LLC but no entry for it snoops every core, with SnpDowngrade for clean and SnpInvalidate otherwise, because the holders are unknown. A whole-cache clean-and-invalidate clears every mark of the slices it covers.
+A quarantined tag entry is never matched, so a command by address does not reach it. It is cleared only by invalidate or clean-and-invalidate by set and way, which write nothing to memory because its contents are unknown. A command by address in a marked directory set that finds its line private in the LLC but no entry for it snoops every core, with SnpDowngrade for clean and SnpInvalidate otherwise, because the holders are unknown. The marks are cleared by a whole-cache invalidate or clean-and-invalidate as described under Walker jobs.
 
 Commands by set and way
 -----------------------
@@ -180,13 +180,13 @@ Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. T
      - the quarantined way invalid and unmarked
      - ``poison_err`` when refused, ``RES_REPLAY`` when the way is locked
    * - ``WALK_DIR``
-     - unchanged
-     - ``llc_hit`` when an entry at or after index ``op.dir_way`` is valid and not quarantined. The lowest such entry is returned in ``dir_way``, its line in ``vic_line`` and its ``llc_absent`` bit in ``absent``. ``poison_err`` when the row holds a quarantined entry, or in the non-inclusive policy when the set is marked.
+     - unchanged, except in a cache walk, where every quarantined entry is written invalid and unmarked
+     - ``llc_hit`` when an entry at or after index ``op.dir_way`` is valid and not quarantined. The lowest such entry is returned in ``dir_way``, its line in ``vic_line`` and its ``llc_absent`` bit in ``absent``. Outside a cache walk, ``poison_err`` when the row holds a quarantined entry, or in the non-inclusive policy when the set is marked.
    * - ``WALK_TAGS``
      - unchanged
-     - ``llc_hit`` when a way at or after ``op.way`` holds a line that the directory scan cannot have reached: valid, not quarantined, not relocated, and not private unless the directory set is marked. The lowest such way is returned in ``way`` and its line in ``vic_line``. ``poison_err`` when the row holds a quarantined way.
+     - ``llc_hit`` when a way at or after ``op.way`` holds a line that the directory scan cannot have reached: valid, not quarantined, not relocated, and not private unless the directory set is marked. The lowest such way is returned in ``way`` and its line in ``vic_line``. ``poison_err`` when the row holds a quarantined way, or in a cache walk a valid relocated way.
 
-``way_valid`` and ``dir_valid`` stay clear in every walker result, so the write register claims nothing for it. The walker is granted in a cycle in which no move operation and no tracker operation is eligible, under the same row, bank and data spacing rules as any operation. After 32 cycles without a grant it raises ``walk_urgent_o``, which masks the tracker grant until the walker is granted, because the spacing rules can keep it from issuing in any single cycle.
+A cache walk is a ``JOB_CACHE`` with invalidate or clean-and-invalidate in the relocating or classic policy. ``sol_quiesce`` reports it on ``job_cache_o`` from the job start to its end, and the tag pipeline combines that with its active policy. ``way_valid`` and ``dir_valid`` stay clear in every walker result, so the write register claims nothing for it. The walker is granted in a cycle in which no move operation and no tracker operation is eligible, under the same row, bank and data spacing rules as any operation. After 32 cycles without a grant it raises ``walk_urgent_o``, which masks the tracker grant until the walker is granted, because the spacing rules can keep it from issuing in any single cycle.
 
 Whole-cache commands
 --------------------
@@ -231,7 +231,7 @@ Special cases
 ~~~~~~~~~~~~~
 
 * A locked way or entry does not stop a scan, which only reads. The internal request waits on the lock like a core request.
-* A quarantined tag or directory entry is skipped, because its contents are unknown. The scan flags its row with ``poison_err``, and the job error is set. Only set/way commands release a quarantined tag entry.
+* A quarantined tag or directory entry is skipped, because its contents are unknown. The scan flags its row with ``poison_err``, and the job error is set. Only set/way commands release a quarantined tag entry. A cache walk releases quarantined directory entries instead of flagging them (section Marked sets).
 * In the non-inclusive policy a marked directory set may have lost an LLC-absent entry, which has neither entry nor tag that a scan could find. A directory scan flags such a row, and the job error is set.
 * A whole-cache clean of an LLC-absent entry downgrades its exclusive holder and writes a dirty answer to memory, and the entry stays LLC-absent. Invalidate and clean-and-invalidate snoop every holder and free the entry.
 * A flush that moves no line of a slice (a remaining slice when the count goes down) ignores the flags of its rows, because its quarantined and lost lines keep their home.
@@ -240,7 +240,16 @@ Special cases
 
 The job error is the OR, over the walkers of the job, of the error flags of the job's requests and of every flagged row met by a walker whose ``job_strict_i`` is set. It is valid in the cycle in which ``job_busy_o`` falls, and it is cleared by the next start. It is the error flag of a whole-cache command, and a flush whose job error is set must not be loaded (design-review rows J1 and J2).
 
-Whole-cache clean-and-invalidate does not clear the marks of the directory sets in this release (see the chapter on known issues).
+Marked sets
+~~~~~~~~~~~
+
+A cache walk also clears the marks of the directory sets (chapter on the tag pipeline, section Errors), because an invalidation that reaches every line reaches every holder of a line whose entry was lost.
+
+1. Each ``WALK_DIR`` of the job writes the quarantined entries of its row invalid with the check bits of the zero entry and does not flag them. The set stays marked through its record until the job ends, so the tag scan still serves its private lines with a snoop of every core.
+2. Each ``WALK_TAGS`` of the job flags a row that holds a valid relocated way. Every pointer was served by the directory scan, so such a line lost its pointer with its home entry and nobody reached its holders.
+3. When the job ends with its error clear, ``sol_quiesce`` raises ``marks_clear_o`` for one cycle, and every directory clears its records and its whole-slice mark, except those that are fresh.
+
+A record taken while the cache walk runs is fresh, and so is a record whose set is marked again during the job and a whole-slice mark that absorbs a new mark during the job. Fresh marks survive the clear, because the job may already have passed the lines they protect. A directory row whose entry becomes quarantined after the directory scan has read it keeps that entry, so the row stays marked through its own contents whatever happens to its record. A job that ends with its error set clears nothing. A whole-cache clean never clears marks, because it leaves the holders in place. In the non-inclusive policy nothing is cleared and nothing is released, because a held line whose LLC-absent entry was lost has neither a tag nor an entry that a scan could find.
 
 Relocated lines of a marked set
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -248,8 +257,8 @@ Relocated lines of a marked set
 A relocated line whose home entry was quarantined has lost its pointer, and the tag scan of a job skips relocated ways. These rules apply to the walk that restores such pointers (design-review case S3), which is not built in this release.
 
 * The walk reads the tag rows for valid relocated ways whose home directory set is marked and gives each one a pointer again in a free entry of its home row, with ``reloc_dirty`` set because its state is unknown and every core listed as a holder.
-* A relocated line whose home row already holds a tag or an entry for the line gets no pointer. Such a home copy was filled from memory by a read that came before the walk (design-review row H4), so the relocated copy may be the newer one. The walk leaves it in its way and reports an error.
-* In the relocating and classic policies a miss in a marked set must wait until the walk has run there, because the line may be a relocated one whose pointer was lost. Until the walk is built such misses are served from memory, which the chapter on known issues lists.
+* A relocated line whose home row already holds a tag or an entry for the line is not given a pointer. When the home copy was placed by a WriteBack kept after a snoop of its sender, the relocated copy is older and is invalidated without a write to memory. In every other case the line is left quarantined in place and the walk reports an error, because a read may have filled the home set from memory before the walk (design-review row H4).
+* Misses in a marked set of the relocating and classic policies should not be served from memory before the walk has run there. Until the walk is built they are, which the chapter on known issues lists.
 
 Duration
 ~~~~~~~~

@@ -153,8 +153,8 @@ Every operation works on the row of its line's set, except ``TP_MOVE_PLACE`` and
 * initialization is done and ``quiesce_i`` is low, in this cycle and in the cycle before,
 * no operation on the same directory row was granted one or two cycles before, which also covers the same tag row because two sets that share a tag row share the directory row,
 * no operation to the same bank was granted five cycles before, because that operation's write lands on the edge of this read,
-* for ``TP_READ``, ``TP_MAINT``, ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which may read data, and for ``TP_WRITEBACK`` in the non-inclusive policy, ``data_rd_free_i`` is larger than the number of these operations granted in the five cycles before, and ``data_wr_wait_i`` of the bank is low,
-* for ``TP_READ``, ``TP_MAINT`` and ``TP_MOVE_PLACE``, and for ``TP_WRITEBACK`` in the non-inclusive policy, ``wb_free_i`` is larger than the number of these operations granted in the five cycles before.
+* for ``TP_READ``, ``TP_MAINT``, ``TP_MOVE_PLACE`` and ``TP_MOVE_TAKE``, which may read data, and for ``TP_WRITEBACK`` in the non-inclusive policy or with ``op.snooped`` set, ``data_rd_free_i`` is larger than the number of these operations granted in the five cycles before, and ``data_wr_wait_i`` of the bank is low,
+* for ``TP_READ``, ``TP_MAINT`` and ``TP_MOVE_PLACE``, and for ``TP_WRITEBACK`` in the non-inclusive policy or with ``op.snooped`` set, ``wb_free_i`` is larger than the number of these operations granted in the five cycles before.
 
 Operations that may read data issue in consecutive cycles. The data array starts one line read every two cycles at most and queues the others (see the data array chapter). An operation granted in u sends its read in u+5, and until then only the reads of the operations granted in u-5 to u-1 can enter the queue, one per cycle. ``data_rd_free_i`` counts the free entries at the start of the cycle, so the rule above leaves room for every one of these reads and for the new one, even when the queue does not drain at all. The queue has eight entries (``DATA_QUEUE``). Six of them let a run of operations that read nothing (a miss with a clean or invalid victim) issue in every cycle, and the other two absorb a burst of about ten hits before the rate of one read every two cycles stalls the issue.
 
@@ -354,14 +354,15 @@ A single-bit error is corrected, and the corrected entry is written back by the 
 
 A quarantined tag entry is never matched, chosen or targeted. A ``TP_READ`` that misses in a set holding one returns ``poison_err`` with ``RES_DONE`` and changes nothing, and counts as a miss. A ``TP_WRITEBACK`` from the owner of a line whose tag is quarantined frees the directory entry and returns ``stale``, because the data has no place left.
 
-A quarantined directory entry marks its directory set. The row itself counts as marked while it holds a quarantined entry, which covers the operation that finds the error. The unit also records up to four marked sets and marks the whole slice when a fifth arrives. A record is taken from the directory write register, one cycle after the row is written, so that the line compare's cancel does not reach the records. Until then the quarantined entry in the written or forwarded row marks the set. Only reset clears these records. In a marked set, a line that hits in the LLC with its private bit set but has no directory entry has lost its entry, and any other core may hold it. The unit then acts as follows.
+A quarantined directory entry marks its directory set. The row itself counts as marked while it holds a quarantined entry, which covers the operation that finds the error. The unit also records up to four marked sets and marks the whole slice when a fifth arrives. A record is taken from the directory write register, one cycle after the row is written, so that the line compare's cancel does not reach the records. Until then the quarantined entry in the written or forwarded row marks the set. Reset clears the records, and so does the end of a whole-cache invalidation without error in the relocating and classic policies (``marks_clear_i``), except records taken while it ran (chapter on maintenance, section Marked sets). In a marked set, a line that hits in the LLC with its private bit set but has no directory entry has lost its entry, and any other core may hold it. The unit then acts as follows.
 
 * ``TP_READ`` of any kind sends SnpInvalidate to all other cores, grants E, allocates the entry with the requester as exclusive owner and sets the LLC dirty bit. The entry is rebuilt by invalidation instead of from SnpDowngrade answers, so a ReadShared in this case costs the other sharers their copies.
 * ``TP_WRITEBACK`` is accepted as from the owner. The data goes into the LLC, the dirty bit is set and the private bit cleared. A stale WriteBack cannot reach this case, because the operation that took ownership away also allocated an entry or cleared the private bit.
+* Any other ``TP_WRITEBACK`` in a marked set that is not from the recorded owner writes nothing in its first pass and returns ``snp_targets`` with the sender alone and SnpInvalidate. The tracker snoops the sender once the WriteBack data has landed and issues the operation again with ``op.snooped`` set and ``op.dirty`` set for a dirty answer. That second pass removes the sender from a matching entry and keeps the data as the owner's: at the pointer (``ret_valid``, ``ret_dirty``), in the hit way, or in a way taken as for an LLC-absent line. In the relocating and classic policies a held victim is not dropped, so when the chosen way holds a line that cores keep the second pass returns ``stale`` and the data is lost (chapter on known issues). Without a dirty answer the second pass is stale. The issue stage counts the second pass as an operation that reads data and reserves a writeback entry in every policy.
 * ``TP_EVICT`` returns ``stale`` and leaves the private bit set.
 * An inclusion victim whose entry is lost is sent to all cores (``vic_targets`` all ones).
 
-In the relocating and classic policies a line that misses in the LLC has no holders, because a private copy always has an LLC copy, so a miss in a marked set snoops nobody. In the non-inclusive policy the line may have lost an absent entry. A ``TP_READ`` in a marked set that finds neither entry nor tag, and no quarantined tag, therefore sends SnpInvalidate to every other core, takes a way and a new entry and returns ``absent`` without ``fill``, so the fill waits for clean answers. A ``TP_WRITEBACK`` in that case is accepted as from the owner and placed in the LLC as for an absent line.
+In the relocating and classic policies a line that misses in the LLC has no holders, because a private copy always has an LLC copy, so a miss in a marked set snoops nobody. In the non-inclusive policy the line may have lost an absent entry. A ``TP_READ`` in a marked set that finds neither entry nor tag, and no quarantined tag, therefore sends SnpInvalidate to every other core, takes a way and a new entry and returns ``absent`` without ``fill``, so the fill waits for clean answers. A ``TP_WRITEBACK`` in that case snoops its sender first, as above, and a dirty answer is placed in the LLC as for an absent line.
 
 Readings of the interface
 -------------------------
@@ -405,7 +406,7 @@ Not built
 ---------
 
 * A lost directory entry's pointer cannot be recovered.
-* Marked sets are cleared only by reset, since whole-cache maintenance does not exist yet.
+* Marked sets are cleared only by reset and by a whole-cache invalidation, which clears none in the non-inclusive policy.
 * The marked-set rebuild uses invalidation rather than SnpDowngrade answers, as described above.
 
 Verification

@@ -282,6 +282,9 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``err_dir_marked_writeback``
      - 1
      - review case S3: core 3 holds a line in M, its directory entry takes a double-bit error through the backdoor, and core 3 writes the line back. The error must be logged, and a later ReadShared of another core must return the stored value or poison, never the old data unmarked (four lines)
+   * - ``err_dir_marked_writeback_snoop``
+     - 1
+     - review case S3, decision part: core 3 to 6 each hold a line in M, and its directory entry and its home tag each take a double-bit error through the backdoor before the owner writes the line back, with snoop answers delayed by 0 to 24 cycles. The tag error must be logged, the owner must end in I, and a ReadShared of another core must then return the owner's value without poison or error (four lines)
    * - ``race_writeback_second_snoop``
      - 1
      - protocol-model counterexample: a core holds its WriteBack back at the request channel while another core's ReadShared snoops it and takes the data. An Upgrade or a third core's ReadUnique then snoops it again, and the WriteBack is let go 0 to 44 cycles later (in the last twelve cases already during the first snoop). The second snoop is answered not held, the owner ends in I, and a fresh reader gets the stored value
@@ -386,7 +389,10 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - six resets of 1 to 15 cycles after traffic, with a load or store of every core waiting at its port through initialization: all on one line, on 16 lines of one slice, or spread over the slices. Every request must transfer in the first cycle in which its port is ready. In the last three rounds MAINT_CMD (clean), CFG and COMMIT are written right after the reset, and the command must complete and the classic policy become active
    * - ``slices_8_4_8``, ``slices_8_2_8``
      - 1
-     - 8 to 4 (or 2) to 8 active slices under traffic in the partitions of ``uc1_relocating``, with relocated lines held by core 15 at each commit. Before each commit core 15 parks eight dirty lines that change slice in the LLC and owns four in M, and core 14 owns eight more and sends their WriteBacks 0 to 4 cycles before the commit is written. After the commit memory must hold the parked, owned and in-flight lines by backdoor before any read, the owner must hold none of them, four lines of core 15 that keep their slice must still be in M, and reads at the new home return the latest values. For 3,000 cycles of traffic the offline slices must count no hit or miss and move nothing on AXI, while every active slice does. At least one WriteBack must be in flight (accepted, not acknowledged) when COMMIT is written
+     - 8 to 4 (or 2) to 8 active slices under traffic in the partitions of ``uc1_relocating``, with relocated lines held by core 15 at each commit. Before each commit core 15 parks eight dirty lines that change slice in the LLC and owns four in M, and core 14 owns eight more and sends their WriteBacks 0 to 4 cycles before the commit is written. After the commit memory must hold the parked, owned and in-flight lines by backdoor before any read, the owner must hold none of them, four lines of core 15 that keep their slice must still be in M, and reads at the new home return the latest values. From before the parking until that check the traffic of every core leaves the directory sets of those four lines, because a directory victim may take them from core 15 at any time. For 3,000 cycles of traffic the offline slices must count no hit or miss and move nothing on AXI, while every active slice does. At least one WriteBack must be in flight (accepted, not acknowledged) when COMMIT is written
+   * - ``maint_whole_marks``
+     - 1
+     - in the relocating policy, five directory sets of slice 0 (one more than it has records, so the whole slice is marked) and one of slice 1 are marked by double-bit errors in the entries of lines that their owners then write back. A whole-cache clean must end with ERROR and leave both slices marked (``marked_o`` probed), and a whole-cache clean-and-invalidate must end without ERROR, clear both slices' marks and leave every quarantined entry as the zero code word, with memory holding every line. Reads, a store, a WriteBack and a read of each line follow, and the reader of a line written back must get E
    * - ``reset_mid_quiesce``
      - 1
      - four commits to 4 or 2 slices under traffic on lines that keep their slice, with dirty lines parked in the slices going offline. Reset is asserted 0 to 6 cycles after the first AXI write of an offline slice, which only the flush can cause. With a request of every core waiting at its port, the registers must hold their reset values after initialization, every waiting request must be served, and traffic must reach all eight slices
@@ -1028,7 +1034,7 @@ Not covered
 * Partition ids other than 0 are sent only by the use case 1, use case 4, reconfiguration and relocation tests.
 * A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
 * In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.
-* A directory set marked after an uncorrectable error is tested with one ReadShared and with a WriteBack of the owner only.
+* A directory set marked after an uncorrectable error is tested with one ReadShared, with a WriteBack of the owner kept through the private bit of its LLC copy, and with a WriteBack of the owner kept after the snoop of its sender when its home tag is quarantined too. A sender that answers that snoop not held, a kept WriteBack whose only victims are held, and a whole-cache invalidation in the non-inclusive policy or with a relocated line whose pointer was lost have no directed test.
 * The test of design-review row K1 (48 LLC-absent entries held in M with delayed snoop answers, against the bound of a walker with several requests in flight) is not written, because that walker is not built.
 * ``maint_set_way_traffic`` names only valid ways that hold a known line. A set/way command on an invalid or quarantined way under traffic is not run.
 * ``s5_reloc_behind_walker`` cannot tell from the ports whether a move ended before or after the walker passed its set. It requires only that a line moved between the write of the command and DONE.

@@ -30,6 +30,9 @@ module sol_dir
     input dir_plru_t    write_plru_i,
     input logic         write_mark_i,
 
+    // marked sets, cleared at the end of a whole-cache invalidation
+    input  logic job_cache_i,
+    input  logic marks_clear_i,
     output logic marked_o
 );
 
@@ -40,6 +43,7 @@ module sol_dir
 
   typedef struct packed {
     logic     valid;
+    logic     fresh;
     dir_set_t dir_set;
   } marked_t;
 
@@ -56,6 +60,7 @@ module sol_dir
   dir_row_t [BANKS-1:0] bank_rdata;
   marked_t [MARKED_SETS-1:0] marked_q;
   logic marked_whole_q;
+  logic whole_fresh_q;
 
   assign look_dir_set = line_dir_set(look_line_i);
 
@@ -242,7 +247,7 @@ module sol_dir
     hist_dec_q <= wr_dec_q;
   end
 
-  // marked sets, cleared only by reset until whole-cache maintenance exists
+  // marked sets
   logic        mark_known;
   logic        mark_room;
   int unsigned mark_slot;
@@ -271,21 +276,52 @@ module sol_dir
     end
   end
 
+  // A mark raised while a whole-cache invalidation runs is fresh and survives its clear, because
+  // the job may already have passed the lines it protects. A mark raised again on a recorded
+  // set, or absorbed by the whole-slice mark, makes that record fresh.
+  logic mark_raise;
+
+  assign mark_raise = wr_q.valid && mark_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       marked_q       <= '0;
       marked_whole_q <= 1'b0;
-    end else if (wr_q.valid && mark_q && !mark_known) begin
+      whole_fresh_q  <= 1'b0;
+    end else if (marks_clear_i) begin
+      for (int m = 0; m < MARKED_SETS; m++) begin
+        if (!marked_q[m].fresh) begin
+          marked_q[m].valid <= 1'b0;
+        end
+        marked_q[m].fresh <= 1'b0;
+      end
+      if (!whole_fresh_q) begin
+        marked_whole_q <= 1'b0;
+      end
+      whole_fresh_q <= 1'b0;
+    end else if (mark_raise && !mark_known) begin
       if (mark_room) begin
         marked_q[mark_slot].valid   <= 1'b1;
+        marked_q[mark_slot].fresh   <= job_cache_i;
         marked_q[mark_slot].dir_set <= wr_q.dir_set;
       end else begin
         marked_whole_q <= 1'b1;
+        whole_fresh_q  <= job_cache_i;
+      end
+    end else if (mark_raise && job_cache_i) begin
+      for (int m = 0; m < MARKED_SETS; m++) begin
+        if (marked_q[m].valid && marked_q[m].dir_set == wr_q.dir_set) begin
+          marked_q[m].fresh <= 1'b1;
+        end
+      end
+      if (marked_whole_q) begin
+        whole_fresh_q <= 1'b1;
       end
     end
   end
 
   `SOL_ASSERT(single_dir_hit, look_valid_i |-> $onehot0(hit), clk_i, rst_ni)
+  `SOL_ASSERT(clear_not_beside_raise, marks_clear_i |-> !mark_raise, clk_i, rst_ni)
   `SOL_ASSERT(free_entry_unlocked,
               look_valid_i && look_o.free_valid |-> free_candidates[look_o.free_way], clk_i, rst_ni)
   `SOL_ASSERT(victim_entry_unlocked,

@@ -126,6 +126,8 @@ module sol_llc
   slice_count_e                                  job_slices;
   logic                                          job_busy;
   logic                                          job_err;
+  logic                                          job_cache;
+  logic                                          marks_clear;
 
   // reset
   sol_rst_sync u_rst_sync (
@@ -196,6 +198,8 @@ module sol_llc
         .idle_o         (slice_idle[s]),
         .empty_o        (slice_empty[s]),
         .marked_o       (slice_marked[s]),
+        .job_cache_i    (job_cache),
+        .marks_clear_i  (marks_clear),
         .init_done_o    (slice_init_done[s]),
         .req_valid_i    (slc_req_valid[s]),
         .req_i          (slc_req[s]),
@@ -301,7 +305,9 @@ module sol_llc
       .job_op_o      (job_op),
       .job_slices_o  (job_slices),
       .job_busy_i    (job_busy),
-      .job_err_i     (job_err)
+      .job_err_i     (job_err),
+      .job_cache_o   (job_cache),
+      .marks_clear_o (marks_clear)
   );
 
   // registers

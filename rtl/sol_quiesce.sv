@@ -24,7 +24,11 @@ module sol_quiesce
     output maint_op_e    job_op_o,
     output slice_count_e job_slices_o,
     input  logic         job_busy_i,
-    input  logic         job_err_i
+    input  logic         job_err_i,
+
+    // marked directory sets
+    output logic job_cache_o,
+    output logic marks_clear_o
 );
 
   typedef enum logic [2:0] {
@@ -49,6 +53,7 @@ module sol_quiesce
   quiesce_jobs_t  jobs_d;
   logic           jobs_left;
   walk_job_e      job;
+  logic           cache_walk_q;
 
   // The idle and empty reports are registered, so the first cycle of a wait still shows a cycle
   // in which a core request could be accepted or an internal request taken. It is skipped. An
@@ -109,12 +114,18 @@ module sol_quiesce
       busy_seen_q <= 1'b0;
       err_q       <= 1'b0;
       jobs_q      <= '0;
+      cache_walk_q <= 1'b0;
     end else begin
       state_q     <= state_d;
       entered_q   <= state_d != state_q;
       internal_q  <= |internal_req_i;
       busy_seen_q <= state_q == QUIESCE_WALK && (busy_seen_q || job_busy_i);
       jobs_q      <= jobs_d;
+      if (state_q == QUIESCE_START) begin
+        cache_walk_q <= job == JOB_CACHE && jobs_q.op inside {MAINT_INVALIDATE, MAINT_CLEAN_INVALIDATE};
+      end else if (job_end) begin
+        cache_walk_q <= 1'b0;
+      end
       if (state_q == QUIESCE_IDLE) begin
         err_q <= 1'b0;
       end else if (job_end && job_err_i) begin
@@ -131,6 +142,11 @@ module sol_quiesce
   assign job_op_o     = jobs_q.op;
   assign job_slices_o = jobs_q.slices;
 
+  // A whole-cache invalidation that ends without error has reached every holder, so the marks
+  // that were present at its start can go.
+  assign job_cache_o   = cache_walk_q;
+  assign marks_clear_o = job_end && cache_walk_q && !job_err_i;
+
   `SOL_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(inputs_known, {req_i, ingress_idle_i, slice_empty_i, internal_req_i, job_busy_i},
                     clk_i, rst_ni)
@@ -141,5 +157,6 @@ module sol_quiesce
   `SOL_ASSERT(cache_job_alone, jobs_i.cache |-> !jobs_i.absent && !jobs_i.flush, clk_i, rst_ni)
   `SOL_ASSERT(cache_job_has_op, req_i && jobs_i.cache |-> jobs_i.op != MAINT_NONE, clk_i, rst_ni)
   `SOL_ASSERT(release_after_request, $fell(hold_o) |-> $past(!req_i), clk_i, rst_ni)
+  `SOL_ASSERT(cache_walk_in_walk, cache_walk_q |-> state_q == QUIESCE_WALK, clk_i, rst_ni)
 
 endmodule

@@ -13,6 +13,8 @@ module sol_slice
     output logic idle_o,
     output logic empty_o,
     output logic marked_o,
+    input  logic job_cache_i,
+    input  logic marks_clear_i,
     output logic init_done_o,
 
     // from the ingress
@@ -254,6 +256,8 @@ module sol_slice
       .idle_o          (pipe_idle),
       .init_done_o     (init_done_o),
       .marked_o        (marked_o),
+      .job_cache_i     (job_cache_i),
+      .marks_clear_i   (marks_clear_i),
       .op_valid_i      (op_valid),
       .op_i            (op),
       .op_grant_o      (op_grant),

@@ -13,6 +13,8 @@ module sol_tagpipe
     output logic idle_o,
     output logic init_done_o,
     output logic marked_o,
+    input  logic job_cache_i,
+    input  logic marks_clear_i,
 
     // tracker operations
     input  logic     [TRACKERS-1:0] op_valid_i,
@@ -365,7 +367,7 @@ module sol_tagpipe
       .line_i      (row_line(cmp_op_q)),
       .lock_i      (record_llc_lock | claim_llc_lock),
       .alloc_mask_i(alloc_mask),
-      .nonheld_first_i(cmp_op_q.op inside {TP_READ, TP_WRITEBACK} && cfg_i.incl != POLICY_CLASSIC),
+      .nonheld_first_i(cmp_op_q.op == TP_WRITEBACK || cmp_op_q.op == TP_READ && cfg_i.incl != POLICY_CLASSIC),
       .nonheld_only_i(cmp_op_q.op == TP_MOVE_PLACE),
       .guard_i     (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place inside {PLACE_MASK, PLACE_ANY}),
       .part_mask_i (cfg_i.part_mask),
@@ -376,6 +378,12 @@ module sol_tagpipe
 
   // directory
   logic commit;
+
+  // The marks are kept in the non-inclusive policy, where a held line may have lost its absent
+  // entry and has no tag that a scan could find.
+  logic cache_walk;
+
+  assign cache_walk = job_cache_i && cfg_i.incl != POLICY_NON_INCLUSIVE;
 
   sol_dir u_dir (
       .clk_i             (clk_i),
@@ -395,6 +403,8 @@ module sol_tagpipe
       .write_quarantine_i(chk_q.decision.dir_quarantine),
       .write_plru_i      (chk_q.decision.plru),
       .write_mark_i      (chk_q.decision.mark_set),
+      .job_cache_i       (cache_walk),
+      .marks_clear_i     (marks_clear_i && cache_walk),
       .marked_o          (marked_o)
   );
 
@@ -425,6 +435,7 @@ module sol_tagpipe
       .repl_i    (cfg_i.repl),
       .incl_i    (cfg_i.incl),
       .retired_i (cfg_i.retired),
+      .cache_walk_i(cache_walk),
       .slot_free_i(slot_view),
       .decision_o(decision)
   );

@@ -14,6 +14,7 @@ module sol_tagpipe_decide
     input  repl_policy_e repl_i,
     input  incl_policy_e incl_i,
     input  way_vec_t     retired_i,
+    input  logic         cache_walk_i,
     input  logic [RELOC_SLOTS-1:0] slot_free_i,
     output decision_t    decision_o
 );
@@ -192,6 +193,7 @@ module sol_tagpipe_decide
       .dir_i     (dir_i),
       .facts_i   (facts),
       .repl_i    (repl_i),
+      .incl_i    (incl_i),
       .decision_o(notice_decision)
   );
 
@@ -217,6 +219,7 @@ module sol_tagpipe_decide
       .facts_i   (facts),
       .incl_i    (incl_i),
       .retired_i (retired_i),
+      .cache_walk_i(cache_walk_i),
       .decision_o(maint_decision)
   );
 
@@ -249,7 +252,7 @@ module sol_tagpipe_decide
 
   `SOL_ASSERT(
       victim_way_unlocked,
-      valid_i && decision_o.res.status == RES_DONE && (op_i.op inside {TP_READ, TP_MOVE_PLACE} || op_i.op == TP_WRITEBACK && (absent || writeback_lost)) && !found && decision_o.res.way_valid |-> !tag_i.lock[decision_o.res.way],
+      valid_i && decision_o.res.status == RES_DONE && (op_i.op inside {TP_READ, TP_MOVE_PLACE} || op_i.op == TP_WRITEBACK && (absent || writeback_lost || op_i.snooped)) && !found && decision_o.res.way_valid |-> !tag_i.lock[decision_o.res.way],
       clk_i, rst_ni)
   `SOL_ASSERT(
       victim_way_usable,

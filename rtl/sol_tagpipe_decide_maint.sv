@@ -16,6 +16,7 @@ module sol_tagpipe_decide_maint
     /* verilator lint_on UNUSEDSIGNAL */
     input  incl_policy_e  incl_i,
     input  way_vec_t      retired_i,
+    input  logic          cache_walk_i,
     output decision_t     decision_o
 );
 
@@ -27,6 +28,7 @@ module sol_tagpipe_decide_maint
   dir_entry_t   dir_entry;
   core_vec_t    holders;
   core_vec_t    maint_snoops;
+  logic         relocated_left;
   logic         maint_dirty;
   logic         ptr_hit;
   logic         found;
@@ -97,6 +99,14 @@ module sol_tagpipe_decide_maint
 
   assign dir_listed_way = first_way(dir_listed);
   assign tag_listed_way = first_way(tag_listed);
+
+  // relocated ways left for the tag scan of a whole-cache invalidation
+  always_comb begin
+    relocated_left = 1'b0;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      relocated_left |= tag_i.entries[w].valid && !tag_i.quarantine[w] && tag_i.entries[w].relocated;
+    end
+  end
 
   always_comb begin
     decision_t d;
@@ -201,14 +211,29 @@ module sol_tagpipe_decide_maint
             d.res.dir_way = dir_listed_way;
             d.res.vic_line = {dir_i.entries[dir_listed_way].tag, dir_set};
             d.res.absent = dir_i.entries[dir_listed_way].llc_absent;
-            d.res.poison_err = |dir_i.quarantine || (incl_i == POLICY_NON_INCLUSIVE && dir_i.marked);
+
+            // A whole-cache invalidation releases quarantined entries. The set stays marked
+            // through its record until the job ends, so the tag scan still serves its private
+            // lines with a snoop of every core.
+            if (cache_walk_i) begin
+              for (int e = 0; e < DIR_WAYS; e++) begin
+                if (dir_i.quarantine[e]) begin
+                  d.dir_entries[e]    = '0;
+                  d.dir_quarantine[e] = 1'b0;
+                end
+              end
+            end else begin
+              d.res.poison_err = |dir_i.quarantine || (incl_i == POLICY_NON_INCLUSIVE && dir_i.marked);
+            end
           end
 
+          // After the directory scan of a whole-cache invalidation every pointer has been
+          // served, so a relocated way still valid has lost its pointer and is flagged.
           WALK_TAGS: begin
             d.res.llc_hit    = |tag_listed;
             d.res.way        = tag_listed_way;
             d.res.vic_line   = {tag_i.entries[tag_listed_way].tag, set};
-            d.res.poison_err = tag_i.quarantine_any;
+            d.res.poison_err = tag_i.quarantine_any || (cache_walk_i && relocated_left);
           end
 
           // The release writes nothing to memory. It is refused with poison_err while the row
@@ -242,7 +267,11 @@ module sol_tagpipe_decide_maint
 
   `SOL_ASSERT(
       walk_leaves_directory,
-      valid_i && op_i.op == TP_WALK |-> decision_o.dir_entries == dir_i.entries && !decision_o.take_valid,
+      valid_i && op_i.op == TP_WALK && !(cache_walk_i && op_i.walk == WALK_DIR) |-> decision_o.dir_entries == dir_i.entries && !decision_o.take_valid,
       clk_i, rst_ni)
+  `SOL_ASSERT(cache_walk_releases_quarantine,
+              valid_i && op_i.op == TP_WALK && op_i.walk == WALK_DIR && cache_walk_i |->
+                  decision_o.dir_quarantine == '0,
+              clk_i, rst_ni)
 
 endmodule

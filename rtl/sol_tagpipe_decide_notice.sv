@@ -15,6 +15,7 @@ module sol_tagpipe_decide_notice
     input  decide_facts_t facts_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  repl_policy_e  repl_i,
+    input  incl_policy_e  incl_i,
     output decision_t     decision_o
 );
 
@@ -34,11 +35,13 @@ module sol_tagpipe_decide_notice
   dir_way_t   victim_dir_way;
   logic       ptr_hit;
   logic       absent;
-  logic       writeback_lost;
   logic       alloc_valid;
   way_t       alloc_way;
   logic       alloc_from_victim;
   logic       listed;
+  logic       owner_writeback;
+  logic       sender_dirty;
+  logic       drop_allowed;
   logic       last_holder;
   dir_entry_t dir_new;
 
@@ -54,13 +57,16 @@ module sol_tagpipe_decide_notice
   assign victim_dir_way    = facts_i.victim_dir_way;
   assign ptr_hit           = facts_i.ptr_hit;
   assign absent            = facts_i.absent;
-  assign writeback_lost    = facts_i.writeback_lost;
   assign alloc_valid       = facts_i.alloc_valid;
   assign alloc_way         = facts_i.alloc_way;
   assign alloc_from_victim = facts_i.alloc_from_victim;
 
   // a listed sender of an Evict or of a stale WriteBack leaves, the last one frees the entry
   assign listed            = dir_i.hit && dir_entry.sharers[op_i.core];
+
+  assign owner_writeback   = dir_i.hit && dir_entry.state == DIR_EXCLUSIVE && dir_entry.sharers == requester;
+  assign sender_dirty      = dir_i.marked && op_i.snooped && op_i.dirty;
+  assign drop_allowed      = incl_i == POLICY_NON_INCLUSIVE;
 
   always_comb begin
     dir_new = dir_entry;
@@ -106,23 +112,25 @@ module sol_tagpipe_decide_notice
 
       // writeback notice
       TP_WRITEBACK: begin
-        if (dir_i.hit && dir_entry.state == DIR_EXCLUSIVE && dir_entry.sharers == requester ||
-            lost || writeback_lost) begin
+        if (owner_writeback || lost || sender_dirty) begin
           if (dir_i.hit) begin
-            d.dir_entries[dir_i.hit_way] = '0;
+            d.dir_entries[dir_i.hit_way] = dir_new;
           end
           if (ptr_hit) begin
             d.res.ret_valid = 1'b1;
             d.res.ret_dirty = 1'b1;
           end else if (tag_i.hit) begin
             d.tag_entries[tag_i.hit_way].dirty = 1'b1;
-            d.tag_entries[tag_i.hit_way].priv  = 1'b0;
+            d.tag_entries[tag_i.hit_way].priv  = dir_i.hit && !last_holder;
             d.res.way                          = tag_i.hit_way;
             d.res.way_valid                    = 1'b1;
-          end else if (absent || writeback_lost) begin
+          end else if (absent || sender_dirty) begin
             // An absent line is placed in the LLC again, dirty and without holders. A held
             // victim is dropped to an absent entry, one whose entry is lost makes it replay.
-            if (alloc_valid && !(alloc_from_victim && victim_priv && !(victim_dir_found))) begin
+            // Only the non-inclusive policy keeps holders without an LLC copy, so in the other
+            // policies a kept WriteBack whose only victims are held is dropped as stale rather
+            // than wait for a holder to leave.
+            if (alloc_valid && !(alloc_from_victim && victim_priv && (!victim_dir_found || !drop_allowed))) begin
               way           = alloc_way;
               from_victim   = alloc_from_victim;
               tag_new.valid = 1'b1;
@@ -143,6 +151,8 @@ module sol_tagpipe_decide_notice
               d.res.way          = way;
               d.res.way_valid    = 1'b1;
               d.repl             = repl_insert(repl_i, tag_i, from_victim, way, RRPV_INSERT);
+            end else if (alloc_valid && !drop_allowed) begin
+              d.res.stale = 1'b1;
             end else begin
               d.dir_entries = dir_i.entries;
               d.res.status  = RES_REPLAY;
@@ -151,6 +161,12 @@ module sol_tagpipe_decide_notice
             // the tag was quarantined, so the data has no place left
             d.res.stale = 1'b1;
           end
+
+          // In a marked set the entry that names the owner may be lost, so the sender is
+          // snooped and its WriteBack is kept on a dirty answer in a second pass.
+        end else if (dir_i.marked && !op_i.snooped) begin
+          d.res.snp_targets = requester;
+          d.res.snp_op      = SNP_INVALIDATE;
 
           // A stale sender that is still listed lost its data to a SnpDowngrade and holds
           // nothing now, so it is removed.

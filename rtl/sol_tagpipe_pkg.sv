@@ -174,15 +174,16 @@ package sol_tagpipe_pkg;
 
   // operations that may read the data array, and those that may need a writeback entry
   // A WriteBack of an LLC-absent line takes a way and may evict a dirty victim. Such lines
-  // exist only in the non-inclusive policy, which only a reset leaves.
+  // exist only in the non-inclusive policy. In the other policies only the second pass of a
+  // WriteBack whose sender was snooped in a marked set can take a way.
   function automatic logic reads_data(tp_op_t op, incl_policy_e incl);
     return op.op inside {TP_READ, TP_MAINT, TP_MOVE_PLACE, TP_MOVE_TAKE} ||
-        (op.op == TP_WRITEBACK && incl == POLICY_NON_INCLUSIVE);
+        (op.op == TP_WRITEBACK && (incl == POLICY_NON_INCLUSIVE || op.snooped));
   endfunction
 
   function automatic logic reserves(tp_op_t op, incl_policy_e incl);
     return op.op inside {TP_READ, TP_MAINT, TP_MOVE_PLACE} ||
-        (op.op == TP_WRITEBACK && incl == POLICY_NON_INCLUSIVE);
+        (op.op == TP_WRITEBACK && (incl == POLICY_NON_INCLUSIVE || op.snooped));
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -111,7 +111,7 @@ module sol_tracker_entry
   logic                  take_ready;
   snp_job_e              next_job;
   logic      [BEATS-1:0] fill_beats_next;
-  logic                  maint_next;
+  logic                  pass_next;
 
   assign busy = entry_q.state != ENTRY_FREE;
   assign result = res_valid_i && entry_q.op_busy;
@@ -156,10 +156,10 @@ module sol_tracker_entry
   assign work_done = !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait &&
       !entry_q.snp_busy && !snp_pend && !entry_q.ar_req && !entry_q.fill_wait &&
       !entry_q.array_wait && !entry_q.wr_need && entry_q.wr_pend == '0 && !entry_q.rel_req &&
-      !entry_q.ret_pend && !wb_lacking && !entry_q.maint_again && !entry_q.mem_wait;
+      !entry_q.ret_pend && !wb_lacking && !entry_q.pass_again && !entry_q.mem_wait;
 
-  // the final maintenance pass goes once the snoop is answered and its dirty data written
-  assign maint_next = entry_q.maint_again && !entry_q.snp_busy && !snp_pend &&
+  // the second pass goes once the snoop is answered and its dirty data written
+  assign pass_next = entry_q.pass_again && !entry_q.snp_busy && !snp_pend &&
       !entry_q.wr_need && entry_q.wr_pend == '0;
 
   // a tracker frees in the cycle of its delivery report, or of its acknowledgement's push
@@ -279,6 +279,12 @@ module sol_tracker_entry
           if (!res_i.stale && res_i.way_valid) begin
             entry_d.wr_need = 1'b1;
           end
+          if (|res_i.snp_targets) begin
+            entry_d.prim_pend    = 1'b1;
+            entry_d.prim_targets = res_i.snp_targets;
+            entry_d.snp_op       = res_i.snp_op;
+            entry_d.pass_again   = 1'b1;
+          end
         end
         TP_MAINT: begin
           entry_d.out = OUT_DELIVERED;
@@ -293,7 +299,7 @@ module sol_tracker_entry
             entry_d.prim_pend    = 1'b1;
             entry_d.prim_targets = res_i.snp_targets;
             entry_d.snp_op       = res_i.snp_op;
-            entry_d.maint_again  = 1'b1;
+            entry_d.pass_again  = 1'b1;
             entry_d.maint_absent = res_i.absent;
             entry_d.vic_wb       = res_i.vic_wb;
           end
@@ -421,7 +427,7 @@ module sol_tracker_entry
         SNP_JOB_PRIMARY: begin
           if (entry_q.maint) begin
             // dirty data of an invalidate is dropped, clean keeps it in the LLC
-            entry_d.maint_dirty = snp_dirty_i && entry_q.maint_op != MAINT_INVALIDATE;
+            entry_d.pass_dirty = snp_dirty_i && entry_q.maint_op != MAINT_INVALIDATE;
             if (snp_dirty_i && entry_q.maint_op != MAINT_INVALIDATE && entry_q.way_valid) begin
               entry_d.wr_need = 1'b1;
             end
@@ -432,6 +438,8 @@ module sol_tracker_entry
               entry_d.rel_drop = !snp_dirty_i;
               entry_d.mem_wait = snp_dirty_i;
             end
+          end else if (entry_q.req.op == REQ_WRITEBACK) begin
+            entry_d.pass_dirty = snp_dirty_i;
           end else if (snp_dirty_i && !fill_failed) begin
             entry_d.wr_need = 1'b1;
           end
@@ -485,9 +493,9 @@ module sol_tracker_entry
     end
 
     // final maintenance pass and its memory write
-    if (maint_next) begin
-      entry_d.maint_again   = 1'b0;
-      entry_d.maint_snooped = 1'b1;
+    if (pass_next) begin
+      entry_d.pass_again   = 1'b0;
+      entry_d.pass_snooped = 1'b1;
       entry_d.op_req        = 1'b1;
     end
     if (wr_resp_valid_i && entry_q.mem_wait) begin
@@ -584,14 +592,15 @@ module sol_tracker_entry
     op_o.part        = entry_q.req.part;
     op_o.tracker     = trk_id_t'(INDEX);
     op_o.dirty       = entry_q.op_kind == TP_MOVE_TAKE ? entry_q.ret_dirty :
-                       entry_q.maint ? entry_q.maint_dirty : entry_q.dvic_dirty;
+                       entry_q.maint || entry_q.req.op == REQ_WRITEBACK ? entry_q.pass_dirty :
+                       entry_q.dvic_dirty;
     op_o.set         = entry_q.ret_set;
     op_o.way         = entry_q.op_kind == TP_MOVE_TAKE ? entry_q.ret_way : entry_q.way;
     op_o.dir_way     = entry_q.op_kind == TP_DIR_RELEASE ? entry_q.dvic_way : entry_q.dir_way;
     op_o.way_valid   = entry_q.way_valid;
     op_o.dir_created = entry_q.dir_created;
     op_o.maint       = entry_q.maint ? entry_q.maint_op : MAINT_NONE;
-    op_o.snooped     = entry_q.maint_snooped;
+    op_o.snooped     = entry_q.pass_snooped;
     op_o.evacuate    = entry_q.evacuate;
   end
 
@@ -613,7 +622,9 @@ module sol_tracker_entry
   // snoop request
   assign snp_targets = entry_q.snp_job == SNP_JOB_PRIMARY ? entry_q.prim_targets :
       entry_q.vic_targets;
-  assign snp_req_o = !entry_q.snp_busy && snp_pend;
+  // The sender of a WriteBack is snooped only once its data has landed, so that the answer's
+  // copy of the line cannot reach the line buffer ahead of the WriteBack beats.
+  assign snp_req_o = !entry_q.snp_busy && snp_pend && !wb_lacking;
   always_comb begin
     unique case (next_job)
       SNP_JOB_PRIMARY: begin
@@ -709,7 +720,7 @@ module sol_tracker_entry
   `SOL_ASSERT(waiter_has_no_operation,
               entry_q.state == ENTRY_WAIT |-> !entry_q.op_busy && !entry_q.replay_wait, clk_i,
               rst_ni)
-  `SOL_ASSERT(maint_snoops_once, result && entry_q.maint_snooped |-> res_i.snp_targets == '0,
+  `SOL_ASSERT(maint_snoops_once, result && entry_q.pass_snooped |-> res_i.snp_targets == '0,
               clk_i, rst_ni)
   `SOL_ASSERT(maint_write_response_expected,
               wr_resp_valid_i && entry_q.maint && entry_q.state != ENTRY_WAIT |-> entry_q.mem_wait,

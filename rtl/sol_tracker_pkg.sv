@@ -146,13 +146,15 @@ package sol_tracker_pkg;
     logic ret_dirty;
     set_t ret_set;
     way_t ret_way;
+    // second pass after a snoop, of an internal request or of a WriteBack in a marked set
+    logic pass_again;
+    logic pass_snooped;
+    logic pass_dirty;
+
     // internal request
     logic      maint;
     maint_op_e maint_op;
     logic      evacuate;
-    logic      maint_again;
-    logic      maint_snooped;
-    logic      maint_dirty;
     logic      maint_absent;
     logic      mem_wait;
 

@@ -124,6 +124,8 @@ module sol_pnr_slice
   slice_count_e                                    job_slices;
   logic                                            job_busy;
   logic                                            job_err;
+  logic                                            job_cache;
+  logic                                            marks_clear;
 
   // reset
   sol_rst_sync u_rst_sync (
@@ -193,6 +195,8 @@ module sol_pnr_slice
       .idle_o          (slice_idle[0]),
       .empty_o         (slice_empty[0]),
       .marked_o        (slice_marked[0]),
+      .job_cache_i     (job_cache),
+      .marks_clear_i   (marks_clear),
       .init_done_o     (slice_init_done[0]),
       .req_valid_i     (slc_req_valid[0]),
       .req_i           (slc_req[0]),
@@ -326,7 +330,9 @@ module sol_pnr_slice
       .job_op_o      (job_op),
       .job_slices_o  (job_slices),
       .job_busy_i    (job_busy),
-      .job_err_i     (job_err)
+      .job_err_i     (job_err),
+      .job_cache_o   (job_cache),
+      .marks_clear_o (marks_clear)
   );
 
   // registers

@@ -41,6 +41,9 @@ module fv_quiesce
   logic                 reports_legal;
   logic                 legal;
   logic                 in_bound;
+  logic                 job_cache;
+  logic                 marks_clear;
+  logic                 clear_in_walk;
 
   sol_quiesce u_quiesce (
       .clk_i         (clk_i),
@@ -58,7 +61,9 @@ module fv_quiesce
       .job_op_o      (job_op),
       .job_slices_o  (job_slices),
       .job_busy_i    (walk_q),
-      .job_err_i     (job_err_i)
+      .job_err_i     (job_err_i),
+      .job_cache_o   (job_cache),
+      .marks_clear_o (marks_clear)
   );
 
   // walkers, busy from the cycle after a start for 1 to WALK_MAX cycles
@@ -101,6 +106,9 @@ module fv_quiesce
 
   assign in_bound = 32'(wait_q) <= BOUND;
 
+  // the marks are cleared only at the end of a cache walk, while the ports are held
+  assign clear_in_walk = !marks_clear || (job_cache && hold);
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -110,10 +118,12 @@ module fv_quiesce
     if (!started_q) assume (!rst_ni);
     assume (legal);
     if (rst_ni) assert (in_bound);
+    if (rst_ni) assert (clear_in_walk);
   end
 `else
   `SOL_ASSERT(fv_quiesce_input_legal, legal, clk_i, rst_ni)
   `SOL_ASSERT(fv_quiesce_ready_in_bound, in_bound, clk_i, rst_ni)
+  `SOL_ASSERT(fv_quiesce_clear_in_walk, clear_in_walk, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -46,6 +46,7 @@ module fv_tagpipe_decide
       .repl_i     (repl_i),
       .incl_i     (incl_i),
       .retired_i  (retired_i),
+      .cache_walk_i(1'b0),
       .slot_free_i(slot_free_i),
       .decision_o (decision)
   );

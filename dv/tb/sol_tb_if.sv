@@ -8,6 +8,7 @@ interface sol_tb_if
   logic                    irq;
   logic [NUM_CORES-1:0]    core_req_ready;
   logic [NUM_SLICES-1:0]   axi_busy;
+  logic [NUM_SLICES-1:0]   marked;
 
   // configuration port
   logic                    psel;

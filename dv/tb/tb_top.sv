@@ -54,6 +54,7 @@ module tb_top;
   assign u_if.irq = irq;
   assign u_if.core_req_ready = core_req_ready;
   assign u_if.axi_busy = axi_arvalid | axi_awvalid | axi_wvalid;
+  assign u_if.marked = u_dut.slice_marked;
 
   sol_llc u_dut (
     .clk_i              (clk),

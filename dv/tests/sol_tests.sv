@@ -1437,6 +1437,48 @@ package sol_tests_pkg;
       quiesce_check("WriteBack in a marked directory set", 1'b1);
     endtask
 
+    // The owner's WriteBack in a marked set after its line lost both its tag and its entry. The
+    // slice snoops the sender, keeps the dirty answer at home, and a later read returns it.
+    task test_err_dir_marked_writeback_snoop();
+      line_t l;
+      int way;
+      int dir_way;
+      int unsigned owner;
+      int unsigned reader;
+      longint unsigned seen;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      quiet_settings();
+      for (int unsigned round = 0; round < 4; round++) begin
+        l = case_line(26);
+        owner = 3 + round;
+        reader = 9 + round;
+        core_ctl[owner].snp_delay_max = round * 8;
+        do_cmd(owner, CMD_STORE, l);
+        expect_state(owner, l, MESI_M, "store before the tag and directory errors");
+        clear_error_log();
+        flip_dir(l, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(home_slice(l), int'(line_dir_set(l)), dir_way)] = 1'b1;
+        flip_tag(l, tag_field_bit(0), tag_field_bit(0) + 1, way);
+        arrays.skip_tag[loc_key(home_slice(l), int'(line_set(l)), way)] = 1'b1;
+        do_cmd(owner, CMD_EVICT, l);
+        log_expect(ERR_TAG_UE, home_slice(l), "tag double-bit error found by the WriteBack", info, set, logged);
+        check(ref_state(owner, l) == MESI_I, $sformatf("round %0d: owner still holds %s after its WriteBack", round,
+                                                     hex_line(l)));
+
+        seen = core_ctl[reader].poison_seen + core_ctl[reader].errors_seen;
+        do_cmd(reader, CMD_READ_SHARED, l);
+        check(core_ctl[reader].poison_seen + core_ctl[reader].errors_seen == seen,
+              $sformatf("round %0d: the read of %s after the owner's WriteBack returned poison or an error", round,
+                        hex_line(l)));
+        check(ref_state(reader, l) != MESI_I, $sformatf("round %0d: %s not read", round, hex_line(l)));
+        do_cmd(reader, CMD_EVICT, l);
+        core_ctl[owner].snp_delay_max = 0;
+      end
+      quiesce_check("WriteBack snooped in a marked directory set", 1'b1);
+    endtask
+
     // protocol model counterexamples
 
     function bit write_pending(line_t line);
@@ -4151,7 +4193,10 @@ package sol_tests_pkg;
 
     // One commit of the slice count under traffic. Core 15 parks dirty lines that change slice in
     // the LLC and owns others in M, and core 14 sends WriteBacks of eight such lines just before
-    // the commit is written. Lines that keep their slice must keep their owner.
+    // the commit is written. Lines that keep their slice must keep their owner. A directory
+    // victim may take any line at any time, and with two slices the directory holds half of
+    // what the private caches can, so the traffic leaves the directory sets of those lines
+    // until the check.
     task slice_step(slice_count_e to, line_t region, inout int unsigned raced, output bit ok);
       line_t parked[$];
       line_t owned[$];
@@ -4159,6 +4204,9 @@ package sol_tests_pkg;
       line_t kept[$];
       line_t in_flight[$];
       line_t moving[$];
+      line_t footprints[NUM_CORES][$];
+      line_t remaining[$];
+      bit fenced[int unsigned];
       logic [31:0] cfg;
       longint unsigned start;
       string where;
@@ -4171,6 +4219,19 @@ package sol_tests_pkg;
         if (i < 8) parked.push_back(moving[i]);
         else if (i < 12) owned.push_back(moving[i]);
         else racing.push_back(moving[i]);
+      end
+
+      fenced.delete();
+      foreach (kept[i]) fenced[home_slice(kept[i]) * DIR_SETS + int'(line_dir_set(kept[i]))] = 1'b1;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        footprints[c] = core_ctl[c].footprint;
+        remaining.delete();
+        foreach (core_ctl[c].footprint[i]) begin
+          line_t line;
+          line = core_ctl[c].footprint[i];
+          if (!fenced.exists(home_slice(line) * DIR_SETS + int'(line_dir_set(line)))) remaining.push_back(line);
+        end
+        core_ctl[c].footprint = remaining;
       end
 
       core_ctl[14].random_on = 1'b0;
@@ -4198,8 +4259,10 @@ package sol_tests_pkg;
       wait_core(14);
       wait_core(15);
       raced += in_flight.size();
-      $display("COVER slices %s: %0d WriteBacks in flight at the commit", where, in_flight.size());
+      $display("COVER slices %s: %0d WriteBacks in flight at the commit, %0d directory sets left without traffic",
+               where, in_flight.size(), fenced.size());
       if (!ok) begin
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].footprint = footprints[c];
         set_random(1'b1);
         return;
       end
@@ -4217,6 +4280,7 @@ package sol_tests_pkg;
         check(mem_image.read_data(in_flight[i]) == ref_model.latest(in_flight[i]),
               $sformatf("%s: memory lacks the WriteBack of %s sent before the commit", where, hex_line(in_flight[i])));
       foreach (kept[i]) expect_state(15, kept[i], MESI_M, $sformatf("%s, owner of a line that kept its slice", where));
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].footprint = footprints[c];
 
       // reads at the new home return the latest values
       foreach (parked[i]) core_ctl[15].push(CMD_LOAD, parked[i]);
@@ -4337,7 +4401,7 @@ package sol_tests_pkg;
 
     // One command of the whole cache, checked from the write to DONE and the interrupt. The
     // reference model treats it as the same command on every line it knows.
-    task maint_whole(maint_op_e op, output bit ok);
+    task maint_whole(maint_op_e op, output bit ok, input bit error_expected = 1'b0);
       bit issued[line_t];
       logic [31:0] status;
       longint unsigned start;
@@ -4364,8 +4428,9 @@ package sol_tests_pkg;
       while (status[0] && cycle - start <= full_quiesce_bound()) reg_read(REG_MAINT_STATUS, status);
       full_quiesce_finish();
       ok = status[1:0] == 2'b10;
-      check(status[2:0] == 3'b010, $sformatf("whole-cache %s ends with MAINT_STATUS 0x%0h after %0d cycles (bound %0d)",
-                                            op.name(), status, cycle - start, full_quiesce_bound()));
+      check(status[2:0] == {error_expected, 2'b10},
+            $sformatf("whole-cache %s ends with MAINT_STATUS 0x%0h after %0d cycles (bound %0d), ERROR expected %0b",
+                      op.name(), status, cycle - start, full_quiesce_bound(), error_expected));
       if (!ok) return;
       foreach (issued[l]) ref_model.maint_done(l, op, mem_image.read_data(l));
       repeat (2) @(posedge vif.clk);
@@ -4374,6 +4439,73 @@ package sol_tests_pkg;
       repeat (2) @(posedge vif.clk);
       check(vif.irq === 1'b0, $sformatf("whole-cache %s: irq_o high after MAINT_DONE was cleared", op.name()));
       maint_count++;
+    endtask
+
+    // Marks of the directory sets across whole-cache commands. Slice 0 takes one more marked set
+    // than it has records, so its whole slice is marked, and slice 1 records one set. A clean
+    // keeps every mark and ends with ERROR for the quarantined entries. A clean-and-invalidate
+    // releases them, ends without ERROR and clears every mark.
+    task test_maint_whole_marks();
+      line_t l;
+      line_t lines[$];
+      int unsigned slices[$];
+      int unsigned dir_sets[$];
+      int unsigned dir_ways[$];
+      int dir_way;
+      int unsigned slice;
+      int unsigned dir_set;
+      bit ok;
+      quiet_settings();
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+
+      // owner in M, its entry quarantined, then its WriteBack
+      for (int unsigned k = 0; k < sol_tagpipe_pkg::MARKED_SETS + 2; k++) begin
+        l = make_line(k <= sol_tagpipe_pkg::MARKED_SETS ? 0 : 1, k, 0, 27);
+        do_cmd(1 + k, CMD_STORE, l);
+        clear_error_log();
+        flip_dir(l, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        slices.push_back(home_slice(l));
+        dir_sets.push_back(int'(line_dir_set(l)));
+        dir_ways.push_back(dir_way);
+        arrays.skip_dir[loc_key(home_slice(l), int'(line_dir_set(l)), dir_way)] = 1'b1;
+        do_cmd(1 + k, CMD_EVICT, l);
+        lines.push_back(l);
+      end
+      repeat (4) @(posedge vif.clk);
+      require(vif.marked == NUM_SLICES'(2'b11), $sformatf("marks of slices 0 and 1 before the commands: 0x%02h",
+                                                          vif.marked));
+
+      maint_whole(MAINT_CLEAN, ok, 1'b1);
+      if (!ok) return;
+      check(vif.marked == NUM_SLICES'(2'b11), $sformatf("marks after a whole-cache clean: 0x%02h", vif.marked));
+
+      maint_whole(MAINT_CLEAN_INVALIDATE, ok, 1'b0);
+      if (!ok) return;
+      check(vif.marked == '0, $sformatf("marks after a whole-cache clean-and-invalidate: 0x%02h", vif.marked));
+      snapshot(1'b0);
+      foreach (slices[i]) begin
+        slice = slices[i];
+        dir_set = dir_sets[i];
+        check(arrays.dir_rows[slice][dir_set%BANKS][dir_set/BANKS][dir_ways[i]*DIR_CODE_W+:DIR_CODE_W] == '0,
+              $sformatf("directory entry %0d of set %0d in slice %0d still quarantined", dir_ways[i], dir_set, slice));
+        arrays.skip_dir.delete(loc_key(slice, dir_set, dir_ways[i]));
+      end
+      foreach (lines[i]) check(mem_image.read_data(lines[i]) == ref_model.latest(lines[i]),
+                               $sformatf("memory lacks %s after the commands", hex_line(lines[i])));
+
+      // the sets work as unmarked ones again
+      foreach (lines[i]) begin
+        do_cmd(1 + i, CMD_READ_SHARED, lines[i]);
+        do_cmd(8 + i, CMD_READ_SHARED, lines[i]);
+        do_cmd(8 + i, CMD_STORE, lines[i]);
+        expect_state(1 + i, lines[i], MESI_I, "first reader after the store of another core");
+        do_cmd(8 + i, CMD_EVICT, lines[i]);
+        do_cmd(1 + i, CMD_READ_SHARED, lines[i]);
+        expect_state(1 + i, lines[i], MESI_E, "reader of a line written back, in a set no longer marked");
+      end
+      check(vif.marked == '0, $sformatf("marks after traffic in the released sets: 0x%02h", vif.marked));
+      quiesce_check("marks cleared by a whole-cache clean-and-invalidate", 1'b1);
     endtask
 
     function void count_valid(output int unsigned tags, output int unsigned entries);
@@ -4981,6 +5113,7 @@ package sol_tests_pkg;
         "pipe_cancel_forward": test_pipe_cancel_forward();
         "s2_victim_reread": test_s2_victim_reread();
         "err_dir_marked_writeback": test_err_dir_marked_writeback();
+        "err_dir_marked_writeback_snoop": test_err_dir_marked_writeback_snoop();
         "race_writeback_second_snoop": test_race_writeback_second_snoop();
         "race_fill_behind_writeback": test_race_fill_behind_writeback();
         "race_directory_row_back_to_back": test_race_directory_row_back_to_back();
@@ -5026,6 +5159,7 @@ package sol_tests_pkg;
         "first_cycle_after_reset": test_first_cycle_after_reset();
         "slices_8_4_8": test_slices_8_4_8();
         "slices_8_2_8": test_slices_8_2_8();
+        "maint_whole_marks": test_maint_whole_marks();
         "reset_mid_quiesce": test_reset_mid_quiesce();
         "maint_whole_cache": test_maint_whole_cache();
         "c1_fairness": test_c1_fairness();

@@ -35,6 +35,9 @@ module tb_quiesce;
   slice_count_e          job_slices;
   logic                  job_busy;
   logic                  job_err;
+  logic                  job_cache;
+  logic                  marks_clear;
+  logic                  clear_seen;
 
   sol_quiesce dut (
       .clk_i         (clk),
@@ -52,7 +55,9 @@ module tb_quiesce;
       .job_op_o      (job_op),
       .job_slices_o  (job_slices),
       .job_busy_i    (job_busy),
-      .job_err_i     (job_err)
+      .job_err_i     (job_err),
+      .job_cache_o   (job_cache),
+      .marks_clear_o (marks_clear)
   );
 
   // bookkeeping
@@ -71,6 +76,9 @@ module tb_quiesce;
   bit            model_cache;
   maint_op_e     model_op;
   slice_count_e  model_slices;
+  bit            model_cache_walk;
+  bit            model_clear;
+  int unsigned   clears;
 
   function automatic walk_job_e model_job();
     if (model_absent) return JOB_ABSENT;
@@ -94,6 +102,8 @@ module tb_quiesce;
     model_cache     = 1'b0;
     model_op        = MAINT_NONE;
     model_slices    = SLICES_8;
+    model_cache_walk = 1'b0;
+    model_clear     = 1'b0;
   endtask
 
   // one clock edge with the inputs that the design samples at it
@@ -101,7 +111,9 @@ module tb_quiesce;
     model_state_e next;
     bit           quiet;
     bit           job_end;
+    walk_job_e    started;
 
+    started = model_job();
     next  = model_state;
     quiet = !model_first && (&slice_empty) && !model_internal;
     job_end = model_state == MODEL_WALK && model_busy_seen && !job_busy;
@@ -133,13 +145,26 @@ module tb_quiesce;
     end else if (job_end && job_err) begin
       model_err = 1'b1;
     end
+
+    // the marks of the directories go after a whole-cache invalidation without error
+    model_clear = job_end && model_cache_walk && !job_err;
+    if (model_clear) clears++;
+    if (model_state == MODEL_START) begin
+      model_cache_walk = started == JOB_CACHE && model_op inside {MAINT_INVALIDATE, MAINT_CLEAN_INVALIDATE};
+    end else if (job_end) begin
+      model_cache_walk = 1'b0;
+    end
     model_busy_seen = model_state == MODEL_WALK && (model_busy_seen || job_busy);
     model_internal  = |internal_req;
     model_first     = next != model_state;
     model_state     = next;
   endtask
 
+  always @(posedge clk) clear_seen <= marks_clear;
+
   task automatic compare();
+    check(job_cache == model_cache_walk, $sformatf("job_cache %0b, model %0b", job_cache, model_cache_walk));
+    check(clear_seen == model_clear, $sformatf("marks clear %0b, model %0b", clear_seen, model_clear));
     check(hold == (model_state != MODEL_IDLE), $sformatf("hold %0b in model state %s", hold, model_state.name()));
     check(ready == (model_state == MODEL_READY), $sformatf("ready %0b in model state %s", ready, model_state.name()));
     check(err == model_err, $sformatf("err %0b, model %0b", err, model_err));
@@ -345,6 +370,7 @@ module tb_quiesce;
           job_count[int'(JOB_CACHE)] > 10,
           "coverage: every job kind");
     check(job_errors > 10, "coverage: job errors");
+    check(clears > 5, "coverage: marks cleared after a whole-cache invalidation");
     $display("seed %0d: %0d sequences, %0d resets, %0d jobs absent, %0d flush, %0d cache, %0d job errors",
              seed, sequences, resets, job_count[int'(JOB_ABSENT)], job_count[int'(JOB_FLUSH)],
              job_count[int'(JOB_CACHE)],

@@ -84,6 +84,8 @@ module tb_slice;
       .idle_o         (idle),
       .empty_o        (empty),
       .marked_o       (marked),
+      .job_cache_i    (1'b0),
+      .marks_clear_i  (1'b0),
       .init_done_o    (init_done),
       .req_valid_i    (req_valid),
       .req_i          (req),

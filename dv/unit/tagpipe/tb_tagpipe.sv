@@ -69,6 +69,8 @@ module tb_tagpipe;
       .quiesce_i       (quiesce),
       .idle_o          (idle),
       .marked_o        (slice_marked),
+      .job_cache_i     (1'b0),
+      .marks_clear_i   (1'b0),
       .init_done_o     (init_done),
       .op_valid_i      (op_valid),
       .op_i            (op),
@@ -466,7 +468,7 @@ module tb_tagpipe;
   function automatic bit eligible(int t);
     dir_set_t dset = dset_of(op[t].line);
     logic [BANK_W-1:0] bank = dset[BANK_W-1:0];
-    bit read = op[t].op == TP_READ;
+    bit read = sol_tagpipe_pkg::reads_data(op[t], cfg.incl);
     int reserved = 0;
     if (!op_valid[t] || quiesce || !init_done || !issue_open_q) return 1'b0;
     for (int k = 1; k <= 2; k++) begin
@@ -508,6 +510,7 @@ module tb_tagpipe;
   int unsigned count_cancel;
   int unsigned count_poison;
   int unsigned count_stale;
+  int unsigned count_sender_snoops;
   int unsigned count_stale_last;
   int unsigned count_undo;
   int unsigned count_lost;
@@ -829,7 +832,18 @@ module tb_tagpipe;
 
       TP_WRITEBACK: begin
         bit owner = de >= 0 && dir[dset][de].excl && dir[dset][de].sharers == req || is_lost;
-        if (owner) begin
+        bit first_pass = !owner && marked_set && !o.snooped;
+
+        // In a marked set the sender is snooped first. The model's sender answers not held, so
+        // the second pass must be the stale case below.
+        if (first_pass) begin
+          check(r.status == RES_DONE && !r.stale && !r.way_valid && r.snp_targets == req &&
+                r.snp_op == SNP_INVALIDATE, "writeback in a marked set without a snoop of its sender");
+          void'(snoop(int'(o.core), o.line, SNP_INVALIDATE, 1'b1));
+          trk[t].op.snooped = 1'b1;
+          trk[t].op.dirty   = 1'b0;
+          count_sender_snoops++;
+        end else if (owner) begin
           if (de >= 0) dir[dset][de] = '{default: '0};
           if (hw >= 0) begin
             check(r.status == RES_DONE && !r.stale && r.way_valid && int'(r.way) == hw,
@@ -860,7 +874,7 @@ module tb_tagpipe;
         trk[t].loc.set       = set;
         trk[t].loc.way       = r.way;
         trk[t].state         = T_HOLD;
-        trk[t].after         = A_FREE;
+        trk[t].after         = first_pass ? A_ISSUE : A_FREE;
         trk[t].delay         = rand_range(1, 4);
       end
 
@@ -1170,6 +1184,8 @@ module tb_tagpipe;
             trk[t].state          = T_WAIT;
           end else if (trk[t].op.op == TP_DIR_RELEASE && trk[t].loc.dir_valid) begin
             trk[t].state = T_WAIT;
+          end else if (trk[t].op.op == TP_WRITEBACK) begin
+            trk[t].state = T_WAIT;
           end else begin
             // release done and data written, replay the read
             trk[t].loc       = '0;
@@ -1207,7 +1223,7 @@ module tb_tagpipe;
     for (int k = 5; k >= 2; k--) issued[k] = issued[k-1];
     issued[1].valid = grant_idx >= 0;
     issued[1].dset  = grant_idx >= 0 ? dset_of(op[grant_idx].line) : '0;
-    issued[1].read  = grant_idx >= 0 && op[grant_idx].op == TP_READ;
+    issued[1].read  = grant_idx >= 0 && sol_tagpipe_pkg::reads_data(op[grant_idx], cfg.incl);
     for (int k = 7; k >= 1; k--) grant_hist[k] = grant_hist[k-1];
     grant_hist[0] = grant_idx;
     if (grant_idx >= 0 && (issued[3].valid && issued[3].dset == issued[1].dset ||
@@ -1916,6 +1932,7 @@ module tb_tagpipe;
     foreach (pool[i]) check_line(pool[i]);
     $display("ops %0d hits %0d misses %0d inclusion victims %0d directory victims %0d", ops_done,
              count_hit, count_miss, count_incl, count_dvic);
+    $display("sender snoops of WriteBacks in marked sets %0d", count_sender_snoops);
     $display("replays %0d cancels %0d stale %0d (last sharer %0d) undo %0d poisoned %0d",
              count_replay, count_cancel, count_stale, count_stale_last, count_undo, count_poison);
     $display("lost entries %0d", count_lost);

@@ -38,7 +38,7 @@ What is built and tested today:
 - The non-inclusive policy: a victim that cores hold leaves the LLC without a snoop and its directory entry is marked LLC-absent. A read of such a line snoops an owner first and fills from its dirty answer or from memory, and a WriteBack places it in the LLC again.
 - Maintenance by physical address, relocated lines included, and by slice, set and way: clean, invalidate and clean-and-invalidate, with busy, done and error status and an interrupt. A clean completes after the write response of its dirty data. Invalidation by set and way releases a quarantined tag entry.
 - A maintenance walker per slice, which serves set/way commands and, after a commit that retires ways, evacuates every line of the retired ways under traffic with at most a quarter of the tag pipeline's issue slots.
-- SECDED on tag and directory entries with correction and quarantine of uncorrectable entries.
+- SECDED on tag and directory entries with correction and quarantine of uncorrectable entries. In a directory set marked by such an error, a WriteBack that no entry names snoops its sender and keeps a dirty answer, and a whole-cache invalidation clears the marks in the relocating and classic policies.
 - APB4 registers with shadow configuration committed at a pipeline quiesce point, an error log, an interrupt and per-slice counters, and a C register header checked against the RTL by a test.
 - Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
 - SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains, the relocation bitmap search, exclusive ownership in the directory decision and the cycle bound of the full quiesce sequencer, with each property also run in Verilator (`make formal`).
