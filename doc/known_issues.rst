@@ -68,15 +68,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``reloc_lost_victim.1``
      - not yet run
      - The test of a relocating miss beside held lines with lost directory entries is expected to fail by the completion watchdog until the back-invalidation of such a victim is built (see the weaknesses).
-   * - ``err_dir_marked_writeback_snoop.1``
-     - not yet run
-     - The test of the WriteBack snoop in a marked set was written with its RTL, and the top-level testbench with both has not been run yet.
-   * - ``maint_whole_marks.1``
-     - not yet run
-     - The test of the marks cleared by a whole-cache clean-and-invalidate was written with its RTL, and the top-level testbench with both has not been run yet.
-   * - ``slices_8_2_8.1``
-     - ``2 to 8 slices, owner of a line that kept its slice: core 15 holds line 0x00680010002 (pa 0x01a000400080) in MESI_I, expected MESI_M`` at cycle 43934, and the same for three more lines of core 15
-     - The expectation of the test is wrong, not the design. A run with ``+TRACE_LINE=00680010002`` on this RTL shows core 15 granted M for that line at cycle 30155 and a SnpInvalidate from tracker 23 of slice 1 at cycle 30296, answered dirty. The line keeps slice 1 under both counts, so the flush of the commit does not act on it, and the slice wrote it to memory only at cycle 46488, long after the flush. The snoop was therefore a directory victim, which the directory takes whenever a miss finds its set full. With two active slices the directory has half as many entries as the private caches have lines (256 against 512 in the reduced build, and the same ratio at full size), so directory victims are frequent while core 15 stores the four lines, and each of them lost its owner this way. The test must keep the other cores' traffic out of the directory sets of those four lines from before the parking until the check, as ``policy_cycle`` does for its relocated lines. The test now does so in ``slice_step``, and has not been run with that change yet, so it stays a known failure. The earlier pass with 544,442 checks was a matter of timing
 
 Checks
 ------

@@ -429,7 +429,7 @@ The cases below are those that live reconfiguration and maintenance need at the 
    * - repartitioning under random traffic
      - ``repartition`` 1 and 2
    * - 8 to 4 to 8 and 8 to 2 to 8 active slices under random traffic
-     - ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1 (a known failure)
+     - ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1
    * - use case 4 with a protected working set larger than its four ways, in tree-PLRU and SRRIP, classic and relocating
      - ``uc4_isolation`` 1 to 4, and ``uc4_partition`` 1 and 2 with a working set that fits its ways
    * - commands by address, alone and under random traffic
@@ -1007,6 +1007,39 @@ The four tests new in this release and the two use case 4 tests, whose streaming
      - pass. Each round has 64 held dirty lines in the retired ways and counts 64 relocations, of which 60, 22, 42 and 56 lines moved between the write of the whole-cache clean and DONE. If the walk pauses while the job runs, as the chapter on maintenance states, most of these moves fell in the drain before the job. The ports do not show which, and the test does not separate them
 
 ``uc4_partition`` 2 and ``uc4_isolation`` 2 to 4 were not run after the change. ``maint_set_way_traffic``, ``k2_walker_clean`` and ``s5_reloc_behind_walker`` are in ``DV_TESTS``, and ``c1_fairness`` in ``DV_KNOWN``.
+
+The WriteBack snoop in marked sets and the clearing of the marks were run on their own RTL with one top-level build and the binary and arguments of ``make test``, each test alone. On the same RTL ``unit-quiesce`` (seeds 1 and 2), ``unit-tagpipe`` (seeds 1 and 2), ``unit-slice`` (seeds 1 to 8) and ``unit-formal`` (seeds 1 and 2) pass, ``make formal-tagpipe_decide`` and ``make formal-quiesce_bound`` end in PASS, and mutant rows 9, 10, 22 and 28 are killed. The new tests were not run on the RTL before the change, because the second top-level build that this needs could not finish in the time available, so it is not shown that they fail there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``err_dir_marked_writeback_snoop`` 1
+     - 316
+     - pass
+   * - ``maint_whole_marks`` 1
+     - 1,380
+     - pass
+   * - ``slices_8_2_8`` 1
+     - 536,998
+     - pass, with 5 and 3 WriteBacks in flight when COMMIT was written and 4 directory sets left without traffic at each commit (451 microseconds simulated, 391 s of wall time)
+   * - ``err_dir_marked_writeback`` 1
+     - 240
+     - pass
+   * - ``maint_whole_cache`` 1
+     - 510,121
+     - pass
+   * - ``smoke`` 1, ``random`` 1
+     - 137, 415,103
+     - pass
+   * - ``hit_latency`` 1
+     - 393
+     - pass, first beat 15 cycles after acceptance
+   * - ``r8_hit_rate`` 1
+     - 490,374
+     - pass, 0.456 hit lines per cycle per slice
 
 Questions on the specification
 ------------------------------

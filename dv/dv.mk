@@ -17,7 +17,7 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             r1_credit_writeback.1 r2_victim_race.1 r2_victim_race.2 pipe_cancel_forward.1 \
             pipe_cancel_forward.2 s2_victim_reread.1 hit_latency.1 r8_hit_rate.1 r9_hit_rate_stall.1 \
             race_writeback_second_snoop.1 race_fill_behind_writeback.1 race_directory_row_back_to_back.1 \
-            err_dir_marked_writeback.1 \
+            err_dir_marked_writeback.1 err_dir_marked_writeback_snoop.1 \
             maint_clean.1 maint_invalidate.1 maint_clean_invalidate.1 maint_random.1 maint_random.2 \
             maint_random.3 \
             uc1_relocating.1 uc1_relocating.2 uc1_classic.1 uc1_classic.2 reloc_pointer_hit.1 reloc_return.1 \
@@ -26,15 +26,14 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             noninc_maint.1 uc1_noninclusive.1 \
             maint_reloc.1 maint_set_way.1 maint_quarantine.1 retire_walk.1 retire_walk.2 \
             uc4_partition.1 uc4_partition.2 repartition.1 repartition.2 reset_mid_commit.1 reset_mid_commit.2 \
-            first_cycle_after_reset.1 r12_stream.1 slices_8_4_8.1 maint_whole_cache.1 \
-            reset_mid_quiesce.1 \
+            first_cycle_after_reset.1 r12_stream.1 slices_8_4_8.1 slices_8_2_8.1 maint_whole_cache.1 \
+            maint_whole_marks.1 reset_mid_quiesce.1 \
             counters.1 uc4_isolation.1 uc4_isolation.2 uc4_isolation.3 uc4_isolation.4 reset_mid_walk.1 \
             policy_cycle.1 policy_cycle.2 maint_set_way_traffic.1 k2_walker_clean.1 \
             s5_reloc_behind_walker.1
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 slices_8_2_8.1 c1_fairness.1 rsp_stall_evict.1 reloc_lost_victim.1 \
-            err_dir_marked_writeback_snoop.1 maint_whole_marks.1
+DV_KNOWN := r10_dirty_stream.1 c1_fairness.1 rsp_stall_evict.1 reloc_lost_victim.1
 
 # test.seed of either list that run longest, started ahead of the others so that none of them
 # is left to start near the end of a parallel run

@@ -43,7 +43,7 @@ What is built and tested today:
 - Two rumur models, of the coherence messages (with relocation, the non-inclusive policy, queued acknowledgements, maintenance, way retirement and a slice-count change) and of the tag pipeline (`make model`).
 - SymbiYosys proofs of the SECDED codes, the FIFO, the round-robin arbiter, the location locks, the ingress credits, the tracker wait chains, the relocation bitmap search, exclusive ownership in the directory decision and the cycle bound of the full quiesce sequencer, with each property also run in Verilator (`make formal`).
 
-The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `maint_whole_cache`, `reset_mid_quiesce` and the policy cycle under traffic (`policy_cycle`, seeds 1 and 2) pass. The change to two slices and back (`slices_8_2_8`) fails a check of the test, so it is not released yet. `doc/known_issues.rst` lists this and every other failing test.
+The full quiesce point (the ports hold new requests, every transaction drains, the walkers run their job and every write response returns before the load) serves commits that change the active slice count or leave the non-inclusive policy, and maintenance of the whole cache. `slices_8_4_8`, `slices_8_2_8`, `maint_whole_cache`, `maint_whole_marks`, `reset_mid_quiesce` and the policy cycle under traffic (`policy_cycle`, seeds 1 and 2) pass. `doc/known_issues.rst` lists every failing test.
 
 ## Measured results
 
