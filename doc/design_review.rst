@@ -378,8 +378,8 @@ Findings
    * - J4
      - Clearing the marks after a whole-cache clean-and-invalidate would, in the non-inclusive policy, remove the only protection of a line whose absent entry was lost.
      - minor
-     - The marks are not cleared in this release, which the chapter on known issues lists. When built, they are to be cleared only in the relocating and classic policies.
-     - none
+     - A whole-cache invalidate or clean-and-invalidate clears the marks only in the relocating and classic policies (chapter on maintenance, section Marked sets). In the non-inclusive policy they are cleared only by reset, which the chapter on known issues lists.
+     - top-level test ``maint_whole_marks`` (relocating policy), quiesce unit test (seeds 1 and 2). No test runs the job in the non-inclusive policy
    * - J5
      - The duration estimate of 60 cycles per request is below a dirty line's write round trip, and the scan reads were undercounted.
      - minor

@@ -1040,6 +1040,9 @@ The WriteBack snoop in marked sets and the clearing of the marks were run on the
    * - ``r8_hit_rate`` 1
      - 490,374
      - pass, 0.456 hit lines per cycle per slice
+   * - ``policy_cycle`` 1
+     - 1,590,302
+     - pass
 
 Questions on the specification
 ------------------------------
