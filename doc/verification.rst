@@ -1043,6 +1043,9 @@ The WriteBack snoop in marked sets and the clearing of the marks were run on the
    * - ``policy_cycle`` 1
      - 1,590,302
      - pass
+   * - ``slices_8_4_8`` 1
+     - 593,906
+     - pass
 
 Questions on the specification
 ------------------------------
