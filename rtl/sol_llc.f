@@ -10,9 +10,13 @@ rtl/sol_ingress_retxbar.sv
 rtl/sol_ingress.sv
 rtl/sol_tracker_cam_match.sv
 rtl/sol_tracker_cam.sv
+rtl/sol_tracker_entry_lookup.sv
 rtl/sol_tracker_entry.sv
 rtl/sol_tracker_lbuf.sv
 rtl/sol_tracker_out.sv
+rtl/sol_tracker_alloc.sv
+rtl/sol_tracker_request.sv
+rtl/sol_tracker_write.sv
 rtl/sol_tracker.sv
 rtl/sol_snoop.sv
 rtl/sol_tagpipe_issue.sv

@@ -29,7 +29,7 @@ module sol_tracker
     output logic         maint_done_o,
     output maint_count_t maint_count_o,
     output logic         maint_err_o,
-    output logic       empty_o,
+    output logic         empty_o,
 
     // responses
     output core_vec_t  rdata_offer_o,
@@ -54,11 +54,11 @@ module sol_tracker
     output logic                    cam_hit_o,
 
     // data array
-    input  logic         data_rsp_valid_i,
-    input  data_rd_rsp_t data_rsp_i,
-    input  logic         data_next_valid_i,
-    input  data_dest_e   data_next_dest_i,
-    input  trk_id_t      data_next_id_i,
+    input  logic                     data_rsp_valid_i,
+    input  data_rd_rsp_t             data_rsp_i,
+    input  logic                     data_next_valid_i,
+    input  data_dest_e               data_next_dest_i,
+    input  trk_id_t                  data_next_id_i,
     output logic         [BANKS-1:0] data_wr_valid_o,
     output data_wr_t     [BANKS-1:0] data_wr_o,
     input  logic         [BANKS-1:0] data_wr_ready_i,
@@ -96,261 +96,134 @@ module sol_tracker
 );
 
   // allocation stage
-  logic                                        alloc_valid_q;
-  slc_req_t                                    alloc_req_q;
-  trk_id_t                                     alloc_index;
-  trk_vec_t                                    alloc;
-  trk_vec_t                                    start;
-  trk_vec_t                                    pending;
-  logic                                        alloc_maint_q;
-  maint_op_e                                   alloc_maint_op_q;
-  logic                                        alloc_evacuate_q;
-  logic                                        maint_take;
-  trk_vec_t                                    maint_free;
-  trk_vec_t                                    maint_err;
-  maint_count_t                                maint_done_q;
-  maint_count_t                                maint_done_d;
-  logic                                        maint_err_q;
+  logic                                          alloc_valid;
+  slc_req_t                                      alloc_req;
+  trk_id_t                                       alloc_index;
+  trk_vec_t                                      alloc;
+  trk_vec_t                                      start;
+  trk_vec_t                                      pending;
+  logic                                          alloc_maint;
+  maint_op_e                                     alloc_maint_op;
+  logic                                          alloc_evacuate;
+  trk_vec_t                                      maint_free;
+  trk_vec_t                                      maint_err;
 
   // tracker state
-  trk_vec_t                                    busy;
-  trk_vec_t                                    waiting;
-  slc_req_t        [  TRACKERS-1:0]            req;
-  line_t           [  TRACKERS-1:0]            line;
-  core_id_t        [  TRACKERS-1:0]            core;
-  trk_vec_t                                    wb_lacking;
-  trk_vec_t                                    free;
-  trk_vec_t                                    sec_valid;
-  line_t           [  TRACKERS-1:0]            sec_line;
-  trk_vec_t                                    sec_set;
-  trk_vec_t                                    sec_drop;
-  trk_vec_t                                    loc_drop;
-  sec_set_t                                    sec_bypass;
-  logic                                        kick_q;
-  trk_vec_t                                    lbuf_clear;
-  logic            [  TRACKERS-1:0][BEATS-1:0] present;
+  trk_vec_t                                      busy;
+  trk_vec_t                                      waiting;
+  slc_req_t        [    TRACKERS-1:0]            req;
+  line_t           [    TRACKERS-1:0]            line;
+  core_id_t        [    TRACKERS-1:0]            core;
+  trk_vec_t                                      wb_lacking;
+  trk_vec_t                                      free;
+  trk_vec_t                                      sec_valid;
+  line_t           [    TRACKERS-1:0]            sec_line;
+  trk_vec_t                                      sec_set;
+  trk_vec_t                                      sec_drop;
+  trk_vec_t                                      loc_drop;
+  sec_set_t                                      sec_bypass;
+  logic                                          kick_q;
+  trk_vec_t                                      lbuf_clear;
+  logic            [    TRACKERS-1:0][BEATS-1:0] present;
 
   // requests of the trackers
-  trk_vec_t                                    ar_req;
-  trk_vec_t                                    ar_grant;
-  trk_vec_t                                    rel_req;
-  mem_wb_release_t [  TRACKERS-1:0]            rel;
-  trk_vec_t                                    rel_grant;
-  trk_vec_t                                    snp_to_wb;
-  wb_id_t          [  TRACKERS-1:0]            vic_wb;
-  logic            [  TRACKERS-1:0][BEATS-1:0] wr_req;
-  trk_wr_t         [  TRACKERS-1:0]            wr;
-  trk_vec_t                                    wr_grant;
-  logic            [  TRACKERS-1:0]            wr_done_to;
-  logic            [  TRACKERS-1:0]            wr_done_beat_to;
-  trk_vec_t                                    snp_req;
-  trk_snp_t        [  TRACKERS-1:0]            snp;
-  trk_vec_t                                    snp_grant;
-  trk_rsp_t        [  TRACKERS-1:0]            trk_rsp;
-  trk_vec_t                                    sent;
+  trk_vec_t                                      ar_req;
+  trk_vec_t                                      ar_grant;
+  trk_vec_t                                      rel_req;
+  mem_wb_release_t [    TRACKERS-1:0]            rel;
+  trk_vec_t                                      rel_grant;
+  trk_vec_t                                      snp_to_wb;
+  wb_id_t          [    TRACKERS-1:0]            vic_wb;
+  logic            [    TRACKERS-1:0][BEATS-1:0] wr_req;
+  trk_wr_t         [    TRACKERS-1:0]            wr;
+  trk_vec_t                                      wr_grant;
+  logic            [    TRACKERS-1:0]            wr_done_to;
+  logic            [    TRACKERS-1:0]            wr_done_beat_to;
+  trk_vec_t                                      snp_req;
+  trk_snp_t        [    TRACKERS-1:0]            snp;
+  trk_vec_t                                      snp_grant;
+  trk_rsp_t        [    TRACKERS-1:0]            trk_rsp;
+  trk_vec_t                                      sent;
 
   // acknowledgements of Evict and WriteBack
-  trk_vec_t                                    ack_req;
-  trk_vec_t                                    ack_grant;
-  trk_id_t                                     ack_tracker;
-  logic                                        ack_push;
-  logic                                        ack_early;
-  ack_t                                        ack;
-  ack_count_t                                  ack_count;
-  logic                                        ack_credit;
-  logic                                        ack_evict_credit;
-  ack_count_t                                  ack_held;
-  ack_count_t                                  ack_evict_held;
-  trk_vec_t                                    ack_late_free;
+  trk_vec_t                                      ack_req;
+  trk_vec_t                                      ack_grant;
+  trk_id_t                                       ack_tracker;
+  logic                                          ack_push;
+  logic                                          ack_early;
+  ack_t                                          ack;
+  ack_count_t                                    ack_count;
+  logic                                          ack_credit;
+  logic                                          ack_evict_credit;
+  ack_count_t                                    ack_held;
+  ack_count_t                                    ack_evict_held;
+  trk_vec_t                                      ack_late_free;
 
   // results of tracker operations, and a line handed to a slot by one of them
-  logic                                        res_valid;
-  logic                                        hand_valid;
-  mem_line_t       [HELD_LINES-1:0]            held_lines;
+  logic                                          res_valid;
+  logic                                          hand_valid;
+  mem_line_t       [  HELD_LINES-1:0]            held_lines;
 
   // registered fill beat
-  mem_fill_t                                   fill_q;
-  logic            [  TRACKERS-1:0][BEATS-1:0] fill_write_q;
-  trk_vec_t                                    fill_row;
+  mem_fill_t                                     fill_q;
+  logic            [    TRACKERS-1:0][BEATS-1:0] fill_write_q;
+  trk_vec_t                                      fill_row;
 
   // write data routing
-  logic                                        wdata_wb;
-  logic                                        wdata_snoop;
-  trk_vec_t                                    wb_match;
-  trk_vec_t                                    core_write;
+  logic                                          wdata_wb;
+  logic                                          wdata_snoop;
+  trk_vec_t                                      wb_match;
+  trk_vec_t                                      core_write;
 
   // line buffer read ports
-  trk_id_t         [LBUF_PORTS-1:0]            lbuf_rd_index;
-  logic            [LBUF_PORTS-1:0]            lbuf_rd_beat;
-  beat_data_t      [LBUF_PORTS-1:0]            lbuf_rd_data;
-  poison_t         [LBUF_PORTS-1:0]            lbuf_rd_poison;
+  trk_id_t         [  LBUF_PORTS-1:0]            lbuf_rd_index;
+  logic            [  LBUF_PORTS-1:0]            lbuf_rd_beat;
+  beat_data_t      [  LBUF_PORTS-1:0]            lbuf_rd_data;
+  poison_t         [  LBUF_PORTS-1:0]            lbuf_rd_poison;
 
-  // output arbiters
-  trk_vec_t                                    ar_gnt;
-  trk_id_t                                     ar_index;
-  logic                                        ar_any;
-  logic                                        ar_room;
-  logic                                        ar_bypass;
-  logic                                        ar_load;
-  trk_id_t                                     ar_in_index;
-  mem_ar_t                                     ar_in;
-  logic            [           1:0]            ar_count;
-  trk_vec_t                                    snp_gnt;
-  trk_id_t                                     snp_index;
-  logic                                        snp_any;
-  logic                                        snp_load;
-  logic                                        snp_valid_q;
-  snp_op_e                                     snp_op_q;
-  line_t                                       snp_line_q;
-  trk_id_t                                     snp_tracker_q;
-  core_vec_t                                   snp_targets_q;
-  logic            [     BANKS-1:0]            wr_room;
-  trk_vec_t        [WRITE_STAGES-1:0]          wr_stage_req;
-  trk_vec_t        [WRITE_STAGES-1:0]          wr_gnt;
-  trk_id_t         [WRITE_STAGES-1:0]          wr_index;
-  logic            [WRITE_STAGES-1:0]          wr_any;
-  logic            [WRITE_STAGES-1:0]          wr_beat;
-  trk_wr_out_t     [WRITE_STAGES-1:0]          wr_in;
-  logic            [     BANKS-1:0]            wr_push;
-  trk_wr_out_t     [     BANKS-1:0]            wr_out;
-  logic            [     BANKS-1:0]            wr_done;
-  logic            [     BANKS-1:0][1:0]       wr_count;
-  trk_vec_t                                    rel_gnt;
-  trk_id_t                                     rel_index;
-  logic                                        rel_any;
-  logic                                        rel_valid_q;
-  mem_wb_release_t                             rel_q;
-  logic                                        wbdata_valid_q;
-  mem_wbdata_t                                 wbdata_q;
+  // requests out and array writes
+  logic                                          ar_sent;
+  logic            [WRITE_STAGES-1:0]            wr_beat;
+  trk_id_t         [WRITE_STAGES-1:0]            write_lbuf_index;
+  logic            [WRITE_STAGES-1:0]            write_lbuf_beat;
+  beat_data_t      [WRITE_STAGES-1:0]            write_lbuf_data;
+  poison_t         [WRITE_STAGES-1:0]            write_lbuf_poison;
+  logic                                          wbdata_valid_q;
+  mem_wbdata_t                                   wbdata_q;
 
-  // credits
-  logic                                        init_seen_q;
-  logic            [  CREDIT_W-1:0]            owed_q;
-  logic            [  CREDIT_W-1:0]            owed_d;
-  logic            [  CREDIT_W-1:0]            free_count;
-  logic            [  CREDIT_W-1:0]            evict_owed_q;
-  logic            [  CREDIT_W-1:0]            evict_owed_d;
-  logic            [  CREDIT_W-1:0]            evict_free_count;
-  logic                                        init_rise;
-  logic                                        credit_d;
-  logic                                        credit_q;
-  logic                                        evict_credit_d;
-  logic                                        evict_credit_q;
-  trk_vec_t                                    core_free;
-
-  // allocation in the cycle after arrival, into the lowest free tracker of the request's credit
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_valid_q    <= 1'b0;
-      alloc_req_q      <= '0;
-      alloc_maint_q    <= 1'b0;
-      alloc_maint_op_q <= MAINT_NONE;
-      alloc_evacuate_q <= 1'b0;
-    end else begin
-      alloc_valid_q    <= req_valid_i || maint_take;
-      alloc_maint_q    <= maint_take;
-      alloc_maint_op_q <= maint_i.op;
-      alloc_evacuate_q <= maint_i.evacuate;
-      if (req_valid_i) begin
-        alloc_req_q <= req_i;
-      end else if (maint_take) begin
-        alloc_req_q      <= '0;
-        alloc_req_q.line <= maint_i.line;
-      end
-    end
-  end
-
-  always_comb begin
-    alloc_index = '0;
-    if (alloc_req_q.evict_credit) begin
-      for (int t = TRACKERS - 1; t >= GENERAL_TRACKERS; t--) begin
-        if (!busy[t]) begin
-          alloc_index = trk_id_t'(t);
-        end
-      end
-    end else begin
-      for (int t = GENERAL_TRACKERS - 1; t >= 0; t--) begin
-        if (!busy[t]) begin
-          alloc_index = trk_id_t'(t);
-        end
-      end
-    end
-    alloc = '0;
-    alloc[alloc_index] = alloc_valid_q;
-  end
-
-  // credits, one of each kind per cycle from a register
-  // One general tracker is never offered as a credit, because in an idle slice the ingress holds
-  // every credit and no tracker frees. An internal request takes it. A waiting internal request
-  // holds both kinds of credit back, so the ingress runs dry and the request finds the
-  // allocation stage free.
-  assign maint_take = maint_valid_i && !req_valid_i && init_seen_q;
-  assign maint_ready_o = maint_take;
-  assign core_free = free & ~maint_free & ~ack_late_free;
-
-  always_comb begin
-    free_count = '0;
-    evict_free_count = '0;
-    for (int t = 0; t < GENERAL_TRACKERS; t++) begin
-      free_count += CREDIT_W'(core_free[t]);
-    end
-    for (int t = GENERAL_TRACKERS; t < TRACKERS; t++) begin
-      evict_free_count += CREDIT_W'(core_free[t]);
-    end
-    init_rise = init_done_i && !init_seen_q;
-    credit_d = (owed_q != '0 || free_count != '0 || ack_credit || init_rise) && !maint_valid_i;
-    owed_d = owed_q + free_count + CREDIT_W'(ack_credit) - CREDIT_W'(credit_d);
-    evict_credit_d = (evict_owed_q != '0 || evict_free_count != '0 || ack_evict_credit ||
-                      init_rise) && !maint_valid_i;
-    evict_owed_d = evict_owed_q + evict_free_count + CREDIT_W'(ack_evict_credit) -
-        CREDIT_W'(evict_credit_d);
-    if (init_rise) begin
-      owed_d = owed_d + CREDIT_W'(GENERAL_TRACKERS - 1);
-      evict_owed_d = evict_owed_d + CREDIT_W'(EVICT_TRACKERS);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_seen_q    <= 1'b0;
-      owed_q         <= '0;
-      credit_q       <= 1'b0;
-      evict_owed_q   <= '0;
-      evict_credit_q <= 1'b0;
-    end else begin
-      init_seen_q    <= init_seen_q || init_done_i;
-      owed_q         <= owed_d;
-      credit_q       <= credit_d;
-      evict_owed_q   <= evict_owed_d;
-      evict_credit_q <= evict_credit_d;
-    end
-  end
-
-  assign credit_o = credit_q;
-  assign evict_credit_o = evict_credit_q;
-
-  // Internal requests complete as a registered count, because a walker job can free several
-  // trackers in one cycle.
-  always_comb begin
-    maint_done_d = '0;
-    for (int t = 0; t < GENERAL_TRACKERS; t++) begin
-      maint_done_d += maint_count_t'(free[t] && maint_free[t]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      maint_done_q <= '0;
-      maint_err_q  <= 1'b0;
-    end else begin
-      maint_done_q <= maint_done_d;
-      maint_err_q  <= |(free & maint_free & maint_err);
-    end
-  end
-
-  assign maint_done_o  = maint_done_q != '0;
-  assign maint_count_o = maint_done_q;
-  assign maint_err_o  = maint_err_q;
+  // allocation and credits
+  sol_tracker_alloc u_alloc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done_i),
+      .req_valid_i       (req_valid_i),
+      .req_i             (req_i),
+      .credit_o          (credit_o),
+      .evict_credit_o    (evict_credit_o),
+      .maint_valid_i     (maint_valid_i),
+      .maint_i           (maint_i),
+      .maint_lend_i      (maint_lend_i),
+      .maint_ready_o     (maint_ready_o),
+      .maint_done_o      (maint_done_o),
+      .maint_count_o     (maint_count_o),
+      .maint_err_o       (maint_err_o),
+      .busy_i            (busy),
+      .free_i            (free),
+      .maint_free_i      (maint_free),
+      .maint_err_i       (maint_err),
+      .ack_late_free_i   (ack_late_free),
+      .ack_credit_i      (ack_credit),
+      .ack_evict_credit_i(ack_evict_credit),
+      .ack_held_i        (ack_held),
+      .ack_evict_held_i  (ack_evict_held),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_req_o       (alloc_req),
+      .alloc_index_o     (alloc_index),
+      .alloc_o           (alloc),
+      .alloc_maint_o     (alloc_maint),
+      .alloc_maint_op_o  (alloc_maint_op),
+      .alloc_evacuate_o  (alloc_evacuate)
+  );
 
   // line compare, wait chains, age order
   always_comb begin
@@ -360,7 +233,7 @@ module sol_tracker
     end
   end
 
-  assign res_valid  = res_valid_i && res_i.src == SRC_TRACKER;
+  assign res_valid = res_valid_i && res_i.src == SRC_TRACKER;
   assign hand_valid = res_valid && res_i.status == RES_DONE && res_i.rel_valid;
   assign held_lines = {slot_lines_i, mem_lines_i};
 
@@ -386,11 +259,11 @@ module sol_tracker
       .sec_drop_i      (sec_drop),
       .arrive_valid_i  (req_valid_i),
       .arrive_line_i   (req_i.line),
-      .alloc_valid_i   (alloc_valid_q),
+      .alloc_valid_i   (alloc_valid),
       .alloc_index_i   (alloc_index),
-      .alloc_line_i    (alloc_req_q.line),
-      .alloc_wb_i      (alloc_req_q.op == REQ_WRITEBACK),
-      .alloc_core_i    (alloc_req_q.core),
+      .alloc_line_i    (alloc_req.line),
+      .alloc_wb_i      (alloc_req.op == REQ_WRITEBACK),
+      .alloc_core_i    (alloc_req.core),
       .start_o         (start),
       .pending_o       (pending),
       .mem_lines_i     (held_lines),
@@ -455,10 +328,10 @@ module sol_tracker
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .alloc_i(alloc[t]),
-        .alloc_req_i(alloc_req_q),
-        .alloc_maint_i(alloc_maint_q),
-        .alloc_maint_op_i(alloc_maint_op_q),
-        .alloc_evacuate_i(alloc_evacuate_q),
+        .alloc_req_i(alloc_req),
+        .alloc_maint_i(alloc_maint),
+        .alloc_maint_op_i(alloc_maint_op),
+        .alloc_evacuate_i(alloc_evacuate),
         .start_i(start[t]),
         .busy_o(busy[t]),
         .waiting_o(waiting[t]),
@@ -493,7 +366,7 @@ module sol_tracker
         .fill_err_i(fill_q.err),
         .ar_req_o(ar_req[t]),
         .ar_grant_i(ar_grant[t]),
-        .ar_sent_i(ar_bypass),
+        .ar_sent_i(ar_sent),
         .rel_req_o(rel_req[t]),
         .rel_o(rel[t]),
         .rel_grant_i(rel_grant[t]),
@@ -626,7 +499,7 @@ module sol_tracker
   );
 
   assign ack_early = ack_count < ACK_COUNT_W'(ACK_EARLY);
-  assign empty_o = busy == '0 && !alloc_valid_q && ack_count == '0;
+  assign empty_o = busy == '0 && !alloc_valid && ack_count == '0;
   assign ack_late_free = ack_early ? '0 : ack_grant;
   assign ack.credit = !ack_early;
   assign ack.evict = ack_tracker >= trk_id_t'(GENERAL_TRACKERS);
@@ -634,284 +507,73 @@ module sol_tracker
   assign ack.txn = trk_rsp[ack_tracker].txn;
   assign ack.kind = trk_rsp[ack_tracker].kind;
 
-  // fill requests
-  // A miss result goes straight into the queue when there is room, one cycle ahead of the
-  // arbiter. The queue takes ar_ready_i off the arbiter.
-  assign ar_bypass = res_valid && res_i.status == RES_DONE && res_i.fill && ar_room;
-  assign ar_load   = ar_room && !ar_bypass;
-
-  sol_rr_arb #(
-      .N(TRACKERS)
-  ) u_ar_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (ar_req),
-      .advance_i  (ar_load),
-      .gnt_o      (ar_gnt),
-      .gnt_idx_o  (ar_index),
-      .gnt_valid_o(ar_any)
+  // fill, snoop and release requests
+  sol_tracker_request u_request (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .miss_valid_i      (res_valid && res_i.status == RES_DONE && res_i.fill),
+      .miss_tracker_i    (res_i.tracker),
+      .line_i            (line),
+      .ar_req_i          (ar_req),
+      .ar_grant_o        (ar_grant),
+      .ar_sent_o         (ar_sent),
+      .ar_valid_o        (ar_valid_o),
+      .ar_o              (ar_o),
+      .ar_ready_i        (ar_ready_i),
+      .snp_req_i         (snp_req),
+      .snp_i             (snp),
+      .snp_grant_o       (snp_grant),
+      .snp_req_valid_o   (snp_req_valid_o),
+      .snp_req_ready_i   (snp_req_ready_i),
+      .snp_req_op_o      (snp_req_op_o),
+      .snp_req_line_o    (snp_req_line_o),
+      .snp_req_tracker_o (snp_req_tracker_o),
+      .snp_req_targets_o (snp_req_targets_o),
+      .rel_req_i         (rel_req),
+      .rel_i             (rel),
+      .rel_grant_o       (rel_grant),
+      .wb_release_valid_o(wb_release_valid_o),
+      .wb_release_o      (wb_release_o)
   );
 
-  assign ar_grant = ar_load ? ar_gnt : '0;
-  assign ar_in_index = ar_bypass ? res_i.tracker : ar_index;
-  assign ar_in.tracker = ar_in_index;
-  assign ar_in.line = line[ar_in_index];
-
-  sol_fifo #(
-      .T    (mem_ar_t),
-      .DEPTH(2)
-  ) u_ar_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ar_bypass || (ar_load && ar_any)),
-      .in_ready_o (ar_room),
-      .in_data_i  (ar_in),
-      .out_valid_o(ar_valid_o),
-      .out_ready_i(ar_ready_i),
-      .out_data_o (ar_o),
-      .count_o    (ar_count)
+  // array writes
+  sol_tracker_write u_write (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_req_i       (wr_req),
+      .wr_i           (wr),
+      .wr_grant_o     (wr_grant),
+      .wr_beat_o      (wr_beat),
+      .wr_done_o      (wr_done_to),
+      .wr_done_beat_o (wr_done_beat_to),
+      .lbuf_index_o   (write_lbuf_index),
+      .lbuf_beat_o    (write_lbuf_beat),
+      .lbuf_data_i    (write_lbuf_data),
+      .lbuf_poison_i  (write_lbuf_poison),
+      .data_wr_valid_o(data_wr_valid_o),
+      .data_wr_o      (data_wr_o),
+      .data_wr_ready_i(data_wr_ready_i)
   );
 
-  // snoop requests
-  assign snp_load = !snp_valid_q || snp_req_ready_i;
-
-  sol_rr_arb #(
-      .N(TRACKERS)
-  ) u_snp_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (snp_req),
-      .advance_i  (snp_load),
-      .gnt_o      (snp_gnt),
-      .gnt_idx_o  (snp_index),
-      .gnt_valid_o(snp_any)
-  );
-
-  assign snp_grant = snp_load ? snp_gnt : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_valid_q   <= 1'b0;
-      snp_op_q      <= SNP_INVALIDATE;
-      snp_line_q    <= '0;
-      snp_tracker_q <= '0;
-      snp_targets_q <= '0;
-    end else if (snp_load) begin
-      snp_valid_q   <= snp_any;
-      snp_op_q      <= snp[snp_index].op;
-      snp_line_q    <= snp[snp_index].line;
-      snp_tracker_q <= snp_index;
-      snp_targets_q <= snp[snp_index].targets;
-    end
-  end
-
-  assign snp_req_valid_o = snp_valid_q;
-  assign snp_req_op_o = snp_op_q;
-  assign snp_req_line_o = snp_line_q;
-  assign snp_req_tracker_o = snp_tracker_q;
-  assign snp_req_targets_o = snp_targets_q;
-
-  // array writes, beat 0 of a line first
-  // Stage s takes the trackers whose write goes to an odd (s = 1) or even sub-bank and loads
-  // the queue of that sub-bank, one queue per data array write port. A tracker competes only
-  // while its queue has room, so a sub-bank held back by reads never stops the other one. The
-  // tracker keeps its write pending until the data unit accepts it, so the line stays held
-  // until the array has it.
-  always_comb begin
-    for (int unsigned stage = 0; stage < WRITE_STAGES; stage++) begin
-      for (int t = 0; t < TRACKERS; t++) begin
-        wr_stage_req[stage][t] = |wr_req[t] && wr[t].set[0] == 1'(stage) &&
-            wr_room[wr[t].set[BANK_W-1:0]];
-      end
-    end
-  end
-
-  for (genvar stage = 0; stage < WRITE_STAGES; stage++) begin : gen_write_stage
+  for (genvar stage = 0; stage < WRITE_STAGES; stage++) begin : gen_write_port
     localparam int unsigned LBUF_PORT = stage == 0 ? LBUF_PORT_ARRAY : LBUF_PORT_ARRAY_ODD;
 
-    sol_rr_arb #(
-        .N(TRACKERS)
-    ) u_wr_arb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .req_i      (wr_stage_req[stage]),
-        .advance_i  (1'b1),
-        .gnt_o      (wr_gnt[stage]),
-        .gnt_idx_o  (wr_index[stage]),
-        .gnt_valid_o(wr_any[stage])
-    );
-
-    assign wr_beat[stage] = !wr_req[wr_index[stage]][0];
-    assign lbuf_rd_index[LBUF_PORT] = wr_index[stage];
-    assign lbuf_rd_beat[LBUF_PORT] = wr_beat[stage];
-
-    assign wr_in[stage].tracker = wr_index[stage];
-    assign wr_in[stage].wr.set = wr[wr_index[stage]].set;
-    assign wr_in[stage].wr.way = wr[wr_index[stage]].way;
-    assign wr_in[stage].wr.beat = wr_beat[stage];
-    assign wr_in[stage].wr.data = lbuf_rd_data[LBUF_PORT];
-    assign wr_in[stage].wr.poison = lbuf_rd_poison[LBUF_PORT];
+    assign lbuf_rd_index[LBUF_PORT] = write_lbuf_index[stage];
+    assign lbuf_rd_beat[LBUF_PORT]  = write_lbuf_beat[stage];
+    assign write_lbuf_data[stage]   = lbuf_rd_data[LBUF_PORT];
+    assign write_lbuf_poison[stage] = lbuf_rd_poison[LBUF_PORT];
   end
-
-  always_comb begin
-    wr_grant = '0;
-    for (int unsigned stage = 0; stage < WRITE_STAGES; stage++) begin
-      wr_grant |= wr_gnt[stage];
-    end
-  end
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_write_queue
-    assign wr_push[bank] = wr_any[bank%WRITE_STAGES] &&
-        wr_in[bank%WRITE_STAGES].wr.set[BANK_W-1:0] == BANK_W'(bank);
-
-    sol_fifo #(
-        .T    (trk_wr_out_t),
-        .DEPTH(WRITE_QUEUE)
-    ) u_wr_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (wr_push[bank]),
-        .in_ready_o (wr_room[bank]),
-        .in_data_i  (wr_in[bank%WRITE_STAGES]),
-        .out_valid_o(data_wr_valid_o[bank]),
-        .out_ready_i(data_wr_ready_i[bank]),
-        .out_data_o (wr_out[bank]),
-        .count_o    (wr_count[bank])
-    );
-
-    assign wr_done[bank]   = data_wr_valid_o[bank] && data_wr_ready_i[bank];
-    assign data_wr_o[bank] = wr_out[bank].wr;
-  end
-
-  // accepted writes back to their trackers, at most one per tracker
-  always_comb begin
-    wr_done_to = '0;
-    wr_done_beat_to = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (wr_done[bank]) begin
-        wr_done_to[wr_out[bank].tracker] = 1'b1;
-        wr_done_beat_to[wr_out[bank].tracker] = wr_out[bank].wr.beat;
-      end
-    end
-  end
-
-  // writeback entry releases
-  sol_rr_arb #(
-      .N(TRACKERS)
-  ) u_rel_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (rel_req),
-      .advance_i  (1'b1),
-      .gnt_o      (rel_gnt),
-      .gnt_idx_o  (rel_index),
-      .gnt_valid_o(rel_any)
-  );
-
-  assign rel_grant = rel_gnt;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_valid_q <= 1'b0;
-      rel_q       <= '0;
-    end else begin
-      rel_valid_q <= rel_any;
-      rel_q       <= rel[rel_index];
-    end
-  end
-
-  assign wb_release_valid_o = rel_valid_q;
-  assign wb_release_o = rel_q;
 
   // assertions
-`ifndef SYNTHESIS
-  // credits handed out and not yet used by a request
-  logic [CREDIT_W-1:0] outstanding_q;
-  logic [CREDIT_W-1:0] evict_outstanding_q;
-  logic [CREDIT_W-1:0] idle_count;
-  logic [CREDIT_W-1:0] evict_idle_count;
-  logic                reserve_idle;
-  logic                alloc_general;
-  logic                alloc_evict;
-  logic [CREDIT_W-1:0] maint_count;
-  logic [CREDIT_W-1:0] borrowed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q       <= '0;
-      evict_outstanding_q <= '0;
-    end else begin
-      outstanding_q <= outstanding_q + CREDIT_W'(credit_o) -
-          CREDIT_W'(req_valid_i && !req_i.evict_credit);
-      evict_outstanding_q <= evict_outstanding_q + CREDIT_W'(evict_credit_o) -
-          CREDIT_W'(req_valid_i && req_i.evict_credit);
-    end
-  end
-
-  always_comb begin
-    idle_count = '0;
-    evict_idle_count = '0;
-    for (int t = 0; t < GENERAL_TRACKERS; t++) begin
-      idle_count += CREDIT_W'(!busy[t]);
-    end
-    for (int t = GENERAL_TRACKERS; t < TRACKERS; t++) begin
-      evict_idle_count += CREDIT_W'(!busy[t]);
-    end
-  end
-
-  // A walker job lends the credited trackers, so every internal request beyond the first holds a
-  // tracker whose credit the ingress keeps.
-  always_comb begin
-    maint_count = CREDIT_W'(alloc_maint_q);
-    for (int t = 0; t < GENERAL_TRACKERS; t++) begin
-      maint_count += CREDIT_W'(maint_free[t]);
-    end
-    borrowed = maint_count == '0 ? '0 : maint_count - 1'b1;
-  end
-
-  assign reserve_idle  = !alloc_maint_q && maint_free == '0;
-  assign alloc_general = alloc_valid_q && !alloc_req_q.evict_credit;
-  assign alloc_evict   = alloc_valid_q && alloc_req_q.evict_credit;
-
-  `SOL_ASSERT(request_has_credit,
-              req_valid_i |-> (req_i.evict_credit ? evict_outstanding_q : outstanding_q) != '0,
-              clk_i, rst_ni)
-  `SOL_ASSERT(credits_bounded,
-              int'(outstanding_q) + int'(owed_q) + int'(credit_q) +
-              int'(alloc_general && !alloc_maint_q) + int'(ack_held) <= GENERAL_TRACKERS - 1,
-              clk_i, rst_ni)
-  `SOL_ASSERT(credits_match_free_trackers,
-              init_seen_q |-> int'(idle_count) + int'(borrowed) ==
-              int'(outstanding_q) + int'(owed_q) + int'(credit_q) + int'(alloc_general) +
-              int'(reserve_idle) + int'(ack_held),
-              clk_i, rst_ni)
-  `SOL_ASSERT(evict_credits_match_free_trackers,
-              init_seen_q |-> int'(evict_idle_count) ==
-              int'(evict_outstanding_q) + int'(evict_owed_q) + int'(evict_credit_q) +
-              int'(alloc_evict) + int'(ack_evict_held),
-              clk_i, rst_ni)
-  `SOL_ASSERT(borrow_only_when_lent, borrowed != '0 |-> maint_lend_i, clk_i, rst_ni)
-  `SOL_ASSERT(maint_finds_tracker, maint_take |-> int'(idle_count) > int'(alloc_general), clk_i, rst_ni)
-`endif
-
   for (genvar t = GENERAL_TRACKERS; t < TRACKERS; t++) begin : gen_evict_check
     `SOL_ASSERT(evict_tracker_holds_eviction,
                 busy[t] |-> req[t].op inside {REQ_EVICT, REQ_WRITEBACK}, clk_i, rst_ni)
   end
 
-  `SOL_ASSERT(policy_built,
-              init_done_i |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE},
-              clk_i, rst_ni)
-  `SOL_ASSERT(no_credit_before_init, !init_seen_q |-> !credit_o, clk_i, rst_ni)
-  `SOL_ASSERT(alloc_finds_tracker, alloc_valid_q |-> !busy[alloc_index], clk_i, rst_ni)
-  `SOL_ASSERT(evict_credit_for_eviction,
-              req_valid_i && req_i.evict_credit |-> req_i.op inside {REQ_EVICT, REQ_WRITEBACK},
-              clk_i, rst_ni)
-  `SOL_ASSERT(no_credit_before_init_evict, !init_seen_q |-> !evict_credit_o, clk_i, rst_ni)
-  `SOL_ASSERT(one_maint_request, maint_take && !maint_lend_i |-> maint_free == '0 && !alloc_maint_q, clk_i,
-              rst_ni)
-  `SOL_ASSERT(maint_held, maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable(maint_i),
-              clk_i, rst_ni)
+  `SOL_ASSERT(
+      policy_built,
+      init_done_i |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE},
+      clk_i, rst_ni)
   `SOL_ASSERT(deliver_to_busy, (deliver_i & ~busy) == '0, clk_i, rst_ni)
   `SOL_ASSERT(ack_push_frees, (ack_grant & ~free) == '0, clk_i, rst_ni)
   `SOL_ASSERT(ack_queue_bounded,
@@ -932,30 +594,10 @@ module sol_tracker
               clk_i, rst_ni)
   `SOL_ASSERT(waiters_issue_nothing, (waiting & op_valid_o) == '0, clk_i, rst_ni)
   `SOL_ASSERT(pending_waits, (pending & ~waiting) == '0, clk_i, rst_ni)
-  `SOL_ASSERT(ar_queue_valid, ar_valid_o == (ar_count != '0), clk_i, rst_ni)
   `SOL_ASSERT(write_done_to_busy, (wr_done_to & ~busy) == '0, clk_i, rst_ni)
-  `SOL_ASSERT(ar_bypass_to_miss, ar_bypass |-> busy[res_i.tracker], clk_i, rst_ni)
+  `SOL_ASSERT(ar_bypass_to_miss, ar_sent |-> busy[res_i.tracker], clk_i, rst_ni)
   `SOL_ASSERT(secondary_bypass_exact, sec_bypass.valid == |sec_set, clk_i, rst_ni)
   `SOL_ASSERT(one_line_buffer_writer, $onehot0(core_write), clk_i, rst_ni)
-  `SOL_ASSERT(ar_held, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o), clk_i, rst_ni)
-  `SOL_ASSERT(snoop_held, snp_req_valid_o && !snp_req_ready_i |=> snp_req_valid_o && $stable
-                          (snp_req_line_o) && $stable(snp_req_tracker_o), clk_i, rst_ni)
-  `SOL_ASSERT(snoop_has_targets, snp_req_valid_o |-> |snp_req_targets_o, clk_i, rst_ni)
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_write_check
-    `SOL_ASSERT(write_queue_valid, data_wr_valid_o[bank] == (wr_count[bank] != '0), clk_i, rst_ni)
-    `SOL_ASSERT(write_to_own_bank,
-                data_wr_valid_o[bank] |-> data_wr_o[bank].set[BANK_W-1:0] == BANK_W'(bank), clk_i,
-                rst_ni)
-    `SOL_ASSERT(write_held, data_wr_valid_o[bank] && !data_wr_ready_i[bank] |=> data_wr_valid_o
-                [bank] && $stable(data_wr_o[bank]), clk_i, rst_ni)
-    for (genvar other = bank + 1; other < BANKS; other++) begin : gen_pair
-      `SOL_ASSERT(one_done_per_tracker,
-                  !(wr_done[bank] && wr_done[other] && wr_out[bank].tracker == wr_out[other].tracker),
-                  clk_i, rst_ni)
-    end
-  end
-  `SOL_ASSERT(write_stages_apart, (wr_gnt[0] & wr_gnt[1]) == '0, clk_i, rst_ni)
-  `SOL_COVER(two_write_stages, wr_any == '1, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(req_valid_known, req_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(wdata_valid_known, wdata_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(res_valid_known, res_valid_i, clk_i, rst_ni)

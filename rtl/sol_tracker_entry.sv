@@ -92,9 +92,6 @@ module sol_tracker_entry
   entry_t                entry_d;
 
   logic                  busy;
-  logic                  result;
-  logic                  replayed;
-  logic                  lookup_done;
   logic                  snp_pend;
   logic                  work_done;
   core_vec_t             snp_targets;
@@ -106,21 +103,18 @@ module sol_tracker_entry
   logic                  offer_ready;
   logic                  fill_offer;
   logic                  free;
-  logic                  dvic_finish;
-  logic                  take_open;
-  logic                  take_ready;
   snp_job_e              next_job;
   logic      [BEATS-1:0] fill_beats_next;
   logic                  pass_next;
+  entry_t                entry_lookup;
+  logic                  loc_update;
+  logic                  sec_drop_lookup;
+  logic                  lbuf_clear_lookup;
 
   assign busy = entry_q.state != ENTRY_FREE;
-  assign result = res_valid_i && entry_q.op_busy;
-  assign replayed = result && res_i.status == RES_REPLAY;
 
   assign snp_pend = entry_q.dvic_pend || entry_q.prim_pend || entry_q.vic_pend;
   assign prim_open = entry_q.prim_pend || (entry_q.snp_busy && entry_q.snp_job == SNP_JOB_PRIMARY);
-  assign lookup_done = result && res_i.status == RES_DONE &&
-      entry_q.op_kind inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_MAINT};
   assign wb_lacking = busy && entry_q.req.op == REQ_WRITEBACK && present_i != '1;
 
   // the line buffer holds what goes to the core and the array once every source has landed
@@ -136,21 +130,11 @@ module sol_tracker_entry
 
   always_comb begin
     unique case (entry_q.chan)
-      CHAN_RDATA:
-      offer_ready = entry_q.err || (entry_q.early && array_next_i) || data_final;
+      CHAN_RDATA: offer_ready = entry_q.err || (entry_q.early && array_next_i) || data_final;
       CHAN_RSP: offer_ready = !prim_open;
       default: offer_ready = 1'b0;
     endcase
   end
-
-  // a take goes out once the line's data is in its relocated way
-  assign take_open = entry_q.op_kind == TP_MOVE_TAKE &&
-      (entry_q.op_req || entry_q.op_busy || entry_q.replay_wait);
-  assign take_ready = entry_q.ret_pend && !entry_q.wr_need && entry_q.wr_pend == '0 &&
-      !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait;
-
-  assign dvic_finish = entry_q.state == ENTRY_DIR_VICTIM && entry_q.wr_sec && entry_q.wr_pend == '0 &&
-      !entry_q.ret_pend && !take_open && !entry_q.rel_req;
 
   // nothing the tracker started is still outstanding
   assign work_done = !entry_q.op_req && !entry_q.op_busy && !entry_q.replay_wait &&
@@ -178,229 +162,35 @@ module sol_tracker_entry
     end
   end
 
+  // start, issue and results
+  sol_tracker_entry_lookup #(
+      .INDEX(INDEX)
+  ) u_lookup (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .entry_i(entry_q),
+      .start_i(start_i),
+      .op_valid_o(op_valid_o),
+      .op_o(op_o),
+      .op_grant_i(op_grant_i),
+      .kick_i(kick_i),
+      .res_valid_i(res_valid_i),
+      .res_i(res_i),
+      .ar_sent_i(ar_sent_i),
+      .entry_o(entry_lookup),
+      .loc_update_o(loc_update),
+      .sec_set_o(sec_set_o),
+      .sec_drop_o(sec_drop_lookup),
+      .loc_drop_o(loc_drop_o),
+      .lbuf_clear_o(lbuf_clear_lookup)
+  );
+
+  // These updates are applied on top of the next entry of the lookup part, and release and
+  // allocation come last, so a later update of the same field wins.
   always_comb begin
-    entry_d      = entry_q;
-    sec_set_o    = 1'b0;
-    sec_drop_o   = 1'b0;
-    loc_drop_o   = 1'b0;
-    lbuf_clear_o = 1'b0;
-
-    // start of the lookup
-    if (entry_q.state == ENTRY_WAIT && start_i) begin
-      entry_d.state  = ENTRY_LOOKUP;
-      entry_d.op_req = 1'b1;
-    end
-
-    // issue and replay
-    if (op_grant_i) begin
-      entry_d.op_req    = 1'b0;
-      entry_d.op_busy   = 1'b1;
-      entry_d.kick_seen = 1'b0;
-      if (entry_q.op_kind == TP_READ) begin
-        lbuf_clear_o = 1'b1;
-      end
-    end
-    if (entry_q.op_busy && kick_i) begin
-      entry_d.kick_seen = 1'b1;
-    end
-    if (entry_q.replay_wait && kick_i) begin
-      entry_d.replay_wait = 1'b0;
-      entry_d.op_req = 1'b1;
-    end
-
-    // a replayed operation goes again at once when a lock was released while it was in flight
-    if (result) begin
-      entry_d.op_busy = 1'b0;
-    end
-    if (replayed) begin
-      if (entry_q.kick_seen || kick_i) begin
-        entry_d.op_req = 1'b1;
-      end else begin
-        entry_d.replay_wait = 1'b1;
-      end
-    end
-
-    // lookup result
-    if (result && entry_q.op_kind == TP_READ && res_i.status == RES_DIR_VICTIM) begin
-      entry_d.state         = ENTRY_DIR_VICTIM;
-      entry_d.sec_valid     = 1'b1;
-      entry_d.sec_line      = res_i.dvic_line;
-      sec_set_o             = 1'b1;
-      entry_d.loc           = '0;
-      entry_d.loc.dir_valid = 1'b1;
-      entry_d.loc.dir_set   = line_dir_set(entry_q.req.line);
-      entry_d.loc.dir_way   = res_i.dvic_way;
-      entry_d.dvic_way      = res_i.dvic_way;
-      entry_d.dvic_dirty    = 1'b0;
-      entry_d.dvic_absent   = res_i.dvic_absent;
-      entry_d.vic_wb        = res_i.vic_wb;
-      if (|res_i.dvic_targets) begin
-        entry_d.dvic_pend   = 1'b1;
-        entry_d.vic_targets = res_i.dvic_targets;
-      end else begin
-        entry_d.op_req  = 1'b1;
-        entry_d.op_kind = TP_DIR_RELEASE;
-        if (res_i.dvic_absent) begin
-          entry_d.rel_req  = 1'b1;
-          entry_d.rel_drop = 1'b1;
-        end
-      end
-    end
-
-    if (lookup_done) begin
-      entry_d.state         = ENTRY_SERVE;
-      entry_d.loc.llc_valid = res_i.way_valid;
-      entry_d.loc.set       = res_i.data_set;
-      entry_d.loc.way       = res_i.way;
-      entry_d.data_set      = res_i.data_set;
-      entry_d.loc.dir_valid = res_i.dir_valid;
-      entry_d.loc.dir_set   = line_dir_set(entry_q.req.line);
-      entry_d.loc.dir_way   = res_i.dir_way;
-      entry_d.way           = res_i.way;
-      entry_d.way_valid     = res_i.way_valid;
-      entry_d.dir_way       = res_i.dir_way;
-      entry_d.dir_created   = res_i.dir_created;
-      entry_d.out           = OUT_WAIT;
-      if (res_i.ret_valid) begin
-        entry_d.ret_pend  = 1'b1;
-        entry_d.ret_dirty = res_i.ret_dirty;
-        entry_d.ret_set   = res_i.data_set;
-        entry_d.ret_way   = res_i.way;
-      end
-      entry_d.grant         = res_i.grant;
-      unique case (entry_q.op_kind)
-        TP_EVICT: begin
-          entry_d.chan = CHAN_ACK;
-          entry_d.kind = RSP_EVICT_ACK;
-        end
-        TP_WRITEBACK: begin
-          entry_d.chan = CHAN_ACK;
-          entry_d.kind = RSP_WB_ACK;
-          if (!res_i.stale && res_i.way_valid) begin
-            entry_d.wr_need = 1'b1;
-          end
-          if (|res_i.snp_targets) begin
-            entry_d.prim_pend    = 1'b1;
-            entry_d.prim_targets = res_i.snp_targets;
-            entry_d.snp_op       = res_i.snp_op;
-            entry_d.pass_again   = 1'b1;
-          end
-        end
-        TP_MAINT: begin
-          entry_d.out = OUT_DELIVERED;
-          // an evacuation whose pointed line is not moved takes it out like an invalidate
-          if (res_i.ret_valid && !res_i.stale) begin
-            entry_d.evacuate = 1'b0;
-          end
-          if (res_i.poison_err) begin
-            entry_d.err = 1'b1;
-          end
-          if (|res_i.snp_targets) begin
-            entry_d.prim_pend    = 1'b1;
-            entry_d.prim_targets = res_i.snp_targets;
-            entry_d.snp_op       = res_i.snp_op;
-            entry_d.pass_again  = 1'b1;
-            entry_d.maint_absent = res_i.absent;
-            entry_d.vic_wb       = res_i.vic_wb;
-          end
-          if (res_i.mem_write) begin
-            entry_d.mem_wait = 1'b1;
-          end
-        end
-        default: begin
-          entry_d.chan = res_i.dataless && !res_i.poison_err ? CHAN_RSP : CHAN_RDATA;
-          entry_d.kind = RSP_GRANT_E;
-          if (res_i.poison_err) begin
-            entry_d.err = 1'b1;
-          end else begin
-            if (|res_i.snp_targets) begin
-              entry_d.prim_pend    = 1'b1;
-              entry_d.prim_targets = res_i.snp_targets;
-              entry_d.snp_op       = res_i.snp_op;
-            end
-            if (res_i.data_read) begin
-              entry_d.array_wait = 1'b1;
-              entry_d.early      = !(|res_i.snp_targets) && !res_i.fill && !res_i.dataless;
-            end
-            if (res_i.fill) begin
-              entry_d.ar_req    = !ar_sent_i;
-              entry_d.fill_wait = 1'b1;
-              entry_d.wr_need   = 1'b1;
-            end
-            if (res_i.absent && !res_i.fill) begin
-              entry_d.fill_after_snoop = 1'b1;
-              entry_d.wr_need          = 1'b1;
-            end
-            if (res_i.vic_valid) begin
-              entry_d.sec_valid     = 1'b1;
-              entry_d.sec_line      = res_i.vic_line;
-              sec_set_o             = 1'b1;
-              entry_d.vic_wb        = res_i.vic_wb;
-              entry_d.vic_llc_dirty = res_i.vic_llc_dirty;
-              if (|res_i.vic_targets) begin
-                entry_d.vic_pend    = 1'b1;
-                entry_d.vic_targets = res_i.vic_targets;
-              end else begin
-                entry_d.rel_req  = 1'b1;
-                entry_d.rel_drop = !res_i.vic_llc_dirty;
-              end
-            end
-          end
-        end
-      endcase
-    end
-
-    // directory victim released, its dirty data goes to the way returned
-    // and a relocated one is taken out of its way after that
-    if (result && res_i.status == RES_DONE && entry_q.op_kind == TP_DIR_RELEASE) begin
-      entry_d.loc.dir_valid = 1'b0;
-      loc_drop_o            = 1'b1;
-      if (res_i.ret_valid) begin
-        entry_d.loc.llc_valid = 1'b1;
-        entry_d.loc.set       = res_i.data_set;
-        entry_d.loc.way       = res_i.way;
-        entry_d.ret_pend      = 1'b1;
-        entry_d.ret_dirty     = res_i.ret_dirty;
-        entry_d.ret_set       = res_i.data_set;
-        entry_d.ret_way       = res_i.way;
-      end
-      if (entry_q.dvic_dirty && res_i.way_valid) begin
-        entry_d.loc.llc_valid = 1'b1;
-        entry_d.loc.set       = res_i.data_set;
-        entry_d.loc.way       = res_i.way;
-        entry_d.wr_pend       = '1;
-        entry_d.wr_sec        = 1'b1;
-        entry_d.wr_set        = res_i.data_set;
-        entry_d.wr_way        = res_i.way;
-      end else begin
-        entry_d.wr_sec = 1'b1;
-      end
-    end
-
-    // return of a relocated line, the line passes to a slot with the result
-    if (take_ready) begin
-      entry_d.ret_pend = 1'b0;
-      entry_d.op_req   = 1'b1;
-      entry_d.op_kind  = TP_MOVE_TAKE;
-    end
-    if (result && res_i.status == RES_DONE && entry_q.op_kind == TP_MOVE_TAKE) begin
-      entry_d.loc.llc_valid = 1'b0;
-      loc_drop_o            = 1'b1;
-    end
-
-    // back to the lookup once the directory victim is gone
-    if (dvic_finish) begin
-      entry_d.state      = ENTRY_LOOKUP;
-      entry_d.sec_valid  = 1'b0;
-      sec_drop_o         = 1'b1;
-      entry_d.loc        = '0;
-      loc_drop_o         = 1'b1;
-      entry_d.wr_sec     = 1'b0;
-      entry_d.dvic_dirty = 1'b0;
-      entry_d.dvic_absent = 1'b0;
-      entry_d.op_req     = 1'b1;
-      entry_d.op_kind    = TP_READ;
-    end
+    entry_d      = entry_lookup;
+    sec_drop_o   = sec_drop_lookup;
+    lbuf_clear_o = lbuf_clear_lookup;
 
     // snoops
     if (snp_grant_i) begin
@@ -496,7 +286,7 @@ module sol_tracker_entry
     if (pass_next) begin
       entry_d.pass_again   = 1'b0;
       entry_d.pass_snooped = 1'b1;
-      entry_d.op_req        = 1'b1;
+      entry_d.op_req       = 1'b1;
     end
     if (wr_resp_valid_i && entry_q.mem_wait) begin
       entry_d.mem_wait = 1'b0;
@@ -535,11 +325,11 @@ module sol_tracker_entry
 
     // release
     if (free) begin
-      entry_d.state     = ENTRY_FREE;
-      entry_d.loc       = '0;
-      entry_d.out       = OUT_IDLE;
-      entry_d.chan      = CHAN_NONE;
-      entry_d.maint     = 1'b0;
+      entry_d.state = ENTRY_FREE;
+      entry_d.loc   = '0;
+      entry_d.out   = OUT_IDLE;
+      entry_d.chan  = CHAN_NONE;
+      entry_d.maint = 1'b0;
     end
 
     // allocation, every field not named here starts at zero
@@ -575,34 +365,7 @@ module sol_tracker_entry
   assign sec_valid_o = entry_q.sec_valid;
   assign sec_line_o = entry_q.sec_line;
 
-  // the tag pipeline sees a new record in the cycle of its result
-  assign loc_o = result && !replayed ? entry_d.loc : entry_q.loc;
-
-  // operation
-  assign op_valid_o = entry_q.op_req;
-  always_comb begin
-    op_o             = '0;
-    op_o.op          = entry_q.op_kind;
-    op_o.req         = entry_q.req.op;
-    op_o.src         = SRC_TRACKER;
-    op_o.line        = entry_q.op_kind == TP_DIR_RELEASE ||
-                       (entry_q.op_kind == TP_MOVE_TAKE && entry_q.state == ENTRY_DIR_VICTIM) ?
-                       entry_q.sec_line : entry_q.req.line;
-    op_o.core        = entry_q.req.core;
-    op_o.part        = entry_q.req.part;
-    op_o.tracker     = trk_id_t'(INDEX);
-    op_o.dirty       = entry_q.op_kind == TP_MOVE_TAKE ? entry_q.ret_dirty :
-                       entry_q.maint || entry_q.req.op == REQ_WRITEBACK ? entry_q.pass_dirty :
-                       entry_q.dvic_dirty;
-    op_o.set         = entry_q.ret_set;
-    op_o.way         = entry_q.op_kind == TP_MOVE_TAKE ? entry_q.ret_way : entry_q.way;
-    op_o.dir_way     = entry_q.op_kind == TP_DIR_RELEASE ? entry_q.dvic_way : entry_q.dir_way;
-    op_o.way_valid   = entry_q.way_valid;
-    op_o.dir_created = entry_q.dir_created;
-    op_o.maint       = entry_q.maint ? entry_q.maint_op : MAINT_NONE;
-    op_o.snooped     = entry_q.pass_snooped;
-    op_o.evacuate    = entry_q.evacuate;
-  end
+  assign loc_o = loc_update ? entry_d.loc : entry_q.loc;
 
   // memory side
   assign ar_req_o = entry_q.ar_req;
@@ -653,37 +416,7 @@ module sol_tracker_entry
   // assertions
   `SOL_ASSERT(alloc_when_free, alloc_i |-> !busy, clk_i, rst_ni)
   `SOL_ASSERT(start_when_waiting, start_i |-> alloc_i || entry_q.state == ENTRY_WAIT, clk_i, rst_ni)
-  `SOL_ASSERT(grant_when_valid, op_grant_i |-> entry_q.op_req, clk_i, rst_ni)
-  `SOL_ASSERT(result_for_this,
-              res_valid_i |-> res_i.tracker == trk_id_t'(INDEX) && res_i.src == SRC_TRACKER, clk_i,
-              rst_ni)
-  `SOL_ASSERT(hand_over_from_read_or_take,
-              result && res_i.rel_valid |-> entry_q.op_kind inside {TP_READ, TP_MOVE_TAKE, TP_MAINT}, clk_i,
-              rst_ni)
-  `SOL_ASSERT(result_when_busy, res_valid_i |-> entry_q.op_busy, clk_i, rst_ni)
-  `SOL_ASSERT(take_after_entry_freed, take_ready |-> entry_q.state inside {ENTRY_SERVE, ENTRY_DIR_VICTIM},
-              clk_i, rst_ni)
-  `SOL_ASSERT(return_only_once, result && res_i.ret_valid |-> !entry_q.ret_pend && !take_open,
-              clk_i, rst_ni)
-  `SOL_ASSERT(dir_victim_only_for_read,
-              result && entry_q.op_kind != TP_READ |-> res_i.status != RES_DIR_VICTIM, clk_i,
-              rst_ni)
-  `SOL_ASSERT(read_result_kind,
-              result && entry_q.op_kind == TP_READ && res_i.status == RES_DONE |-> $onehot
-              ({res_i.poison_err, res_i.dataless, res_i.data_read, res_i.fill || res_i.absent}),
-              clk_i, rst_ni)
-  `SOL_ASSERT(fill_is_miss, result && res_i.fill |-> !res_i.llc_hit, clk_i, rst_ni)
-  `SOL_ASSERT(absent_read_has_way,
-              result && res_i.status == RES_DONE && res_i.absent && entry_q.op_kind != TP_MAINT |-> entry_q.op_kind == TP_READ && res_i.way_valid,
-              clk_i, rst_ni)
   `SOL_ASSERT(absent_fill_waits_for_snoop, entry_q.fill_after_snoop |-> prim_open, clk_i, rst_ni)
-  `SOL_ASSERT(absent_victim_release_once,
-              result && res_i.status == RES_DIR_VICTIM && res_i.dvic_absent |-> !entry_q.rel_req, clk_i,
-              rst_ni)
-  `SOL_ASSERT(victim_has_holders,
-              result && res_i.status == RES_DONE && res_i.vic_valid |-> |res_i.vic_targets, clk_i,
-              rst_ni)
-  `SOL_ASSERT(one_secondary_line, sec_set_o |-> !entry_q.sec_valid, clk_i, rst_ni)
   `SOL_ASSERT(fill_expected, fill_valid_i |-> entry_q.fill_wait && !entry_q.fill_beats[fill_beat_i],
               clk_i, rst_ni)
   `SOL_ASSERT(array_data_expected, array_valid_i |-> entry_q.array_wait, clk_i, rst_ni)
@@ -698,12 +431,11 @@ module sol_tracker_entry
               rst_ni)
   `SOL_ASSERT(write_done_when_queued, wr_done_i |-> entry_q.wr_queued[wr_done_beat_i], clk_i,
               rst_ni)
-  `SOL_ASSERT(fill_only_for_read,
-              result && res_i.fill |-> lookup_done && entry_q.op_kind == TP_READ, clk_i, rst_ni)
   `SOL_ASSERT(write_data_present, |entry_q.wr_pend |-> present_i == '1, clk_i, rst_ni)
-  `SOL_ASSERT(write_target_kept,
-              entry_q.wr_pend != '0 |-> entry_d.wr_set == entry_q.wr_set && entry_d.wr_way == entry_q.wr_way,
-              clk_i, rst_ni)
+  `SOL_ASSERT(
+      write_target_kept,
+      entry_q.wr_pend != '0 |-> entry_d.wr_set == entry_q.wr_set && entry_d.wr_way == entry_q.wr_way,
+      clk_i, rst_ni)
   `SOL_ASSERT(sent_when_offered, sent_i |-> entry_q.out == OUT_OFFER, clk_i, rst_ni)
   `SOL_ASSERT(ack_grant_when_requested, ack_grant_i |-> ack_req_o, clk_i, rst_ni)
   `SOL_ASSERT(ack_only_for_evictions,
@@ -714,14 +446,10 @@ module sol_tracker_entry
               clk_i, rst_ni)
   `SOL_ASSERT(free_without_secondary, entry_q.state == ENTRY_FREE |-> !entry_q.sec_valid, clk_i,
               rst_ni)
-  `SOL_ASSERT(maint_code_only_internal, op_valid_o && op_o.maint != MAINT_NONE |-> entry_q.maint, clk_i,
-              rst_ni)
   `SOL_ASSERT(secondary_given_up_before_free, free |-> !entry_q.sec_valid, clk_i, rst_ni)
   `SOL_ASSERT(waiter_has_no_operation,
               entry_q.state == ENTRY_WAIT |-> !entry_q.op_busy && !entry_q.replay_wait, clk_i,
               rst_ni)
-  `SOL_ASSERT(maint_snoops_once, result && entry_q.pass_snooped |-> res_i.snp_targets == '0,
-              clk_i, rst_ni)
   `SOL_ASSERT(maint_write_response_expected,
               wr_resp_valid_i && entry_q.maint && entry_q.state != ENTRY_WAIT |-> entry_q.mem_wait,
               clk_i, rst_ni)
