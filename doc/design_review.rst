@@ -414,7 +414,7 @@ Findings
      - The credit invariant leaves out the request on ``req_i`` and the credit register.
      - minor
      - The tracker counts outstanding credits and asserts that idle trackers equal outstanding credits, owed credits, the credit register and the allocation stage, within 47.
-     - assertions in ``sol_tracker``, every test
+     - assertions in ``sol_tracker_alloc``, every test
    * - T5
      - A tracker freed and taken by an internal request in the next cycle would still return its credit to the ingress.
      - minor

@@ -14,9 +14,17 @@ Files
    * - ``sol_tracker_pkg.sv``
      - tracker states, response states, snoop jobs, the records passed between the tracker modules
    * - ``sol_tracker.sv``
-     - allocation, credits, write data routing, output arbiters and registers for fills, snoop requests, array writes and writeback releases
+     - the trackers and their sub-units, result and fill beat decoding, write data routing, acknowledgement pushes
+   * - ``sol_tracker_alloc.sv``
+     - the allocation stage, the general and eviction credits, completion of internal requests
+   * - ``sol_tracker_request.sv``
+     - arbiters, queue and registers for fills, snoop requests and writeback releases
+   * - ``sol_tracker_write.sv``
+     - the two array write stages and the write queue of each sub-bank
    * - ``sol_tracker_entry.sv``
-     - one tracker: state, operation issue and replay, result handling, location record, snoop jobs, fill, array writes, response state
+     - one tracker: state register, snoop jobs, fill, array writes, memory writes, response state, release and allocation
+   * - ``sol_tracker_entry_lookup.sv``
+     - the lookup part of one tracker: start, operation issue and replay, result handling, location record, directory victim and relocated-line return
    * - ``sol_tracker_cam.sv``
      - line compare at allocation, wait chains, memory line checks, victim check for the tag pipeline, age order and WriteBack beat matching
    * - ``sol_tracker_cam_match.sv``
@@ -27,6 +35,8 @@ Files
      - per-core selection, the registered first beat of each core's next data response, the staged dataless response of each core, data and dataless response offers, beat sequencing, acknowledgement queue
    * - ``sol_snoop.sv``
      - snoop records per tracker, per-core offers, response and data collection, completion report, timeout
+
+The next state of a tracker is formed in three steps, and a field set in a later step overrides the value of an earlier one. The lookup part (``sol_tracker_entry_lookup``) applies the start, the issue and replay of operations and the results of the tag pipeline. ``sol_tracker_entry`` then applies snoops, fills, array and memory writes and the response, and last the release and the allocation.
 
 Tracker states
 --------------

@@ -667,6 +667,8 @@ The table holds 30 rows. Rows 1 to 27 less the four whose lines are gone (8, 11,
      - ``unit-ingress``
      - killed
 
+A row whose statement moves to another file or line when a module is split names the new file and line, and its old and new text stay as drawn. Row 22 moved in this way to ``rtl/sol_tracker_entry_lookup.sv``.
+
 Lint
 ----
 
@@ -1159,6 +1161,32 @@ The WriteBack snoop in marked sets and the clearing of the marks were run on the
    * - ``slices_8_4_8`` 1
      - 593,906
      - pass
+
+The tracker and the tracker entry were split into modules of their own (``sol_tracker_alloc``, ``sol_tracker_request``, ``sol_tracker_write`` and ``sol_tracker_entry_lookup``) with no change of behaviour. The split RTL was compared with the RTL before the split in Yosys (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``) on the synthesis view, in which the assertions are compiled out. ``sol_tracker_entry`` at full size is proven equivalent, with its state register matched by name (941 equivalence points). ``sol_tracker`` at the layout sizes is proven equivalent with the units it contains unchanged (``sol_tracker_cam``, ``sol_tracker_out``, ``sol_tracker_lbuf`` and the entries) cut at their ports, and with each register of the new modules matched to the register of the same name in the old module (22,131 equivalence points). These comparisons are not a make target. On the split RTL ``make lint`` passes, ``make formal-tracker_cam`` ends in PASS and mutant rows 21, 22 and 33 are killed (``make mutant-21``, ``make mutant-22`` and ``make mutant-33``). Rows 21 and 33 were applied at line 204 of ``rtl/sol_tracker_cam.sv`` and line 501 of ``rtl/sol_tracker_out.sv``, the lines that now hold their statements. The slice unit test passes on all its seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make unit-slice`` seed
+     - checks passed
+   * - 1
+     - 162,457
+   * - 2
+     - 165,173
+   * - 3
+     - 165,052
+   * - 4
+     - 314,751
+   * - 5
+     - 161,299
+   * - 6
+     - 169,115
+   * - 7
+     - 165,075
+   * - 8
+     - 313,109
+
+The top-level tests were not run on the split RTL. Its top-level build (``make -j2 dv-build``) was started once and stopped unfinished after 77 minutes, with 36 of its 576 C++ files compiled, because the shared machine ran at a load of about 30 on its eight cores. ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall``, ``r12_stream``, ``smoke``, ``random`` and ``c1_fairness`` are therefore still to be run on this RTL, and ``make elab`` was not run.
 
 Questions on the specification
 ------------------------------

@@ -7,7 +7,7 @@ module sol_tracker_request
     input logic clk_i,
     input logic rst_ni,
 
-    // fill requests of miss results and tracker lines
+    // miss results and tracker lines
     input logic                   miss_valid_i,
     input trk_id_t                miss_tracker_i,
     input line_t   [TRACKERS-1:0] line_i,
