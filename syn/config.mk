@@ -53,7 +53,13 @@ export MACRO_PLACE_HALO = 2 2
 export POST_FINAL_REPORT_TCL = $(SOL_SYN_DIR)/pnr_signoff.tcl
 
 # layout
-export CORE_UTILIZATION = 40
+SOL_UTILIZATION = 40
+
+# Units with more pins than the die edge of 40% holds are laid out less dense, at a
+# utilization that gives the perimeter the pin placer asks for with some margin.
+SOL_UTILIZATION_sol_tagpipe_decide_move = 12
+
+export CORE_UTILIZATION = $(or $(SOL_UTILIZATION_$(DESIGN_NAME)),$(SOL_UTILIZATION))
 
 # A small unit with wide ports has more pins than its die edge holds at the default
 # spacing of two tracks, so pins may sit on every track.
