@@ -57,7 +57,10 @@ SOL_UTILIZATION = 40
 
 # Units with more pins than the die edge of 40% holds are laid out less dense, at a
 # utilization that gives the perimeter the pin placer asks for with some margin.
-SOL_UTILIZATION_sol_tagpipe_decide_move = 12
+SOL_UTILIZATION_sol_tagpipe_decide_move   = 12
+SOL_UTILIZATION_sol_tagpipe_decide_notice = 15
+SOL_UTILIZATION_sol_tagpipe_decide_read   = 16
+SOL_UTILIZATION_sol_ingress_reqxbar       = 15
 
 export CORE_UTILIZATION = $(or $(SOL_UTILIZATION_$(DESIGN_NAME)),$(SOL_UTILIZATION))
 
