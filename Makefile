@@ -50,10 +50,25 @@ lint-slang-sim:
 lint-slang-small:
 	$(SLANG) --top sol_llc -f $(SMALL_F) -q
 
-# elab: yosys reads the whole design, no latch, loop, undriven or multi-driven net
-elab:
+# elab: yosys reads the design, no latch, loop, undriven or multi-driven net
+# The whole sol_llc at full size takes Yosys about 13 GB. Each part is checked alone
+# and the top with the parts as black boxes, all at full size, and the whole design
+# once more flat at the layout sizes, so that a loop through the ports of two parts
+# is still found.
+ELAB_PARTS := sol_slice sol_ingress sol_csr
+ELAB_RUNS  := $(addprefix elab-,$(ELAB_PARTS) sol_llc)
+.PHONY: $(ELAB_RUNS) elab-layout-sizes
+elab: $(ELAB_RUNS) elab-layout-sizes
+	@echo "elab: $(ELAB_PARTS), sol_llc and sol_llc at the layout sizes clean"
+
+elab-sol_llc: ELAB_BLACKBOXES = $(ELAB_PARTS)
+$(ELAB_RUNS): elab-%:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ELAB_TOP=$* ELAB_BLACKBOXES="$(ELAB_BLACKBOXES)" ELAB_DIR=$(BUILD)/elab TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+elab-layout-sizes:
+	@mkdir -p $(BUILD)/elab
+	ELAB_TOP=sol_llc ELAB_DEFINES="$(PNR_SIZES)" TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/sol_llc_layout_sizes.log -c syn/elab.tcl
 
 include dv/unit/unit.mk
 include dv/formal/formal.mk

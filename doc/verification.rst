@@ -697,7 +697,47 @@ Lint
 Continuous integration
 ----------------------
 
-``bash .ci/run`` installs the Debian packages that are missing, runs ``make elab`` alone, because Yosys needs about 13 GB to read the whole design, and then one ``make -k -j$(nproc)`` of ``dv-build lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order, and the longest runs (``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle``) are at the end of their lists.
+``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, and the known failure ``r10_dirty_stream.1`` with them, which ``dv-known`` would otherwise start after every other run.
+
+``make elab`` applies the checks of ``syn/elab.tcl`` (the hierarchy check, no latch after process lowering and ``check -assert`` for loops, undriven and multiply driven nets) in five Yosys runs that make can place beside each other. Yosys needs about 13 GB for the whole ``sol_llc`` at full size, so the slice, the ingress and the register block are each elaborated alone at full size, and ``sol_llc`` is elaborated with the three as black boxes. A black box part is read as its port list alone (``build/elab/<module>_ports.sv``, cut from its source), because slang elaborates the body of every instance even when the netlist leaves it out, and that alone took 292 s of processor time for ``sol_llc``. The whole design is then elaborated flat once more at the layout sizes (``PNR_SIZES``), where a loop through the ports of two parts is found. A loop across parts that exists only at the full sizes is not checked. The runs were measured with ``/usr/bin/time -v`` on the shared machine under load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - make target
+     - peak memory
+     - processor time
+     - wall time, loaded
+   * - ``sol_slice`` alone (178,254 cells)
+     - ``make elab-sol_slice``
+     - 1.72 GB
+     - 68 s
+     - 111 to 166 s
+   * - ``sol_ingress`` alone (38,752 cells)
+     - ``make elab-sol_ingress``
+     - 0.38 GB
+     - 5.9 s
+     - 5.5 to 14 s
+   * - ``sol_csr`` alone (2,173 cells)
+     - ``make elab-sol_csr``
+     - 0.06 GB
+     - 0.4 s
+     - 0.3 to 1.1 s
+   * - ``sol_llc`` with the three as black boxes (9,237 cells)
+     - ``make elab-sol_llc``
+     - 0.11 GB
+     - 1.2 s
+     - 2.8 to 3.6 s
+   * - ``sol_llc`` flat at the layout sizes (471,658 cells)
+     - ``make elab-layout-sizes``
+     - 4.43 GB
+     - 241 s
+     - 529 s
+
+The whole design in one run took 593 s and 13.6 GB in the CI run below. In a throw-away copy of the tree, a latch planted in ``sol_csr`` and one in ``sol_ingress``, and a net driven by two assignments planted in ``sol_slice`` and one in ``sol_llc``, made the four runs at full size fail. The two latches failed the latch selection of ``elab-sol_csr`` and ``elab-sol_ingress``, and the two nets failed ``check -assert`` in ``elab-sol_slice`` and ``elab-sol_llc`` with multiple conflicting drivers. The run at the layout sizes was not made on that copy.
+
+The outputs of an earlier CI run on a clean clone of the integrated RTL (commit 2e9e9ed, with elaboration alone before the parallel make) show where the time goes. Elaboration took 594 s. In the parallel make the proofs had ended after 492 s, the unit tests after 854 s and the mutant table after 915 s, while the top-level testbench was built only after 1,270 s (454 s of it in Verilator, the rest in its C++ compile beside the other jobs). The 90 top-level runs took 1,039 s more, so the whole run took 2,903 s. The top-level build and the runs behind it therefore decide the end, and no single run does. The longest run (``reset_mid_commit.2``, 451 s) started first. The last to end (``whole_clean_rate.1``, ``c1_fairness.1`` and ``uc4_isolation.4``, 84 to 88 s each, and the known failure ``r10_dirty_stream.1``) started last because of their place in the lists. The run times of the 90 runs add up to about 7,700 s, or 965 s on eight cores. Placed in the eight job slots in list order, the logged run times give 1,086 s in the old order of ``DV_FIRST`` and 1,039 s in the new one. With elaboration inside the parallel make, the same run would be expected to take about 2,300 s, still past the half hour, because the top-level build is the longest chain. The changed ``.ci/run`` has not been run whole.
 
 A run of ``bash .ci/run`` on a clean clone with an empty HOME took about 34 minutes of wall time on eight cores, and 42 minutes on a loaded machine. ``slices_8_4_8``, ``maint_whole_cache`` and ``policy_cycle`` each took about 20 minutes of wall time. ``.ci/run`` was not run whole again. The steps below were timed one by one on a shared machine with a load of 20 to 28 on its eight cores, with at most two jobs and under ``nice``, so the wall times are several times the processor times. Builds were cold, without a compiler cache.
 
@@ -764,7 +804,7 @@ The random tests, ``uc1_relocating``, ``uc1_classic`` and ``maint_random`` run i
 
 The full-length runs were not timed here. ``make coverage`` was not run again at the CI length.
 
-Two runs of ``bash .ci/run`` were made on clean clones of the integrated RTL of this release, with an empty HOME, on the shared machine beside a synthesis of the slice, the optimized retirement-rate build and a layout run. The first took 39.9 minutes of wall time with elaboration inside the parallel make. It passed every check except three runs: ``slices_8_2_8.1`` (now a known failure), ``random.1`` at the layout sizes, which a recipe change had shortened to 8,000 cycles where it shows no back-invalidation and which runs at full length again, and ``uc1_noninclusive.1`` at 8,000 cycles, which drops no held victim at that length and now runs at full length in CI (it passes at 24,000 cycles on the same RTL). Both ``policy_cycle`` runs passed as known issues and moved to the passing tests. The second run, after those list changes, took 34.3 minutes and passed every check except elaboration, whose Yosys process the kernel ended for lack of memory beside the other jobs. ``make elab`` alone then passed on the same RTL in 8 minutes with a peak of 12.8 GB, and ``.ci/run`` now runs it before the other checks. ``.ci/run`` with that order has not been run whole, so the time of a full run on eight free cores is not measured and the half hour is not shown to be met.
+Two runs of ``bash .ci/run`` were made on clean clones of the integrated RTL of this release, with an empty HOME, on the shared machine beside a synthesis of the slice, the optimized retirement-rate build and a layout run. The first took 39.9 minutes of wall time with elaboration inside the parallel make. It passed every check except three runs: ``slices_8_2_8.1`` (now a known failure), ``random.1`` at the layout sizes, which a recipe change had shortened to 8,000 cycles where it shows no back-invalidation and which runs at full length again, and ``uc1_noninclusive.1`` at 8,000 cycles, which drops no held victim at that length and now runs at full length in CI (it passes at 24,000 cycles on the same RTL). Both ``policy_cycle`` runs passed as known issues and moved to the passing tests. The second run, after those list changes, took 34.3 minutes and passed every check except elaboration, whose Yosys process the kernel ended for lack of memory beside the other jobs. ``make elab`` alone then passed on the same RTL in 8 minutes with a peak of 12.8 GB, and ``.ci/run`` ran it before the other checks until it was split into the five runs above. The time of a full run on eight free cores is not measured, and the half hour is not shown to be met.
 
 Results
 -------

@@ -36,11 +36,19 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := r10_dirty_stream.1
 
-# test.seed of either list that run longest, started ahead of the others so that none of them
-# is left to start near the end of a parallel run
-DV_FIRST := slices_8_4_8.1 maint_whole_cache.1 policy_cycle.1 policy_cycle.2 slices_8_2_8.1 \
-            reset_mid_quiesce.1 reset_mid_commit.1 reset_mid_commit.2 uc1_relocating.1 uc1_relocating.2 \
-            uc1_classic.1 uc1_classic.2 uc1_noninclusive.1 k2_walker_clean.1 s5_reloc_behind_walker.1
+# test.seed of either list that took 80 s or more in a CI run, longest first, so that the
+# last runs to start are short ones. The known failure is listed too, because dv-known
+# would otherwise start it after every other run.
+DV_FIRST := reset_mid_commit.2 reset_mid_commit.1 policy_cycle.2 policy_cycle.1 \
+            pipe_cancel_forward.2 pipe_cancel_forward.1 uc1_noninclusive.1 reset_mid_quiesce.1 \
+            r2_victim_race.2 r2_victim_race.1 uc4_partition.2 uc4_partition.1 maint_whole_cache.1 \
+            s5_reloc_behind_walker.1 repartition.2 repartition.1 slices_8_2_8.1 k2_walker_clean.1 \
+            slices_8_4_8.1 reloc_race_evict.1 race_fill_behind_writeback.1 first_cycle_after_reset.1 \
+            reset_traffic.1 reset_traffic.2 stale_writeback.1 r10_dirty_stream.1 uc4_isolation.1 \
+            uc4_isolation.2 race_directory_row_back_to_back.1 uc4_isolation.3 r9_hit_rate_stall.1 \
+            r8_hit_rate.1 uc4_isolation.4 retire_walk.1 c1_fairness.1 uc1_classic.1 retire_walk.2 \
+            race_writeback.1 whole_clean_rate.1 random.1 race_evict.1 uc1_relocating.2 uc1_classic.2 \
+            uc1_relocating.1 random.2 random.3
 
 # Random traffic length of a test in make test, and in make dv-long, which runs the tests of
 # DV_LONG outside CI at the length they were written with. Both lengths make every check.

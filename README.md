@@ -99,7 +99,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 |---|---|
 | `make lint` | Verilator -Wall and slang on the full and reduced builds |
 | `make test` | unit testbenches and top-level tests on fixed seeds |
-| `make elab` | Yosys reads the full design and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the slice, the ingress and the registers each alone and the top with them as black boxes at full size, and the whole design at the layout sizes, and checks each for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table's rows for units whose tests pass, each against its test |
 | `make formal` | SymbiYosys proofs of the harnesses in `dv/formal/` (the same properties run in Verilator as the unit test `formal`) |
 | `make perf-stream` | the two streaming tests with the phase and utilization tables of slice 0 |
@@ -113,7 +113,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make pnr-report` | cells, router violations, unrouted nets and the setup and hold slack of each corner of every unit; fails on a missing report, an unreadable line or an unmet figure |
 | `make gate-reset` | the layout top's synthesized netlist in Icarus from unknown values: every control output known through reset, a status read, a read miss, an eviction and a read hit |
 
-CI runs `bash .ci/run`, which runs `make elab` alone and then `make dv-build lint test coverage formal mutants` in one make with a job per core. The longest top-level runs (`DV_FIRST` in `dv/dv.mk`) start first. The tests of `make dv-long` run in CI at their shorter length. The full-length runs of `make dv-long` and the targets `make dv-retire-rate`, `make perf-stream`, `make model`, `make synth` and `make pnr` run outside CI.
+CI runs `bash .ci/run`, which runs `make dv-build elab lint test coverage formal mutants` in one make with a job per core. The longest top-level runs (`DV_FIRST` in `dv/dv.mk`) start first. The tests of `make dv-long` run in CI at their shorter length. The full-length runs of `make dv-long` and the targets `make dv-retire-rate`, `make perf-stream`, `make model`, `make synth` and `make pnr` run outside CI.
 
 ## Known issues
 
