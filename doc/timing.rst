@@ -425,14 +425,14 @@ The delays are taken from the clock pin of one flop of the unit (``-reference_pi
 
 The only exception is ``rst_ni``, which is asserted asynchronously and released through ``sol_rst_sync``, so it is not timed as data.
 
-A small unit with wide ports can have more pins than its die edge holds at the flow's default spacing of two tracks. ``sol_tagpipe_issue`` has 1,391 pins for 2,549 instances and stopped in pin placement, so ``syn/config.mk`` lets pins sit on every track (``PLACE_PINS_ARGS``). The units laid out before that change (``sol_quiesce``, ``sol_tracker_out``, ``sol_tracker_entry`` and ``sol_tagpipe_lock``) have the default spacing.
+A small unit with wide ports can have more pins than its die edge holds at the flow's default spacing of two tracks. ``sol_tagpipe_issue`` has 1,391 pins for 2,549 instances and stopped in pin placement, so ``syn/config.mk`` lets pins sit on every track (``PLACE_PINS_ARGS``). The units laid out before that change (``sol_quiesce``, ``sol_tracker_out``, ``sol_tracker_entry`` and ``sol_tagpipe_lock``) have the default spacing. Even on every track the die of 40% utilization is too small for the three units of the decision stage other than ``sol_tagpipe_decide_maint`` and for the request crossbar of the ingress, which have 4,276 to 5,746 pins for 4,113 to 14,676 cells. ``sol_tagpipe_decide_move`` stopped in pin placement with 4,276 pins for 2,536 places. These units are laid out at a lower utilization (``SOL_UTILIZATION_<module>`` in ``syn/config.mk``: 12% for ``sol_tagpipe_decide_move``, 15% for ``sol_tagpipe_decide_notice`` and ``sol_ingress_reqxbar``, 16% for ``sol_tagpipe_decide_read``), chosen from the perimeter that the pin placer asked for and the pin counts of the units at the layout sizes.
 
 ``make pnr-report`` reads the reports of every unit and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets and the worst and total negative setup and hold slack of each corner. The last two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. The target fails when a report or a section is missing, when a line cannot be read, and when a figure is not met.
 
 Results
 ~~~~~~~
 
-Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>`` on the current RTL, with the SDC above. Slack is in ps, and the hold figures are those after the flow's hold repair.
+Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>`` with the SDC above. Slack is in ps, and the hold figures are those after the flow's hold repair. The first five rows were laid out from earlier RTL, ``sol_tracker_out`` and ``sol_tagpipe_issue`` before this release's dataless response stages and issue-stage changes. The other rows come from one copy of ``rtl/`` taken by ``make pnr-src`` from the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -485,8 +485,18 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +30.1
      - 0
      - 0
+   * - ``sol_tagpipe_lookup``
+     - 4,061
+     - -358.0 (total -5,813.1)
+     - +22.5
+     - +209.8
+     - +16.0
+     - 0
+     - 0
 
 ``sol_tracker_out`` fails setup at WC on paths from an input to an output. The worst runs from the state of a tracker entry (``trk_i``) through the pick of the dataless response to ``rsp_o`` and takes 848 ps inside the unit, where the two port budgets of 521.7 ps leave 695.6 ps. It is the path from the tracker entry state to ``rsp_o`` that ``make synth-slice`` lists among the slice outputs, so it is fixed in the RTL of the tracker and not in the layout.
+
+``sol_tagpipe_lookup`` has no registers, so every path of the unit runs from an input to an output. The worst runs from the decoded row (``row_i``) through the compares, the classes and the victim choice to ``look_o.victim_way`` and takes 1,053.6 ps inside the unit against the 695.6 ps that the two port budgets leave. In the tag pipeline ``row_i`` comes from a 3-to-1 select of the decoded row registers and ``look_o`` is loaded into ``dec_q``, so the unit has nearly the whole period there, and the slice synthesis of this release met ``dec_q`` by +279.2 ps (section Slice on the RTL of this release). The layout run took 74 minutes with a peak of 1.4 GB.
 
 The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
