@@ -735,7 +735,7 @@ Continuous integration
      - 241 s
      - 529 s
 
-The whole design in one run took 593 s and 13.6 GB in the CI run below. In a throw-away copy of the tree, a latch planted in ``sol_csr`` and one in ``sol_ingress``, and a net driven by two assignments planted in ``sol_slice`` and one in ``sol_llc``, made the four runs at full size fail. The two latches failed the latch selection of ``elab-sol_csr`` and ``elab-sol_ingress``, and the two nets failed ``check -assert`` in ``elab-sol_slice`` and ``elab-sol_llc`` with multiple conflicting drivers. The run at the layout sizes was not made on that copy.
+The whole design in one run took 593 s and 13.6 GB in the CI run below. In a throw-away copy of the tree, a latch planted in ``sol_csr`` and one in ``sol_ingress``, and a net driven by two assignments planted in ``sol_slice`` and one in ``sol_llc``, made the four runs at full size fail. The two latches failed the latch selection of ``elab-sol_csr`` and ``elab-sol_ingress``, and the two nets failed ``check -assert`` in ``elab-sol_slice`` and ``elab-sol_llc`` with multiple conflicting drivers. The run at the layout sizes on the same copy failed on the two latches, which its latch selection reaches before ``check -assert``.
 
 The outputs of an earlier CI run on a clean clone of the integrated RTL (commit 2e9e9ed, with elaboration alone before the parallel make) show where the time goes. Elaboration took 593 s. In the parallel make the proofs had ended after 492 s, the unit tests after 854 s and the mutant table after 915 s, while the top-level testbench was built only after 1,270 s (454 s of it in Verilator, the rest in its C++ compile beside the other jobs). The 91 top-level runs took 1,039 s more, so the whole run took 2,903 s. The top-level build and the runs behind it therefore decide the end, and no single run does. The longest run (``reset_mid_commit.2``, 451 s) started first. The last to end (``whole_clean_rate.1``, ``c1_fairness.1`` and ``uc4_isolation.4``, 84 to 88 s each, and the known failure ``r10_dirty_stream.1``) started last because of their place in the lists. The 88 runs that logged their time took 7,722 s together, or 965 s on eight cores. Placed in eight job slots in list order, the logged times give 1,086 s for the runs in the old order of ``DV_FIRST`` and 1,039 s in the new one. The replay takes 131 s for ``slices_8_2_8.1``, which ended 131 s after the runs began, and assumes 100 s for ``r10_dirty_stream.1`` and 60 s for ``reset_mid_walk.1``, whose logs give no time, and 60 s for each of the two tests that the run did not have. With elaboration inside the parallel make, the same run would be expected to take about 2,300 s, still past the half hour, because the top-level build is the longest chain. The changed ``.ci/run`` has not been run whole.
 
