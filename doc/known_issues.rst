@@ -69,7 +69,7 @@ Checks
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.
 * Mutant rows 21 (``rtl/sol_tracker_cam.sv``) and 33 (``rtl/sol_tracker_out.sv``) name lines of files changed by the split line compare and the dataless response stages. Their lines are unchanged, and the rows have not been rerun on this RTL.
 * ``rtl/sol_tracker.sv`` and ``rtl/sol_tracker_entry.sv`` hold about 727 and 663 lines outside comments, blank lines and port lists, past the split at about 600 lines of logic that the house style asks for. They are not split in this release, because the second write stage of the tracker is being added in the same files.
-* ``make pnr`` has not completed. The layout top is laid out unit by unit (chapter on timing, section Layout unit by unit), and of the 21 units in ``PNR_UNITS`` only the six in the results table of that section have been laid out. ``sol_tagpipe_issue`` routes with no violation but fails setup at WC by 198.6 ps (total -16,805.7 ps), on paths from an input to an output, the worst from ``op_i`` to ``grant_op_o``. Both that layout and the one of ``sol_tracker_out`` were made from the RTL before this release's issue-stage changes and dataless response stages, and have not been repeated on this RTL. The others were not laid out in this release, because the shared machine seldom had the 8 GB free that a unit is started with and gave each run little processor time (74 minutes for the 4,061 cells of ``sol_tagpipe_lookup``), so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes, because it is one flat array of flops, and was not started.
+* ``make pnr`` has not completed. The layout top is laid out unit by unit (chapter on timing, section Layout unit by unit), and of the 21 units in ``PNR_UNITS`` only the seven in the results table of that section have been laid out. ``sol_tagpipe_issue`` routes with no violation but fails setup at WC by 198.6 ps (total -16,805.7 ps), on paths from an input to an output, the worst from ``op_i`` to ``grant_op_o``. Both that layout and the one of ``sol_tracker_out`` were made from the RTL before this release's issue-stage changes and dataless response stages, and have not been repeated on this RTL. The others were not laid out in this release, because the shared machine seldom had the 8 GB free that a unit is started with and gave each run little processor time (74 minutes for the 4,061 cells of ``sol_tagpipe_lookup``), so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes, because it is one flat array of flops, and was not started.
 * The layout of ``sol_tagpipe_lookup`` fails setup at WC by 358.0 ps (total -5,813.1 ps) on the path from the decoded row (``row_i``) through the victim choice to ``look_o.victim_way``, which takes 1,053.6 ps inside the unit against the 695.6 ps that the port budgets leave. The unit has no registers, and in the tag pipeline it sits alone between the decoded row registers and ``dec_q``, so the budgets of a unit alone do not describe it. It needs to be laid out together with those registers, as a layout unit that holds the row select, the lookup and ``dec_q``, and no timing exception has been added for it. Routing, hold and the BC corner are met.
 * The layout of ``sol_tracker_out`` fails setup at WC by 152.3 ps (total -1,329.9 ps) on the path from the tracker entry state (``trk_i``) through the pick of the dataless response to ``rsp_o``, which takes 848 ps inside the unit against the 695.6 ps that the port budgets leave (chapter on timing, section Layout unit by unit). Routing, hold and the BC corner are met.
 * The logic of the ingress, the tracker, the tag pipeline and the slice outside the sub-units that ``make pnr`` lays out is not laid out, among it the return crossbars of the ingress and the arbiters and queues of the tracker. The paths between units are timed only in synthesis.
