@@ -649,12 +649,12 @@ Findings
      - With two write ports that each serve two sub-banks from one queue in order, each port carries 0.8 beats per cycle at 0.4 lines per cycle and loses 0.1 to 0.16 more to writes refused for a read on the head's sub-bank, while the writes to its other sub-bank wait behind. At 0.9 to 0.96 of its cycles the wait per beat passes the 5.7 cycles that the miss hold can spend (47 general credits at 0.4 allow at most 113.5 cycles, against 107.8 for a clean miss), so the stream settles below 0.4.
      - serious
      - Each sub-bank drains on its own. ``sol_data`` has one write port per sub-bank with the ready rules of the single port, and the tracker unit loads a two-entry queue per sub-bank from two write stages (even and odd sub-banks), each with its own arbiter and line buffer read port. A tracker competes only while its sub-bank's queue has room, so a refused write holds back only its own sub-bank. Each port then carries 0.4 beats per cycle at the target.
-     - ``tb_sol_data`` streaming phase (``make unit-data``, seeds 1 and 6); top-level test ``r10_dirty_stream`` (0.378, below the target); ``make perf-stream`` not run on this RTL
+     - ``tb_sol_data`` streaming phase (``make unit-data``, seeds 1 and 6); top-level test ``r10_dirty_stream`` (0.378, below the target); ``make perf-stream`` on this RTL (1.51 write beats per cycle over the four ports and 0.33 refused port cycles per cycle, no slice resource at its limit)
    * - B2
      - The performance monitor reads the write handshake of ``u_data`` as one port, so it would count at most one beat per cycle.
      - minor
      - ``sol_perf_mon`` counts the accepted beats and the refusals of all four ports and prints their sums. A row per port is not printed.
-     - ``make perf-stream``, not yet run on this RTL
+     - ``make perf-stream``, run on this RTL (sums only)
    * - B3
      - The second write stage adds a 60-way arbiter, a line buffer read port of 260-bit beats and queues to the tracker unit, whose synthesis alone has never finished, so nothing times the new path.
      - minor

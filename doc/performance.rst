@@ -71,7 +71,7 @@ A phase average is taken over the misses whose tracker frees inside the window. 
 Results
 ~~~~~~~
 
-The tables below were printed by the runs of ``r12_stream`` and ``r10_dirty_stream`` on seed 1 (``make build/dv/run/r12_stream.1.pass build/dv/run/r10_dirty_stream.1.pass``), which are the runs that ``make perf-stream`` makes. The tests measure 0.419 lines per cycle per slice with clean victims and 0.226 with dirty victims, on the RTL before the registered slice outputs, which give 0.417 in ``r12_stream`` (the tables below are of the earlier run). The release before the eviction trackers measured 0.343 and 0.225. In the clean stream every miss is followed by an Evict of the core's oldest line, and in the dirty stream by a WriteBack. Every acknowledgement left the queue, so the hold of an Evict or WriteBack is counted up to its acknowledgement at the core.
+The tables below were printed by the runs of ``r12_stream`` and ``r10_dirty_stream`` on seed 1, which are the runs that ``make perf-stream`` makes, on the RTL with a write port per sub-bank and the registered slice outputs. The tests measure 0.418 lines per cycle per slice with clean victims and 0.378 with dirty victims. In the clean stream every miss is followed by an Evict of the core's oldest line. In the dirty stream every request is a ReadUnique followed by a store, and every miss by a WriteBack. Every acknowledgement left the queue, so the hold of an Evict or WriteBack is counted up to its acknowledgement at the core.
 
 .. list-table:: Average cycles per miss
    :header-rows: 1
@@ -80,32 +80,32 @@ The tables below were printed by the runs of ``r12_stream`` and ``r10_dirty_stre
      - clean victims
      - dirty victims
    * - ingress acceptance to tracker allocation
-     - 25.5
-     - 15.2
+     - 34.5
+     - 4.8
    * - tracker allocation to lookup issue
-     - 2.8
-     - 1.5
+     - 2.9
+     - 2.4
    * - lookup issue to AR handshake
      - 8.0
      - 8.0
    * - AR handshake to first R beat
-     - 86.5
      - 86.4
+     - 86.7
    * - first R beat to first core beat
-     - 8.2
-     - 6.4
+     - 9.1
+     - 8.4
    * - first core beat to delivery report
      - 2.0
      - 2.0
    * - first core beat to tracker free
-     - 2.3
-     - 62.7
+     - 2.0
+     - 4.2
    * - tracker held (allocation to free)
-     - 107.8
-     - 164.9
+     - 108.4
+     - 109.7
    * - ingress acceptance to tracker free
-     - 133.2
-     - 180.1
+     - 142.9
+     - 114.4
 
 .. list-table:: Average cycles per Evict (clean) or WriteBack (dirty)
    :header-rows: 1
@@ -114,17 +114,17 @@ The tables below were printed by the runs of ``r12_stream`` and ``r10_dirty_stre
      - clean victims
      - dirty victims
    * - ingress acceptance to tracker allocation
-     - 6.5
-     - 7.7
+     - 5.7
+     - 4.0
    * - tracker allocation to lookup issue
-     - 3.1
-     - 1.5
+     - 3.0
+     - 2.4
    * - lookup issue to acknowledgement at the core
      - 10.2
-     - 78.3
+     - 21.8
    * - tracker held (allocation to acknowledgement)
-     - 13.2
-     - 79.8
+     - 13.1
+     - 24.2
 
 .. list-table:: Utilization of slice 0 over the 5,000-cycle window
    :header-rows: 1
@@ -134,73 +134,87 @@ The tables below were printed by the runs of ``r12_stream`` and ``r10_dirty_stre
      - dirty victims
    * - misses retired per cycle
      - 0.42
-     - 0.23
+     - 0.38
    * - tag pipeline grants per cycle (all operations)
      - 0.84
-     - 0.45
+     - 0.76
    * - ``TP_READ`` grants per cycle
      - 0.42
-     - 0.23
+     - 0.38
    * - cycles with an operation waiting and none granted
-     - 0.12
-     - 0.10
+     - 0.13
+     - 0.16
    * - data array read return, beats per cycle
      - 0.00
-     - 0.45
-   * - array write port, beats accepted per cycle
-     - 0.84
-     - 0.91
-   * - cycles with an array write refused
+     - 0.75
+   * - array write ports, beats accepted per cycle over the four ports
+     - 0.83
+     - 1.51
+   * - array write refusals, port cycles per cycle over the four ports
      - 0.00
-     - 0.09
+     - 0.33
    * - AXI R, beats per cycle
-     - 0.84
-     - 0.45
+     - 0.83
+     - 0.76
    * - AXI W, beats per cycle
      - 0.00
-     - 0.45
+     - 0.76
    * - trackers busy, average of 60
-     - 51.5
-     - 56.0
+     - 51.6
+     - 51.2
    * - trackers busy, maximum
      - 57
-     - 60
+     - 59
    * - eviction trackers busy, average of 12
      - 4.2
-     - 10.8
+     - 7.8
    * - general trackers held by Evict or WriteBack, average
      - 0.0
-     - 7.0
+     - 0.4
    * - general credits held by the ingress, average of 47
-     - 0.95
-     - 2.17
+     - 0.90
+     - 4.35
    * - cycles with no general credit at the ingress
-     - 0.20
-     - 0.36
+     - 0.15
+     - 0.05
    * - eviction credits held by the ingress, average of 12
-     - 6.98
-     - 1.12
+     - 7.02
+     - 3.76
    * - cycles with no eviction credit at the ingress
      - 0.00
-     - 0.54
+     - 0.03
    * - Evict or WriteBack sent on a general credit
      - 0.00
-     - 0.38
+     - 0.04
+   * - writeback buffer entries in use, average and maximum of 16
+     -
+     - 4.2 and 9
+
+The tests also print how often a core's request port refuses a valid request, counted over all 16 cores. With clean victims a request waits behind an Evict in 12% of core cycles and behind a read in 25%. With dirty victims it waits behind a WriteBack in 62% of core cycles and never behind a read.
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~
 
-With clean victims a miss holds its tracker for 107.8 cycles, 86.5 of them for memory. The remaining 21 cycles are the wait for the tag pipeline (2.8), issue to the AXI AR handshake (8, because the tracker's AR is valid in u+7 and reaches the AXI port one cycle later), the first R beat through the line buffer, the offer, the grant and the ingress output queue (8.2) and two cycles from the first core beat to the free. Reads keep 45.2 general trackers busy on average, and the ingress holds less than one general credit on average, so the slice is still limited by its general credits, now at a rate above the target. An Evict is acknowledged 13.2 cycles after its allocation, and its tracker frees no later. The eviction trackers are 4.2 busy on average, the ingress holds 7 of their 12 credits on average and never runs out of them, and no Evict took a general credit. The tag pipeline grants 0.84 operations per cycle, with ``TP_READ`` at 0.42 against its limit of 0.5. The array write port takes 0.84 beats per cycle, and AXI R carries 0.84.
+With clean victims a miss holds its tracker for 108.4 cycles, 86.4 of them for memory. The remaining 22 cycles are the wait for the tag pipeline (2.9), issue to the AXI AR handshake (8, because the tracker's AR is valid in u+7 and reaches the AXI port one cycle later), the first R beat through the line buffer, the offer, the grant and the ingress output queue (9.1) and two cycles from the first core beat to the free. The ingress holds less than one general credit on average and has none in 15% of cycles, and requests wait 34.5 cycles at the ingress, so the slice is limited by its 47 general credits. At a hold of 108.4 + 4 cycles they allow 47 / 112.4 = 0.42 lines per cycle, which the stream reaches. An Evict holds its tracker for 13.1 cycles, the ingress keeps 7 of the 12 eviction credits on average, and no Evict took a general credit.
 
-With dirty victims every line of the stream is written into the array twice, once as a fill (two beats) and later as the core's WriteBack data (two beats). The single array write port takes one beat per cycle, so the dirty stream cannot exceed 0.25 lines per cycle per slice. At 0.226 the port accepts 0.91 beats per cycle and refuses a write in 9% of cycles. A miss tracker frees 62.7 cycles after its first core beat and a WriteBack is acknowledged 78.3 cycles after its lookup, both waiting for their array writes. The eviction trackers are full in more than half of all cycles, so 38% of the WriteBacks take a general credit and hold 7 general trackers on average. The victim reads, AXI W and the writeback buffer are far from their limits.
+With dirty victims no slice resource is at its limit. A miss holds its tracker for 109.7 cycles, 1.3 cycles more than a clean miss because its fill waits 4.2 cycles instead of 2 for the array write, and a WriteBack holds its tracker for 24.2 cycles. The resources of the slice, with their use at 0.378 and their limit, are these:
+
+* General credits. The ingress holds 4.35 on average and has none in 5% of cycles. At a hold of 109.7 + 4 cycles, 47 credits allow 0.41 lines per cycle.
+* Eviction credits. The ingress holds 3.76 on average and has none in 3% of cycles, and 4% of the WriteBacks took a general credit. At a hold of 24.2 + 4 cycles, 12 credits allow 0.43 WriteBacks per cycle.
+* Array writes. The four ports take 1.51 beats per cycle of their 4 and refuse 0.33 port cycles per cycle, for a reading victim or a queued read of the line.
+* Array reads. The victims read 0.75 beats per cycle, which is 0.375 read starts per cycle of the 0.5 that one start every two cycles allows.
+* Memory. AXI W carries 0.76 beats per cycle of 1, and the writeback buffer holds 4.2 of its 16 entries on average and 9 at most.
+* Tag pipeline. It grants 0.76 operations per cycle.
+
+The stream is held back at the core ports. A core's requests leave in order on one channel, and in 62% of core cycles a core presents a WriteBack that its ingress port does not take, so its next read waits too. A port takes a WriteBack only while no earlier WriteBack of the port is still unsent to its slice, while one of its two data records is free, and its two beats then need the port's two-beat buffer. This rule (design-review row R1) keeps the write-data channel free for snoop data. At 0.4 lines per cycle per slice each core must send 0.4 x 8 / 16 = 0.2 WriteBacks per cycle, one every 5 cycles. A port's WriteBacks are serial. One accepted in cycle t is at the head of the eviction queue in t+1, is taken by the slice's request crossbar in t+1 at the earliest, and the port takes the next in t+2. Each slice's request crossbar carries 0.8 requests per cycle of 1 in this stream, and its write-data crossbar 0.8 beats per cycle of 1, so each waits about 0.8 / (2 x (1 - 0.8)) = 2 cycles on average, and a WriteBack waits for the request crossbar and then for its beats to leave before the buffer holds the next line. The measured rate is 0.378 x 8 / 16 = 0.189 WriteBacks per core and cycle, one every 5.3 cycles, which this period accounts for. Which of the three conditions refuses a WriteBack most often is not measured, because they are internal to the port. The clean stream has no such rule for Evicts.
 
 Sizing
 ~~~~~~
 
 The trackers of one kind that a slice needs are the line rate times the cycles each request holds its credit. A credit is held from its send at the ingress to its return, which is the tracker hold plus about four cycles (arrival to allocation, free to the credit register, the register to the ingress counter, and the counter to the crossbar register).
 
-* Reads. At 0.4 lines per cycle and a miss hold of 107.8 + 4 cycles, the reads need 44.7 of the 47 general credits. All 47 allow at most 0.42 lines per cycle at this hold, which the clean stream reaches.
-* Evictions. An Evict holds its credit for about 13.2 + 4 = 17 cycles, so 0.4 Evicts per cycle hold 6.9 eviction credits on average. Twelve eviction trackers leave room for bursts, and in the clean stream no Evict spilled into the general credits.
+* Reads. At 0.4 lines per cycle and a miss hold of 108.4 + 4 cycles, the reads need 45.0 of the 47 general credits. All 47 allow at most 0.42 lines per cycle at this hold, which the clean stream reaches.
+* Evictions. An Evict holds its credit for about 13.1 + 4 = 17 cycles, so 0.4 Evicts per cycle hold 6.8 eviction credits on average. Twelve eviction trackers leave room for bursts, and in the clean stream no Evict spilled into the general credits.
 * Dirty victims. A dirty miss writes four beats into the array and reads two, and its WriteBack holds an eviction credit until its writes are accepted. The budgets at 0.4 lines per cycle are given below (design-review rows Q7 and B1).
 
 .. list-table:: Budgets of the dirty stream at 0.4 lines per cycle per slice
@@ -223,7 +237,16 @@ The trackers of one kind that a slice needs are the line rate times the cycles e
      - 0.4 per cycle, 0.8 of the start cycles
    * - miss hold on a general credit
      - 47 credits, at most 113.5 cycles
-     - 107.8 cycles in the clean stream
+     - 109.7 cycles measured at 0.378
    * - WriteBack hold on an eviction credit
      - 12 credits, at most 26 cycles
-     - 13.2 cycles for a clean Evict
+     - 24.2 cycles measured at 0.378
+   * - requests into one slice
+     - 1 per cycle
+     - 0.8 per cycle (0.4 reads and 0.4 WriteBacks)
+   * - WriteBack beats into one slice
+     - 1 per cycle
+     - 0.8 per cycle
+   * - WriteBacks of one core port
+     - one unsent at a time, one every 5.3 cycles measured at 0.378
+     - one every 5 cycles (0.2 per cycle)
