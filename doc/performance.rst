@@ -197,7 +197,7 @@ Where the cycles go
 
 With clean victims a miss holds its tracker for 108.4 cycles, 86.4 of them for memory. The remaining 22 cycles are the wait for the tag pipeline (2.9), issue to the AXI AR handshake (8, because the tracker's AR is valid in u+7 and reaches the AXI port one cycle later), the first R beat through the line buffer, the offer, the grant and the ingress output queue (9.1) and two cycles from the first core beat to the free. The ingress holds less than one general credit on average and has none in 15% of cycles, and requests wait 34.5 cycles at the ingress, so the slice is limited by its 47 general credits. At a hold of 108.4 + 4 cycles they allow 47 / 112.4 = 0.42 lines per cycle, which the stream reaches. An Evict holds its tracker for 13.1 cycles, the ingress keeps 7 of the 12 eviction credits on average, and no Evict took a general credit.
 
-With dirty victims no slice resource is at its limit. A miss holds its tracker for 109.7 cycles, 1.3 cycles more than a clean miss because its fill waits 4.2 cycles instead of 2 for the array write, and a WriteBack holds its tracker for 24.2 cycles. The resources of the slice, with their use at 0.378 and their limit, are these:
+With dirty victims no slice resource is at its limit. A miss holds its tracker for 109.7 cycles, 1.3 cycles more than a clean miss, and frees 4.2 cycles after its first core beat instead of 2.0. A WriteBack holds its tracker for 24.2 cycles. The resources of the slice, with their use at 0.378 and their limit, are these:
 
 * General credits. The ingress holds 4.35 on average and has none in 5% of cycles. At a hold of 109.7 + 4 cycles, 47 credits allow 0.41 lines per cycle.
 * Eviction credits. The ingress holds 3.76 on average and has none in 3% of cycles, and 4% of the WriteBacks took a general credit. At a hold of 24.2 + 4 cycles, 12 credits allow 0.43 WriteBacks per cycle.
@@ -206,7 +206,7 @@ With dirty victims no slice resource is at its limit. A miss holds its tracker f
 * Memory. AXI W carries 0.76 beats per cycle of 1, and the writeback buffer holds 4.2 of its 16 entries on average and 9 at most.
 * Tag pipeline. It grants 0.76 operations per cycle.
 
-The stream is held back at the core ports. A core's requests leave in order on one channel, and in 62% of core cycles a core presents a WriteBack that its ingress port does not take, so its next read waits too. A port takes a WriteBack only while no earlier WriteBack of the port is still unsent to its slice, while one of its two data records is free, and its two beats then need the port's two-beat buffer. This rule (design-review row R1) keeps the write-data channel free for snoop data. At 0.4 lines per cycle per slice each core must send 0.4 x 8 / 16 = 0.2 WriteBacks per cycle, one every 5 cycles. A port's WriteBacks are serial. One accepted in cycle t is at the head of the eviction queue in t+1, is taken by the slice's request crossbar in t+1 at the earliest, and the port takes the next in t+2. Each slice's request crossbar carries 0.8 requests per cycle of 1 in this stream, and its write-data crossbar 0.8 beats per cycle of 1, so each waits about 0.8 / (2 x (1 - 0.8)) = 2 cycles on average, and a WriteBack waits for the request crossbar and then for its beats to leave before the buffer holds the next line. The measured rate is 0.378 x 8 / 16 = 0.189 WriteBacks per core and cycle, one every 5.3 cycles, which this period accounts for. Which of the three conditions refuses a WriteBack most often is not measured, because they are internal to the port. The clean stream has no such rule for Evicts.
+The stream is held back at the core ports. A core's requests leave in order on one channel, and in 62% of core cycles a core presents a WriteBack that its ingress port does not take, so its next read waits too. A port takes a WriteBack only while no earlier WriteBack of the port is still unsent to its slice, while one of its two data records is free, and its two beats then need the port's two-beat buffer. This rule (design-review row R1) keeps the write-data channel free for snoop data. At 0.4 lines per cycle per slice each core must send 0.4 x 8 / 16 = 0.2 WriteBacks per cycle, one every 5 cycles. A port's WriteBacks are serial. One accepted in cycle t is at the head of the eviction queue in t+1, is taken by the slice's request crossbar in t+1 at the earliest, and the port takes the next in t+2. Each slice's request crossbar carries 0.8 requests per cycle of 1 in this stream, and its write-data crossbar 0.8 beats per cycle of 1, so each waits about 0.8 / (2 x (1 - 0.8)) = 2 cycles on average, and a WriteBack waits for the request crossbar and then for its beats to leave before the buffer holds the next line. The measured rate is 0.378 x 8 / 16 = 0.189 WriteBacks per core and cycle, one every 5.3 cycles, which is consistent with this period. Which of the three conditions refuses a WriteBack most often is not measured, because they are internal to the port. The clean stream has no such rule for Evicts.
 
 Sizing
 ~~~~~~
