@@ -35,7 +35,7 @@ Targets
    * - 0.45 hit lines per cycle per slice
      - 0.456, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the integrated RTL of this release). The registered slice outputs measured 0.459 and 0.454. The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - met with clean victims, missed with dirty victims. The integrated RTL of this release measures 0.418 with clean victims and 0.378 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream was limited to 0.25 by the data array's single write port (design-review row Q7), which accepted 0.91 beats per cycle in that test. With a write port per sub-bank in the data array and two write stages in the tracker unit (rows B1 to B3) the dirty stream rose from 0.226 to 0.378, still short of 0.4, so the test stays among the known failures. The tables of ``make perf-stream`` on this RTL show no slice resource at its limit (chapter on performance, section Where the cycles go). The stream is held at the core ports, where a WriteBack waits while an earlier WriteBack of the same port is unsent to its slice (row R1), so each core sends one WriteBack every 5.3 cycles against the 5 that 0.4 needs. The port change that would lift this is not built.
+     - met with clean victims, missed with dirty victims. The integrated RTL of this release measures 0.418 with clean victims and 0.378 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream was limited to 0.25 by the data array's single write port (design-review row Q7), which accepted 0.91 beats per cycle in that test. With a write port per sub-bank in the data array and two write stages in the tracker unit (rows B1 to B3) the dirty stream rose from 0.226 to 0.378, still short of 0.4, so the test stays among the known failures. The tables of ``make perf-stream`` on this RTL show no slice resource at its limit (chapter on performance, section Where the cycles go). The stream is held at the core ports, where a WriteBack waits while an earlier WriteBack of the same port is unsent to its slice (row R1), so each core sends one WriteBack every 5.3 cycles against the 5 that 0.4 needs. A port with two unsent WriteBacks and a four-beat data buffer was reviewed as a proposal (design-review rows X1 to X3) and is not built.
    * - at least 60% of a slice's throughput during a retirement walk
      - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7
