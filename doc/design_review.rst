@@ -148,8 +148,8 @@ Findings
    * - N8
      - The relocation and overview chapters and the message model still described WriteBacks of absent lines going to memory and victim choice as in the classic policy.
      - minor
-     - The chapters are updated. The message model is not, which is listed as a known issue.
-     - none for the model
+     - The chapters and the message model are updated. In the model a WriteBack of an LLC-absent line by its owner is placed in its home set, and a non-inclusive miss takes a way without holders before a held one (chapter on protocol models, section Decisions).
+     - ``make model-sol_msg_three_lines_noninclusive``, ``make model-sol_msg_two_ways_noninclusive`` (see the runs in the chapter on protocol models)
    * - N9
      - (a) A WriteBack re-allocation could take a held way whose entry is lost, which needs a back-invalidation that a WriteBack tracker cannot do. (b) A WriteBack whose partition mask is wholly retired would replay without bound.
      - minor

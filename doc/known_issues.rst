@@ -75,7 +75,7 @@ Checks
 * ``make gate-reset`` runs on the synthesized netlist of the layout top (``1_2_yosys.v``), not on a routed one, because the layout is made unit by unit and no routed netlist of the whole top exists. Its one test is a directed read miss, eviction and read hit written in the gate-level testbench. No test of the top-level testbench (``tb_top``) has been run on a netlist, because that testbench drives the full ``sol_llc`` with eight slices.
 
 
-* The message model lets a miss whose only candidates are relocated lines take one as its victim, where the RTL never chooses a relocated way and replays. It invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.
+* The message model invalidates a relocated line by address through a take after the answers, as the chapter on maintenance specifies, while the RTL still ends such a command with an error. The pipeline model has no move operations.
 
 Weaknesses
 ----------
@@ -93,7 +93,6 @@ Weaknesses
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
-* The message model still writes a WriteBack of an LLC-absent line to memory and chooses non-inclusive victims as in the classic policy (row N8). The re-allocation by WriteBack and the preference for ways without holders have not been model-checked.
 * The tag pipeline unit test drives the classic policy only.
 * The maintenance unit test (``tb_maint``) runs retirement walks and walker jobs only between commands, never beside them, and checks the order of the scan reads only through the lines they find and the start of the tag scan after the last directory request. No test starts a job while a retirement step has its request in flight (design-review row J7).
 * The full-quiesce bound of the top-level testbench (``full_quiesce_bound`` in ``dv/tb/sol_tb_pkg.sv``) charges every row and every way a serial read and request, so it is far above the job bound J. Only ``whole_clean_rate`` and ``k1_absent_bound`` check a job against J, and they take M and S from the testbench's worst-case figures, which include queueing behind 48 reads, so J is loose there as well (1,073 cycles against 16,184 in ``k1_absent_bound``).

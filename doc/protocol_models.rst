@@ -55,21 +55,21 @@ The model contains:
   the request
 - LLC victims under the three inclusion policies, in the replacement order
   of each (invalid ways first, then ways without holders in the relocating
-  and non-inclusive policies, relocated lines last)
+  and non-inclusive policies). A relocated way is never a victim, and a miss
+  that finds no other candidate replays.
 - the WriteBack of an LLC-absent line by its owner, which frees the entry
   and writes the line dirty and without holders into a way of its home set,
   whose line leaves as a victim (written back when dirty, and dropped to an
   LLC-absent entry when held)
 - relocation of a victim that cores hold through the slot, which takes the
   victim at the decision and holds its line and way locked until the move
-  lands in another set and sets the pointer on the home entry
-- moves of a relocated line that is chosen again, return home when the last
-  holder leaves by Evict, WriteBack or directory victim, and write-back when
+  lands in another set and sets the pointer on the home entry. A move into a
+  set with home lines must leave a way of the partition mask there that is
+  neither relocated nor retired.
+- return home when the last holder leaves by Evict, WriteBack or directory victim, and write-back when
   the home set has no room. The Evict or WriteBack frees the entry and
   writes its data into the relocated copy at its decision, and hands the
   line to the slot with a later take, waiting while the slot is busy.
-- a relocated victim outside relocating mode, handled through one more
-  operation on its home directory set
 - policy commits between any two tag operations, also while relocated lines
   and LLC-absent entries exist, and the walk that invalidates the holders of
   every LLC-absent entry once non-inclusive mode is left
@@ -213,15 +213,14 @@ every LLC set.
 A set without home lines stands for the rest of the slice, where a
 relocation finds a target at full size (see `Relocation targets`_). The
 two-line size checks three cores, relocation, return home and every policy
-change. Directory victims, relocated victims chosen by replacement and lines
-moved again need a third line, and the three-line runs have them with two
-cores. ``sol_msg_three_lines`` explores relocating mode completely. The two
+change. Directory victims and a line homed beside the relocation space need
+a third line, and the three-line runs have them with two cores. ``sol_msg_three_lines`` explores relocating mode completely. The two
 commit runs leave the line homed in set 1 untouched until the commit. After
 the commit they follow a state only while a relocated line or a move is
 left, or while a tracker that has looked its line up is still at work (both
-cuts are ``assume`` statements in the model). A miss of that line after the
-commit then meets a relocated line in set 1 as its victim, and the run
-follows the operation on the victim's home directory set to its end. A
+cuts are ``assume`` statements in the model). Set 1 is that line's home, so
+every relocation lands in set 2, and a miss in set 1 never meets a
+relocated line. A
 three-line run with both commit targets and no other cut took 3.9 million
 states, and one with a single commit target 2.6 million, over five minutes
 on one thread.
@@ -301,11 +300,11 @@ What it leaves out
   in any order, which covers the round-robin pick of the design. The limit
   on the credits that one core's queued acknowledgements hold is not
   modelled, and neither is the tracker kept for internal requests.
-- Relocated ways as victims. A miss whose only candidates are relocated
-  lines takes one (moved again in relocating mode, handled through its home
-  directory set otherwise), where the design never chooses a relocated way
-  and replays. A WriteBack that re-allocates an absent line never takes a
-  relocated way in the model either.
+- The rule that keeps a way of the partition mask free of relocated lines
+  in sets without home lines. Such a set stands for the rest of the slice,
+  where sixteen ways leave room for the rule, and with one way it would
+  take no relocated line at all. In a set with home lines the rule holds,
+  so a miss there replays only while ways are locked.
 - The flush of a slice-count change takes a relocated copy at the decision,
   without a separate take.
 - A core that asks for ownership (ReadUnique or Upgrade) stores as it takes
@@ -552,6 +551,10 @@ The models were written to these rules, which the design follows.
    agent works on. Its line leaves as a victim, written back when dirty and
    dropped to an LLC-absent entry when held. The WriteBack waits while no
    way qualifies.
+#. A relocated way is never chosen as a victim, and a miss that finds no
+   other way replays. A move into a set with home lines must leave a way of
+   the partition mask there that is neither relocated nor retired, so such a
+   replay lasts only while ways are locked.
 
 Relocation targets
 ~~~~~~~~~~~~~~~~~~
@@ -707,16 +710,16 @@ on the load.
      - 218 s
      - no error
    * - ``sol_msg_three_lines``
-     - 1,525,400
-     - 236 s
+     - 1,215,262
+     - 146 s
      - no error
    * - ``sol_msg_three_lines_classic``
-     - 1,033,394
-     - 163 s
+     - 922,935
+     - 118 s
      - no error
    * - ``sol_msg_three_lines_noninclusive``
-     - 1,024,119
-     - 163 s
+     - 916,227
+     - 113 s
      - no error
    * - ``sol_msg_maintenance``
      - 1,500,303
@@ -732,11 +735,11 @@ on the load.
      - no error
    * - ``sol_msg_two_ways``
      - 496,029
-     - 114 s
+     - 86 s
      - no error
    * - ``sol_msg_two_ways_classic``
      - 44,532
-     - 7 s
+     - 6 s
      - no error
    * - ``sol_msg_two_ways_noninclusive``
      - 609,995
@@ -766,6 +769,13 @@ on the load.
      - 1,795
      - under 1 s
      - ``race_directory_row_back_to_back``
+
+The rows of the three-line runs and of ``sol_msg_two_ways`` and
+``sol_msg_two_ways_classic`` come from ``make model-<run>`` of the model in
+which a relocated way is never a victim, run one at a time beside other
+work (load average near 26). The three-line runs lost the states in which a
+miss took a relocated victim, and the two-way runs kept their state counts.
+The other rows are from the model before that change.
 
 The pipeline model takes the RAM row in the output stage, where the
 design now decodes and registers it, instead of at the read edge. Nothing

@@ -54,7 +54,7 @@ type
   Snoop: enum { NoSnoop, SnpInvalidate, SnpDowngrade };
   Phase: enum { Idle, Waiting, Ready, Active, Taking };
   FillState: enum { NoFill, FillNow, FillIfClean };
-  SecondKind: enum { NoSecond, DirectoryVictim, BackInvalidate, RelocatedVictim };
+  SecondKind: enum { NoSecond, DirectoryVictim, BackInvalidate };
   SlotKind: enum { SlotIdle, Move, ReturnHome };
   WayClass: enum { Empty, Unheld, Held, Moved };
   Quiesce: enum { Running, Draining, Flushing, Settling };
@@ -325,7 +325,7 @@ begin
   endswitch;
 end;
 
--- classic ranks held and unheld lines alike, and every policy spares relocated lines
+-- classic ranks held and unheld lines alike
 function Rank(c: WayClass): 0..3;
 begin
   if policy = Classic & c = Held then
@@ -334,9 +334,11 @@ begin
   return HeldLast(c);
 end;
 
+-- a relocated way is never a victim, and a miss without a candidate replays
 function Candidate(s: SetId; w: WayId): boolean;
 begin
-  return !Locked(s, w) & !Retired(w) & InMask(w) & (!llc[s][w].valid | !Busy(llc[s][w].line));
+  return !Locked(s, w) & !Retired(w) & InMask(w)
+         & (!llc[s][w].valid | (!llc[s][w].relocated & !Busy(llc[s][w].line)));
 end;
 
 function VictimLegal(self: TrackerId; s: SetId; w: WayId): boolean;
@@ -380,6 +382,16 @@ begin
   return directory[d].valid & !Busy(directory[d].line);
 end;
 
+-- A placement keeps a victim of the partition in every set. Sets without home lines are
+-- left out, because they stand for the rest of the slice, where 16 ways leave room for it.
+function KeepsVictim(s: SetId; w: WayId): boolean;
+begin
+  return !exists l: LineId do home[l] = s endexists
+         | exists v: WayId do
+             v != w & InMask(v) & !Retired(v) & !(llc[s][v].valid & llc[s][v].relocated)
+           endexists;
+end;
+
 function TargetLegal(s: SetId; w: WayId): boolean;
 begin
   return !Locked(s, w) & !Retired(w)
@@ -390,12 +402,13 @@ end;
 -- a move stays in its slice, and leaves the partition mask only when no target inside it is free
 function MoveTarget(s: SetId; w: WayId): boolean;
 begin
-  return s != slot.fromSet & SliceOf(s) = SliceOf(slot.fromSet) & TargetLegal(s, w)
+  return s != slot.fromSet & SliceOf(s) = SliceOf(slot.fromSet)
+         & TargetLegal(s, w) & KeepsVictim(s, w)
          & (InMask(w)
             | !exists r: SetId do
                  exists v: WayId do
                    r != slot.fromSet & SliceOf(r) = SliceOf(slot.fromSet) & InMask(v)
-                   & TargetLegal(r, v)
+                   & TargetLegal(r, v) & KeepsVictim(r, v)
                  endexists
                endexists);
 end;
@@ -1086,13 +1099,7 @@ begin
         directory[held].absent := true;
       endswitch;
     case Moved:
-      Activate(t);
-      tracker[t].kind := kind;
-      KeepEntry(t, line);
-      tracker[t].replay := true;
-      Place(t, set, way);
-      StartSecond(t, RelocatedVictim, llc[set][way].line);
-      return;
+      error "relocated way chosen as a victim";
     endswitch;
 
     undefine llc[set][way];
@@ -1179,53 +1186,6 @@ begin
 
   tracker[t].kind := kind;
   Place(t, s, w);
-end;
-
--- the home-set operation for a relocated victim
-procedure RelocatedVictimOperation(t: TrackerId);
-var moved: LineId; e: EntryId; s: SetId; w: WayId;
-begin
-  moved := tracker[t].secondLine;
-  e := EntryOf(moved);
-  s := tracker[t].placeSet;
-  w := tracker[t].placeWay;
-  assert directory[e].pointer "relocated line without its pointer";
-
-  switch policy
-  case Relocating:
-    StartMove(moved, s, w);
-    Rest(t);
-  case Classic:
-    tracker[t].second := BackInvalidate;
-    tracker[t].secondData := llc[s][w].latest;
-    tracker[t].secondDirty := directory[e].relocatedDirty | directory[e].exclusive;
-    SnoopHolders(t, e, moved);
-    FreeRow(e);
-    Invalidate(s, w);
-  case NonInclusive:
-    if directory[e].relocatedDirty then
-      Write(moved, llc[s][w].latest);
-    endif;
-    directory[e].absent := true;
-    directory[e].pointer := false;
-    undefine directory[e].pointerSet;
-    undefine directory[e].pointerWay;
-    undefine directory[e].relocatedDirty;
-    Invalidate(s, w);
-    Rest(t);
-  endswitch;
-end;
-
-function RelocatedVictimReady(t: TrackerId): boolean;
-begin
-  switch policy
-  case Relocating:
-    return slot.kind = SlotIdle;
-  case NonInclusive:
-    return !directory[EntryOf(tracker[t].secondLine)].relocatedDirty | WriteFree();
-  else
-    return true;
-  endswitch;
 end;
 
 function SecondReady(t: TrackerId): boolean;
@@ -1609,14 +1569,6 @@ ruleset t: TrackerId do
   ==>
   begin
     tracker[t].phase := Ready;
-  end;
-
-  rule "tracker handles relocated victim"
-    tracker[t].phase = Active & tracker[t].second = RelocatedVictim & RelocatedVictimReady(t)
-  ==>
-  begin
-    RelocatedVictimOperation(t);
-    Advance(t);
   end;
 
   rule "tracker finishes victim"
