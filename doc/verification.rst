@@ -285,6 +285,21 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``err_dir_marked_writeback_snoop``
      - 1
      - review case S3, decision part: core 3 to 6 each hold a line in M, and its directory entry and its home tag each take a double-bit error through the backdoor before the owner writes the line back, with snoop answers delayed by 0 to 24 cycles. The tag error must be logged, the owner must end in I, and a ReadShared of another core must then return the owner's value without poison or error (four lines)
+   * - ``err_dir_marked_writeback_held_set``
+     - 1
+     - design-review row H2, in the relocating and then the classic policy: core 0 holds a line in M and cores 1 to 15 each hold one of the other 15 lines of its LLC set, so every way holds a line that a core keeps and the directory set is full. The line's entry and tag then take double-bit errors, and core 0 writes it back. The tag error must be logged, the sender snooped exactly once and left in I, no relocation, inclusion victim or memory write may follow, the line must be in no way and every holder must keep its line in E. A ReadShared of core 15 must then return poison
+   * - ``err_dir_marked_writeback_stale``
+     - 1
+     - design-review row H6, relocating policy: the directory set of a line owned in M by one core is marked through the lost entry of another line, which a third core holds in M. The owner's WriteBack waits at its port while another core's ReadUnique takes the data from it and stores, and the WriteBack is let go after that ReadUnique (rounds 0 and 1) or 12 and 16 cycles after the ReadUnique was queued, while it holds the line (rounds 2 and 3). The sender must take exactly two snoops, end in I with its WriteBack acknowledged as stale, and the writer's value must reach a fresh reader from the writer and then from the LLC (four slices)
+   * - ``noninc_marked_writeback``
+     - 1
+     - design-review row H3, non-inclusive policy: the LLC-absent entry of a line whose owner holds it in M takes a double-bit error, so the line has neither tag nor entry in a marked set. In the first round the owner writes it back, is snooped once, and the line must be placed dirty and without holders and read back without poison. In the second the WriteBack waits at the port while another core's ReadUnique snoops every other core and takes its data, that core stores and writes the line back, and a miss of the partition evicts it to memory. The waiting WriteBack is then let go, its sender must be snooped once, the data must not be placed, and a read must return the writer's value
+   * - ``noninc_maint_whole_marks``
+     - 1
+     - design-review row J4, non-inclusive policy: LLC-absent entries with a dirty owner and with two sharers in four slices, and a shared LLC-absent line of slice 6 whose entry takes a double-bit error. A whole-cache clean and then a whole-cache clean-and-invalidate must each end with ERROR. After the clean the absent entries keep their holders with none in E or M, after the clean-and-invalidate none is left, and memory must hold the latest value of every line. After each command a miss in the marked set must still snoop all 15 other cores, and at the end a commit of the relocating policy must be refused
+   * - ``maint_clean_quarantined_owner``
+     - 1
+     - the known issue of a clean by address of a line whose home tag is quarantined while its owner holds it in M (two lines). The clean must complete without ERROR and log the tag error, memory must then hold the owner's value and the owner must no longer be exclusive. After the owner leaves and the quarantined way is released by set and way, a read must return that value
    * - ``race_writeback_second_snoop``
      - 1
      - protocol-model counterexample: a core holds its WriteBack back at the request channel while another core's ReadShared snoops it and takes the data. An Upgrade or a third core's ReadUnique then snoops it again, and the WriteBack is let go 0 to 44 cycles later (in the last twelve cases already during the first snoop). The second snoop is answered not held, the owner ends in I, and a fresh reader gets the stored value

@@ -1489,6 +1489,388 @@ package sol_tests_pkg;
       quiesce_check("WriteBack snooped in a marked directory set", 1'b1);
     endtask
 
+    // Every way of a marked set holds a line that a core keeps when the owner of a line with a
+    // quarantined tag writes it back. The second pass of the WriteBack has no way to take, so the
+    // data is dropped without a victim, and a later read returns poison.
+    task test_err_dir_marked_writeback_held_set();
+      line_t l;
+      line_t held[LLC_WAYS-1];
+      int way;
+      int dir_way;
+      int unsigned slice;
+      int unsigned owner;
+      int unsigned reader;
+      longint unsigned relocations[2];
+      longint unsigned victims[2];
+      longint unsigned writes;
+      longint unsigned seen;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      bit ok;
+      quiet_settings();
+      for (int unsigned round = 0; round < 2; round++) begin
+        if (round == 1) begin
+          set_policy(INCL_CLASSIC, ok);
+          if (!ok) return;
+        end
+        slice = 2 + round;
+        owner = 0;
+        reader = 15;
+        l = make_line(slice, 5 + round, 0, 60);
+        $display("marked set of held lines, %s policy: %s", round == 0 ? "relocating" : "classic", hex_line(l));
+
+        // the owner's line and one held line in every other way
+        do_cmd(owner, CMD_STORE, l);
+        expect_state(owner, l, MESI_M, "store before the errors");
+        for (int unsigned i = 0; i < LLC_WAYS - 1; i++) begin
+          held[i] = make_line(slice, 5 + round, 1 + i, 60);
+          do_cmd(1 + i, CMD_READ_SHARED, held[i]);
+        end
+        snapshot(1'b0);
+        for (int unsigned i = 0; i < LLC_WAYS - 1; i++)
+          require(arrays.find_way(held[i]) >= 0, $sformatf("round %0d: held %s in the set", round, hex_line(held[i])));
+
+        // both the entry and the tag of the owner's line lost
+        clear_error_log();
+        flip_dir(l, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(slice, int'(line_dir_set(l)), dir_way)] = 1'b1;
+        flip_tag(l, tag_field_bit(0), tag_field_bit(0) + 1, way);
+        arrays.skip_tag[loc_key(slice, int'(line_set(l)), way)] = 1'b1;
+        ref_model.mark_bad(l, '1, 1'b1);
+        slice_counter(slice, CNT_RELOCATIONS, relocations[0]);
+        slice_counter(slice, CNT_INCL_VICTIMS, victims[0]);
+        writes = mem_ctl.writes;
+        seen = core_ctl[owner].snoops;
+
+        do_cmd(owner, CMD_EVICT, l);
+        log_expect(ERR_TAG_UE, slice, "tag double-bit error found by the WriteBack", info, set, logged);
+        check(core_ctl[owner].snoops == seen + 1, $sformatf("round %0d: the WriteBack's sender took %0d snoops, expected 1",
+                                                            round, core_ctl[owner].snoops - seen));
+        expect_state(owner, l, MESI_I, "owner after its WriteBack");
+        wait_idle();
+        slice_counter(slice, CNT_RELOCATIONS, relocations[1]);
+        slice_counter(slice, CNT_INCL_VICTIMS, victims[1]);
+        check(relocations[1] == relocations[0] && victims[1] == victims[0],
+              $sformatf("round %0d: the second pass took a held way (%0d relocations, %0d inclusion victims)", round,
+                        relocations[1] - relocations[0], victims[1] - victims[0]));
+        check(mem_ctl.writes == writes, $sformatf("round %0d: %0d memory writes for a dropped WriteBack", round,
+                                                  mem_ctl.writes - writes));
+        snapshot(1'b0);
+        check(arrays.find_way(l) < 0, $sformatf("round %0d: dropped %s found at way %0d", round, hex_line(l),
+                                                arrays.find_way(l)));
+        for (int unsigned i = 0; i < LLC_WAYS - 1; i++)
+          expect_state(1 + i, held[i], MESI_E, "holder after the dropped WriteBack");
+
+        // the set still holds the quarantined tag, so the read is poisoned
+        seen = core_ctl[reader].poison_seen + core_ctl[reader].errors_seen;
+        do_cmd(reader, CMD_READ_SHARED, l);
+        check(core_ctl[reader].poison_seen + core_ctl[reader].errors_seen > seen,
+              $sformatf("round %0d: read of %s after its WriteBack was dropped returned without poison", round,
+                        hex_line(l)));
+        if (ref_state(reader, l) != MESI_I) do_cmd(reader, CMD_EVICT, l);
+        for (int unsigned i = 0; i < LLC_WAYS - 1; i++) do_cmd(1 + i, CMD_EVICT, held[i]);
+        quiesce_check($sformatf("marked set of held lines, round %0d", round), 1'b1);
+      end
+    endtask
+
+    // The set is marked through the entry of another line. A ReadUnique takes the owner's data
+    // from its WriteBack, which waits at the port, and the WriteBack is then snooped again,
+    // answers not held and must be dropped.
+    task test_err_dir_marked_writeback_stale();
+      line_t l;
+      line_t marker;
+      int dir_way;
+      int unsigned owner;
+      int unsigned writer;
+      int unsigned marker_core;
+      longint unsigned snoops;
+      int unsigned stale_before;
+      int unsigned second_before;
+      quiet_settings();
+      stale_before = ref_model.cov.race_hits[RACE_STALE_WRITEBACK];
+      second_before = ref_model.cov.race_hits[RACE_SECOND_SNOOP];
+      for (int unsigned round = 0; round < 4; round++) begin
+        owner = 1 + round;
+        writer = 6 + round;
+        marker_core = 11 + round;
+        l = make_line(round, 3, 0, 61);
+        marker = make_line(round, 3 ^ DIR_SETS, 0, 61);
+        $display("stale WriteBack in a set marked through %s: %s", hex_line(marker), hex_line(l));
+
+        // owner in M, then the other line's entry lost
+        do_cmd(owner, CMD_STORE, l);
+        do_cmd(marker_core, CMD_STORE, marker);
+        flip_dir(marker, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(round, int'(line_dir_set(marker)), dir_way)] = 1'b1;
+
+        // the WriteBack waits at the port while the ReadUnique takes its data
+        core_ctl[owner].req_gate = 1'b1;
+        core_ctl[owner].push(CMD_EVICT, l);
+        wait_cycles(2);
+        snoops = core_ctl[owner].snoops;
+        core_ctl[writer].push(CMD_READ_UNIQUE, l, 1'b1);
+        if (round >= 2) begin
+          // the WriteBack reaches the slice while the ReadUnique holds the line
+          wait_cycles(4 + 4 * round);
+          core_ctl[owner].req_gate = 1'b0;
+        end
+        wait_core(writer);
+        expect_state(writer, l, MESI_M, "writer after its ReadUnique and store");
+        core_ctl[owner].req_gate = 1'b0;
+        wait_core(owner);
+        check(core_ctl[owner].snoops == snoops + 2,
+              $sformatf("round %0d: the WriteBack's sender took %0d snoops, expected the ReadUnique's and its own", round,
+                        core_ctl[owner].snoops - snoops));
+        expect_state(owner, l, MESI_I, "owner after its stale WriteBack");
+        expect_owned(writer, l, "writer after the stale WriteBack");
+
+        // the writer's value reaches a reader, from the writer and then from the LLC
+        do_cmd(0, CMD_LOAD, l);
+        do_cmd(writer, CMD_EVICT, l);
+        do_cmd(0, CMD_EVICT, l);
+        do_cmd(0, CMD_LOAD, l);
+        do_cmd(0, CMD_EVICT, l);
+        do_cmd(marker_core, CMD_EVICT, marker);
+        quiesce_check($sformatf("stale WriteBack in a marked set, round %0d", round), 1'b1);
+      end
+      $display("COVER err_dir_marked_writeback_stale stale WriteBacks %0d second snoops %0d",
+               ref_model.cov.race_hits[RACE_STALE_WRITEBACK] - stale_before,
+               ref_model.cov.race_hits[RACE_SECOND_SNOOP] - second_before);
+      require(ref_model.cov.race_hits[RACE_STALE_WRITEBACK] >= stale_before + 4,
+              "every round's WriteBack acknowledged after a snoop took its data");
+    endtask
+
+    // Non-inclusive policy: the owner of an LLC-absent line writes it back after the line's
+    // entry was lost, so the set is marked and the line has neither tag nor entry. A dirty answer
+    // of the sender keeps the data. In the stale case a ReadUnique took the data from the waiting
+    // WriteBack, and the line was written back and evicted before the WriteBack arrives.
+    task test_noninc_marked_writeback();
+      line_t dropped;
+      line_t kept;
+      line_t other;
+      int way;
+      int dir_way;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned owner;
+      int unsigned writer;
+      int unsigned filler;
+      int unsigned reader;
+      longint unsigned snoops;
+      longint unsigned seen;
+      int unsigned stale_before;
+      tag_entry_t entry;
+      bit ok;
+      quiet_settings();
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+      writer = 6;
+      filler = 7;
+      reader = 12;
+      core_ctl[writer].part = part_t'(RELOC_PART);
+      core_ctl[filler].part = part_t'(RELOC_PART);
+      stale_before = ref_model.cov.race_hits[RACE_STALE_WRITEBACK];
+      for (int unsigned round = 0; round < 2; round++) begin
+        slice = 1 + 3 * round;
+        set = 6 + round;
+        noninc_drop_one(slice, set, 62, HOLD_DIRTY_OWNER, 1'b0, dropped, kept, ok);
+        if (!ok) continue;
+        owner = first_holder(dropped);
+        $display("WriteBack of LLC-absent %s with its entry lost, %s", hex_line(dropped),
+                 round == 0 ? "dirty answer" : "stale");
+        flip_dir(dropped, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(slice, int'(line_dir_set(dropped)), dir_way)] = 1'b1;
+
+        if (round == 0) begin
+          snoops = core_ctl[owner].snoops;
+          do_cmd(owner, CMD_EVICT, dropped);
+          check(core_ctl[owner].snoops == snoops + 1, $sformatf("WriteBack's sender took %0d snoops, expected 1",
+                                                                core_ctl[owner].snoops - snoops));
+          wait_idle();
+          locate(dropped, way, dir_way);
+          check(way >= 0 && dir_way < 0, $sformatf("kept WriteBack of %s: way %0d, entry %0d", hex_line(dropped), way,
+                                                   dir_way));
+          if (way >= 0) begin
+            entry = arrays.tag_entry(slice, set, way);
+            check(entry.dirty && !entry.priv, $sformatf("kept WriteBack: dirty %0d private %0d", entry.dirty,
+                                                        entry.priv));
+          end
+        end else begin
+          // the ReadUnique snoops every other core and takes the data of the waiting WriteBack
+          core_ctl[owner].req_gate = 1'b1;
+          core_ctl[owner].push(CMD_EVICT, dropped);
+          wait_cycles(2);
+          do_cmd(writer, CMD_READ_UNIQUE, dropped, 1'b1);
+          expect_state(writer, dropped, MESI_M, "writer after the ReadUnique of a line with a lost entry");
+
+          // the writer's WriteBack is kept, and a miss of the partition evicts the line
+          do_cmd(writer, CMD_EVICT, dropped);
+          other = make_line(slice, set, 3, 62);
+          do_cmd(filler, CMD_READ_SHARED, other);
+          wait_idle();
+          locate(dropped, way, dir_way);
+          require(way < 0 && dir_way < 0, $sformatf("%s left the LLC before the stale WriteBack (way %0d, entry %0d)",
+                                                    hex_line(dropped), way, dir_way));
+          check(mem_image.read_data(dropped) == ref_model.latest(dropped),
+                $sformatf("memory lacks the writer's value of %s after its eviction", hex_line(dropped)));
+
+          snoops = core_ctl[owner].snoops;
+          core_ctl[owner].req_gate = 1'b0;
+          wait_core(owner);
+          check(core_ctl[owner].snoops == snoops + 1, $sformatf("stale WriteBack's sender took %0d snoops, expected 1",
+                                                                core_ctl[owner].snoops - snoops));
+          wait_idle();
+          locate(dropped, way, dir_way);
+          check(way < 0, $sformatf("stale WriteBack of %s placed at way %0d", hex_line(dropped), way));
+          do_cmd(filler, CMD_EVICT, other);
+        end
+
+        // a read returns the latest value, without poison
+        seen = core_ctl[reader].poison_seen + core_ctl[reader].errors_seen;
+        do_cmd(reader, CMD_READ_SHARED, dropped);
+        check(core_ctl[reader].poison_seen + core_ctl[reader].errors_seen == seen,
+              $sformatf("round %0d: read of %s returned poison or an error", round, hex_line(dropped)));
+        do_cmd(reader, CMD_EVICT, dropped);
+        flush_all();
+        quiesce_check($sformatf("WriteBack of a line with a lost absent entry, round %0d", round), 1'b1);
+      end
+      require(ref_model.cov.race_hits[RACE_STALE_WRITEBACK] > stale_before,
+              "WriteBack acknowledged after a snoop took its data");
+    endtask
+
+    // Whole-cache clean and clean-and-invalidate in the non-inclusive policy, with LLC-absent
+    // entries in two slices and a directory set marked through a lost absent entry. Both end
+    // with ERROR, and the marks stay, so a read in the marked set still snoops every other core
+    // and a commit that leaves the policy is refused.
+    task test_noninc_maint_whole_marks();
+      line_t dropped[$];
+      line_t lost;
+      line_t one;
+      line_t kept;
+      line_t probe;
+      core_vec_t sharers[$];
+      core_vec_t lost_holders;
+      line_data_t memory_before[line_t];
+      maint_op_e ops[2];
+      logic [31:0] cfg;
+      longint unsigned snoops[NUM_CORES];
+      int unsigned snooped;
+      int unsigned tags;
+      int unsigned entries;
+      int dir_way;
+      bit refused;
+      bit ok;
+      ops = '{MAINT_CLEAN, MAINT_CLEAN_INVALIDATE};
+      quiet_settings();
+      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT);
+      noninc_setup(ok);
+      if (!ok) return;
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+
+      foreach (ops[i]) begin
+        $display("whole-cache %s, non-inclusive policy, marked set", ops[i].name());
+        dropped.delete();
+        for (int unsigned k = 0; k < 2; k++) begin
+          noninc_drop_one(2 * i + k, 4 + 2 * i, 63, k == 0 ? HOLD_DIRTY_OWNER : HOLD_SHARED, 1'b1, one, kept, ok);
+          dropped.push_back(one);
+        end
+
+        // a shared absent line loses its entry and marks its set
+        noninc_drop_one(6, 1 + i, 63, HOLD_SHARED, 1'b0, lost, kept, ok);
+        lost_holders = arrays.holders(lost);
+        flip_dir(lost, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(6, int'(line_dir_set(lost)), dir_way)] = 1'b1;
+        snapshot(1'b0);
+        require(absent_entries() >= 2, "LLC-absent entries before the command");
+        sharers.delete();
+        foreach (dropped[k]) sharers.push_back(arrays.holders(dropped[k]));
+        memory_before.delete();
+        foreach (ref_model.lines[l]) memory_before[l] = mem_image.read_data(l);
+
+        maint_whole(ops[i], ok, 1'b1);
+        if (!ok) return;
+        snapshot(1'b0);
+        if (ops[i] == MAINT_CLEAN) begin
+          foreach (dropped[k]) begin
+            expect_absent(dropped[k], 1'b1, "after whole-cache clean");
+            check(arrays.holders(dropped[k]) == sharers[k] &&
+                  (ref_model.lines[dropped[k]].e_vec | ref_model.lines[dropped[k]].m_vec) == '0,
+                  $sformatf("after whole-cache clean: holders of LLC-absent %s", hex_line(dropped[k])));
+          end
+        end else begin
+          check(!any_holder(dropped), "after whole-cache clean-and-invalidate: a core holds an LLC-absent line");
+          foreach (dropped[k])
+            check(arrays.find_way(dropped[k]) < 0 && arrays.find_dir_way(dropped[k]) < 0,
+                  $sformatf("after whole-cache clean-and-invalidate: %s still in the LLC or directory",
+                            hex_line(dropped[k])));
+        end
+        foreach (ref_model.lines[l])
+          if (l != lost)
+            check(mem_image.read_data(l) == ref_model.latest(l), $sformatf("after whole-cache %s: memory lacks %s",
+                                                                          ops[i].name(), hex_line(l)));
+
+        // the marks stay: a miss in the marked set snoops every other core
+        probe = make_line(6, 1 + i, 8, 63);
+        foreach (snoops[c]) snoops[c] = core_ctl[c].snoops;
+        do_cmd(9, CMD_READ_SHARED, probe);
+        snooped = 0;
+        foreach (snoops[c]) if (c != 9 && core_ctl[c].snoops > snoops[c]) snooped++;
+        check(snooped == NUM_CORES - 1, $sformatf("after whole-cache %s: a miss in the marked set snooped %0d cores",
+                                                  ops[i].name(), snooped));
+        do_cmd(9, CMD_EVICT, probe);
+
+        // no scan reaches the holders of the lost entry, so they leave by Evict
+        foreach (lost_holders[c]) if (lost_holders[c] && ref_state(c, lost) != MESI_I) do_cmd(c, CMD_EVICT, lost);
+        flush_all();
+        quiesce_check($sformatf("whole-cache %s with a marked set, non-inclusive", ops[i].name()), 1'b1);
+      end
+
+      reg_read(REG_ACTIVE_CFG, cfg);
+      cfg[1:0] = 2'(INCL_RELOCATING);
+      commit_cfg(cfg, refused);
+      check(refused, "a commit that leaves the non-inclusive policy was taken while a directory set is marked");
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+    endtask
+
+    // A clean by address of a line whose owner holds it in M while the line's home tag is
+    // quarantined. Memory must take the owner's dirty data.
+    task test_maint_clean_quarantined_owner();
+      line_t l;
+      int way;
+      int unsigned owner;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      quiet_settings();
+      for (int unsigned round = 0; round < 2; round++) begin
+        owner = 2 + round;
+        l = make_line(5 + round, 9, 0, 64);
+        $display("clean of %s, owner core %0d in M, home tag quarantined", hex_line(l), owner);
+        do_cmd(owner, CMD_STORE, l);
+        expect_state(owner, l, MESI_M, "store before the tag error");
+        clear_error_log();
+        flip_tag(l, tag_field_bit(0), tag_field_bit(0) + 1, way);
+        arrays.skip_tag[loc_key(home_slice(l), int'(line_set(l)), way)] = 1'b1;
+        maint_run(MAINT_CLEAN, l);
+        maint_irq_clear();
+        log_expect(ERR_TAG_UE, home_slice(l), "tag double-bit error found by the clean", info, set, logged);
+        check(mem_image.read_data(l) == ref_model.latest(l),
+              $sformatf("round %0d: memory lacks the owner's dirty data of %s after the clean", round, hex_line(l)));
+        check(ref_state(owner, l) != MESI_M && ref_state(owner, l) != MESI_E,
+              $sformatf("round %0d: owner still exclusive after the clean", round));
+        if (ref_state(owner, l) != MESI_I) do_cmd(owner, CMD_EVICT, l);
+        maint_way_run(MAINT_INVALIDATE, home_slice(l), int'(line_set(l)), way, l, 1'b0);
+        arrays.skip_tag.delete(loc_key(home_slice(l), int'(line_set(l)), way));
+
+        // with the quarantined way released, the read finds the cleaned value in memory
+        do_cmd(10, CMD_READ_SHARED, l);
+        do_cmd(10, CMD_EVICT, l);
+        quiesce_check($sformatf("clean with the home tag quarantined, round %0d", round), 1'b1);
+      end
+    endtask
+
     // protocol model counterexamples
 
     function bit write_pending(line_t line);
@@ -5276,6 +5658,11 @@ package sol_tests_pkg;
         "s2_victim_reread": test_s2_victim_reread();
         "err_dir_marked_writeback": test_err_dir_marked_writeback();
         "err_dir_marked_writeback_snoop": test_err_dir_marked_writeback_snoop();
+        "err_dir_marked_writeback_held_set": test_err_dir_marked_writeback_held_set();
+        "err_dir_marked_writeback_stale": test_err_dir_marked_writeback_stale();
+        "noninc_marked_writeback": test_noninc_marked_writeback();
+        "noninc_maint_whole_marks": test_noninc_maint_whole_marks();
+        "maint_clean_quarantined_owner": test_maint_clean_quarantined_owner();
         "race_writeback_second_snoop": test_race_writeback_second_snoop();
         "race_fill_behind_writeback": test_race_fill_behind_writeback();
         "race_directory_row_back_to_back": test_race_directory_row_back_to_back();
