@@ -743,15 +743,15 @@ on the load.
      - no error
    * - ``sol_msg_two_ways_noninclusive``
      - 609,995
-     - 107 s
+     - 96 s
      - no error
    * - ``sol_msg_slices``
      - 754,791
-     - 119 s
+     - 95 s
      - no error
    * - ``sol_msg_slices_noninclusive``
      - 607,017
-     - 83 s
+     - 67 s
      - no error
    * - ``sol_msg_slices_early``
      - 30,041
@@ -770,12 +770,13 @@ on the load.
      - under 1 s
      - ``race_directory_row_back_to_back``
 
-The rows of the three-line runs and of ``sol_msg_two_ways`` and
-``sol_msg_two_ways_classic`` come from ``make model-<run>`` of the model in
-which a relocated way is never a victim, run one at a time beside other
-work (load average near 26). The three-line runs lost the states in which a
-miss took a relocated victim, and the two-way runs kept their state counts.
-The other rows are from the model before that change.
+The rows of the three-line, two-way and slice runs come from
+``make model-<run>`` of the model in which a relocated way is never a
+victim, run one at a time beside other work (load average near 26). The
+three-line runs lost the states in which a miss took a relocated victim.
+The two-way and slice runs kept their state counts, because no line is
+homed in their relocation set. The other rows are from the model before
+that change.
 
 The pipeline model takes the RAM row in the output stage, where the
 design now decodes and registers it, instead of at the read edge. Nothing
