@@ -1757,8 +1757,6 @@ package sol_tests_pkg;
       logic [31:0] cfg;
       longint unsigned snoops[NUM_CORES];
       int unsigned snooped;
-      int unsigned tags;
-      int unsigned entries;
       int dir_way;
       bit refused;
       bit ok;
