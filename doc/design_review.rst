@@ -114,12 +114,12 @@ Findings
      - In the non-inclusive policy a directory error loses an absent entry whose owner holds the line in M. A read then finds neither entry nor tag and, by the marked-set rule for misses, snoops nobody and returns stale memory data.
      - serious
      - While the policy is non-inclusive, a read in a marked set that finds neither entry nor tag (and no quarantined tag) snoops every other core with SnpInvalidate, fills only after clean answers, grants E and takes a new entry.
-     - top-level test ``noninc_marked_writeback``, whose stale round reads the line with neither entry nor tag and takes the owner's data from a WriteBack in flight, and the miss in a marked set of ``noninc_maint_whole_marks`` (both not yet run)
+     - top-level test ``noninc_marked_writeback``, whose stale round reads the line with neither entry nor tag and takes the owner's data from a WriteBack in flight, (not yet passed), and the miss in a marked set of ``noninc_maint_whole_marks`` (passes)
    * - N2
      - As N1, but the owner sends a WriteBack. It finds neither entry nor tag and is discarded as stale, losing the only copy of the data.
      - serious
      - While the policy is non-inclusive, such a WriteBack is kept and placed in the LLC as a WriteBack of an absent line. A stale sender can reach this case only after a directory victim took its data to memory.
-     - top-level test ``noninc_marked_writeback``, dirty round (not yet run)
+     - top-level test ``noninc_marked_writeback``, dirty round (not yet passed)
    * - N3
      - A read of an absent line in a set holding a quarantined tag would return poison, because of the rule for misses in such sets.
      - minor
@@ -379,7 +379,7 @@ Findings
      - Clearing the marks after a whole-cache clean-and-invalidate would, in the non-inclusive policy, remove the only protection of a line whose absent entry was lost.
      - minor
      - A whole-cache invalidate or clean-and-invalidate clears the marks only in the relocating and classic policies (chapter on maintenance, section Marked sets). In the non-inclusive policy they are cleared only by reset, which the chapter on known issues lists.
-     - top-level tests ``maint_whole_marks`` (relocating policy) and ``noninc_maint_whole_marks`` (non-inclusive policy, not yet run), quiesce unit test (seeds 1 and 2)
+     - top-level tests ``maint_whole_marks`` (relocating policy) and ``noninc_maint_whole_marks`` (non-inclusive policy, passes), quiesce unit test (seeds 1 and 2)
    * - J5
      - The duration estimate of 60 cycles per request is below a dirty line's write round trip, and the scan reads were undercounted.
      - minor
@@ -669,12 +669,12 @@ Findings
      - In the relocating and classic policies the second pass replayed while every way it could take held a line that cores keep, so a WriteBack in a set of held lines could wait for ever.
      - serious
      - When the chosen way holds a line that cores keep, the second pass returns ``stale`` and the data is dropped, as every WriteBack in that case was before this change. A later read of the line returns poison while the set holds the quarantined tag. For a relocated line whose pointer was lost it returns memory's value, which the chapter on known issues lists. Ways without holders are chosen first in every policy.
-     - top-level test ``err_dir_marked_writeback_held_set`` (not yet run)
+     - top-level test ``err_dir_marked_writeback_held_set`` (passes)
    * - H3
      - In the non-inclusive policy a WriteBack in a marked set with neither tag nor entry was kept without a snoop. A stale WriteBack that waited in its eviction queue while a ReadUnique took its data and the new owner wrote the line back would overwrite the newer value.
      - serious
      - Such a WriteBack snoops its sender like any WriteBack in a marked set that no entry names, and is kept only on a dirty answer.
-     - top-level test ``noninc_marked_writeback``, dirty and stale rounds (not yet run)
+     - top-level test ``noninc_marked_writeback``, dirty and stale rounds (not yet passed)
    * - H4
      - A relocated line whose pointer was lost in a marked set can be read before its holder writes it back. The read misses at home, snoops nobody and fills from memory, and the walk that restores pointers would then call the relocated copy older and drop it.
      - serious
@@ -689,7 +689,7 @@ Findings
      - The planned race variant of ``err_dir_marked_writeback_snoop`` cannot reach a sender that answers not held, because a read in a set holding a quarantined tag returns poison and snoops nobody.
      - minor
      - The variant is left out. A stale WriteBack in a marked set needs a set marked through another entry and a ReadUnique that snoops the sender while its WriteBack waits at the ingress.
-     - top-level test ``err_dir_marked_writeback_stale`` (not yet run)
+     - top-level test ``err_dir_marked_writeback_stale`` (passes)
    * - H7
      - A directory entry that becomes quarantined after the directory scan of a cache walk has read its row is not released, so the rule that the job releases every quarantined entry does not hold.
      - minor

@@ -59,12 +59,12 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - ``dirty_stream_lines_per_cycle_per_slice 0.378 below target 0.400`` at cycle 8010
      - missed target (see the targets above)
-   * - ``err_dir_marked_writeback_held_set.1``, ``err_dir_marked_writeback_stale.1``, ``noninc_marked_writeback.1``, ``noninc_maint_whole_marks.1``
-     - not yet run
-     - new directed tests of design-review rows H2, H6, H3 and J4. The top-level testbench with them did not finish building in the time available, so they have not yet passed on any RTL.
+   * - ``noninc_marked_writeback.1``
+     - not yet known, the run had not ended when this list was written
+     - new directed test of design-review rows H3, N1 and N2, not yet passed
    * - ``maint_clean_quarantined_owner.1``
-     - not yet run
-     - new test of the weakness below on a clean by address of a line whose home tag is quarantined while its owner holds it in M, expected to fail on this RTL. It has not been run, for the reason above.
+     - ``clean of line 0x00040000029 (pa 0x001000000a40): memory holds a value the line did not have since the command`` at cycle 124, then memory, a later read and the LLC copy hold the value from before the owner's store (16 failed checks over two lines)
+     - data loss, the weakness below on a clean by address of a line whose home tag is quarantined while its owner holds it in M
 
 Checks
 ------
@@ -105,9 +105,9 @@ Weaknesses
 * The formal proof of the directory decision checks the grant of a read only in sets that are not marked. In a marked set it checks only that no exclusive entry lists two cores.
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
-* The replay of a WriteBack whose only way is held by a line with a lost entry has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which has not yet run.
-* In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated. ``err_dir_marked_writeback_held_set`` tests the drop and the poisoned read, and has not yet run.
-* A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and treats the line as held in the LLC, not as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design. ``maint_clean_quarantined_owner`` tests it and has not yet run.
+* The replay of a WriteBack whose only way is held by a line with a lost entry has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which has not yet passed.
+* In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated. ``err_dir_marked_writeback_held_set`` tests the drop and the poisoned read, and passes.
+* A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and treats the line as held in the LLC, not as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design, and ``maint_clean_quarantined_owner`` fails on it.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy. A WriteBack there already snoops its sender and keeps the data only on a dirty answer. No test of this case exists yet.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.

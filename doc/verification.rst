@@ -1175,6 +1175,33 @@ The WriteBack snoop in marked sets and the clearing of the marks were run on the
      - 593,906
      - pass
 
+The tests of WriteBacks in marked directory sets, of whole-cache commands with marks in the non-inclusive policy and of a clean of a line whose home tag is quarantined were run on the RTL of this release with one top-level build and the binary and arguments of ``make test``, two at a time. ``reloc_dir_victim`` and ``noninc_dir_victim``, which now share the task ``force_dir_victim``, were run on the same build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``err_dir_marked_writeback_held_set`` 1
+     - 2,183
+     - pass
+   * - ``err_dir_marked_writeback_stale`` 1
+     - 645
+     - pass, 4 stale WriteBacks and 4 second snoops
+   * - ``noninc_maint_whole_marks`` 1
+     - 1,776
+     - pass
+   * - ``maint_clean_quarantined_owner`` 1
+     - 398
+     - fail, 16 checks (known issue)
+   * - ``reloc_dir_victim`` 1
+     - 3,476
+     - pass
+   * - ``noninc_dir_victim`` 1
+     - 3,774
+     - pass
+
 Questions on the specification
 ------------------------------
 

@@ -2671,16 +2671,35 @@ package sol_tests_pkg;
     endtask
 
     // directory victims taken in the home directory set of a relocated line until it is chosen
-    task test_reloc_dir_victim();
-      line_t pair[2];
-      line_t third;
-      line_t moved;
-      line_t kept;
+    // Lines of the other LLC set of the line's directory set are read until the line's holders
+    // are gone, which only a directory victim can do.
+    task force_dir_victim(line_t line, int unsigned region, string what);
       line_t other;
       longint unsigned victims;
       int unsigned slice;
       int unsigned set;
       int unsigned added;
+      slice = home_slice(line);
+      set = int'(line_set(line));
+      added = 0;
+      while (arrays.holders(line) != '0 && added < 48) begin
+        other = make_line(slice, set ^ DIR_SETS, added, region);
+        do_cmd(8 + added % 8, CMD_READ_SHARED, other);
+        added++;
+      end
+      wait_idle();
+      require(arrays.holders(line) == '0, $sformatf("%s %s chosen as a directory victim", what, hex_line(line)));
+      slice_counter(slice, CNT_DIR_VICTIMS, victims);
+      require(victims > 0, $sformatf("directory victims counted in slice %0d", slice));
+    endtask
+
+    task test_reloc_dir_victim();
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      int unsigned slice;
+      int unsigned set;
       bit ok;
       quiet_settings();
       reloc_setup(ok);
@@ -2691,17 +2710,7 @@ package sol_tests_pkg;
         reloc_prepare(slice, set, 33, 0, 1'b1, round == 1, pair, third);
         reloc_trigger(pair, third, 0, moved, kept, ok);
         if (!ok) continue;
-        added = 0;
-        while (arrays.holders(moved) != '0 && added < 48) begin
-          other = make_line(slice, set ^ DIR_SETS, added, 33);
-          do_cmd(8 + added % 8, CMD_READ_SHARED, other);
-          added++;
-        end
-        wait_idle();
-        require(arrays.holders(moved) == '0,
-                $sformatf("round %0d: relocated %s chosen as a directory victim", round, hex_line(moved)));
-        slice_counter(slice, CNT_DIR_VICTIMS, victims);
-        require(victims > 0, $sformatf("directory victims counted in slice %0d", slice));
+        force_dir_victim(moved, 33, $sformatf("round %0d: relocated", round));
         quiesce_check($sformatf("directory victim of a relocated line, round %0d", round), 1'b1);
         do_cmd(9, CMD_LOAD, moved);
         flush_all();
@@ -3447,11 +3456,8 @@ package sol_tests_pkg;
     task test_noninc_dir_victim();
       line_t dropped;
       line_t kept;
-      line_t other;
-      longint unsigned victims;
       int unsigned slice;
       int unsigned set;
-      int unsigned added;
       int way;
       int dir_way;
       bit ok;
@@ -3464,17 +3470,7 @@ package sol_tests_pkg;
         noninc_drop_one(slice, set, 44, round == 0 ? HOLD_DIRTY_OWNER : HOLD_SHARED, round == 1, dropped, kept, ok);
         if (!ok) continue;
         if (round == 1) do_cmd(first_holder(dropped), CMD_STORE, dropped);
-        added = 0;
-        while (arrays.holders(dropped) != '0 && added < 48) begin
-          other = make_line(slice, set ^ DIR_SETS, added, 44);
-          do_cmd(8 + added % 8, CMD_READ_SHARED, other);
-          added++;
-        end
-        wait_idle();
-        require(arrays.holders(dropped) == '0,
-                $sformatf("round %0d: absent %s chosen as a directory victim", round, hex_line(dropped)));
-        slice_counter(slice, CNT_DIR_VICTIMS, victims);
-        require(victims > 0, $sformatf("directory victims counted in slice %0d", slice));
+        force_dir_victim(dropped, 44, $sformatf("round %0d: absent", round));
         locate(dropped, way, dir_way);
         check(way < 0 && dir_way < 0, $sformatf("round %0d: directory victim %s left at way %0d, entry %0d", round,
                                                 hex_line(dropped), way, dir_way));
