@@ -707,7 +707,7 @@ on the load.
      - Result
    * - ``sol_msg``
      - 1,384,381
-     - 218 s
+     - 183 s
      - no error
    * - ``sol_msg_three_lines``
      - 1,215,262
@@ -723,15 +723,15 @@ on the load.
      - no error
    * - ``sol_msg_maintenance``
      - 1,500,303
-     - 236 s
+     - 189 s
      - no error
    * - ``sol_msg_maintenance_classic``
      - 149,679
-     - 20 s
+     - 16 s
      - no error
    * - ``sol_msg_maintenance_noninclusive``
      - 995,643
-     - 128 s
+     - 102 s
      - no error
    * - ``sol_msg_two_ways``
      - 496,029
@@ -770,13 +770,13 @@ on the load.
      - under 1 s
      - ``race_directory_row_back_to_back``
 
-The rows of the three-line, two-way and slice runs come from
-``make model-<run>`` of the model in which a relocated way is never a
-victim, run one at a time beside other work (load average near 26). The
-three-line runs lost the states in which a miss took a relocated victim.
-The two-way and slice runs kept their state counts, because no line is
-homed in their relocation set. The other rows are from the model before
-that change.
+The rows of the message model come from ``make model-<run>`` of the model
+in which a relocated way is never a victim, run one at a time beside other
+work (load average between 14 and 40). The three-line runs lost the states
+in which a miss took a relocated victim. Every other run kept its state
+count, because no line is homed in its relocation set, and the two runs
+with an expected counterexample still stop with it. The pipeline model
+was not run again.
 
 The pipeline model takes the RAM row in the output stage, where the
 design now decodes and registers it, instead of at the read edge. Nothing
