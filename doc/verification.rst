@@ -1195,6 +1195,9 @@ The tests of WriteBacks in marked directory sets, of whole-cache commands with m
    * - ``maint_clean_quarantined_owner`` 1
      - 398
      - fail, 16 checks (known issue)
+   * - ``noninc_marked_writeback`` 1
+     - none reported
+     - stopped by hand after its stale round had waited for minutes at a wait for every core to be idle, which the owner's held WriteBack prevents (known issue, testbench fault). The dirty round passed its checks
    * - ``reloc_dir_victim`` 1
      - 3,476
      - pass
