@@ -61,7 +61,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - missed target (see the targets above)
    * - ``noninc_marked_writeback.1``
      - no failed check. The dirty round passes its checks, and the stale round stalls after the writer's WriteBack and the eviction of the line to memory (cycle 855), where the test waits for every core to be idle while the owner's WriteBack is still held at its port
-     - testbench fault, not yet passed. The wait there must be for the memory alone. Up to that point the stale round behaves as specified (every other core snooped, the owner's WriteBack data taken by the ReadUnique)
+     - testbench fault, not yet passed. That wait is now a fixed 400 cycles for the victim's memory write, and the test has not been run since. Up to the stall the stale round behaves as specified (every other core snooped, the owner's WriteBack data taken by the ReadUnique)
    * - ``maint_clean_quarantined_owner.1``
      - ``clean of line 0x00040000029 (pa 0x001000000a40): memory holds a value the line did not have since the command`` at cycle 124, then memory, a later read and the LLC copy hold the value from before the owner's store (16 failed checks over two lines)
      - data loss, the weakness below on a clean by address of a line whose home tag is quarantined while its owner holds it in M

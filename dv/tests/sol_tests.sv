@@ -1709,7 +1709,10 @@ package sol_tests_pkg;
           do_cmd(writer, CMD_EVICT, dropped);
           other = make_line(slice, set, 3, 62);
           do_cmd(filler, CMD_READ_SHARED, other);
-          wait_idle();
+
+          // The owner's WriteBack is still held at its port, so the cores never all go idle
+          // here. The victim's memory write is given a fixed time instead.
+          wait_cycles(400);
           locate(dropped, way, dir_way);
           require(way < 0 && dir_way < 0, $sformatf("%s left the LLC before the stale WriteBack (way %0d, entry %0d)",
                                                     hex_line(dropped), way, dir_way));
