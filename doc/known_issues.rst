@@ -39,11 +39,15 @@ Targets
    * - at least 60% of a slice's throughput during a retirement walk
      - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7
-     - not met. A full ``make synth`` of the RTL before this release's timing changes gives -416.5 ps worst setup slack for the whole design and +30.5 ps hold, with the ingress at -161.0 ps and the registers at +179.5 ps (chapter on timing). The RTL with the changes has not been synthesized whole. These paths fail on the RTL before them:
+     - not met. A full ``make synth`` of the RTL with the dataless response stages and the second array write stage gives -445.3 ps worst setup slack for the whole design and +31.4 ps hold, with the ingress at -16.5 ps and the registers at +214.6 ps (chapter on timing, section Whole design with the dataless response stages). The RTL of this release differs from it only in the tracker modules, which are split with no change of behaviour. These paths fail:
 
-       * the acknowledgement pick of the tracker's output unit, -416.5 ps from the state of a tracker entry into the priority register of a core's acknowledgement arbiter, -311.5 ps from ``rsp_grant_i`` into the same register, and -352.7 ps from the entry state to ``rsp_o``, on the RTL before the dataless response stages. The stages and the registered candidates now take every pick out of the grant cycle, but the RTL with them has not been synthesized (chapter on timing, section Dataless response stages and split line compare). ``make synth-unit-sol_tracker`` has never finished. The line compare ``u_cam`` is now split into match modules that are mapped one at a time, and in the one run on that RTL the rest of ``u_cam`` and each match module mapped within minutes, but the run was stopped before the output unit, the line buffers and the entries.
-       * ``u_data`` at -158.2 ps on a path the run did not list (``u_data`` meets the clock alone in ``make synth-unit-sol_data``, and the late read request of the tag pipeline is taken as its failing input, whose logic in the data array is now shortened but not yet synthesized), and the ingress at -310.9 ps in the whole design of the start of this release (-119.9 ps alone, from the inputs of its port blocks). The memory interface (-227.4 ps in that slice run) now stages its writeback pick and meets the clock alone with +212.1 ps (``make synth-unit-sol_mem``), and the slice has not been synthesized with it.
-       * the tag pipeline at -109.8 ps on a port path that the run did not list, and -245.3 ps from ``cfg_i`` to ``walk_grant_o`` in the slice alone. Its lookup stage now meets the clock (+279.2 ps into ``dec_q``). ``make synth-unit-sol_tagpipe`` gives -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o`` against the 30% budget of a unit alone. The issue stage now registers the policy, decodes the facts of each candidate beside the arbitration and keeps the walker's OR off the tracker grant (chapter on the tag pipeline), which takes ``cfg_i`` off the path to ``walk_grant_o``. Neither the slice nor the tag pipeline has been synthesized with that change.
+       * the second array write stage of the tracker, -445.3 ps from the count of a write queue through the write arbiter and the line buffer read multiplexer into the storage of a write queue. It was added with the write port per sub-bank and had never been synthesized. The fix it needs is a registered grant of the write arbiter, with the line buffer read in the next cycle, which moves each array write beat one cycle later and needs a review before its RTL. No attempt has been made on this path.
+       * the open-request counters of the ports in the tracker, -154.6 ps from ``deliver_i`` into ``owed_q`` in the slice alone. The fix it needs is a registered copy of the delivery, which lowers a counter one cycle later and keeps the limit safe. No attempt has been made on this path.
+       * the memory interface at -124.3 ps inside the slice on a path the run did not list, after the staged writeback pick took it from -227.4 ps (``make synth-unit-sol_mem`` alone meets the clock with +212.1 ps).
+       * the ingress at -16.5 ps in the whole design on a path the run did not list (+145.7 ps alone), and ``quiesce_i`` to ``walk_grant_o`` at -15.0 ps in the slice alone against the port budgets.
+       * the data response loader of the tracker's output unit, -318.0 ps in ``make synth-unit-sol_tracker_out`` from ``trk_i`` through the round-robin pick of a core over 60 trackers, the load arbiter over the cores and the index multiplexer into ``held_q``, against the 30% budget of a unit alone. Inside the slice the path starts at the entry registers with the whole period, and the slice run did not list it. The fix it would need is registered data response candidates per core, as the dataless stages have. ``make synth-unit-sol_tracker`` has never finished.
+
+       The acknowledgement pick and the dataless response (-416.5 ps on the RTL before their stages), the data array (-158.2 ps) and the tag pipeline (-109.8 ps, and -245.3 ps from ``cfg_i`` to ``walk_grant_o``) meet the clock in this run. The issue stage of the tag pipeline still fails alone, by -272.7 ps from ``move_i`` to ``grant_op_o`` in ``make synth-unit-sol_tagpipe_issue`` against the 30% budget of a unit alone. A change that judges waiting operations from registers was reviewed (design-review rows V1 to V6) and built, but it is not in this release, because the top-level tests of the RTL that held it together with two other changes failed and were not traced to one change in time.
 
 Failing tests
 -------------

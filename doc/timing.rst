@@ -62,6 +62,53 @@ The figures below come from one ``make synth`` run of an earlier RTL. That RTL h
 
 In the whole design the slice's output paths meet the ingress instead of the 30% budget, and the worst of them are not among the listed paths, so the -778.8 ps of the slice alone is an upper bound on their miss. The lookup stage measured -369.5 ps against the -340 ps expected from the split of its way classes.
 
+Whole design with the dataless response stages
+----------------------------------------------
+
+``make synth`` was run on the RTL with the dataless response stages, the split line compare, the staged writeback pick, the shortened issue stage, the registered end of initialization in the ingress, the array write port per sub-bank with the second write stage of the tracker, the limit of open requests per port and the walker jobs. The RTL of this release differs from it only in the split of the tracker modules, which changes no behaviour and is shown equivalent in Yosys (chapter on verification, section Results). The run took 2 hours 48 minutes with ``make -j3 synth SYN_THREADS=3`` on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - worst setup (ps)
+     - worst path
+   * - whole design, ``sol_llc``
+     - 2,135,171 (one slice, ingress, registers, top)
+     - -445.3, hold +31.4
+     - count of the odd write queue (``gen_write_queue[1].u_wr_queue.count_o``) through the arbiter of the second write stage (``gen_write_stage[0].u_wr_arb``) and the line buffer read port into the storage of the even write queue, 2,164.8 ps
+   * - slice alone, ``sol_slice``
+     - 1,629,988
+     - -445.3 between registers, -154.6 from inputs, -15.0 from inputs to outputs
+     - as above; ``deliver_i`` into the tracker's ``owed_q``; ``quiesce_i`` to ``walk_grant_o``
+   * - ``u_tracker`` in the slice
+     - 788,172
+     - -445.3
+     - as above
+   * - ``u_mem`` in the slice
+     - 110,111
+     - -124.3
+     - not listed by the run
+   * - ``u_tagpipe``, ``u_data``, ``u_snoop``, ``u_reloc`` in the slice
+     - 193,042, 426,718, 69,902 and 38,134
+     - +56.0, +15.9, +71.7 and +393.0
+     -
+   * - ``u_ingress``
+     - 456,394
+     - -16.5 in the whole design, +145.7 alone
+     - not listed by the run
+   * - ``u_csr``
+     - 18,157
+     - +214.6 in the whole design, +528.0 alone
+     -
+   * - top
+     - 30,632
+     - +216.5
+     -
+
+The path groups of the whole design are -445.3 ps between registers, +214.6 ps from inputs to registers, +281.6 ps from registers to outputs and +189.2 ps from inputs to outputs. ``dec_q`` is met by +434.7 ps and ``chk_q`` by +56.0 ps. Against the run below, the acknowledgement pick and the dataless response no longer fail, the data array and the tag pipeline meet the clock inside the slice, the memory interface improves from -227.4 to -124.3 ps and the ingress from -161.0 to -16.5 ps. The worst path is new. The second write stage picks a tracker for a queue with room and reads its beat from the line buffer in the same cycle, so the queue count, the arbiter and the line buffer read multiplexer form one path. The open-request counters of the ports (``owed_q``) take the delivery of the ingress in the cycle it arrives.
+
 Whole design before the timing changes of this release
 ------------------------------------------------------
 

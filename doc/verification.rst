@@ -426,6 +426,12 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``k2_walker_clean``
      - 1
      - review case K2: 16 dirty lines without holders in every set of every slice, then a whole-cache clean with an 86-cycle memory. Each slice must write exactly its 256 lines, memory must hold every line's latest value by backdoor after DONE, and no LLC line may be dirty. The steady rate of each slice runs from its first write response to its last write address, and the command, from the write of MAINT_CMD to the rise of ``irq_o``, must end within the job bound under Measured targets
+   * - ``whole_clean_rate``
+     - 1
+     - design-review row K2: every way of every slice holds a dirty line that no core holds (2,048 lines parked by 16 cores), the memory answers in 86 cycles, and a whole-cache clean runs. Each slice must issue exactly one request per line, its job must end within the bound J of the chapter on maintenance (section Walker jobs, Duration) for its rows and lines, and its rate from the first completion of the job to its last request taken must be at least 0.35 lines per cycle. After the clean memory holds the latest value of every line and every line is still in the LLC, clean.
+   * - ``k1_absent_bound``
+     - 1
+     - design-review row K1: in the non-inclusive policy with all cores in a two-way partition, eight lines stored in each of eight sets of slice 0 leave 48 LLC-absent entries and 16 LLC lines, all held in M. With every snoop answer 200 cycles late, a whole-cache clean-and-invalidate must end within J on slice 0, leave no holder and no valid tag or directory entry, and leave memory with the latest value of every line.
 
 Reconfiguration and maintenance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -465,12 +471,6 @@ The cases below are those that live reconfiguration and maintenance need at the 
      - ``first_cycle_after_reset``, ``reset_traffic`` 1 and 2, ``reset_mid_walk``, ``reset_mid_quiesce``
    * - every counter of the register map
      - ``counters`` (each counter of every slice against the count of a directed step, and the victim counters also against the back-invalidations of the reference model), and the victim counters against the reference model in ``uc1_relocating``, ``uc1_classic``, ``uc1_noninclusive`` and ``retire_walk``
-   * - ``whole_clean_rate``
-     - 1
-     - design-review row K2: every way of every slice holds a dirty line that no core holds (2,048 lines parked by 16 cores), the memory answers in 86 cycles, and a whole-cache clean runs. Each slice must issue exactly one request per line, its job must end within the bound J of the chapter on maintenance (section Walker jobs, Duration) for its rows and lines, and its rate from the first completion of the job to its last request taken must be at least 0.35 lines per cycle. After the clean memory holds the latest value of every line and every line is still in the LLC, clean.
-   * - ``k1_absent_bound``
-     - 1
-     - design-review row K1: in the non-inclusive policy with all cores in a two-way partition, eight lines stored in each of eight sets of slice 0 leave 48 LLC-absent entries and 16 LLC lines, all held in M. With every snoop answer 200 cycles late, a whole-cache clean-and-invalidate must end within J on slice 0, leave no holder and no valid tag or directory entry, and leave memory with the latest value of every line.
 
 Measured targets
 ----------------

@@ -65,7 +65,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | whole-cache clean, every way of the reduced build dirty and without holders, 86-cycle memory | every transaction within a stated bound (the job bound J); design target 0.35 lines per cycle per slice in steady state | 732 job cycles on every slice against J = 35,132, 0.433 lines per cycle | `make test` (`whole_clean_rate`) |
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 98.9% of lines, 99.0% of branches, every cover bin hit or excluded with its reason | `make coverage` |
-| 575 MHz on ASAP7 | no negative slack | not met, -416.5 ps for the whole design on the RTL before this release's timing changes, from the tracker entry state through the acknowledgement pick, whose fix is in this RTL but not yet synthesized (see `doc/timing.rst`) | `make synth`, `make synth-slice` |
+| 575 MHz on ASAP7 | no negative slack | not met, -445.3 ps for the whole design (ingress -16.5 ps, registers +214.6 ps) on the RTL of this release before the split of the tracker modules, which changes no behaviour, from a write queue count of the tracker's second array write stage through its arbiter and the line buffer read (see `doc/timing.rst` and `doc/known_issues.rst`) | `make synth`, `make synth-slice` |
 | layout of one slice with its ingress and registers at the layout sizes, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not shown: of the 21 units seven have been laid out, `sol_quiesce`, `sol_tracker_entry`, `sol_tagpipe_lock` and `sol_tagpipe_decide_move` meet every figure, and `sol_tracker_out`, `sol_tagpipe_issue` and `sol_tagpipe_lookup` route with no violation and meet hold and BC but have -152.3, -198.6 and -358.0 ps setup at WC on input to output paths. The first five were laid out from earlier RTL, `sol_tagpipe_lookup` and `sol_tagpipe_decide_move` from the current RTL. The others were not run (see `doc/timing.rst`) | `make pnr`, `make pnr-report` |
 | synthesized layout netlist in Icarus from unknown values | every control output known after reset, one test passes | met for reset: every control output known, 1,486 checks passed, ready 6 cycles after reset; the test is the gate-level testbench's own read miss, eviction and read hit, not a test of `tb_top` | `make gate-reset` |
 
