@@ -1243,7 +1243,7 @@ The tests of WriteBacks in marked directory sets, of whole-cache commands with m
    * - 8
      - 313,109
 
-The top-level tests were run on the split RTL with one build of the testbench of this release (``make dv-build``), each alone with ``make build/dv/run/<test>.1.pass``. ``smoke``, ``random``, ``hit_latency`` (15 cycles), ``r8_hit_rate`` (0.456), ``r9_hit_rate_stall`` (0.454), ``r12_stream`` (0.418), ``c1_fairness`` (0.449 and 0.455), ``uc1_noninclusive``, ``whole_clean_rate`` (0.434 lines per cycle), ``k1_absent_bound``, ``s2_victim_reread``, ``reloc_dir_victim``, ``noninc_dir_victim``, ``err_dir_marked_writeback_held_set``, ``err_dir_marked_writeback_stale`` and ``noninc_maint_whole_marks`` pass. ``make elab`` passes on it in the five runs of the chapter's section Continuous integration.
+The top-level tests were run on the split RTL with one build of the testbench of this release (``make dv-build``), each alone with ``make build/dv/run/<test>.1.pass``. ``smoke``, ``random``, ``hit_latency`` (15 cycles), ``r8_hit_rate`` (0.456), ``r9_hit_rate_stall`` (0.454), ``r12_stream`` (0.418), ``c1_fairness`` (0.449 and 0.455), ``uc1_noninclusive``, ``whole_clean_rate`` (0.434 lines per cycle), ``k1_absent_bound``, ``s2_victim_reread``, ``reloc_dir_victim``, ``noninc_dir_victim``, ``err_dir_marked_writeback_held_set``, ``err_dir_marked_writeback_stale`` and ``noninc_maint_whole_marks`` pass.
 
    * - test and seed
      - checks passed
