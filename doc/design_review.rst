@@ -114,12 +114,12 @@ Findings
      - In the non-inclusive policy a directory error loses an absent entry whose owner holds the line in M. A read then finds neither entry nor tag and, by the marked-set rule for misses, snoops nobody and returns stale memory data.
      - serious
      - While the policy is non-inclusive, a read in a marked set that finds neither entry nor tag (and no quarantined tag) snoops every other core with SnpInvalidate, fills only after clean answers, grants E and takes a new entry.
-     - top-level test ``noninc_marked_writeback``, whose stale round reads the line with neither entry nor tag and takes the owner's data from a WriteBack in flight, (not yet passed), and the miss in a marked set of ``noninc_maint_whole_marks`` (passes)
+     - top-level test ``noninc_marked_writeback``, whose stale round reads the line with neither entry nor tag and takes the owner's data from a WriteBack in flight, (passes), and the miss in a marked set of ``noninc_maint_whole_marks`` (passes)
    * - N2
      - As N1, but the owner sends a WriteBack. It finds neither entry nor tag and is discarded as stale, losing the only copy of the data.
      - serious
      - While the policy is non-inclusive, such a WriteBack is kept and placed in the LLC as a WriteBack of an absent line. A stale sender can reach this case only after a directory victim took its data to memory.
-     - top-level test ``noninc_marked_writeback``, dirty round (not yet passed)
+     - top-level test ``noninc_marked_writeback``, dirty round
    * - N3
      - A read of an absent line in a set holding a quarantined tag would return poison, because of the rule for misses in such sets.
      - minor
@@ -674,7 +674,7 @@ Findings
      - In the non-inclusive policy a WriteBack in a marked set with neither tag nor entry was kept without a snoop. A stale WriteBack that waited in its eviction queue while a ReadUnique took its data and the new owner wrote the line back would overwrite the newer value.
      - serious
      - Such a WriteBack snoops its sender like any WriteBack in a marked set that no entry names, and is kept only on a dirty answer.
-     - top-level test ``noninc_marked_writeback``, dirty and stale rounds (not yet passed)
+     - top-level test ``noninc_marked_writeback``, dirty and stale rounds
    * - H4
      - A relocated line whose pointer was lost in a marked set can be read before its holder writes it back. The read misses at home, snoops nobody and fills from memory, and the walk that restores pointers would then call the relocated copy older and drop it.
      - serious

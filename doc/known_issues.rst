@@ -63,9 +63,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - ``dirty_stream_lines_per_cycle_per_slice 0.378 below target 0.400`` at cycle 8010
      - missed target (see the targets above)
-   * - ``noninc_marked_writeback.1``
-     - no failed check. The dirty round passes its checks, and the stale round stalls after the writer's WriteBack and the eviction of the line to memory (cycle 855), where the test waits for every core to be idle while the owner's WriteBack is still held at its port
-     - testbench fault, not yet passed. That wait is now a fixed 400 cycles for the victim's memory write, and the test has not been run since. Up to the stall the stale round behaves as specified (every other core snooped, the owner's WriteBack data taken by the ReadUnique)
    * - ``maint_clean_quarantined_owner.1``
      - ``clean of line 0x00040000029 (pa 0x001000000a40): memory holds a value the line did not have since the command`` at cycle 124, then memory, a later read and the LLC copy hold the value from before the owner's store (16 failed checks over two lines)
      - data loss, the weakness below on a clean by address of a line whose home tag is quarantined while its owner holds it in M
@@ -109,7 +106,7 @@ Weaknesses
 * The formal proof of the directory decision checks the grant of a read only in sets that are not marked. In a marked set it checks only that no exclusive entry lists two cores.
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
-* The replay of a WriteBack whose only way is held by a line with a lost entry has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which has not yet passed.
+* The replay of a WriteBack whose only way is held by a line with a lost entry has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which passes.
 * In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated. ``err_dir_marked_writeback_held_set`` tests the drop and the poisoned read, and passes.
 * A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and treats the line as held in the LLC, not as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design, and ``maint_clean_quarantined_owner`` fails on it.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy. A WriteBack there already snoops its sender and keeps the data only on a dirty answer. No test of this case exists yet.

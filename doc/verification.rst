@@ -1261,8 +1261,8 @@ The top-level tests were run on the split RTL with one build of the testbench of
      - 398
      - fail, 16 checks (known issue)
    * - ``noninc_marked_writeback`` 1
-     - none reported
-     - stopped by hand after its stale round had waited for minutes at a wait for every core to be idle, which the owner's held WriteBack prevents (known issue, testbench fault). The dirty round passed its checks
+     - 519
+     - pass, after the stale round's wait was made a fixed 400 cycles (the first run stopped by hand at a wait for every core to be idle, which the owner's held WriteBack prevents)
    * - ``reloc_dir_victim`` 1
      - 3,476
      - pass
