@@ -1755,7 +1755,6 @@ package sol_tests_pkg;
       line_t probe;
       core_vec_t sharers[$];
       core_vec_t lost_holders;
-      line_data_t memory_before[line_t];
       maint_op_e ops[2];
       logic [31:0] cfg;
       longint unsigned snoops[NUM_CORES];
@@ -1787,19 +1786,12 @@ package sol_tests_pkg;
         require(absent_entries() >= 2, "LLC-absent entries before the command");
         sharers.delete();
         foreach (dropped[k]) sharers.push_back(arrays.holders(dropped[k]));
-        memory_before.delete();
-        foreach (ref_model.lines[l]) memory_before[l] = mem_image.read_data(l);
 
         maint_whole(ops[i], ok, 1'b1);
         if (!ok) return;
         snapshot(1'b0);
         if (ops[i] == MAINT_CLEAN) begin
-          foreach (dropped[k]) begin
-            expect_absent(dropped[k], 1'b1, "after whole-cache clean");
-            check(arrays.holders(dropped[k]) == sharers[k] &&
-                  (ref_model.lines[dropped[k]].e_vec | ref_model.lines[dropped[k]].m_vec) == '0,
-                  $sformatf("after whole-cache clean: holders of LLC-absent %s", hex_line(dropped[k])));
-          end
+          expect_absent_kept(dropped, sharers);
         end else begin
           check(!any_holder(dropped), "after whole-cache clean-and-invalidate: a core holds an LLC-absent line");
           foreach (dropped[k])
@@ -3587,6 +3579,16 @@ package sol_tests_pkg;
       return count;
     endfunction
 
+    // after a whole-cache clean every LLC-absent line keeps its holders, none of them an owner
+    task expect_absent_kept(line_t dropped[$], core_vec_t sharers[$]);
+      foreach (dropped[k]) begin
+        expect_absent(dropped[k], 1'b1, "after whole-cache clean");
+        check(arrays.holders(dropped[k]) == sharers[k] &&
+              (ref_model.lines[dropped[k]].e_vec | ref_model.lines[dropped[k]].m_vec) == '0,
+              $sformatf("after whole-cache clean: holders of LLC-absent %s", hex_line(dropped[k])));
+      end
+    endtask
+
     // live reconfiguration and partitions
 
     // four groups of four cores, partition p + 1 owning ways 4p to 4p + 3
@@ -5063,12 +5065,7 @@ package sol_tests_pkg;
         if (!ok) return;
         snapshot(1'b0);
         if (ops[i] == MAINT_CLEAN) begin
-          foreach (dropped[k]) begin
-            expect_absent(dropped[k], 1'b1, "after whole-cache clean");
-            check(arrays.holders(dropped[k]) == sharers[k] &&
-                  (ref_model.lines[dropped[k]].e_vec | ref_model.lines[dropped[k]].m_vec) == '0,
-                  $sformatf("after whole-cache clean: holders of LLC-absent %s", hex_line(dropped[k])));
-          end
+          expect_absent_kept(dropped, sharers);
         end else begin
           count_valid(tags, entries);
           check(tags == 0 && entries == 0 && !any_holder(dropped),
