@@ -294,6 +294,8 @@ SnpDowngrade is sent only to a core recorded as exclusive owner. After an uncorr
 
 In such a marked directory set a WriteBack that the slice cannot match to a recorded owner is answered by a SnpInvalidate to its own sender before its acknowledgement. The sender answers as for any WriteBack in flight. A dirty answer means the WriteBack was current, and its data is kept in the LLC. An answer of not held means a snoop already took the data, and the WriteBack is stale. When every way that could take the kept line holds a line that cores keep, the data is dropped as for a stale WriteBack in the relocating and classic policies (chapter on known issues).
 
+An uncorrectable error can also hit the directory entry of a line while a relocation slot moves it. The line is then dropped from the LLC, and a dirty LLC copy is written to memory first. The loss is logged as DIR_UE with the line's address in ERR_ADDR. Its holders keep the line, so a read of it snoops every other core as above and returns a dirty answer, or memory after clean answers. Until the next reset the slice keeps its marked sets and quarantined directory entries: every whole-cache command ends with MAINT_STATUS.ERROR set and clears no marks in any slice, and a commit that changes the slice count or leaves the non-inclusive policy is refused.
+
 Rules for the core
 ~~~~~~~~~~~~~~~~~~
 

@@ -194,7 +194,7 @@ Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. O
      - unchanged
      - ``llc_hit`` when a way at or after ``op.way`` holds a line that the directory scan cannot have reached: valid, not quarantined, not relocated, and not private unless the directory set is marked. The lowest such way is returned in ``way`` and its line in ``vic_line``. ``poison_err`` when the row holds a quarantined way, or in a cache walk a valid relocated way.
 
-A cache walk is a ``JOB_CACHE`` with invalidate or clean-and-invalidate in the relocating or classic policy. ``sol_quiesce`` reports it on ``job_cache_o`` from the job start to its end, and the tag pipeline combines that with its active policy. ``way_valid`` and ``dir_valid`` stay clear in every walker result, so the write register claims nothing for it. The walker is granted in a cycle in which no move operation and no tracker operation is eligible, under the same row, bank and data spacing rules as any operation. After 32 cycles without a grant it raises ``walk_urgent_o``, which masks the tracker grant until the walker is granted, because the spacing rules can keep it from issuing in any single cycle. A scan read of a job raises ``walk_urgent_o`` from its first cycle, because no core operation runs during a job and the job's reads are at most one in two cycles.
+A cache walk is a ``JOB_CACHE`` with invalidate or clean-and-invalidate in the relocating or classic policy, in a slice whose tag pipeline has not lost a directory entry on the move since reset (chapter on relocation, section Errors during a move). ``sol_quiesce`` reports it on ``job_cache_o`` from the job start to its end, and the tag pipeline combines that with its active policy. ``way_valid`` and ``dir_valid`` stay clear in every walker result, so the write register claims nothing for it. The walker is granted in a cycle in which no move operation and no tracker operation is eligible, under the same row, bank and data spacing rules as any operation. After 32 cycles without a grant it raises ``walk_urgent_o``, which masks the tracker grant until the walker is granted, because the spacing rules can keep it from issuing in any single cycle. A scan read of a job raises ``walk_urgent_o`` from its first cycle, because no core operation runs during a job and the job's reads are at most one in two cycles.
 
 Whole-cache commands
 --------------------
@@ -261,7 +261,7 @@ A cache walk also clears the marks of the directory sets (chapter on the tag pip
 2. Each ``WALK_TAGS`` of the job flags a row that holds a valid relocated way. Every pointer was served by the directory scan, so such a line lost its pointer with its home entry and nobody reached its holders.
 3. When the job ends with its error clear, ``sol_quiesce`` raises ``marks_clear_o`` for one cycle, and every directory clears its records and its whole-slice mark, except those that are fresh.
 
-A record taken while the cache walk runs is fresh, and so is a record whose set is marked again during the job and a whole-slice mark that absorbs a new mark during the job. Fresh marks survive the clear, because the job may already have passed the lines they protect. A directory row whose entry becomes quarantined after the directory scan has read it keeps that entry, so the row stays marked through its own contents whatever happens to its record. A job that ends with its error set clears nothing. A whole-cache clean never clears marks, because it leaves the holders in place. In the non-inclusive policy nothing is cleared and nothing is released, because a held line whose LLC-absent entry was lost has neither a tag nor an entry that a scan could find.
+A record taken while the cache walk runs is fresh, and so is a record whose set is marked again during the job and a whole-slice mark that absorbs a new mark during the job. Fresh marks survive the clear, because the job may already have passed the lines they protect. A directory row whose entry becomes quarantined after the directory scan has read it keeps that entry, so the row stays marked through its own contents whatever happens to its record. A job that ends with its error set clears nothing. A whole-cache clean never clears marks, because it leaves the holders in place. In the non-inclusive policy nothing is cleared and nothing is released, because a held line whose LLC-absent entry was lost has neither a tag nor an entry that a scan could find. The same holds in every policy for a slice whose relocation slot dropped a line after its pointer operation found the entry lost. Its directory scans then flag the row of each quarantined entry, so every whole-cache command ends with the job error, and no marks of any slice are cleared until reset.
 
 Relocated lines of a marked set
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -483,7 +483,7 @@ Every slice reports errors from four units, at most one record per unit and cycl
      - SLICE, SOURCE, ADDR, CORE
      - SNOOP_TIMEOUT
 
-For a directory error SET and WAY name the directory set and entry. The other fields hold whatever the unit reported and carry no information.
+For a directory error SET and WAY name the directory set and entry. The other fields hold whatever the unit reported and carry no information, except ADDR of a DIR_UE that reports a line lost on the move (chapter on relocation, section Errors during a move), which holds that line.
 
 Every record adds 1 to ERR_COUNT, which stops at 0xFFFFFFFF. While ERR_STATUS.VALID is clear, the next record is logged into ERR_INFO, ERR_SET and the two address registers, and VALID is set. When several records arrive in one cycle, the one from the lowest slice is logged, and within that slice the one from the lowest source. Every record that is counted but not logged sets ERR_STATUS.OVERFLOW, whether it arrived with the logged one or later. The log keeps the first error until software clears it.
 

@@ -75,7 +75,7 @@ Victim V lives in home set H, way v, and is held by cores. Its directory entry i
 3. The placement chooses way t of R: an invalid way first, else a valid way without holders by the replacement policy, among the ways of R that are not retired, not quarantined, not locked, not relocated, and in V's partition mask. A way is also refused when taking it would leave some partition with no way of its mask in R that is neither relocated nor retired (partitions whose mask is wholly retired excepted), so every partition keeps a victim in every set. If R has no candidate, the placement returns ``RES_REPLAY`` and the slot searches again. After ``reloc_limit`` failed placements within the mask (a value of zero counts as one), the placement accepts any way of R that meets every other condition (design-review case S4), and the slot keeps searching in this way until a placement succeeds. Every ``RES_REPLAY`` counts as a failure, whether for lack of a way, for locks or for a cancel. ``reloc_limit`` is sampled when the slot takes the line. A failed search, an empty bitmap or a set whose candidates are all locked only delays the move.
 4. The placement writes V's tag into (R, t) with ``relocated`` and ``priv`` set, ``dirty`` clear and ``home`` = H. The line that was in (R, t) leaves the LLC as an ordinary victim without holders: dropped when clean, read into a writeback entry when dirty, after the line compare. The slot holds a lock on (R, t) from this result on.
 5. The slot writes both beats into (R, t) and waits until the data array has accepted them.
-6. The slot issues ``TP_MOVE_POINTER`` on H, which sets ``ptr_valid``, ``ptr_set`` = R, ``ptr_way`` = t and ``reloc_dirty`` = V's dirty bit in entry e. The relocation counter counts at this result. Entry e is locked and V's line is held by the slot, so the pointer operation always finds e valid for V. An entry found quarantined at this point is a double fault that is logged and left as it is (see the known issues).
+6. The slot issues ``TP_MOVE_POINTER`` on H, which sets ``ptr_valid``, ``ptr_set`` = R, ``ptr_way`` = t and ``reloc_dirty`` = V's dirty bit in entry e. The relocation counter counts at this result. Entry e is locked and V's line is held by the slot, so the pointer operation finds e valid for V unless an uncorrectable error has hit it since step 1 (section Errors during a move).
 7. The slot releases its line and its locks in the cycle it sees that result and is free from the next cycle.
 
 Between steps 1 and 6 V can be reached neither from H nor through a pointer, but every request for V waits for the slot on the line compare, and entry e and way t are locked, so no request ever finds the line in two places or in none.
@@ -108,11 +108,11 @@ The three move operations are granted ahead of every tracker operation. They obe
    * - ``TP_MOVE_PLACE``
      - target set (``op.set``)
      - tag row: V's tag into the chosen way, replacement state updated, the occupant evicted
-     - ``RES_DONE`` with the way (``way_valid``), ``RES_DONE`` without a way and with ``vic_wb`` for a home or drop placement of a dirty line, or ``RES_REPLAY`` when a relocation finds no way or the operation is cancelled
+     - ``RES_DONE`` with the way (``way_valid``), ``RES_DONE`` without a way and with ``vic_wb`` for a home or drop placement of a dirty line, or ``RES_REPLAY`` when a relocation finds no way or the operation is cancelled. A drop placement with ``op.way_valid`` also invalidates way ``op.way`` of its row when that way still holds the line relocated and readable
    * - ``TP_MOVE_POINTER``
      - home set of the line
-     - directory row: pointer and ``reloc_dirty`` of entry ``op.dir_way``
-     - ``RES_DONE``
+     - directory row: pointer and ``reloc_dirty`` of entry ``op.dir_way``, or the entry written back quarantined without a pointer when it is lost
+     - ``RES_DONE``, with ``stale`` set when the entry is lost
    * - ``TP_MOVE_TAKE``
      - ``op.set`` = R
      - tag row: way ``op.way`` invalidated
@@ -134,7 +134,7 @@ A victim with holders is dropped from the LLC without a snoop. When dirty in the
 
 A read whose entry has ``llc_absent`` set takes a way as a miss does and places the line there again. When other holders must be snooped (an exclusive owner, or the sharers of a ReadUnique), the fill waits for every answer. A dirty answer supplies the data, and after clean answers the line is read from memory, which is then current (design-review finding R14). A ReadShared that finds sharers only reads memory at once. A dataless Upgrade from a sharer leaves the line absent. A WriteBack from the owner of an absent line also takes a way and places the line there, dirty and without holders, and frees the entry. A directory victim whose entry is absent sends its dirty snoop data to memory through a writeback entry (R19). A read error on an absent line undoes only the way and the sharer bit that the request added (R18).
 
-While the policy is non-inclusive, a line of a marked directory set that has neither an entry nor a tag may have lost an absent entry. A read of it therefore snoops every other core and fills from memory only after clean answers, and a WriteBack of it is kept and placed in the LLC.
+While the policy is non-inclusive, a line of a marked directory set that has neither an entry nor a tag may have lost an absent entry. A read of it therefore snoops every other core and fills from memory only after clean answers, as in every policy (section Errors during a move), and a WriteBack of it is kept and placed in the LLC after a dirty answer of its sender.
 
 A commit that leaves the non-inclusive policy removes every absent entry at the full quiesce point before the load, and is refused while a directory set is marked (chapter on registers, section Configuration and commit).
 
@@ -143,7 +143,7 @@ Locks and line compare
 
 The tag pipeline merges the slot records (``loc_rec_t``) with the tracker records, so a locked entry or way is never a victim, a directory victim or a placement target.
 
-Each slot publishes one location record from the hand-over of a relocation until its pointer result, for entry e, and from a placement result until its beats are accepted, for the placed way. The lock on the placed way ends when the beats are accepted.
+Each slot publishes one location record from the hand-over of a relocation until it is free, for entry e, and from a placement result until its beats are accepted, for the placed way. The lock on the placed way ends when the beats are accepted.
 
 Each busy slot publishes its line from the cycle of the hand-over. The slot lines join the memory lines of the tracker unit, so a new request, a released waiter's recheck and the victim compare all see them, and a request for such a line waits as it does for a line of the writeback buffer. A hand-over to a slot (step 1 of a relocation, step 3 of a return) happens in the cycle the result is seen, so the request allocated in that cycle compares with the result's ``vic_line``. A relocating miss returns ``rel_valid`` with ``vic_line`` = V and ``vic_valid`` clear, so no snoop and no inclusion-victim event follow, and that compare uses ``vic_valid`` or ``rel_valid``. A take returns its line in ``vic_line`` the same way.
 
@@ -156,7 +156,7 @@ Counters and events
    * - counter
      - counts
    * - relocations
-     - every ``TP_MOVE_POINTER`` result, one per completed relocation
+     - every ``TP_MOVE_POINTER`` result that sets a pointer, one per completed relocation
    * - inclusion victims
      - every LLC victim with holders that is back-invalidated. In the relocating policy only a held victim whose directory entry was lost to an uncorrectable error is counted (see Pipeline and tracker rules)
    * - directory victims
@@ -187,6 +187,18 @@ Errors during a move
 --------------------
 
 A beat with an uncorrectable data error is read into the slot poisoned and logged by the data array, and written to the target with its poison, so the error is never returned silently and nothing else is lost. A single-bit error is corrected on the read. An uncorrectable tag at the target of a placement quarantines that way, which is then no candidate. A take that finds (R, t) quarantined moves the line as step 3 of the return describes. The quarantined way stays until invalidated by set and way.
+
+An uncorrectable error in entry e between the hand-over and the pointer operation of a relocation loses V's holders, because no other entry records them. The pointer operation finds e quarantined, whether it finds the error itself or an earlier operation on the row did. It then acts as follows.
+
+1. It writes both rows back with e still quarantined and its pointer fields clear, so the mark stays in the RAM and in the marked-set records.
+2. It reports the loss as a directory error (``ERR_DIR_UE``) with the directory set and entry e, V's line in ``line`` and the syndrome found, which is the quarantine mark when an earlier operation found the error. The loss takes the place of any other error of that pass.
+3. It counts no relocation and returns ``RES_DONE`` with ``stale`` set.
+4. The slot then issues ``TP_MOVE_PLACE`` on R in drop mode (``PLACE_DROP``) with ``way`` = t and ``way_valid`` set. It invalidates (R, t) when that way still holds V, relocated and readable, and allocates a writeback entry for a dirty V, as the drop of a return does. The slot writes both beats into the entry and releases it. A clean V is dropped, because memory holds its value. A quarantined (R, t) is left as it is.
+5. The slot is free after the release, or after the drop result for a clean V. It keeps its line and its lock on e until then, so every request for V waits.
+
+V then has neither a tag nor an entry, and its former holders may still hold it, possibly written from E to M. Its directory set stays marked through the quarantined entry. A read in a marked directory set that finds neither an entry nor a tag, and no quarantined tag in its LLC set, therefore sends SnpInvalidate to every other core in every policy, takes a way and a new entry, and fills only after the answers. A dirty answer supplies the data and is written to the way as the new LLC value, and after clean answers the line is read from memory. A WriteBack in a marked set from a sender that no entry names snoops its sender and is kept only on a dirty answer (chapter on the tag pipeline, section ECC and quarantine).
+
+A line dropped this way can be reached by no scan of a walker job, so a whole-cache invalidation must not release e or clear the marks. The first pointer operation that finds its entry lost therefore sets a flag of the tag pipeline that only reset clears, and while it is set the slice treats a whole-cache command as the non-inclusive policy does (chapter on maintenance, section Marked sets). The effects seen at the registers are given in the chapter on the interface.
 
 Files
 -----
@@ -228,13 +240,13 @@ A slot raises ``op_valid_o`` and keeps the operation stable until ``op_grant_i``
      - R from the search, or H
      - R
    * - ``way``, ``way_valid``
-     - zero
+     - zero, or t and one for the drop after a lost entry
      - t, one
    * - ``place``
      - ``PLACE_MASK``, ``PLACE_ANY``, ``PLACE_HOME`` or ``PLACE_DROP``
      - zero
 
-A take that finds (R, t) quarantined sets ``reloc_take_t.drop``, and the slot's first placement is then ``PLACE_DROP``. A pointer operation that returns ``RES_REPLAY`` is issued again.
+A take that finds (R, t) quarantined sets ``reloc_take_t.drop``, and the slot's first placement is then ``PLACE_DROP``. A pointer operation that returns ``RES_REPLAY`` is issued again. After a pointer result with ``stale`` set, the slot issues ``TP_MOVE_PLACE`` with ``PLACE_DROP``, ``set`` = R, ``way`` = t and ``way_valid`` set, and issues it again after ``RES_REPLAY``.
 
 The data writes go out as beat 0 and then beat 1, each held with its payload until ``wr_ready_i``. The writeback beats of a return to memory are pulses on ``wbdata_valid_o`` (beat 0, then beat 1), and the release with ``drop`` clear follows in a later cycle. When both slots want the write port, or both want to send a writeback beat or release, they take turns.
 
@@ -291,4 +303,6 @@ The unit testbench (``dv/unit/reloc``) runs ``sol_reloc`` with 256 sets in four 
 
 A reference model keeps the bitmap and the search pointer and checks each placement target against the search order (the rest of the pointer's group, the start of that group, then the following groups), allowing for bits that changed while the search ran. It follows each slot through its sequence and checks every operation field by field, the placement mode against ``reloc_limit`` as sampled at the hand-over, every write, writeback beat and release with its data and poison, and the location records, lines, free bits and ``idle_o`` in every cycle. It also checks the handshakes and bounds the cycles a slot spends of its own on each move.
 
-Directed phases cover an empty bitmap, a bitmap holding only the home set, single bits around the pointer, a few bits across groups, the search limit at 0, 1, 3 and 15 with a register change during a move, sixty replays in a row, returns to a full home set with clean and dirty lines, both slots busy while grants are withheld, and resets in the middle of moves followed by a check that an untouched bit reads as set. The testbench prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed, ``+trace`` prints every event at the ports, and ``+dump`` prints every valid output in each cycle, so that two runs can be compared line by line. The three runs pass.
+Pointer operations find their entry lost now and then, and the clearing drop placement that follows is replayed at random. Directed phases cover an empty bitmap, a bitmap holding only the home set, single bits around the pointer, a few bits across groups, the search limit at 0, 1, 3 and 15 with a register change during a move, sixty replays in a row, returns to a full home set with clean and dirty lines, both slots busy while grants are withheld, lost entries of clean and dirty lines beside returns, and resets in the middle of moves followed by a check that an untouched bit reads as set. The testbench prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed, ``+trace`` prints every event at the ports, and ``+dump`` prints every valid output in each cycle, so that two runs can be compared line by line. The three runs pass.
+
+The slice unit test (``make unit-slice``) runs the relocating policy on seeds 5 to 8 against its own model of the line values. On seeds 5 to 7 it also loses the entry of a moved line twice. Partition 0 is limited to two ways of a set, both filled with lines that core 0 holds in E, and a read of a third line hands one of them to a slot. The testbench flips two bits of the handed entry through the RAM backdoor two cycles after the hand-over. In the first round the line is clean, the pointer operation finds the error, core 0 then writes the line silently and core 2 reads it. In the second round the line is dirty in the LLC and another read in the directory set finds the error first. The test checks the error records, that no relocation is counted, that the dirty copy reaches memory, and that each read returns the latest value with the former holder invalidated. The eight seeds pass.

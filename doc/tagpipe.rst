@@ -350,11 +350,11 @@ A single-bit error is corrected, and the corrected entry is written back by the 
      - 8-bit syndrome
    * - ``line``, ``core``
      - zero
-     - zero
+     - zero, except ``line`` of a pointer operation that finds its entry lost, which holds the moved line
 
 A quarantined tag entry is never matched, chosen or targeted. A ``TP_READ`` that misses in a set holding one returns ``poison_err`` with ``RES_DONE`` and changes nothing, and counts as a miss. A ``TP_WRITEBACK`` from the owner of a line whose tag is quarantined frees the directory entry and returns ``stale``, because the data has no place left.
 
-A quarantined directory entry marks its directory set. The row itself counts as marked while it holds a quarantined entry, which covers the operation that finds the error. The unit also records up to four marked sets and marks the whole slice when a fifth arrives. A record is taken from the directory write register, one cycle after the row is written, so that the line compare's cancel does not reach the records. Until then the quarantined entry in the written or forwarded row marks the set. Reset clears the records, and so does the end of a whole-cache invalidation without error in the relocating and classic policies (``marks_clear_i``), except records taken while it ran (chapter on maintenance, section Marked sets). In a marked set, a line that hits in the LLC with its private bit set but has no directory entry has lost its entry, and any other core may hold it. The unit then acts as follows.
+A quarantined directory entry marks its directory set. The row itself counts as marked while it holds a quarantined entry, which covers the operation that finds the error. The unit also records up to four marked sets and marks the whole slice when a fifth arrives. A record is taken from the directory write register, one cycle after the row is written, so that the line compare's cancel does not reach the records. Until then the quarantined entry in the written or forwarded row marks the set. Reset clears the records, and so does the end of a whole-cache invalidation without error in the relocating and classic policies (``marks_clear_i``), except records taken while it ran (chapter on maintenance, section Marked sets). After a pointer operation has found its entry lost, the unit takes no whole-cache invalidation as a cache walk until reset, so it neither releases quarantined entries nor clears records. In a marked set, a line that hits in the LLC with its private bit set but has no directory entry has lost its entry, and any other core may hold it. The unit then acts as follows.
 
 * ``TP_READ`` of any kind sends SnpInvalidate to all other cores, grants E, allocates the entry with the requester as exclusive owner and sets the LLC dirty bit. The entry is rebuilt by invalidation instead of from SnpDowngrade answers, so a ReadShared in this case costs the other sharers their copies.
 * ``TP_WRITEBACK`` is accepted as from the owner. The data goes into the LLC, the dirty bit is set and the private bit cleared. A stale WriteBack cannot reach this case, because the operation that took ownership away also allocated an entry or cleared the private bit.
@@ -362,7 +362,7 @@ A quarantined directory entry marks its directory set. The row itself counts as 
 * ``TP_EVICT`` returns ``stale`` and leaves the private bit set.
 * An inclusion victim whose entry is lost is sent to all cores (``vic_targets`` all ones).
 
-In the relocating and classic policies a line that misses in the LLC has no holders, because a private copy always has an LLC copy, so a miss in a marked set snoops nobody. In the non-inclusive policy the line may have lost an absent entry. A ``TP_READ`` in a marked set that finds neither entry nor tag, and no quarantined tag, therefore sends SnpInvalidate to every other core, takes a way and a new entry and returns ``absent`` without ``fill``, so the fill waits for clean answers. A ``TP_WRITEBACK`` in that case snoops its sender first, as above, and a dirty answer is placed in the LLC as for an absent line.
+A line of a marked set that has neither an entry nor a tag may still have holders. In the non-inclusive policy it may have lost an absent entry, and in every policy it may have been dropped by a relocation slot whose pointer operation found its entry lost (chapter on relocation, section Errors during a move). A ``TP_READ`` in a marked set that finds neither entry nor tag, and no quarantined tag, therefore sends SnpInvalidate to every other core in every policy, takes a way and a new entry (``dir_created``) and returns ``absent`` without ``fill``, so the fill waits for the answers. A held victim of that way is handled as for any miss of the policy. A ``TP_WRITEBACK`` in that case snoops its sender first, as above, and a dirty answer is placed in the LLC as for an absent line.
 
 Readings of the interface
 -------------------------
@@ -400,7 +400,7 @@ Events
    * - ``dir_victim``
      - ``RES_DIR_VICTIM``
    * - ``relocation``
-     - ``TP_MOVE_POINTER``
+     - ``TP_MOVE_POINTER`` that sets a pointer
 
 Not built
 ---------

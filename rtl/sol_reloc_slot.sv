@@ -66,7 +66,9 @@ module sol_reloc_slot
     SLOT_POINTER      = 4'd7,
     SLOT_POINTER_WAIT = 4'd8,
     SLOT_WB_DATA      = 4'd9,
-    SLOT_WB_RELEASE   = 4'd10
+    SLOT_WB_RELEASE   = 4'd10,
+    SLOT_CLEAR        = 4'd11,
+    SLOT_CLEAR_WAIT   = 4'd12
   } slot_state_e;
 
   slot_state_e                     state_q;
@@ -155,7 +157,25 @@ module sol_reloc_slot
       end
       SLOT_POINTER_WAIT: begin
         if (res_valid_i) begin
-          state_d = res_i.status == RES_DONE ? SLOT_FREE : SLOT_POINTER;
+          if (res_i.status != RES_DONE) begin
+            state_d = SLOT_POINTER;
+          end else begin
+            state_d = res_i.stale ? SLOT_CLEAR : SLOT_FREE;
+          end
+        end
+      end
+
+      // the entry was lost, so the placed way is cleared and a dirty line goes to memory
+      SLOT_CLEAR: begin
+        if (op_grant_i) begin
+          state_d = SLOT_CLEAR_WAIT;
+        end
+      end
+      SLOT_CLEAR_WAIT: begin
+        if (place_done) begin
+          state_d = dirty_q ? SLOT_WB_DATA : SLOT_FREE;
+        end else if (place_failed) begin
+          state_d = SLOT_CLEAR;
         end
       end
       SLOT_WB_DATA: begin
@@ -235,6 +255,10 @@ module sol_reloc_slot
           drop_q <= 1'b1;
         end
       end
+      if (state_q == SLOT_CLEAR_WAIT && place_done) begin
+        wb_entry_q <= res_i.vic_wb;
+        beat_q     <= 1'b0;
+      end
 
       // beats out, one at a time
       if (state_q == SLOT_WRITE && wr_done_i) begin
@@ -260,7 +284,7 @@ module sol_reloc_slot
   assign search_home_o = line_set(line_q);
 
   // operations
-  assign op_valid_o = state_q == SLOT_PLACE || state_q == SLOT_POINTER;
+  assign op_valid_o = state_q inside {SLOT_PLACE, SLOT_POINTER, SLOT_CLEAR};
 
   always_comb begin
     op_o         = '0;
@@ -275,6 +299,10 @@ module sol_reloc_slot
     if (state_q == SLOT_POINTER) begin
       op_o.way       = target_way_q;
       op_o.way_valid = 1'b1;
+    end else if (state_q == SLOT_CLEAR) begin
+      op_o.way       = target_way_q;
+      op_o.way_valid = 1'b1;
+      op_o.place     = PLACE_DROP;
     end else if (kind_q == MOVE_RETURN) begin
       op_o.place = drop_q ? PLACE_DROP : PLACE_HOME;
     end else if (failures_q >= limit_q) begin
@@ -328,8 +356,8 @@ module sol_reloc_slot
   `SOL_ASSERT(grant_when_valid, op_grant_i |-> op_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(op_held, op_valid_o && !op_grant_i |=> op_valid_o && $stable(op_o), clk_i, rst_ni)
   `SOL_ASSERT(result_when_outstanding,
-              res_valid_i |-> state_q == SLOT_PLACE_WAIT || state_q == SLOT_POINTER_WAIT, clk_i,
-              rst_ni)
+              res_valid_i |-> state_q inside {SLOT_PLACE_WAIT, SLOT_POINTER_WAIT, SLOT_CLEAR_WAIT},
+              clk_i, rst_ni)
   `SOL_ASSERT(result_for_this,
               res_valid_i |-> res_i.src == SRC_SLOT && res_i.tracker == trk_id_t'(INDEX), clk_i,
               rst_ni)
@@ -337,6 +365,12 @@ module sol_reloc_slot
   `SOL_ASSERT(
       relocation_placed_with_way,
       state_q == SLOT_PLACE_WAIT && kind_q == MOVE_RELOCATE && place_done |-> res_i.way_valid,
+      clk_i, rst_ni)
+  `SOL_ASSERT(clear_without_way, state_q == SLOT_CLEAR_WAIT && place_done |-> !res_i.way_valid,
+              clk_i, rst_ni)
+  `SOL_ASSERT(
+      lost_only_on_relocation,
+      state_q == SLOT_POINTER_WAIT && res_valid_i && res_i.stale |-> kind_q == MOVE_RELOCATE,
       clk_i, rst_ni)
   `SOL_ASSERT(drop_without_way,
               state_q == SLOT_PLACE_WAIT && drop_q && place_done |-> !res_i.way_valid, clk_i,
@@ -358,5 +392,6 @@ module sol_reloc_slot
 
   `SOL_COVER(placed_any, op_valid_o && op_o.place == PLACE_ANY, clk_i, rst_ni)
   `SOL_COVER(returned_to_memory, wb_grant_i && wb_release_o, clk_i, rst_ni)
+  `SOL_COVER(lost_entry, state_q == SLOT_CLEAR && op_grant_i, clk_i, rst_ni)
 
 endmodule

@@ -380,10 +380,25 @@ module sol_tagpipe
   logic commit;
 
   // The marks are kept in the non-inclusive policy, where a held line may have lost its absent
-  // entry and has no tag that a scan could find.
+  // entry and has no tag that a scan could find. A slot that dropped a line whose entry was lost
+  // on the move leaves the same kind of line, so after that the slice keeps them until reset.
   logic cache_walk;
+  logic lost_set;
+  logic lost_entry_quarantined;
+  logic lost_q;
 
-  assign cache_walk = job_cache_i && cfg_i.incl != POLICY_NON_INCLUSIVE;
+  assign lost_set = commit && chk_q.op.op == TP_MOVE_POINTER && chk_q.decision.res.stale;
+  assign lost_entry_quarantined = chk_q.decision.dir_quarantine[chk_q.op.dir_way];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+    end else if (lost_set) begin
+      lost_q <= 1'b1;
+    end
+  end
+
+  assign cache_walk = job_cache_i && cfg_i.incl != POLICY_NON_INCLUSIVE && !lost_q;
 
   sol_dir u_dir (
       .clk_i             (clk_i),
@@ -663,6 +678,8 @@ module sol_tagpipe
   `SOL_ASSERT(one_claim_per_slot, $onehot0(slot_claim_chk_q) && (slot_claim_chk_q & slot_claim_res_q) == '0,
               clk_i, rst_ni)
   `SOL_ASSERT(init_done_stays, init_done_o |=> init_done_o, clk_i, rst_ni)
+  `SOL_ASSERT(lost_only_from_quarantined_pointer, lost_set |-> lost_entry_quarantined, clk_i,
+              rst_ni)
   `SOL_ASSERT(no_issue_during_init, !init_done_o |-> !grant_valid, clk_i, rst_ni)
   `SOL_ASSERT(forward_sources_exclusive,
               cmp_valid_q |-> !(wr_q.valid && hist_q.valid && line_dir_set(line_t'(wr_q.set)

@@ -56,6 +56,13 @@ module sol_tagpipe_decide
   logic         alloc_from_victim;
   decide_facts_t facts;
 
+  // syndrome of an entry that was already quarantined
+  localparam sol_secded_pkg::columns_t DIR_COLUMNS =
+      sol_secded_pkg::hsiao_columns(DIR_ENTRY_W, DIR_ECC_W);
+  localparam sol_secded_pkg::column_t DIR_MARK_FULL =
+      sol_secded_pkg::mark_syndrome(DIR_COLUMNS, DIR_ENTRY_W, DIR_ECC_W);
+  localparam logic [DIR_ECC_W-1:0] DIR_MARK = DIR_MARK_FULL[DIR_ECC_W-1:0];
+
   assign set          = line_set(row_line(op_i));
   assign dir_set      = line_dir_set(row_line(op_i));
   assign requester    = core_vec_t'(1) << op_i.core;
@@ -94,10 +101,10 @@ module sol_tagpipe_decide
   assign absent       = !row_from_set(op_i) && dir_i.hit && dir_entry.llc_absent && !found;
   assign absent_read  = op_i.op == TP_READ && absent;
 
-  // In the non-inclusive policy a line of a marked set with neither tag nor entry may have
-  // lost an absent entry, so a read snoops every other core and a WriteBack is kept.
-  assign absent_lost    = op_i.op == TP_READ && incl_i == POLICY_NON_INCLUSIVE && dir_i.marked &&
-                          !dir_i.hit && !found && !tag_i.quarantine_any;
+  // A line of a marked set with neither tag nor entry may have lost an absent entry, or been
+  // dropped by a slot whose pointer found the entry lost, so a read snoops every other core.
+  assign absent_lost    = op_i.op == TP_READ && dir_i.marked && !dir_i.hit && !found &&
+                          !tag_i.quarantine_any;
   assign writeback_lost = incl_i == POLICY_NON_INCLUSIVE && dir_i.marked && !dir_i.hit && !found;
   assign alloc_valid  = tag_i.invalid_valid || tag_i.victim_valid;
   assign alloc_way    = tag_i.invalid_valid ? tag_i.invalid_way : tag_i.victim_way;
@@ -246,6 +253,22 @@ module sol_tagpipe_decide
     end
 
     d.err = row_error(tag_i.err, dir_i.err, set, dir_set);
+
+    // A pointer that finds its entry lost reports the loss with the line, ahead of any other
+    // error of the pass. An entry quarantined by an earlier pass reads with the mark.
+    if (op_i.op == TP_MOVE_POINTER && d.res.stale) begin
+      if (!(dir_i.err.valid && dir_i.err.uncorrectable && dir_i.err.way == way_t'(op_i.dir_way))) begin
+        d.err.syndrome = SYNDROME_W'(DIR_MARK);
+      end else begin
+        d.err.syndrome = dir_i.err.syndrome;
+      end
+      d.err.valid = 1'b1;
+      d.err.kind  = ERR_DIR_UE;
+      d.err.set   = set_t'(dir_set);
+      d.err.way   = way_t'(op_i.dir_way);
+      d.err.line  = op_i.line;
+      d.err.core  = '0;
+    end
 
     decision_o = d;
   end

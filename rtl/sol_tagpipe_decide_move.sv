@@ -34,6 +34,16 @@ module sol_tagpipe_decide_move
   assign reloc_slot_any  = facts_i.reloc_slot_any;
   assign reloc_slot_pick = facts_i.reloc_slot_pick;
 
+  // the line a slot placed in op.way is still there, relocated and readable
+  logic placed_tag;
+  logic placed_home;
+  logic placed_here;
+
+  assign placed_tag = tag_i.entries[op_i.way].tag == line_llc_tag(op_i.line);
+  assign placed_home = tag_i.entries[op_i.way].home == line_set(op_i.line);
+  assign placed_here = !tag_i.quarantine[op_i.way] && tag_i.entries[op_i.way].valid &&
+      tag_i.entries[op_i.way].relocated && placed_tag && placed_home;
+
   always_comb begin
     decision_t  d;
     tag_entry_t tag_new;
@@ -95,18 +105,30 @@ module sol_tagpipe_decide_move
           d.victim_release = 1'b0;
           d.wb_only        = op_i.dirty;
           d.victim_line    = op_i.line;
+
+          // the drop of a line whose entry was lost also clears the way the slot placed it in
+          if (op_i.way_valid && placed_here) begin
+            d.tag_entries[op_i.way] = '0;
+          end
         end
       end
 
-      // pointer of a finished relocation into the line's entry
+      // Pointer of a finished relocation into the line's entry. An entry lost to an
+      // uncorrectable error since the hand-over is written back quarantined without a pointer,
+      // and the slot then drops the line.
       TP_MOVE_POINTER: begin
-        dir_new                     = dir_i.entries[op_i.dir_way];
-        dir_new.ptr_valid           = 1'b1;
-        dir_new.ptr_set             = op_i.set;
-        dir_new.ptr_way             = op_i.way;
-        dir_new.reloc_dirty         = op_i.dirty;
-        d.dir_entries[op_i.dir_way] = dir_new;
-        d.count_relocation          = 1'b1;
+        if (dir_i.quarantine[op_i.dir_way]) begin
+          d.dir_entries[op_i.dir_way] = dir_clear_pointer(dir_i.entries[op_i.dir_way]);
+          d.res.stale                 = 1'b1;
+        end else begin
+          dir_new                     = dir_i.entries[op_i.dir_way];
+          dir_new.ptr_valid           = 1'b1;
+          dir_new.ptr_set             = op_i.set;
+          dir_new.ptr_way             = op_i.way;
+          dir_new.reloc_dirty         = op_i.dirty;
+          d.dir_entries[op_i.dir_way] = dir_new;
+          d.count_relocation          = 1'b1;
+        end
       end
 
       // a relocated line whose last holder left is taken out of its way into a slot
@@ -158,6 +180,10 @@ module sol_tagpipe_decide_move
     decision_o = d;
   end
 
+  `SOL_ASSERT(
+      lost_pointer_counts_nothing,
+      valid_i && op_i.op == TP_MOVE_POINTER && decision_o.res.stale |-> !decision_o.count_relocation && decision_o.dir_quarantine[op_i.dir_way] && !decision_o.dir_entries[op_i.dir_way].ptr_valid,
+      clk_i, rst_ni)
   `SOL_ASSERT(
       pointer_leaves_tags,
       valid_i && op_i.op == TP_MOVE_POINTER |-> decision_o.tag_entries == tag_i.entries && decision_o.repl == tag_i.repl,

@@ -227,6 +227,7 @@ module sol_tagpipe_decide_read
                 d.res.vic_targets = dir_i.entries[victim_dir_way].sharers;
                 entry_way    = victim_dir_way;
                 entry_placed = 1'b1;
+                entry_needed = 1'b0;
               end else begin
                 d.res.vic_targets = dir_i.marked ? '1 : '0;
                 entry_needed = !absent_read;
@@ -283,6 +284,7 @@ module sol_tagpipe_decide_read
             // Without snoops memory is current and the fill goes at once. With them the
             // tracker waits for the answers, because a dirty one carries the data.
             tag_new.dirty       = llc_dirty;
+            d.res.dir_created   = absent_lost;
             d.res.absent        = way_taken;
             d.res.fill          = way_taken && d.res.snp_targets == '0;
             d.count_miss        = 1'b1;

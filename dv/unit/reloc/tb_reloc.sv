@@ -21,6 +21,7 @@ module tb_reloc;
     PH_DROP,
     PH_WRITE,
     PH_POINTER,
+    PH_CLEAR,
     PH_WB
   } phase_e;
 
@@ -148,6 +149,8 @@ module tb_reloc;
   int p_dirty = 50;
   int p_poison = 10;
   int p_pointer_replay = 3;
+  int p_pointer_lost = 3;
+  bit force_lost = 1'b0;
   int p_take_drop = 5;
   int result_jitter = 3;
   int force_fails = 0;
@@ -215,6 +218,9 @@ module tb_reloc;
   int           n_home_replay;
   int           n_drop;
   int           n_pointer_replay;
+  int           n_lost_clean;
+  int           n_lost_dirty;
+  int           n_clear_replay;
   int           n_take_drop;
   int           longest_own;
   int           longest_move;
@@ -292,8 +298,12 @@ module tb_reloc;
     result.rel_valid = 1'b0;
     result.ret_valid = 1'b0;
     result.poison_err = 1'b0;
+    result.stale = 1'b0;
     result.data_set = granted.set;
-    if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_DROP) begin
+    if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_DROP && granted.way_valid) begin
+      replay = chance(p_home_replay);
+      result.vic_valid = granted.dirty;
+    end else if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_DROP) begin
       replay = 1'b0;
       result.vic_valid = granted.dirty;
     end else if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_HOME) begin
@@ -316,6 +326,9 @@ module tb_reloc;
       end
     end else begin
       replay = granted.op == TP_MOVE_POINTER && chance(p_pointer_replay);
+
+      // an entry lost to an uncorrectable error since the hand-over
+      result.stale = granted.op == TP_MOVE_POINTER && (force_lost || chance(p_pointer_lost));
     end
 
     // a replay changes nothing and carries no other field
@@ -647,6 +660,12 @@ module tb_reloc;
       end
       PH_HOME: expected.place = PLACE_HOME;
       PH_DROP: expected.place = PLACE_DROP;
+      PH_CLEAR: begin
+        expected.place = PLACE_DROP;
+        expected.set = pset[slot];
+        expected.way = pway[slot];
+        expected.way_valid = 1'b1;
+      end
       PH_POINTER: begin
         expected.op = TP_MOVE_POINTER;
         expected.set = pset[slot];
@@ -723,8 +742,21 @@ module tb_reloc;
     end else if (granted.op == TP_MOVE_POINTER && ph[slot] == PH_POINTER) begin
       if (res.status == RES_REPLAY) begin
         n_pointer_replay++;
+      end else if (res.stale) begin
+        ph[slot] = PH_CLEAR;
       end else begin
         n_relocations++;
+        complete(slot);
+      end
+    end else if (granted.op == TP_MOVE_PLACE && ph[slot] == PH_CLEAR) begin
+      if (res.status == RES_REPLAY) begin
+        n_clear_replay++;
+      end else if (mdirty[slot]) begin
+        n_lost_dirty++;
+        wbentry[slot] = res.vic_wb;
+        ph[slot] = PH_WB;
+      end else begin
+        n_lost_clean++;
         complete(slot);
       end
     end
@@ -1290,6 +1322,26 @@ module tb_reloc;
     check(n_both_busy > busy_before + 50, "both busy: slots were not busy together");
   endtask
 
+  // the pointer finds the entry lost, so the slot clears its way and writes a dirty line back
+  task automatic phase_lost_entry();
+    int clean_before;
+    int dirty_before;
+    clean_before = n_lost_clean;
+    dirty_before = n_lost_dirty;
+    force_lost   = 1'b1;
+    queue_take(MOVE_RELOCATE, 1'b0, 0, -1);
+    wait_idle(3000, "lost entry, clean");
+    queue_take(MOVE_RELOCATE, 1'b1, 0, -1);
+    wait_idle(3000, "lost entry, dirty");
+    for (int move = 0; move < 8; move++) begin
+      queue_take(chance(50) ? MOVE_RELOCATE : MOVE_RETURN, chance(50), -1, -1);
+    end
+    wait_idle(8000, "lost entry beside returns");
+    force_lost = 1'b0;
+    check(n_lost_clean > clean_before && n_lost_dirty > dirty_before,
+          "lost entry: expected a dropped clean line and a written back dirty line");
+  endtask
+
   task automatic phase_reset();
     for (int round = 0; round < 6; round++) begin
       int waited;
@@ -1353,6 +1405,7 @@ module tb_reloc;
     phase_replays();
     phase_full_home();
     phase_both_busy();
+    phase_lost_entry();
     phase_reset();
 
     // sparse bitmap, the search crosses groups
@@ -1382,6 +1435,9 @@ module tb_reloc;
     covered("returns handed over for a drop", n_take_drop, 2);
     covered("resets", n_resets, 6);
     covered("pointer operations replayed", n_pointer_replay, 2);
+    covered("clean lines dropped after a lost entry", n_lost_clean, 2);
+    covered("dirty lines written back after a lost entry", n_lost_dirty, 2);
+    covered("cleared ways replayed", n_clear_replay, 1);
     $display("relocations %0d, returns placed %0d dropped %0d written back %0d", n_relocations,
              n_return_way, n_return_drop, n_return_wb);
     $display("PLACE_ANY %0d, home replays %0d, drops %0d, wraps %0d, group crossings %0d",

@@ -228,6 +228,12 @@ module tb_slice;
   int unsigned axi_reads;
   int unsigned axi_writes;
 
+  // a directory entry lost on the move: after it every core may be snooped for a line it lacks
+  bit          unheld_allowed;
+  bit          dir_ue_allowed;
+  int unsigned n_lost_moves;
+  err_rec_t    dir_ue_seen     [$];
+
   // memory holds the line address in every word, a store adds the core and a version
   function automatic line_data_t initial_value(line_t line);
     line_data_t value;
@@ -463,7 +469,7 @@ module tb_slice;
     end else if (pend[core][index] == P_EVICT) begin
       a.answer.held = 1'b0;
     end else begin
-      check(state[core][index] != C_I, $sformatf(
+      check(state[core][index] != C_I || unheld_allowed, $sformatf(
             "snoop to core %0d that holds nothing of line %0d", core, index));
       check(!(s.op == SNP_DOWNGRADE && state[core][index] == C_S), "SnpDowngrade to a sharer");
       if (state[core][index] == C_M) begin
@@ -660,6 +666,8 @@ module tb_slice;
         if (k == int'(ERR_SRC_SNOOP) && err[k].kind == ERR_SNOOP_TIMEOUT) begin
           timeouts++;
           check(snoop_timeout != 0, "snoop timeout reported");
+        end else if (k == int'(ERR_SRC_TAGPIPE) && err[k].kind == ERR_DIR_UE && dir_ue_allowed) begin
+          dir_ue_seen.push_back(err[k]);
         end else begin
           check(k == int'(ERR_SRC_MEM) && err[k].kind == ERR_AXI_READ && read_error_percent != 0,
                 $sformatf("error record of kind %0d from source %0d", err[k].kind, k));
@@ -859,8 +867,249 @@ module tb_slice;
     credits        = 0;
     evict_credits  = 0;
     beat1_expected = 1'b0;
+    unheld_allowed = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+  endtask
+
+  // every core lets go of every line, and the slots finish their returns
+  task automatic release_all();
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      for (int unsigned i = 0; i < line_count; i++) begin
+        if (state[c][i] == C_M) issue(core_id_t'(c), i, REQ_WRITEBACK);
+        else if (state[c][i] != C_I) issue(core_id_t'(c), i, REQ_EVICT);
+      end
+    end
+    wait_idle(20000, "release of every line");
+    for (int unsigned wait_cycles = 0; wait_cycles < 2000 && !dut.u_reloc.idle_o; wait_cycles++) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic read_line(core_id_t core, int unsigned index, req_op_e op, string what);
+    issue(core, index, op);
+    wait_idle(3000, what);
+  endtask
+
+  // Two bits of the entry handed to the slot are flipped two cycles after the hand-over, once
+  // the write of the handing miss has reached the RAM and before any move operation reads.
+  line_t    moved_line;
+  dir_way_t moved_entry;
+  bit       moved_seen;
+
+  task automatic inject_on_move(int unsigned follow_index);
+    logic [DIR_ROW_W-1:0] row;
+    dir_set_t             dir_set;
+    moved_seen = 1'b0;
+    for (int unsigned wait_cycles = 0; !(dut.u_reloc.take_valid_i &&
+         dut.u_reloc.take_i.kind == MOVE_RELOCATE); wait_cycles++) begin
+      if (wait_cycles == 5000) return;
+      @(posedge clk);
+    end
+    moved_line  = dut.u_reloc.take_i.line;
+    moved_entry = dut.u_reloc.take_i.dir_way;
+    moved_seen  = 1'b1;
+    dir_set     = line_dir_set(moved_line);
+    check(dir_set == dir_set_t'(1), $sformatf("moved line %h is not of directory set 1", moved_line));
+    repeat (2) @(posedge clk);
+    #1;
+    row = dut.u_tagpipe.u_dir.gen_bank[1].u_dir_ram.backdoor_read(0);
+    row[int'(moved_entry)*DIR_CODE_W+3] = !row[int'(moved_entry)*DIR_CODE_W+3];
+    row[int'(moved_entry)*DIR_CODE_W+9] = !row[int'(moved_entry)*DIR_CODE_W+9];
+    dut.u_tagpipe.u_dir.gen_bank[1].u_dir_ram.backdoor_write(0, row);
+    unheld_allowed = 1'b1;
+
+    // another read in the row finds the error first, so the pointer finds the entry quarantined
+    if (follow_index < line_count) issue(core_id_t'(3), follow_index, REQ_READ_SHARED);
+  endtask
+
+  // lines of LLC set 1 as its tag row holds them, from the RAM while the slice is quiet
+  // the row is read whole, only the valid, relocated and tag fields of one entry matter
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int way_line(int unsigned way);
+    logic [TAG_ROW_W-1:0] row;
+    tag_entry_t           entry;
+    row   = dut.u_tagpipe.gen_bank[1].u_tag_ram.backdoor_read(0);
+    entry = tag_entry_t'(row[way*TAG_CODE_W+:TAG_ENTRY_W]);
+    if (!entry.valid || entry.relocated) return -1;
+    for (int unsigned i = 0; i < line_count; i++) begin
+      if (lines[i] == {entry.tag, set_t'(1)}) return int'(i);
+    end
+    return -1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic bit in_set1(int unsigned index);
+    for (int unsigned way = 0; way < LLC_WAYS; way++) begin
+      if (way_line(way) == int'(index)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // a line of set 1 that is neither in the LLC nor held, so a read of it misses
+  function automatic int absent_line();
+    for (int unsigned i = 0; i < line_count; i++) begin
+      bit held_now;
+      held_now = 1'b0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) held_now |= state[c][i] != C_I;
+      if (line_set(lines[i]) == set_t'(1) && !held_now && !in_set1(i)) return int'(i);
+    end
+    return -1;
+  endfunction
+
+  // Ways 0 and 1, the only ways of partition 0 here, are filled with lines that core 0 holds in
+  // E, made dirty in the LLC first when asked.
+  task automatic hold_ways(bit dirty, output bit ok);
+    ok = 1'b1;
+    for (int unsigned way = 0; way < 2 && ok; way++) begin
+      int index;
+      index = way_line(way);
+      if (index < 0) begin
+        index = absent_line();
+        if (index < 0) begin
+          ok = 1'b0;
+          break;
+        end
+        read_line(core_id_t'(0), index, REQ_READ_SHARED, "fill of an empty way");
+        read_line(core_id_t'(0), index, REQ_EVICT, "fill of an empty way");
+        index = way_line(way);
+        if (index < 0) begin
+          ok = 1'b0;
+          break;
+        end
+      end
+      if (dirty) begin
+        read_line(core_id_t'(0), index, REQ_READ_UNIQUE, "line made dirty");
+        held[0][index]  = store_value(lines[index], core_id_t'(0));
+        latest[index]   = held[0][index];
+        state[0][index] = C_M;
+        read_line(core_id_t'(0), index, REQ_WRITEBACK, "dirty line written back");
+      end
+      read_line(core_id_t'(0), index, REQ_READ_SHARED, "held line");
+      ok = state[0][index] == C_E && way_line(way) == index;
+      if (!ok) begin
+        $display("way %0d: line %0d in %s, way holds %0d", way, index, state[0][index].name(),
+                 way_line(way));
+      end
+    end
+  endtask
+
+  // The entry of a moved line is lost before its pointer operation. The holder in E writes
+  // silently and another core reads, then the same with a dirty LLC copy and a clean holder.
+  task automatic lost_entry_on_move();
+    int          reader;
+    int          follow;
+    int unsigned moved;
+    int unsigned relocations_before;
+    int unsigned errors;
+    int unsigned error_rate;
+    int unsigned stores;
+    bit          loss_logged;
+    bit          ok;
+    logic [NUM_PARTS-1:0][LLC_WAYS-1:0] masks;
+
+    masks = cfg.part_mask;
+    error_rate = read_error_percent;
+    stores = store_percent;
+    read_error_percent = 0;
+    store_percent = 0;
+    release_all();
+
+    // two ways for partition 0, so a read that misses moves a held victim
+    cfg.part_mask[0] = LLC_WAYS'(3);
+    dir_ue_allowed = 1'b1;
+    dir_ue_seen.delete();
+
+    // clean line, the pointer operation finds the error itself
+    hold_ways(1'b0, ok);
+    reader = absent_line();
+    check(ok && reader >= 0, $sformatf(
+          "lost entry: set 1 could not be prepared (ways hold %0d %0d, free line %0d)",
+          way_line(0), way_line(1), reader));
+    if (ok && reader >= 0) begin
+      relocations_before = relocations;
+      fork
+        inject_on_move(line_count);
+      join_none
+      read_line(core_id_t'(1), reader, REQ_READ_SHARED, "read that moves a held line");
+      for (int unsigned wait_cycles = 0; wait_cycles < 2000 && !(moved_seen && dut.u_reloc.idle_o);
+           wait_cycles++) begin
+        @(posedge clk);
+      end
+      repeat (10) @(posedge clk);
+      check(moved_seen, "lost entry: no held line was handed to a slot");
+      if (moved_seen) begin
+        moved = index_of(moved_line);
+        check(relocations == relocations_before, "lost entry: a lost pointer counted a relocation");
+        check(dir_ue_seen.size() == 1 && dir_ue_seen[0].way == way_t'(moved_entry) &&
+              dir_ue_seen[0].set == set_t'(1) && dir_ue_seen[0].line == moved_line, $sformatf(
+              "lost entry: %0d directory records, expected one for entry %0d with the line",
+              dir_ue_seen.size(), moved_entry));
+        check(!in_set1(moved), "lost entry: the moved line is still in its home set");
+        check(state[0][moved] == C_E, "lost entry: the moved line is no longer held in E");
+        held[0][moved]  = store_value(lines[moved], core_id_t'(0));
+        latest[moved]   = held[0][moved];
+        state[0][moved] = C_M;
+        read_line(core_id_t'(2), moved, REQ_READ_SHARED, "read after a silent write");
+        check(state[0][moved] == C_I && state[2][moved] == C_E, $sformatf(
+              "lost entry: core 0 in %s and core 2 in %s after the read",
+              state[0][moved].name(), state[2][moved].name()));
+        n_lost_moves++;
+      end
+    end
+
+    // dirty line, another read quarantines the entry before the pointer operation
+    release_all();
+    dir_ue_seen.delete();
+    hold_ways(1'b1, ok);
+    reader = absent_line();
+    follow = -1;
+    for (int unsigned i = 0; i < line_count && reader >= 0; i++) begin
+      if (int'(i) != reader && line_set(lines[i]) == set_t'(1) && !in_set1(i) &&
+          state[3][i] == C_I) begin
+        follow = int'(i);
+      end
+    end
+    check(ok && reader >= 0 && follow >= 0, "lost dirty entry: set 1 could not be prepared");
+    if (ok && reader >= 0 && follow >= 0) begin
+      fork
+        inject_on_move(follow);
+      join_none
+      read_line(core_id_t'(1), reader, REQ_READ_SHARED, "read that moves a dirty held line");
+      for (int unsigned wait_cycles = 0; wait_cycles < 4000 && !(moved_seen && dut.u_reloc.idle_o &&
+           !any_pending()); wait_cycles++) begin
+        @(posedge clk);
+      end
+      repeat (200) @(posedge clk);
+      check(moved_seen, "lost dirty entry: no held line was handed to a slot");
+      if (moved_seen) begin
+        moved = index_of(moved_line);
+        loss_logged = 1'b0;
+        errors = 0;
+        foreach (dir_ue_seen[k]) begin
+          if (dir_ue_seen[k].way == way_t'(moved_entry) && dir_ue_seen[k].set == set_t'(1)) errors++;
+          if (dir_ue_seen[k].line == moved_line) loss_logged = 1'b1;
+        end
+        check(loss_logged && errors inside {[1 : 2]} && errors == dir_ue_seen.size(), $sformatf(
+              "lost dirty entry: %0d directory records, loss logged %0d", dir_ue_seen.size(),
+              loss_logged));
+        check(memory_read(lines[moved]) == latest[moved],
+              "lost dirty entry: the dirty LLC copy was not written to memory");
+        check(state[0][moved] == C_E, "lost dirty entry: the moved line is no longer held in E");
+        read_line(core_id_t'(2), moved, REQ_READ_SHARED, "read of a dropped dirty line");
+        check(state[0][moved] == C_I && state[2][moved] == C_E, $sformatf(
+              "lost dirty entry: core 0 in %s and core 2 in %s after the read",
+              state[0][moved].name(), state[2][moved].name()));
+        n_lost_moves++;
+      end
+    end
+
+    cfg.part_mask = masks;
+    read_error_percent = error_rate;
+    store_percent = stores;
+    dir_ue_allowed = 1'b0;
+    release_all();
   endtask
 
   initial begin
@@ -929,6 +1178,9 @@ module tb_slice;
     beat1_expected = 1'b0;
     hit_latency    = '1;
     traffic        = 1'b0;
+    unheld_allowed = 1'b0;
+    dir_ue_allowed = 1'b0;
+    n_lost_moves   = 0;
     rst_n          = 1'b0;
     req_valid      = 1'b0;
     wdata_valid    = 1'b0;
@@ -986,6 +1238,13 @@ module tb_slice;
 
     // read every line once more from a core that does not hold it
     final_reads();
+
+    // the directory set stays marked until the reset below
+    if (cfg.incl == POLICY_RELOCATING && line_count > 3 * (LLC_WAYS + 2)) begin
+      lost_entry_on_move();
+      check(n_lost_moves == 2, $sformatf("%0d of 2 lines lost on the move", n_lost_moves));
+      $display("lines lost on the move and read back: %0d", n_lost_moves);
+    end
 
     // reset in mid-traffic, then traffic from the first cycle in which credits come back
     traffic = 1'b1;

@@ -514,6 +514,7 @@ module tb_tagpipe;
   int unsigned count_stale_last;
   int unsigned count_undo;
   int unsigned count_lost;
+  int unsigned count_marked_miss;
   int unsigned count_scanned;
   int unsigned count_flagged;
   bit          any_marked;
@@ -968,6 +969,10 @@ module tb_tagpipe;
     ref_way_t v;
     int       ve;
 
+    // a line of a marked set with neither entry nor tag may have unknown holders
+    bit        marked_miss = dir_marked(dset);
+    core_vec_t exp_snoops = marked_miss ? ALL_CORES & ~(core_vec_t'(1) << o.core) : '0;
+
     for (int i = 0; i < LLC_WAYS; i++) begin
       if (allowed_way(o.part, i, set) && !possibly_locked_llc(set, i, grant_cycle)) begin
         any_free = 1;
@@ -994,8 +999,10 @@ module tb_tagpipe;
     w = int'(r.way);
     v = llc[set][w];
     check(
-        r.status == RES_DONE && !r.llc_hit && r.way_valid && r.fill && r.grant == GRANT_E &&
-              r.dir_valid && r.dir_created && !r.poison_err && r.snp_targets == '0,
+        r.status == RES_DONE && !r.llc_hit && r.way_valid && r.fill == !marked_miss &&
+              r.absent == marked_miss && r.grant == GRANT_E && r.dir_valid && r.dir_created &&
+              !r.poison_err && r.snp_targets == exp_snoops &&
+              (!marked_miss || r.snp_op == SNP_INVALIDATE),
         "miss result fields");
     check(allowed_way(o.part, w, set), $sformatf("victim way %0d outside the masks", w));
     check(!locked_now_llc(set, w), $sformatf("victim way %0d is locked", w));
@@ -1044,7 +1051,11 @@ module tb_tagpipe;
       check_line(v.line);
     end
 
-    llc[set][w] = '{valid: 1, dirty: 0, priv: 1, part: o.part, line: o.line, quar: 0};
+    if (marked_miss) begin
+      void'(snoop_all(r.snp_targets, o.line, SNP_INVALIDATE, 1'b1));
+      count_marked_miss++;
+    end
+    llc[set][w] = '{valid: 1, dirty: marked_miss, priv: 1, part: o.part, line: o.line, quar: 0};
     dir[dset][r.dir_way] = '{
         valid: 1,
         line: o.line,
@@ -1935,7 +1946,7 @@ module tb_tagpipe;
     $display("sender snoops of WriteBacks in marked sets %0d", count_sender_snoops);
     $display("replays %0d cancels %0d stale %0d (last sharer %0d) undo %0d poisoned %0d",
              count_replay, count_cancel, count_stale, count_stale_last, count_undo, count_poison);
-    $display("lost entries %0d", count_lost);
+    $display("lost entries %0d, misses in marked sets %0d", count_lost, count_marked_miss);
     $display("scanned lines %0d flagged rows %0d", count_scanned, count_flagged);
     $display("forwarded rows %0d errors reported %0d, after a cancelled pass %0d", count_forward,
              count_err, count_err_replayed);
