@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal and are not built. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots and the back-invalidation of a held victim whose entry was lost are built. The handling of a lost entry on the move is not. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal and are not built. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -608,23 +608,23 @@ Findings
    * - G2
      - A WriteBack that waits at the ingress without a credit is made stale by another core's ReadUnique, that core writes the line back, and the line leaves the LLC. Under the proposed rule that a WriteBack finding neither entry nor tag in a marked set is placed in the LLC, the stale data would be kept and the newer write lost.
      - serious
-     - The proposed rule is not taken. A WriteBack in a marked set that finds neither entry nor tag must snoop its sender and keep the data only on a dirty answer. This belongs to the handling of a lost entry on the move (row G3), which is not built in this release.
-     - none (not built)
+     - The proposed rule is not taken. A WriteBack in a marked set that no entry names snoops its sender and keeps the data only on a dirty answer, in every policy.
+     - top-level tests ``err_dir_marked_writeback_snoop``, ``err_dir_marked_writeback_stale`` and ``noninc_marked_writeback``, which passed before the change of row G3 and have not been run on it
    * - G3
      - After the slot drops a moved line whose entry was lost, a read of the line in the relocating or classic policy snoops nobody, fills from memory and is granted E while the former holder still has the line, possibly written silently from E to M.
      - serious
-     - Open. A read in a marked set that finds neither entry nor tag must invalidate every other core before its fill in every policy, as in the non-inclusive policy. The drop of a moved line with a lost entry is not built in this release, so the moved line stays unreachable as before.
-     - none (not built, listed in the known issues). The planned test lets a holder in E write silently before another core reads the line.
+     - A read in a marked set that finds neither entry nor tag, and no quarantined tag, sends SnpInvalidate to every other core before its fill in every policy, as in the non-inclusive policy. A dirty answer supplies the data and becomes the LLC value. After a lost pointer the slot invalidates its placed way and writes a dirty line to memory.
+     - slice unit test, seeds 5 to 7 (a holder in E writes silently before another core reads, and a dirty moved line with a clean holder); relocation unit test (lost entries of clean and dirty lines)
    * - G4
      - A pointer operation that finds the double-bit error itself and writes no row leaves the quarantine mark out of the RAM and out of the marked-set records, so the next operation logs the error again.
      - minor
-     - Open with row G3. The pointer operation must write its rows back with the entry quarantined and no pointer fields set.
-     - none (not built)
+     - The pointer operation writes its rows back with the entry quarantined and no pointer fields set, and reports the loss as DIR_UE with the moved line in ``line``.
+     - slice unit test, seeds 5 to 7 (one record per loss, found by the pointer operation or by an earlier read); assertion ``lost_pointer_counts_nothing`` in ``sol_tagpipe_decide_move``
    * - G5
      - A pointer operation that finds the entry lost would still count a relocation.
      - minor
-     - Open with row G3. No relocation event is to be counted for a lost pointer.
-     - none (not built)
+     - A pointer operation that finds its entry lost counts no relocation.
+     - assertion ``lost_pointer_counts_nothing``; slice unit test, seeds 5 to 7 (relocation count unchanged by the loss)
    * - G6
      - The bound of 16 open requests counts requests whose response the core has not taken. A read miss's tracker finishes its array writes after the delivery, so a core can hold up to 32 trackers of a slice for about 60 cycles.
      - minor
@@ -645,6 +645,21 @@ Findings
      - minor
      - The interface specification states the cap next to the limit. The required figures use 16 requesters, about 3.3 open requests per core and slice at 0.4 lines per cycle, so they are not affected.
      - top-level tests ``r12_stream`` (passes, 0.418 lines per cycle per slice) and ``r8_hit_rate`` (passes, 0.456), run with the limit
+   * - G10
+     - After the fix of row G3 a line dropped by a slot has neither tag nor entry, and its holder keeps it. A whole-cache invalidate in the relocating or classic policy releases the quarantined entry, reaches nothing of the line and clears the mark, so a later read misses in an unmarked set and is granted E while the holder still has the line. A flush of a slice count change after such a release ends clean as well.
+     - serious
+     - The first pointer operation that finds its entry lost sets a flag of the tag pipeline that only reset clears. While it is set, a whole-cache command of that slice is no cache walk: no quarantined entry is released, the directory scans flag their rows, the job ends with its error, and no marks are cleared. A flush then reports its error and the commit is refused.
+     - assertion ``lost_only_from_quarantined_pointer`` in ``sol_tagpipe``. No test runs a whole-cache command or a slice count change after such a loss (listed in the known issues)
+   * - G11
+     - The cost of row G10 can be seen by software: every later whole-cache command ends with ERROR set, no marks of any slice are cleared until reset, a commit that leaves the non-inclusive policy or changes the slice count is refused, and quarantined directory entries are never released. None of this was stated at the registers, and an ordinary job error could not be told from it.
+     - minor
+     - The interface specification states these effects. The DIR_UE record of the loss carries the moved line in ERR_ADDR, which no other tag pipeline record does. No status bit was added.
+     - none
+   * - G12
+     - No test would notice a flag of row G10 that is never set, or one set by a pointer operation on a clean entry.
+     - minor
+     - An assertion requires the flag to rise only with a pointer operation whose entry is quarantined. The top-level test that runs a whole-cache invalidate and a slice count change after the loss is not written.
+     - assertion ``lost_only_from_quarantined_pointer``
    * - B1
      - With two write ports that each serve two sub-banks from one queue in order, each port carries 0.8 beats per cycle at 0.4 lines per cycle and loses 0.1 to 0.16 more to writes refused for a read on the head's sub-bank, while the writes to its other sub-bank wait behind. At 0.9 to 0.96 of its cycles the wait per beat passes the 5.7 cycles that the miss hold can spend (47 general credits at 0.4 allow at most 113.5 cycles, against 107.8 for a clean miss), so the stream settles below 0.4.
      - serious

@@ -109,7 +109,8 @@ Weaknesses
 * The replay of a WriteBack whose only way is held by a line with a lost entry has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which passes.
 * In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated. ``err_dir_marked_writeback_held_set`` tests the drop and the poisoned read, and passes.
 * A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and treats the line as held in the LLC, not as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design, and ``maint_clean_quarantined_owner`` fails on it.
-* An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy. A WriteBack there already snoops its sender and keeps the data only on a dirty answer. No test of this case exists yet.
+* After an uncorrectable error in the directory entry of a line on the move, the slice drops the line and keeps its marked sets and quarantined directory entries until reset (design-review rows G3 and G10). Every later whole-cache command ends with MAINT_STATUS.ERROR set and clears no marks in any slice, a commit that changes the slice count or leaves the non-inclusive policy is refused, and every quarantined directory entry of that slice keeps its row one entry short until reset. Software can tell the loss from other errors only by the address in ERR_ADDR of its DIR_UE record, which reads as zero for a line at address 0. No test runs a whole-cache command or a slice count change after the loss (row G12), and the case is tested by the slice and relocation unit tests only, not by a top-level test of this branch.
+* In every policy a read in a marked directory set that finds neither an entry nor a tag snoops every other core and waits for the answers before its fill (design-review row G3), so misses in a marked set are slower until reset or a cache walk clears the mark.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built. It needs more than the walker, because an evacuation by address acts only on a line in a retired way, and no walker result says whether a way holds a relocated line, so the decision stage needs a rule of its own for it.
