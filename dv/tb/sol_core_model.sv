@@ -729,7 +729,7 @@ package sol_core_pkg;
         pend[t].start = cycle;
         if (tracing(pend[t].line)) note($sformatf("%s: transaction %0d sent", who(), t));
         if (ctl.req_ready_first_cycle == 0) ctl.req_ready_first_cycle = cycle;
-        ref_model.req_sent(core, req.line, req.op);
+        ref_model.req_sent(core, req.line, req.op, int'(req.part));
         if ((req.op == REQ_READ_SHARED || req.op == REQ_READ_UNIQUE) && mem_image.writes_pending.exists(req.line) &&
             mem_image.writes_pending[req.line] != 0) begin
           pend[t].behind_write = 1'b1;

@@ -221,6 +221,421 @@ package sol_ref_pkg;
     endfunction
   endclass
 
+  // counter and error log model
+
+  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned COUNT_HITS = 0;
+  localparam int unsigned COUNT_MISSES = 1;
+  localparam int unsigned COUNT_RELOCATIONS = 2;
+  localparam int unsigned COUNT_INCL_VICTIMS = 3;
+  localparam int unsigned COUNT_DIR_VICTIMS = 4;
+  localparam int unsigned COUNT_CORRECTED = 5;
+
+  typedef enum int unsigned {
+    LLC_OUT,
+    LLC_IN,
+    LLC_MAYBE
+  } llc_e;
+
+  // an injected array fault waiting for the operation that finds it
+  typedef struct {
+    err_kind_e   kind;
+    line_t       line;
+    int unsigned slice;
+    int unsigned set;
+    int unsigned way;
+  } fault_t;
+
+  typedef struct {
+    err_kind_e   kind;
+    int unsigned slice;
+    int unsigned source;
+    int unsigned set;
+    int unsigned way;
+  } count_rec_t;
+
+  typedef class sol_ref_model;
+
+  // The model decides the outcome of a lookup only where the specification fixes it. A line
+  // that cores hold is in the LLC in the relocating and classic policies, a line never read
+  // since reset is not, and a victim is an invalid way first, else by the policy's rules of
+  // held and unheld ways. Which valid way the replacement policy takes is not fixed, so a
+  // set whose victim is one of several lines loses its exact contents, and every count that
+  // depends on them is marked undecided instead of guessed.
+  class sol_count_model;
+    sol_ref_model owner;
+    bit enabled;
+    bit policy_known;
+    int unsigned incl;
+    logic [LLC_WAYS-1:0] masks[NUM_PARTS];
+    logic [LLC_WAYS-1:0] retired;
+
+    llc_e where[line_t];
+    bit entry_lost[line_t];
+    line_t members[int unsigned][$];
+    int set_part[int unsigned];
+    bit inexact[int unsigned];
+    int unsigned away[int unsigned];
+    int unsigned incl_pending[int unsigned];
+
+    longint unsigned expected[NUM_SLICES][COUNTERS];
+    bit undecided[NUM_SLICES][COUNTERS];
+    string reason[NUM_SLICES][COUNTERS];
+
+    fault_t faults[$];
+    count_rec_t records[$];
+
+    function new(sol_ref_model parent);
+      owner = parent;
+      for (int unsigned p = 0; p < NUM_PARTS; p++) masks[p] = '1;
+      retired = '0;
+      incl = 0;
+    endfunction
+
+    function void reset();
+      where.delete();
+      entry_lost.delete();
+      members.delete();
+      set_part.delete();
+      inexact.delete();
+      away.delete();
+      incl_pending.delete();
+      faults.delete();
+      records.delete();
+      clear();
+      for (int unsigned p = 0; p < NUM_PARTS; p++) masks[p] = '1;
+      retired = '0;
+      incl = 0;
+    endfunction
+
+    // reset policy and masks; the tests call configure after each commit of their own
+    function void enable();
+      enabled = 1'b1;
+      policy_known = 1'b1;
+    endfunction
+
+    function void configure(int unsigned policy, logic [LLC_WAYS-1:0] part_masks[NUM_PARTS],
+                            logic [LLC_WAYS-1:0] retired_ways);
+      incl = policy;
+      masks = part_masks;
+      retired = retired_ways;
+      policy_known = 1'b1;
+    endfunction
+
+    function void clear();
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned c = 0; c < COUNTERS; c++) begin
+          expected[s][c] = 0;
+          undecided[s][c] = 1'b0;
+          reason[s][c] = "";
+        end
+    endfunction
+
+    function void log_clear();
+      records.delete();
+    endfunction
+
+    function void undecide(int unsigned slice, int unsigned index, string why);
+      if (!undecided[slice][index]) reason[slice][index] = why;
+      undecided[slice][index] = 1'b1;
+    endfunction
+
+    function void count(int unsigned slice, int unsigned index);
+      expected[slice][index]++;
+    endfunction
+
+    function int unsigned key(line_t line);
+      return home_slice(line) * LLC_SETS + int'(line_set(line));
+    endfunction
+
+    function int unsigned capacity(int unsigned part);
+      return $countones(masks[part] & ~retired);
+    endfunction
+
+    // unheld members may have left, and lines of other sets may have come in
+    function void lose_set(int unsigned k);
+      inexact[k] = 1'b1;
+      if (!members.exists(k)) return;
+      for (int i = 0; i < members[k].size(); i++)
+        if (owner.holders(members[k][i]) == '0 && where[members[k][i]] == LLC_IN) where[members[k][i]] = LLC_MAYBE;
+    endfunction
+
+    // A move into another set of the slice takes an invalid way or a way without holders, never
+    // a held or relocated one. A set whose ways of its partition are all held keeps them.
+    function void lose_slice(int unsigned slice, int unsigned except);
+      for (int unsigned set = 0; set < LLC_SETS; set++) begin
+        int unsigned k;
+        k = slice * LLC_SETS + set;
+        if (k == except) continue;
+        if (!inexact.exists(k) && set_part.exists(k) && set_part[k] >= 0 && held_full(k)) continue;
+        lose_set(k);
+      end
+    endfunction
+
+    function bit held_full(int unsigned k);
+      if (!members.exists(k) || members[k].size() - away_of(k) < capacity(set_part[k])) return 1'b0;
+      for (int i = 0; i < members[k].size(); i++) if (owner.holders(members[k][i]) == '0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function int unsigned away_of(int unsigned k);
+      return away.exists(k) ? away[k] : 0;
+    endfunction
+
+    function void add_member(line_t line, int unsigned part);
+      int unsigned k;
+      k = key(line);
+      members[k].push_back(line);
+      if (!set_part.exists(k)) set_part[k] = int'(part);
+      else if (set_part[k] != int'(part)) set_part[k] = -1;
+      where[line] = LLC_IN;
+    endfunction
+
+    function void drop_member(line_t line);
+      int unsigned k;
+      k = key(line);
+      where[line] = LLC_OUT;
+      if (!members.exists(k)) return;
+      for (int i = 0; i < members[k].size(); i++)
+        if (members[k][i] == line) begin
+          members[k].delete(i);
+          break;
+        end
+    endfunction
+
+    // array faults
+
+    function void inject(err_kind_e kind, line_t line, int unsigned way);
+      fault_t fault;
+      fault.kind = kind;
+      fault.line = line;
+      fault.slice = home_slice(line);
+      fault.set = kind inside {ERR_DIR_CE, ERR_DIR_UE} ? int'(line_dir_set(line)) : int'(line_set(line));
+      fault.way = way;
+      faults.push_back(fault);
+    endfunction
+
+    function void record(fault_t fault);
+      count_rec_t rec;
+      rec.kind = fault.kind;
+      rec.slice = fault.slice;
+      rec.source = fault.kind inside {ERR_DATA_CE, ERR_DATA_UE} ? 1 : 0;
+      rec.set = fault.set;
+      rec.way = fault.way;
+      records.push_back(rec);
+      if (fault.kind inside {ERR_DATA_CE, ERR_TAG_CE, ERR_DIR_CE}) count(fault.slice, COUNT_CORRECTED);
+      if (fault.kind == ERR_DIR_UE) entry_lost[fault.line] = 1'b1;
+    endfunction
+
+    // Every operation reads the tag row of its set and the directory row of its directory set.
+    // The tag pipeline gives at most one record per cycle, so one operation that finds several
+    // faults reports the first of tag UE, directory UE, tag CE and directory CE, lowest way first.
+    function int unsigned fault_rank(fault_t fault);
+      case (fault.kind)
+        ERR_TAG_UE: return 0 * LLC_WAYS + fault.way;
+        ERR_DIR_UE: return 1 * LLC_WAYS + fault.way;
+        ERR_TAG_CE: return 2 * LLC_WAYS + fault.way;
+        default: return 3 * LLC_WAYS + fault.way;
+      endcase
+    endfunction
+
+    function void row_faults(line_t line);
+      fault_t left[$];
+      fault_t found[$];
+      int first;
+      foreach (faults[i]) begin
+        if (faults[i].slice == home_slice(line) &&
+            ((faults[i].kind inside {ERR_TAG_CE, ERR_TAG_UE} && faults[i].set == int'(line_set(line))) ||
+             (faults[i].kind inside {ERR_DIR_CE, ERR_DIR_UE} && faults[i].set == int'(line_dir_set(line)))))
+          found.push_back(faults[i]);
+        else left.push_back(faults[i]);
+      end
+      faults = left;
+      if (found.size() == 0) return;
+      first = 0;
+      foreach (found[i]) if (fault_rank(found[i]) < fault_rank(found[first])) first = i;
+      record(found[first]);
+      foreach (found[i]) if (found[i].kind == ERR_DIR_UE) entry_lost[found[i].line] = 1'b1;
+    endfunction
+
+    function void data_faults(line_t line);
+      fault_t left[$];
+      foreach (faults[i]) begin
+        if (faults[i].line == line && faults[i].kind inside {ERR_DATA_CE, ERR_DATA_UE}) record(faults[i]);
+        else left.push_back(faults[i]);
+      end
+      faults = left;
+    endfunction
+
+    // directed traffic: one request at a time, decided from the state at its transfer
+    function void request(int unsigned core, line_t line, req_op_e op, int unsigned part);
+      int unsigned slice;
+      int unsigned k;
+      core_vec_t others;
+      if (!enabled) return;
+      slice = home_slice(line);
+      k = key(line);
+      row_faults(line);
+      if (!policy_known || incl > 1) begin
+        for (int unsigned c = 0; c < COUNTERS; c++) undecide(slice, c, "policy not modelled");
+        return;
+      end
+      others = owner.holders(line);
+      others[core] = 1'b0;
+      if (op == REQ_EVICT || op == REQ_WRITEBACK) begin
+        undecide(slice, COUNT_HITS, "Evict or WriteBack, counting not specified");
+        undecide(slice, COUNT_MISSES, "Evict or WriteBack, counting not specified");
+        // a relocated line goes home or to memory when its last holder leaves
+        if (others == '0 && away_of(k) > 0) begin
+          lose_set(k);
+          lose_slice(slice, k);
+        end
+        return;
+      end
+      if (op == REQ_UPGRADE) begin
+        undecide(slice, COUNT_HITS, "Upgrade, counting not specified");
+        undecide(slice, COUNT_MISSES, "Upgrade, counting not specified");
+        return;
+      end
+      if (others == '0 && where.exists(line) && where[line] == LLC_MAYBE) begin
+        undecide(slice, COUNT_HITS, "read of a line that replacement may have taken");
+        undecide(slice, COUNT_MISSES, "read of a line that replacement may have taken");
+        undecide(slice, COUNT_RELOCATIONS, "read of a line that replacement may have taken");
+        undecide(slice, COUNT_INCL_VICTIMS, "read of a line that replacement may have taken");
+        undecide(slice, COUNT_DIR_VICTIMS, "read of a line that replacement may have taken");
+        where[line] = LLC_IN;
+        lose_set(k);
+        return;
+      end
+      if (others != '0 || (where.exists(line) && where[line] == LLC_IN)) begin
+        count(slice, COUNT_HITS);
+        data_faults(line);
+        if (others == '0) new_entry(line, 1'b0);
+        return;
+      end
+      count(slice, COUNT_MISSES);
+      allocate(line, part);
+    endfunction
+
+    // a line without holders takes a directory entry, and a full directory set gives a victim
+    function void new_entry(line_t line, bit reused);
+      int unsigned slice;
+      slice = home_slice(line);
+      if (reused || owner.dir_entries(slice, int'(line_dir_set(line))) < DIR_WAYS) return;
+      count(slice, COUNT_DIR_VICTIMS);
+      // a relocated line that loses its holders this way goes home
+      for (int unsigned set = int'(line_dir_set(line)); set < LLC_SETS; set += DIR_SETS)
+        if (away_of(slice * LLC_SETS + set) > 0) lose_slice(slice, LLC_SETS * NUM_SLICES);
+    endfunction
+
+    function void allocate(line_t line, int unsigned part);
+      int unsigned slice;
+      int unsigned k;
+      int unsigned entries;
+      int unsigned held_here;
+      line_t unheld[$];
+      bit lost;
+      slice = home_slice(line);
+      k = key(line);
+      if (inexact.exists(k) || (set_part.exists(k) && set_part[k] != int'(part))) begin
+        undecide(slice, COUNT_RELOCATIONS, "miss into a set of unknown contents");
+        undecide(slice, COUNT_INCL_VICTIMS, "miss into a set of unknown contents");
+        undecide(slice, COUNT_DIR_VICTIMS, "miss into a set of unknown contents");
+        lose_set(k);
+        add_member(line, part);
+        return;
+      end
+      held_here = 0;
+      lost = 1'b0;
+      if (members.exists(k))
+        for (int i = 0; i < members[k].size(); i++) begin
+          if (owner.holders(members[k][i]) == '0) unheld.push_back(members[k][i]);
+          else held_here++;
+          if (entry_lost.exists(members[k][i])) lost = 1'b1;
+        end
+
+      // an invalid way of the partition's mask is taken first
+      if (!members.exists(k) || members[k].size() - away_of(k) < capacity(part)) begin
+        new_entry(line, 1'b0);
+        add_member(line, part);
+        return;
+      end
+
+      // full set, a victim without holders: the same in both policies
+      if (held_here == 0 || (incl == 0 && unheld.size() > 0)) begin
+        new_entry(line, 1'b0);
+        if (unheld.size() == 1 && owner.dir_entries(slice, int'(line_dir_set(line))) < DIR_WAYS) drop_member(unheld[0]);
+        else lose_set(k);
+        add_member(line, part);
+        return;
+      end
+
+      // classic with held and unheld lines: replacement decides whether a held line goes
+      if (incl == 1 && unheld.size() > 0) begin
+        undecide(slice, COUNT_INCL_VICTIMS, "classic victim among held and unheld lines");
+        undecide(slice, COUNT_DIR_VICTIMS, "classic victim among held and unheld lines");
+        lose_set(k);
+        add_member(line, part);
+        return;
+      end
+
+      // every way held: classic back-invalidates and hands the entry over
+      if (incl == 1) begin
+        count(slice, COUNT_INCL_VICTIMS);
+        incl_pending[k] = (incl_pending.exists(k) ? incl_pending[k] : 0) + 1;
+        add_member(line, part);
+        return;
+      end
+
+      // relocating with every way held
+      entries = owner.dir_entries(slice, int'(line_dir_set(line)));
+      if (lost) begin
+        // a held victim whose entry was lost is back-invalidated as in the classic policy
+        if (unheld.size() == 0 && members[k].size() == held_here) begin
+          bit all_lost;
+          all_lost = 1'b1;
+          for (int i = 0; i < members[k].size(); i++) if (!entry_lost.exists(members[k][i])) all_lost = 1'b0;
+          if (all_lost) begin
+            count(slice, COUNT_INCL_VICTIMS);
+            incl_pending[k] = (incl_pending.exists(k) ? incl_pending[k] : 0) + 1;
+            new_entry(line, 1'b0);
+            add_member(line, part);
+            return;
+          end
+        end
+        undecide(slice, COUNT_RELOCATIONS, "held lines with and without lost entries");
+        undecide(slice, COUNT_INCL_VICTIMS, "held lines with and without lost entries");
+        lose_set(k);
+        add_member(line, part);
+        return;
+      end
+      if (entries >= DIR_WAYS) begin
+        // the directory victim goes first, and the replayed miss may then find a way without holders
+        count(slice, COUNT_DIR_VICTIMS);
+        undecide(slice, COUNT_RELOCATIONS, "held set and full directory set");
+        lose_set(k);
+        lose_slice(slice, k);
+        add_member(line, part);
+        return;
+      end
+      count(slice, COUNT_RELOCATIONS);
+      away[k] = away_of(k) + 1;
+      add_member(line, part);
+      lose_slice(slice, k);
+    endfunction
+
+    // the invalidating snoop of a predicted inclusion victim names the line that left
+    function void victim_seen(line_t line);
+      int unsigned k;
+      if (!enabled) return;
+      k = key(line);
+      if (!incl_pending.exists(k) || incl_pending[k] == 0 || !where.exists(line) || where[line] == LLC_OUT) return;
+      incl_pending[k]--;
+      entry_lost.delete(line);
+      drop_member(line);
+    endfunction
+  endclass
+
   // a maintenance invalidate leaves the line at memory's value, one of the values it held
   // since its last clean, until a grant or a quiesce point shows which one
   typedef enum int unsigned {
@@ -246,8 +661,12 @@ package sol_ref_pkg;
     longint unsigned victim_episodes[NUM_SLICES];
     string victim_log[$];
 
+    // expected counters and error records of directed traffic
+    sol_count_model counts;
+
     function new();
       cov = new();
+      counts = new(this);
     endfunction
 
     function void reset();
@@ -262,10 +681,28 @@ package sol_ref_pkg;
       victim_open.delete();
       victim_log.delete();
       foreach (victim_episodes[s]) victim_episodes[s] = 0;
+      counts.reset();
+    endfunction
+
+    function core_vec_t holders(line_t line);
+      if (!lines.exists(line)) return '0;
+      return lines[line].s_vec | lines[line].e_vec | lines[line].m_vec;
+    endfunction
+
+    // one directory entry per line that a core holds or is still evicting
+    function int unsigned dir_entries(int unsigned slice, int unsigned dir_set);
+      int unsigned total;
+      total = 0;
+      foreach (lines[l])
+        if (home_slice(l) == slice && int'(line_dir_set(l)) == dir_set &&
+            (lines[l].s_vec | lines[l].e_vec | lines[l].m_vec | lines[l].evicting) != '0)
+          total++;
+      return total;
     endfunction
 
     // the walks of a full quiesce invalidate without a request, and no counter counts them
     function void victim_snoop(int unsigned core, line_t line, snp_op_e op);
+      if (op == SNP_INVALIDATE) counts.victim_seen(line);
       if (op != SNP_INVALIDATE || victim_open.exists(line) || full_quiesce_open) return;
       victim_open[line] = 1'b1;
       victim_episodes[home_slice(line)]++;
@@ -328,9 +765,10 @@ package sol_ref_pkg;
     endfunction
 
     // requests of two cores on sets that share a directory row, transferred at most one cycle apart
-    function void req_sent(int unsigned core, line_t line, req_op_e op);
+    function void req_sent(int unsigned core, line_t line, req_op_e op, int unsigned part = 0);
       sent_rec_t rec;
       ensure(line);
+      counts.request(core, line, op, part);
       while (recent.size() > 0 && recent[0].cycle + 1 < cycle) void'(recent.pop_front());
       rec.core = core;
       rec.line = line;
