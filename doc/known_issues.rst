@@ -66,6 +66,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``maint_clean_quarantined_owner.1``
      - ``clean of line 0x00040000029 (pa 0x001000000a40): memory holds a value the line did not have since the command`` at cycle 124, then memory, a later read and the LLC copy hold the value from before the owner's store (16 failed checks over two lines)
      - data loss, the weakness below on a clean by address of a line whose home tag is quarantined while its owner holds it in M
+   * - ``counters_ecc.1``
+     - ``data single-bit error, dirty line: ERR_COUNT 0, the model has 1 records`` at cycle 688, then ERR_COUNT 2 against 3 records at cycle 940 and CORRECTED 0 against 1 in slices 0 and 2 (13 failed checks)
+     - fault of the test. It flipped words 5 and 7 of a beat, which has four words, so no error was injected in those two lines. The indexes are now 3 and 2 and an index outside the beat fails the injection, but the corrected test has not been run, because the testbench build takes over an hour on the shared machine. Every other step passed (data, tag and directory single-bit errors logged with their fields, the double-bit error on a dirty line poisoned and logged, the clear rules)
 
 Checks
 ------

@@ -125,6 +125,8 @@ Its checks are:
 * a ReadShared is granted S when another core held the line at the start of the cycle of its last beat and has no eviction of it in flight, E when no other core holds it or evicts it, and either state when another core's eviction is not yet acknowledged;
 * after every cycle, single writer or multiple readers holds for every line that changed.
 
+For the counters and the error log the reference model keeps its own view of the LLC, enabled by the ``counters_*`` tests from reset. It decides each lookup at the transfer of the request, so it holds only for directed traffic with one request at a time. A line that a core holds is in the LLC in the relocating and classic policies, and a line not read since reset is not. A read miss takes an invalid way of its partition's mask first. When the set is full, the policy's rules of held and unheld ways (chapter on relocation, section Policies) decide whether the miss relocates a line, back-invalidates one or takes one without holders, and a full directory set gives a directory victim to every request that needs a new entry. Which of several unheld lines the replacement policy takes is not fixed by the specification, so the model then forgets what the set holds, and a count that depends on it is marked undecided rather than guessed. Evict, WriteBack and Upgrade leave HITS and MISSES undecided, because the register chapter does not say whether they count. Faults injected by a test are recorded at the operation that reads their row or data, one record per tag pipeline operation, and the corrected kinds are counted in CORRECTED. A test fails when a counter it needs is undecided.
+
 An invalidating snoop to a core that holds the line or evicts it, while no other core has a request for the line outstanding, can only come from a victim. The reference model counts such snoops once per line until the line is granted again, by home slice. Snoops taken while a full quiesce is open are not counted, because the flush and exit walks and the whole-cache commands invalidate holders without a request and no counter counts them. The relocation tests and the use case 1 tests compare the count of each slice with its counters. It must not exceed the sum of the inclusion-victim and directory-victim counters, and in the relocating policy the inclusion-victim counter must be zero, so a back-invalidation that neither a request of another core nor a directory victim explains is an error.
 
 Checkers
@@ -399,6 +401,18 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``counters``
      - 1
      - every counter of every slice against the count a directed step must give, from zero after COUNTER_CTRL.CLEAR: 12 ReadShared hits on parked lines and 12 misses (checked against the memory reads), 4 inclusion victims from misses into a held classic set, 3 directory victims from the other LLC set of a full directory set, 3 relocations in three slices, and 2 data, 1 tag and 1 directory single-bit errors in CORRECTED. The two victim steps also compare with the back-invalidated lines that the reference model counts. After a data double-bit error as fifth record, ERR_COUNT must be 5 with VALID and OVERFLOW set and the first record logged, and clearing the log must clear ERR_COUNT. Every other counter must stay zero in each step
+   * - ``counters_hit_miss``
+     - 1
+     - every counter of every slice against the counts of the reference model after directed reads: slice s reads s + 1 parked lines, a line that core 15 holds (ReadShared and ReadUnique) and 8 - s lines never read, and slice 6 misses once more into a set of sixteen unheld lines. The memory reads must equal the misses
+   * - ``counters_reloc``
+     - 1
+     - in a two-way partition, 1, 2 and 3 relocations in slices 1, 4 and 6 from misses into sets whose two ways are held (relocating), 1 and 3 inclusion victims in slices 0 and 3 (classic), and one inclusion victim in the relocating policy after both held lines of a set lose their directory entries to double-bit errors, each against the model's counts and its back-invalidated lines, with the single DIR_UE record logged
+   * - ``counters_dir_victims``
+     - 1
+     - sixteen held lines fill directory set 5 of slice 2, then a read of a held line, three misses and a hit on a parked line must give the model's 4 directory victims, 2 hits and 3 misses and 4 back-invalidated lines
+   * - ``counters_ecc``
+     - 1
+     - single-bit errors in data (clean and dirty lines), tag and directory, each logged alone with kind, slice, source, set, way and a syndrome other than 0, and a double-bit error on a dirty line returned poisoned and logged as DATA_UE. Two later records leave it logged with OVERFLOW and ERR_COUNT 3. CORRECTED of every slice against the model, the clear of the log by a write of 1 (and not of 0) to ERR_STATUS, a write to a counter refused, and COUNTER_CTRL acting only on CLEAR
    * - ``first_cycle_after_reset``
      - 1
      - six resets of 1 to 15 cycles after traffic, with a load or store of every core waiting at its port through initialization: all on one line, on 16 lines of one slice, or spread over the slices. Every request must transfer in the first cycle in which its port is ready. In the last three rounds MAINT_CMD (clean), CFG and COMMIT are written right after the reset, and the command must complete and the classic policy become active
@@ -470,7 +484,7 @@ The cases below are those that live reconfiguration and maintenance need at the 
    * - a request in the first cycle after reset
      - ``first_cycle_after_reset``, ``reset_traffic`` 1 and 2, ``reset_mid_walk``, ``reset_mid_quiesce``
    * - every counter of the register map
-     - ``counters`` (each counter of every slice against the count of a directed step, and the victim counters also against the back-invalidations of the reference model), and the victim counters against the reference model in ``uc1_relocating``, ``uc1_classic``, ``uc1_noninclusive`` and ``retire_walk``
+     - ``counters`` (each counter of every slice against the count of a directed step, and the victim counters also against the back-invalidations of the reference model), ``counters_hit_miss``, ``counters_reloc``, ``counters_dir_victims`` and ``counters_ecc`` (each counter of every slice and the error log against the counts of the reference model), and the victim counters against the reference model in ``uc1_relocating``, ``uc1_classic``, ``uc1_noninclusive`` and ``retire_walk``
 
 Measured targets
 ----------------
@@ -1270,6 +1284,36 @@ The top-level tests were run on the split RTL with one build of the testbench of
      - 3,774
      - pass
 
+The counter tests that compare with the reference model were run with one build of the testbench (``make build/dv/run/<test>.1.pass``), ``smoke`` with the same binary and the arguments of ``make test``. The binary was built before the data word indexes of ``counters_ecc`` were corrected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``counters_hit_miss`` 1
+     - 7,075
+     - pass, HITS s + 3 and MISSES 8 - s in slice s (one more miss in slice 6), 36 memory reads
+   * - ``counters_reloc`` 1
+     - 2,062
+     - pass, 1, 2 and 3 relocations, 1 and 3 classic inclusion victims, 1 relocating inclusion victim with its DIR_UE record
+   * - ``counters_dir_victims`` 1
+     - 1,419
+     - pass, 4 directory victims, 2 hits and 3 misses in slice 2
+   * - ``counters_ecc`` 1
+     - 1,264
+     - fail, 13 checks (known issue). The two single-bit data errors in beat 1 were injected at words 5 and 7, outside the four words of a beat, so nothing was injected there
+   * - ``counters`` 1
+     - 8,610
+     - pass
+   * - ``registers`` 1
+     - 1,432
+     - pass
+   * - ``smoke`` 1
+     - 137
+     - pass
+
 Questions on the specification
 ------------------------------
 
@@ -1285,6 +1329,9 @@ The testbench takes the reading given here wherever the interface specification 
 * The core drops a line when it queues the Evict or WriteBack, which can be cycles before it raises valid (``req_gate`` makes this long on purpose). A snoop in between is answered as for a notice in flight. The specification says the line is dropped "when sent", which the testbench reads as the moment the notice is committed to the channel. To the block the two are the same as a notice that waits at a port that is not ready.
 * A read that meets a write of its line still waiting for its response must wait for that response. The core model fails a first data beat presented before the response, also when the data would be correct, because the specification gives no exception for data served from the write table.
 * HITS and MISSES count requests whose lookup found or missed the line. The register chapter does not say whether Evict, WriteBack and Upgrade count, so ``counters`` clears the counters after its set-up and counts ReadShared and ReadUnique only. It expects one count per request, also when the request replays after a directory victim.
+* The chapter on relocation says both that a victim whose directory entry is quarantined is never chosen and that a relocating miss whose held victim has no valid entry back-invalidates it as an inclusion victim. When every held line of a full set has lost its entry, the reference model follows the second rule (``counters_reloc``). With lost and intact entries mixed it leaves the count undecided.
+* The register chapter does not give the SECDED codes, so the tests check only that the logged syndrome of an array error is not 0. Whether errors in both beats of one line give one record or two is not stated either, so the tests inject one word per line.
+* A counter that wraps and ERR_COUNT at its saturation value 0xFFFFFFFF need 2^32 events, which the ports cannot produce within a simulation, and an event in the exact cycle of COUNTER_CTRL.CLEAR or of the log clear cannot be placed from the ports. None of the three is tested.
 * At power-up a synchronized reset that starts low has no falling edge in simulation, so the port outputs are checked from the third cycle of the first reset on, and the design's assertions are switched off for the first clock edge. A reset in mid-traffic is checked from its first cycle.
 
 Not covered

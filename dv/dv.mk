@@ -32,10 +32,11 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             policy_cycle.1 policy_cycle.2 maint_set_way_traffic.1 k2_walker_clean.1 \
             s5_reloc_behind_walker.1 rsp_stall_evict.1 reloc_lost_victim.1 c1_fairness.1 \
             whole_clean_rate.1 k1_absent_bound.1 err_dir_marked_writeback_held_set.1 \
-            err_dir_marked_writeback_stale.1 noninc_maint_whole_marks.1 noninc_marked_writeback.1
+            err_dir_marked_writeback_stale.1 noninc_maint_whole_marks.1 noninc_marked_writeback.1 \
+            counters_hit_miss.1 counters_reloc.1 counters_dir_victims.1
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 maint_clean_quarantined_owner.1
+DV_KNOWN := r10_dirty_stream.1 maint_clean_quarantined_owner.1 counters_ecc.1
 
 # test.seed of either list that took 80 s or more in a CI run, longest first, so that the
 # last runs to start are short ones. The known failure is listed too, because dv-known

@@ -4523,6 +4523,422 @@ package sol_tests_pkg;
       quiesce_check("counters, errors", 1'b1);
     endtask
 
+    // Counters and the error log against the counts of the reference model. Each test starts
+    // the model on an empty LLC, so every lookup of its directed traffic has an outcome that
+    // the specification fixes, and the model marks a count undecided wherever it does not.
+
+    task counts_start();
+      quiet_settings();
+      ref_model.counts.enable();
+    endtask
+
+    task counts_configure(int unsigned incl, int unsigned part, logic [15:0] mask);
+      logic [LLC_WAYS-1:0] masks[NUM_PARTS];
+      for (int unsigned p = 0; p < NUM_PARTS; p++) masks[p] = '1;
+      masks[part] = mask;
+      ref_model.counts.configure(incl, masks, '0);
+    endtask
+
+    task counts_clear();
+      wait_idle();
+      reg_write(REG_COUNTER_CTRL, 32'h1);
+      ref_model.counts.clear();
+    endtask
+
+    // every decided counter of every slice against the model; counters in needed must be decided
+    task counts_expect(string step, logic [COUNTERS-1:0] needed = '1);
+      longint unsigned value;
+      string names[COUNTERS] = '{"HITS", "MISSES", "RELOCATIONS", "INCL_VICTIMS", "DIR_VICTIMS", "CORRECTED"};
+      wait_idle();
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        string text;
+        text = "";
+        for (int unsigned index = 0; index < COUNTERS; index++) begin
+          slice_counter(s, index, value);
+          if (ref_model.counts.undecided[s][index]) begin
+            check(!needed[index], $sformatf("%s: slice %0d %s not decided by the model (%s), seen %0d", step, s,
+                                            names[index], ref_model.counts.reason[s][index], value));
+            text = {text, $sformatf(" %s %0d/?", names[index], value)};
+          end else begin
+            check(value == ref_model.counts.expected[s][index],
+                  $sformatf("%s: slice %0d %s is %0d, the model counts %0d", step, s, names[index], value,
+                            ref_model.counts.expected[s][index]));
+            text = {text, $sformatf(" %s %0d/%0d", names[index], value, ref_model.counts.expected[s][index])};
+          end
+        end
+        $display("COUNTS %s slice %0d (seen/model):%s", step, s, text);
+      end
+    endtask
+
+    // the model's count of one slice against the figure the directed set-up is built to give
+    function void counts_built(string step, int unsigned slice, int unsigned index, longint unsigned value);
+      require(ref_model.counts.expected[slice][index] == value && !ref_model.counts.undecided[slice][index],
+              $sformatf("%s: model count %0d of counter %0d in slice %0d, the set-up gives %0d", step,
+                        ref_model.counts.expected[slice][index], index, slice, value));
+    endfunction
+
+    task counts_log_clear();
+      clear_error_log();
+      ref_model.counts.log_clear();
+    endtask
+
+    // ERR_STATUS, ERR_COUNT and the logged record against the records of the model
+    task counts_log_expect(string step);
+      int unsigned records;
+      int unsigned kind;
+      logic [31:0] status;
+      logic [31:0] count;
+      logic [31:0] info;
+      logic [31:0] set;
+      line_t logged;
+      count_rec_t first;
+      wait_cycles(4);
+      records = ref_model.counts.records.size();
+      reg_read(REG_ERR_STATUS, status);
+      reg_read(REG_ERR_COUNT, count);
+      check(count == records, $sformatf("%s: ERR_COUNT %0d, the model has %0d records", step, count, records));
+      check(status[1:0] == {records > 1, records > 0},
+            $sformatf("%s: ERR_STATUS 0x%0h with %0d records, expected VALID %0d OVERFLOW %0d", step, status,
+                      records, records > 0, records > 1));
+      read_error_log(kind, info, set, logged);
+      if (records == 0) return;
+      first = ref_model.counts.records[0];
+      check(kind == int'(first.kind), $sformatf("%s: logged kind %0d, expected %0d (%s)", step, kind, first.kind,
+                                               first.kind.name()));
+      check(int'(info[6:4]) == first.slice, $sformatf("%s: logged slice %0d, expected %0d", step, info[6:4],
+                                                     first.slice));
+      check(int'(info[9:8]) == first.source, $sformatf("%s: logged source %0d, expected %0d", step, info[9:8],
+                                                      first.source));
+      check(int'(info[15:12]) == first.way, $sformatf("%s: logged way %0d, expected %0d", step, info[15:12],
+                                                     first.way));
+      check(info[31:24] != 0, $sformatf("%s: logged syndrome 0 for an array error", step));
+      check(int'(set[11:0]) == first.set && set[31:12] == 0,
+            $sformatf("%s: ERR_SET 0x%08h, expected set %0d", step, set, first.set));
+    endtask
+
+    task counts_flip_data(line_t line, int unsigned beat, int unsigned word, int unsigned bit_a, int bit_b = -1);
+      int way;
+      int dir_way;
+      if (word >= WORDS) begin
+        fail($sformatf("cannot inject: word %0d of a beat of %0d words", word, WORDS));
+        return;
+      end
+      locate(line, way, dir_way);
+      flip_data(line, beat, word, bit_a, bit_b);
+      ref_model.counts.inject(bit_b < 0 ? ERR_DATA_CE : ERR_DATA_UE, line, way < 0 ? 0 : way);
+    endtask
+
+    task counts_flip_tag(line_t line);
+      int way;
+      flip_tag(line, tag_field_bit(0), -1, way);
+      ref_model.counts.inject(ERR_TAG_CE, line, way < 0 ? 0 : way);
+    endtask
+
+    task counts_flip_dir(line_t line, bit double_bit);
+      int dir_way;
+      flip_dir(line, dir_field_bit(0), double_bit ? dir_field_bit(0) + 1 : -1, dir_way);
+      if (double_bit) arrays.skip_dir[loc_key(home_slice(line), int'(line_dir_set(line)), dir_way)] = 1'b1;
+      ref_model.counts.inject(double_bit ? ERR_DIR_UE : ERR_DIR_CE, line, dir_way < 0 ? 0 : dir_way);
+    endtask
+
+    // hits and misses by slice: slice s reads s + 1 parked lines, one line that core 15 holds,
+    // twice, and 8 - s lines the LLC has never held
+    task test_counters_hit_miss();
+      line_t parked[NUM_SLICES][$];
+      line_t fresh[NUM_SLICES][$];
+      line_t held[NUM_SLICES];
+      line_t full[$];
+      line_t extra;
+      longint unsigned reads_before;
+      int unsigned core;
+      counts_start();
+
+      // set-up: parked lines and a held line in every slice, and one set of slice 6 full of parked lines
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        for (int unsigned i = 0; i <= s; i++) parked[s].push_back(make_line(s, (2 * i + s) % LLC_SETS, i, 52));
+        for (int unsigned i = 0; i < NUM_SLICES - s; i++) fresh[s].push_back(make_line(s, (3 * i + 1) % LLC_SETS, i, 53));
+        held[s] = make_line(s, 15, 0, 54);
+        foreach (parked[s][i]) park_line(parked[s][i], i % 2 == 1, (s + i) % 15);
+        do_cmd(15, CMD_READ_SHARED, held[s]);
+      end
+      for (int unsigned i = 0; i < LLC_WAYS; i++) begin
+        full.push_back(make_line(6, 13, i, 55));
+        park_line(full[i], i % 3 == 0, i % 15);
+      end
+      extra = make_line(6, 13, LLC_WAYS, 55);
+      counts_clear();
+
+      reads_before = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) reads_before += reads_of(fresh[s]) + reads_of(parked[s]);
+      core = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        foreach (parked[s][i]) do_cmd(core++ % 15, i % 2 == 0 ? CMD_READ_SHARED : CMD_READ_UNIQUE, parked[s][i]);
+        foreach (fresh[s][i]) do_cmd(core++ % 15, i % 3 == 2 ? CMD_READ_UNIQUE : CMD_READ_SHARED, fresh[s][i]);
+        do_cmd(core++ % 15, CMD_READ_SHARED, held[s]);
+        do_cmd(core++ % 15, CMD_READ_UNIQUE, held[s]);
+      end
+
+      // a miss into a set whose sixteen ways hold lines without holders takes one of them
+      do_cmd(3, CMD_READ_SHARED, extra);
+      wait_idle();
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        counts_built("hits and misses", s, CNT_HITS, s + 3);
+        counts_built("hits and misses", s, CNT_MISSES, NUM_SLICES - s + (s == 6));
+      end
+      counts_expect("hits and misses");
+      begin
+        longint unsigned reads_after;
+        reads_after = 0;
+        for (int unsigned s = 0; s < NUM_SLICES; s++) reads_after += reads_of(fresh[s]) + reads_of(parked[s]);
+        check(reads_after - reads_before == 36, $sformatf("%0d memory reads for 36 misses and 36 parked lines",
+                                                          reads_after - reads_before));
+      end
+      quiesce_check("counters by the model, hits and misses", 1'b1);
+      flush_all();
+    endtask
+
+    // Relocations in the relocating policy and inclusion victims in the classic policy, all in
+    // the two-way partition, so a set is full once two lines are held. In relocating, every
+    // further miss into a held set relocates one held line, and in classic it back-invalidates
+    // one. Last, both held lines of a set lose their directory entries to double-bit errors,
+    // and a miss there is an inclusion victim of the relocating policy.
+    task test_counters_reloc();
+      line_t pair[NUM_SLICES][2];
+      line_t lost_pair[2];
+      line_t third;
+      longint unsigned episodes;
+      int unsigned slices[3] = '{1, 4, 6};
+      int unsigned classic[2] = '{0, 3};
+      int unsigned core;
+      bit ok;
+      counts_start();
+      set_part_mask(RELOC_PART, RELOC_MASK);
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) return;
+      counts_configure(INCL_RELOCATING, RELOC_PART, RELOC_MASK);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].part = part_t'(RELOC_PART);
+
+      // relocating: 1, 2 and 3 relocations in slices 1, 4 and 6
+      core = 0;
+      foreach (slices[k])
+        for (int unsigned i = 0; i < 2; i++) begin
+          pair[slices[k]][i] = make_line(slices[k], 2 + k, i, 56);
+          do_cmd(core++ % NUM_CORES, CMD_READ_SHARED, pair[slices[k]][i]);
+        end
+      counts_clear();
+      episodes = episodes_since_clear();
+      foreach (slices[k]) begin
+        for (int unsigned i = 0; i <= k; i++) do_cmd(core++ % NUM_CORES, i == 1 ? CMD_READ_UNIQUE : CMD_READ_SHARED,
+                                                   make_line(slices[k], 2 + k, 2 + i, 56));
+        // a held line, at home or moved, hits
+        do_cmd(core++ % NUM_CORES, CMD_READ_SHARED, pair[slices[k]][0]);
+      end
+      wait_idle();
+      foreach (slices[k]) counts_built("relocating", slices[k], CNT_RELOCATIONS, k + 1);
+      counts_expect("relocating");
+      check(episodes_since_clear() == episodes, $sformatf("relocating: %0d lines back-invalidated",
+                                                         episodes_since_clear() - episodes));
+      quiesce_check("counters by the model, relocations", 1'b1);
+      flush_all();
+
+      // classic: 1 and 3 inclusion victims in slices 0 and 3
+      set_policy(INCL_CLASSIC, ok);
+      if (!ok) return;
+      counts_configure(INCL_CLASSIC, RELOC_PART, RELOC_MASK);
+      foreach (classic[k])
+        for (int unsigned i = 0; i < 2; i++) do_cmd(core++ % NUM_CORES, CMD_READ_SHARED, make_line(classic[k], 9 + k, i, 57));
+      counts_clear();
+      episodes = episodes_since_clear();
+      foreach (classic[k])
+        for (int unsigned i = 0; i < 2 * k + 1; i++)
+          do_cmd(core++ % NUM_CORES, i % 2 == 0 ? CMD_READ_SHARED : CMD_STORE, make_line(classic[k], 9 + k, 2 + i, 57));
+      wait_idle();
+      counts_built("classic", 0, CNT_INCL_VICTIMS, 1);
+      counts_built("classic", 3, CNT_INCL_VICTIMS, 3);
+      counts_expect("classic");
+      check(episodes_since_clear() - episodes == 4,
+            $sformatf("classic: the reference model saw %0d back-invalidated lines, expected 4",
+                      episodes_since_clear() - episodes));
+      quiesce_check("counters by the model, inclusion victims", 1'b1);
+      flush_all();
+
+      // relocating with lost entries in set 5 of slice 5
+      set_policy(INCL_RELOCATING, ok);
+      if (!ok) return;
+      counts_configure(INCL_RELOCATING, RELOC_PART, RELOC_MASK);
+      for (int unsigned i = 0; i < 2; i++) begin
+        lost_pair[i] = make_line(5, 5, i, 58);
+        do_cmd(8 + i, CMD_READ_SHARED, lost_pair[i]);
+      end
+      third = make_line(5, 5, 2, 58);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+      counts_clear();
+      counts_log_clear();
+      episodes = episodes_since_clear();
+      for (int unsigned i = 0; i < 2; i++) begin
+        counts_flip_dir(lost_pair[i], 1'b1);
+        ref_model.mark_bad(lost_pair[i], '1, 1'b1);
+      end
+      do_cmd(11, CMD_READ_SHARED, third);
+      wait_idle();
+      counts_built("lost entries", 5, CNT_INCL_VICTIMS, 1);
+      counts_built("lost entries", 5, CNT_RELOCATIONS, 0);
+      counts_expect("relocating, lost entries");
+      counts_log_expect("relocating, lost entries");
+      check(episodes_since_clear() - episodes == 1,
+            $sformatf("lost entries: the reference model saw %0d back-invalidated lines, expected 1",
+                      episodes_since_clear() - episodes));
+      for (int unsigned i = 0; i < 2; i++) do_cmd(6, CMD_READ_SHARED, lost_pair[i]);
+      flush_all();
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].part = '0;
+    endtask
+
+    // Directory victims: sixteen held lines fill directory set 5 of slice 2, eight in each of
+    // its LLC sets, and every request that needs a new entry then takes one from holders.
+    task test_counters_dir_victims();
+      line_t held[$];
+      line_t parked;
+      line_t shared;
+      longint unsigned episodes;
+      counts_start();
+      parked = make_line(2, 13, 8, 59);
+      park_line(parked, 1'b1, 0);
+      for (int unsigned i = 0; i < DIR_WAYS; i++) begin
+        held.push_back(make_line(2, i % 2 == 0 ? 5 : 5 + DIR_SETS, i / 2, 59));
+        do_cmd(i, i % 4 == 3 ? CMD_STORE : CMD_READ_SHARED, held[i]);
+      end
+      shared = held[2];
+      counts_clear();
+      episodes = episodes_since_clear();
+
+      // a read of a held line needs no entry, the others each take one
+      do_cmd(9, CMD_READ_SHARED, shared);
+      for (int unsigned i = 0; i < 3; i++) do_cmd(4 + i, CMD_READ_SHARED, make_line(2, 5, 9 + i, 59));
+      do_cmd(12, CMD_READ_UNIQUE, parked);
+      wait_idle();
+      counts_built("directory victims", 2, CNT_DIR_VICTIMS, 4);
+      counts_built("directory victims", 2, CNT_HITS, 2);
+      counts_built("directory victims", 2, CNT_MISSES, 3);
+      counts_expect("directory victims");
+      check(episodes_since_clear() - episodes == 4,
+            $sformatf("directory victims: the reference model saw %0d back-invalidated lines, expected 4",
+                      episodes_since_clear() - episodes));
+      quiesce_check("counters by the model, directory victims", 1'b1);
+      flush_all();
+    endtask
+
+    // Corrected errors in data, tag and directory, each logged and checked against the model,
+    // then a double-bit error on a dirty line, the overflow of the log and the clear rules of
+    // the log and the counters.
+    task test_counters_ecc();
+      line_t clean_line;
+      line_t dirty_line;
+      line_t tag_line;
+      line_t dir_line;
+      line_t bad_line;
+      line_t late[2];
+      longint unsigned poisoned;
+      logic [31:0] value;
+      logic [31:0] irq;
+      counts_start();
+      clean_line = make_line(1, 3, 0, 60);
+      dirty_line = make_line(2, 4, 0, 60);
+      tag_line = make_line(3, 5, 0, 60);
+      dir_line = make_line(4, 6, 0, 60);
+      bad_line = make_line(6, 7, 0, 60);
+      late[0] = make_line(7, 8, 0, 60);
+      late[1] = make_line(0, 9, 0, 60);
+      park_line(clean_line, 1'b0, 0);
+      park_line(dirty_line, 1'b1, 0);
+      park_line(tag_line, 1'b0, 0);
+      do_cmd(0, CMD_READ_SHARED, dir_line);
+      do_cmd(2, CMD_READ_SHARED, dir_line);
+      park_line(bad_line, 1'b1, 0);
+      park_line(late[0], 1'b0, 0);
+      park_line(late[1], 1'b1, 0);
+      counts_clear();
+
+      // one corrected error per step, logged alone
+      counts_log_clear();
+      counts_flip_data(clean_line, 0, 1, 9);
+      do_cmd(1, CMD_READ_SHARED, clean_line);
+      counts_log_expect("data single-bit error, clean line");
+      irq_expect(IRQ_CE, "data single-bit error");
+
+      counts_log_clear();
+      counts_flip_data(dirty_line, 1, 3, 20);
+      do_cmd(1, CMD_READ_SHARED, dirty_line);
+      counts_log_expect("data single-bit error, dirty line");
+
+      counts_log_clear();
+      counts_flip_tag(tag_line);
+      do_cmd(1, CMD_READ_SHARED, tag_line);
+      counts_log_expect("tag single-bit error");
+      irq_expect(IRQ_CE, "tag single-bit error");
+
+      counts_log_clear();
+      counts_flip_dir(dir_line, 1'b0);
+      do_cmd(1, CMD_READ_SHARED, dir_line);
+      counts_log_expect("directory single-bit error");
+      irq_expect(IRQ_CE, "directory single-bit error");
+
+      // double-bit error on a dirty line: poisoned response, logged
+      counts_log_clear();
+      ref_model.mark_bad(bad_line, line_poison_t'(1) << (WORDS + 2), 1'b1);
+      counts_flip_data(bad_line, 1, 2, 3, 50);
+      poisoned = core_ctl[3].poison_seen + core_ctl[3].errors_seen;
+      do_cmd(3, CMD_READ_SHARED, bad_line);
+      check(core_ctl[3].poison_seen + core_ctl[3].errors_seen > poisoned,
+            "double-bit error on a dirty line returned without poison or err");
+      counts_log_expect("data double-bit error, dirty line");
+      irq_expect(IRQ_UE, "data double-bit error");
+
+      // two more records: the first stays logged and the second sets OVERFLOW
+      counts_flip_data(late[0], 0, 0, 1);
+      do_cmd(5, CMD_READ_SHARED, late[0]);
+      counts_flip_data(late[1], 1, 2, 60);
+      do_cmd(5, CMD_READ_SHARED, late[1]);
+      counts_log_expect("data double-bit error followed by two single-bit errors");
+      wait_idle();
+      foreach (late[i]) counts_built("corrected errors", home_slice(late[i]), CNT_CORRECTED, 1);
+      counts_built("corrected errors", 1, CNT_CORRECTED, 1);
+      counts_built("corrected errors", 2, CNT_CORRECTED, 1);
+      counts_built("corrected errors", 3, CNT_CORRECTED, 1);
+      counts_built("corrected errors", 4, CNT_CORRECTED, 1);
+      counts_built("corrected errors", 6, CNT_CORRECTED, 0);
+      counts_expect("corrected errors");
+
+      // a write of 0 to ERR_STATUS leaves the log, a write of 1 clears it whole
+      reg_write(REG_ERR_STATUS, 32'h0);
+      counts_log_expect("after a write of 0 to ERR_STATUS");
+      reg_write(REG_ERR_STATUS, 32'h1);
+      ref_model.counts.log_clear();
+      counts_log_expect("after the log clear");
+      reg_expect(REG_ERR_INFO, 32'h0, '1, "after the log clear");
+      reg_expect(REG_ERR_SET, 32'h0, '1, "after the log clear");
+      reg_expect(REG_ERR_ADDR_LO, 32'h0, '1, "after the log clear");
+      reg_expect(REG_ERR_ADDR_HI, 32'h0, '1, "after the log clear");
+      reg_read(REG_IRQ_STATUS, irq);
+      check(irq[IRQ_CE] && irq[IRQ_UE], $sformatf("IRQ_STATUS 0x%08h after the log clear, which must not clear it",
+                                                  irq));
+
+      // a counter is read-only, COUNTER_CTRL reads 0 and acts only on a 1 in CLEAR
+      reg_write(counter_addr(4, CNT_CORRECTED), 32'h0, 1'b1);
+      reg_expect(REG_COUNTER_CTRL, 32'h0, '1, "COUNTER_CTRL read");
+      reg_write(REG_COUNTER_CTRL, 32'hFFFF_FFFE);
+      counts_expect("after a write of COUNTER_CTRL without CLEAR");
+      reg_write(REG_COUNTER_CTRL, 32'h1);
+      ref_model.counts.clear();
+      counts_expect("after COUNTER_CTRL.CLEAR");
+      do_cmd(7, CMD_READ_SHARED, clean_line);
+      counts_built("after COUNTER_CTRL.CLEAR", 1, CNT_HITS, 1);
+      counts_expect("a hit after COUNTER_CTRL.CLEAR");
+
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].push(CMD_FLUSH, '0);
+      wait_idle();
+      quiesce_check("counters by the model, errors", 1'b1);
+    endtask
+
     // slice count changes
 
     function bit changes_slice(line_t line, slice_count_e to);
@@ -5699,6 +6115,10 @@ package sol_tests_pkg;
         "reset_mid_commit": test_reset_mid_commit();
         "reset_mid_walk": test_reset_mid_walk();
         "counters": test_counters();
+        "counters_hit_miss": test_counters_hit_miss();
+        "counters_reloc": test_counters_reloc();
+        "counters_dir_victims": test_counters_dir_victims();
+        "counters_ecc": test_counters_ecc();
         "first_cycle_after_reset": test_first_cycle_after_reset();
         "slices_8_4_8": test_slices_8_4_8();
         "slices_8_2_8": test_slices_8_2_8();
