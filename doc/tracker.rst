@@ -262,7 +262,7 @@ For each core, ``sol_tracker_out`` keeps a stage that holds beat 0 of the core's
 A stage is free for a load when it is empty in the next cycle, which includes the grant cycle of its own response. Two loads can start per cycle, to different cores.
 
 * A line buffer load. A tracker is a candidate of its core while it offers a data response whose beat 0 is in the line buffer, or an error response, and is not already staged. The candidates are registered per core, leaving out the trackers staged or loaded in the current cycle. A round-robin choice per core picks among the registered candidates, and a round-robin choice over the cores with a free stage picks one pick per cycle into a load register, through one-hot selects. In the next cycle a third read port of the line buffer, addressed from that register, fills the stage.
-* An early load. The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. The result arms it, and the data array's announcement of beat 0 for this tracker (``data_next_valid_i`` with ``DEST_TRACKER``) raises it, because a queued read returns later than the fixed four and five cycles after the result. When the core's stage is free in that cycle, the stage takes beat 0 in the next cycle straight from the data array's return, in the cycle in which the line buffer writes it. Otherwise the response waits for a line buffer load. An early load takes precedence over a line buffer load of the same core.
+* An early load. The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. The result arms it, and the data array's announcement of beat 0 for this tracker (``data_next_valid_i`` with ``DEST_TRACKER``) raises it, because a queued read returns later than the fixed four and five cycles after the result. When the core's stage is free in that cycle, the stage takes beat 0 in the next cycle straight from the data array's return, in the cycle in which the line buffer writes it. Otherwise, and when a line buffer load of the same core is granted in that cycle, the response waits for a line buffer load. The line buffer load takes precedence, so that the announcement stays off the load arbiter.
 
 A staged tracker stays in ``OUT_OFFER`` until it is sent, and its beat 0 is final when it is staged, because a data response is offered only after its snoops and fill. A core that receives no grant holds only its own stage, and the loads of the other cores go on. After a grant the next response of the same core can be loaded in the grant cycle and granted two cycles after the first, as often as the ingress grants rdata to a slice. A response that does not take the early load reaches ``rdata_o`` two cycles later than an offer from the tracker state would, because of the candidate and load registers. A registered candidate still offers in the next cycle, because a tracker leaves ``OUT_OFFER`` only when its staged response is sent, and a response sent in a cycle is still marked as staged in that cycle, so it is no candidate in the next.
 

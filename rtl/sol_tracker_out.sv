@@ -172,10 +172,12 @@ module sol_tracker_out
   end
 
   // The unloaded hit is loaded from the data array in the cycle its beat 0 returns, which is
-  // the cycle after the announcement, so it is offered as early as without the stage.
+  // the cycle after the announcement, so it is offered as early as without the stage. A line
+  // buffer load of the same core in this cycle wins, which keeps the announcement off the load
+  // arbiter, and the hit then waits for a line buffer load of its own.
   assign early_core = trk_i[array_next_index_i].core;
   assign early_take = array_next_i && trk_i[array_next_index_i].rdata_early &&
-      stage_free[early_core];
+      stage_free[early_core] && !load_gnt[early_core];
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
     sol_rr_arb #(
@@ -190,8 +192,7 @@ module sol_tracker_out
         .gnt_valid_o(rdata_pick_valid[c])
     );
 
-    assign load_want[c] = rdata_pick_valid[c] && stage_free[c] &&
-        !(early_take && early_core == core_id_t'(c));
+    assign load_want[c] = rdata_pick_valid[c] && stage_free[c];
   end
 
   sol_rr_arb #(
