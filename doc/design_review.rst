@@ -763,7 +763,7 @@ Findings
    * - Y3
      - The cost estimate leaves out the dirty stream. A dirty miss whose last work is its fill write holds its general credit up to three cycles longer and a WriteBack its eviction credit one cycle longer, which puts both budgets of the dirty stream within about a cycle of their limits (113.5 and 26 cycles at 0.4 lines per cycle).
      - minor
-     - ``r10_dirty_stream`` is measured on this RTL with its hold tables, and the result is recorded in the known issues. The sizing in the chapter on performance (a credit held for the tracker hold plus about four cycles) is not updated in this change and is listed in the known issues, since the registered delivery adds one cycle to it.
+     - ``r10_dirty_stream`` is measured on this RTL with its hold tables, and the result is recorded in the known issues. The cycle of the registered delivery falls inside the tracker hold that the performance monitor measures, so the four cycles that the sizing in the chapter on performance adds after the free stay. That chapter's tables and hold figures are not updated in this change, which the known issues list.
      - top-level test ``r10_dirty_stream`` (known failure, 0.381 lines per cycle per slice, miss held 111.1 cycles, WriteBack held 25.1 cycles)
    * - Y4
      - The chapter on the tracker still frees a tracker in the cycle of ``deliver_i``, returns its credit one cycle after the report and moves array writes through two-entry queues, and the known issues call ``owed_q`` the open-request counters of the ports.

@@ -96,7 +96,7 @@ Weaknesses
 * A write of a line whose data array read still waits in the read queue is refused until that read starts, which can take 16 cycles behind a full queue. The tracker's queue and the slot turn of that sub-bank are in order, so the writes behind it for the same sub-bank wait as well, while the other sub-banks go on. Such a refusal does not count towards ``wr_wait_o``.
 * Each array write port carries one sub-bank, so a stream whose sets fall on one sub-bank is still limited to one write beat per cycle. The tracker unit moves at most two beats per cycle into the port queues, one for the even and one for the odd sub-banks.
 * The line buffer read ports of the array write stages (``LBUF_PORT_ARRAY`` and ``LBUF_PORT_ARRAY_ODD``) have not been timed inside the tracker, because ``make synth-unit-sol_tracker`` does not finish (design-review rows B3 and Y1). The arbiters and queues of both stages are timed in ``make synth-unit-sol_tracker_write``.
-* The sizing in the chapter on performance counts a credit as held for the tracker hold plus about four cycles. Since the trackers see the delivery through a register, it is five, and the chapter has not been updated. The dirty stream's budgets of credit hold then sit within about a cycle of their limits (design-review row Y3).
+* The tables and the sizing of the chapter on performance come from the RTL before the registered write grant, delivery and data response candidates of the tracker, and have not been updated. On this RTL a miss holds its tracker 110.0 cycles in the clean stream and 111.1 in the dirty stream (108.4 and 109.7 in that chapter), and a WriteBack 25.1 cycles. The cycle added by the registered delivery falls inside the tracker hold, so the four cycles that the sizing adds after the free stay. The dirty stream's budgets of credit hold then sit within about a cycle of their limits (design-review row Y3).
 * ``sol_perf_mon`` prints the write beats and refusals summed over the four ports, not one row per port as design-review row B2 asked.
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming has not been measured in that policy.
