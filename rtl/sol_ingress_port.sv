@@ -76,6 +76,7 @@ module sol_ingress_port
   localparam int unsigned EVICT_COUNT_W = $clog2(EVICT_QUEUE_DEPTH + 1);
   localparam int unsigned RECORD_COUNT_W = $clog2(WB_RECORDS + 1);
   localparam int unsigned BUFFER_COUNT_W = $clog2(WB_BUFFER_DEPTH + 1);
+  localparam int unsigned UNSENT_COUNT_W = $clog2(WB_UNSENT_LIMIT + 1);
   localparam int unsigned SNOOP_COUNT_W = $clog2(SNOOP_BUFFER_DEPTH + 1);
   localparam int unsigned OPEN_COUNT_W = $clog2(PORT_OPEN_LIMIT + 1);
 
@@ -110,8 +111,8 @@ module sol_ingress_port
 
   logic           [    NUM_SLICES-1:0]                  writeback_taken;
   logic                                                 writeback_sent;
-  logic                                                 wb_pending_q;
-  logic                                                 wb_pending_d;
+  logic           [UNSENT_COUNT_W-1:0]                  unsent_q;
+  logic           [UNSENT_COUNT_W-1:0]                  unsent_d;
   logic                                                 record_ready;
   logic                                                 record_valid;
   logic                                                 record_done;
@@ -128,9 +129,11 @@ module sol_ingress_port
   logic                                                 buffer_taken;
   ingress_wdata_t                                       buffer_head;
   logic           [BUFFER_COUNT_W-1:0]                  buffer_count;
-  logic                                                 beat_of_pending;
+  logic                                                 beat_of_unsent;
   logic           [BUFFER_COUNT_W-1:0]                  held_q;
   logic           [BUFFER_COUNT_W-1:0]                  held_d;
+  logic           [BUFFER_COUNT_W-1:0]                  held_now;
+  logic           [BUFFER_COUNT_W-1:0]                  held_of_sent;
   logic                                                 wb_eligible;
 
   ingress_wdata_t                                       snoop_beat;
@@ -158,9 +161,9 @@ module sol_ingress_port
   assign req_writeback = core_req_i.op == REQ_WRITEBACK;
   assign req_eviction = req_writeback || core_req_i.op == REQ_EVICT;
 
-  // a WriteBack waits at the port while another one has not reached its slice
+  // a WriteBack waits at the port while two others have not reached their slices
   assign req_allowed = init_done_i && !hold_i &&
-      !(req_writeback && (wb_pending_q || !record_ready));
+      !(req_writeback && (unsent_q == UNSENT_COUNT_W'(WB_UNSENT_LIMIT) || !record_ready));
   assign core_req_ready_o = req_allowed && !open_full_q[req_slice] &&
       (req_eviction ? evict_in_ready : queue_in_ready[req_slice]);
   assign req_accept = core_req_valid_i && core_req_ready_o;
@@ -246,13 +249,14 @@ module sol_ingress_port
 
   assign writeback_sent = |writeback_taken;
 
-  assign wb_pending_d   = (wb_pending_q || (req_accept && req_writeback)) && !writeback_sent;
+  assign unsent_d = unsent_q + UNSENT_COUNT_W'(req_accept && req_writeback) -
+      UNSENT_COUNT_W'(writeback_sent);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_pending_q <= 1'b0;
+      unsent_q <= '0;
     end else begin
-      wb_pending_q <= wb_pending_d;
+      unsent_q <= unsent_d;
     end
   end
 
@@ -315,18 +319,16 @@ module sol_ingress_port
       .count_o    (buffer_count)
   );
 
-  // beats of the unsent writeback sit at the tail of the buffer until it is sent
-  assign beat_of_pending = wb_pending_q && record_count == RECORD_COUNT_W'(1);
-
-  always_comb begin
-    held_d = held_q;
-    if (wb_beat_accept && beat_of_pending) begin
-      held_d = held_q + 1'b1;
-    end
-    if (writeback_sent) begin
-      held_d = '0;
-    end
-  end
+  // Beats of unsent writebacks sit at the tail of the buffer until their request is sent.
+  // Writebacks are sent and fed in order, so a beat belongs to an unsent one when no more
+  // writebacks owe data than are unsent, and the oldest unsent one holds the first BEATS
+  // held beats. A send takes those off the count after this cycle's beat is added, so a
+  // beat that arrives in its send cycle is released with it.
+  assign beat_of_unsent = {{(BUFFER_COUNT_W - RECORD_COUNT_W) {1'b0}}, record_count} <=
+      BUFFER_COUNT_W'(unsent_q);
+  assign held_now = held_q + BUFFER_COUNT_W'(wb_beat_accept && beat_of_unsent);
+  assign held_of_sent = held_now > BUFFER_COUNT_W'(BEATS) ? BUFFER_COUNT_W'(BEATS) : held_now;
+  assign held_d = writeback_sent ? held_now - held_of_sent : held_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,7 +550,8 @@ module sol_ingress_port
               clk_i, rst_ni)
 
   // request queues and writeback rule
-  `SOL_ASSERT(pending_writeback_queued, wb_pending_q |-> evict_count != '0, clk_i, rst_ni)
+  `SOL_ASSERT(unsent_within_limit, unsent_q <= UNSENT_COUNT_W'(WB_UNSENT_LIMIT), clk_i, rst_ni)
+  `SOL_ASSERT(unsent_writebacks_queued, EVICT_COUNT_W'(unsent_q) <= evict_count, clk_i, rst_ni)
   `SOL_ASSERT(one_eviction_head, $onehot0(evict_ready), clk_i, rst_ni)
   `SOL_ASSERT(read_only_in_share, (req_taken_i & ~pick_eviction & ~read_open_i) == '0, clk_i,
               rst_ni)
@@ -561,14 +564,21 @@ module sol_ingress_port
                 clk_i, rst_ni)
   end
   `SOL_ASSERT(one_writeback_sent, $onehot0(writeback_taken), clk_i, rst_ni)
-  `SOL_ASSERT(sent_writeback_known,
-              writeback_sent |-> wb_pending_q || (req_accept && req_writeback), clk_i, rst_ni)
+  `SOL_ASSERT(sent_writeback_known, writeback_sent |-> unsent_q != '0, clk_i, rst_ni)
   `SOL_ASSERT(writeback_data_has_request,
               core_wdata_valid_i && !wdata_snoop && init_done_i |-> record_valid, clk_i, rst_ni)
   `SOL_ASSERT(writeback_beat_in_order, wb_beat_accept |-> core_wdata_i.beat == wb_beat_q, clk_i,
               rst_ni)
   `SOL_ASSERT(held_beats_in_buffer, held_q <= buffer_count, clk_i, rst_ni)
-  `SOL_ASSERT(held_beats_pending, held_q != '0 |-> wb_pending_q, clk_i, rst_ni)
+  `SOL_ASSERT(no_held_beats_when_all_sent, unsent_q == '0 |-> held_q == '0, clk_i, rst_ni)
+  `SOL_ASSERT(held_beats_of_unsent, held_q <= BUFFER_COUNT_W'(BEATS) * BUFFER_COUNT_W'(unsent_q),
+              clk_i, rst_ni)
+  `SOL_ASSERT(held_beats_match_unsent,
+              held_q == (beat_of_unsent ? BUFFER_COUNT_W'(BEATS) * BUFFER_COUNT_W'(unsent_q -
+              UNSENT_COUNT_W'(record_count)) + BUFFER_COUNT_W'(wb_beat_q) : '0), clk_i, rst_ni)
+  `SOL_ASSERT(writeback_data_has_a_place,
+              core_wdata_valid_i && !wdata_snoop && record_valid && !buffer_ready |->
+              buffer_count > held_q, clk_i, rst_ni)
   `SOL_ASSERT(snoop_buffer_consistent, snoop_valid == (snoop_count != '0), clk_i, rst_ni)
   `SOL_ASSERT(wdata_taken_when_offered, wdata_taken_i |-> wdata_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(snprsp_taken_when_offered, snprsp_taken_i |-> snprsp_valid_o, clk_i, rst_ni)

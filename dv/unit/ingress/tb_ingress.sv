@@ -677,7 +677,7 @@ module tb_ingress;
 
   task automatic test_writeback_deadlock();
     int errors_before;
-    line_t second_line;
+    line_t third_line;
     errors_before = total_errors();
     set_quiet();
     cfg.slices = SLICES_8;
@@ -710,16 +710,19 @@ module tb_ingress;
       fail("writeback deadlock: slice 3 still has credits");
     end
 
-    // slice 3 waits on dirty snoop data from core 0, which first writes back a line of slice 3
+    // Slice 3 waits on dirty snoop data from core 0, which first writes back a line of slice 3
+    // and one of slice 5 with their data, which fill the buffer, and then presents a third
+    // WriteBack before it answers the snoop.
     core_knobs[0].dirty_percent = 8'(100);
     core_knobs[0].snoop_delay   = 8'(12);
     gen_slice[3].u_slice.send_snoop(0);
     gen_core[0].u_core.push_request(REQ_WRITEBACK, line_for_slice(3, SLICES_8));
-    second_line = line_for_slice(5, SLICES_8);
-    gen_core[0].u_core.push_request(REQ_WRITEBACK, second_line);
+    gen_core[0].u_core.push_request(REQ_WRITEBACK, line_for_slice(5, SLICES_8));
+    third_line = line_for_slice(6, SLICES_8);
+    gen_core[0].u_core.push_request(REQ_WRITEBACK, third_line);
     cycles(150);
     if (gen_slice[3].u_slice.snoops_waiting_data(0) != 0) begin
-      fail("writeback deadlock: snoop data from core 0 did not get past its WriteBack");
+      fail("writeback deadlock: snoop data from core 0 did not get past its WriteBacks");
     end
     if (gen_slice[3].u_slice.requests_from(0, REQ_WRITEBACK) != 0) begin
       fail("writeback deadlock: the WriteBack reached slice 3 without a credit");
@@ -727,14 +730,88 @@ module tb_ingress;
     if (gen_slice[5].u_slice.requests_from(0, REQ_WRITEBACK) != 0) begin
       fail("writeback deadlock: a second WriteBack passed the one without a credit");
     end
-    if (!core_req_valid[0] || core_req[0].line != second_line) begin
-      fail("writeback deadlock: the second WriteBack is not waiting at the port");
+    if (int'(u_dut.gen_port[0].u_port.unsent_q) != 2 || int'(u_dut.gen_port[0].u_port.held_q) != 4) begin
+      fail("writeback deadlock: the port does not hold two unsent WriteBacks with their data");
+    end
+    if (!core_req_valid[0] || core_req[0].line != third_line) begin
+      fail("writeback deadlock: the third WriteBack is not waiting at the port");
     end
 
-    // releasing the credits lets both WriteBacks through
+    // releasing the credits lets every WriteBack through
     drain("writeback deadlock");
     set_quiet();
-    finish_test("snoop data passes an uncredited WriteBack (R1)", errors_before);
+    finish_test("snoop data passes two uncredited WriteBacks (R1)", errors_before);
+  endtask
+
+  // held beats of port 0 when a send meets an arriving beat of an unsent WriteBack
+  logic [sol_ingress_pkg::WB_BUFFER_DEPTH:0] send_meets_beat;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.gen_port[0].u_port.writeback_sent &&
+        u_dut.gen_port[0].u_port.wb_beat_accept && u_dut.gen_port[0].u_port.beat_of_unsent) begin
+      send_meets_beat[u_dut.gen_port[0].u_port.held_q] = 1'b1;
+    end
+  end
+
+  task automatic reset_quiet();
+    @(negedge clk);
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    cycles(2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cycles(30);
+    @(negedge clk);
+    init_done = 1'b1;
+  endtask
+
+  // A WriteBack sent in the cycle in which a beat of an unsent WriteBack arrives (X1). Slice 3
+  // starts from reset without credits and core 0 holds its data. The release of the data is
+  // swept against the release of the credits, so that the send of the first WriteBack meets
+  // each beat of one or two WriteBacks to slice 3, behind 0 to 3 held beats.
+  task automatic test_writeback_send_cycle();
+    int errors_before;
+    logic [sol_ingress_pkg::WB_BUFFER_DEPTH:0] expected;
+    errors_before = total_errors();
+    send_meets_beat = '0;
+    for (int writebacks = 1; writebacks <= 2; writebacks++) begin
+      for (int offset = -6; offset <= 6; offset++) begin
+        set_quiet();
+        cfg.slices = SLICES_8;
+        slice_knobs[3].hold_credits = 1'b1;
+        core_knobs[0].gap_percent = 8'(100);
+        reset_quiet();
+        for (int w = 0; w < writebacks; w++) begin
+          gen_core[0].u_core.push_request(REQ_WRITEBACK, line_for_slice(3, SLICES_8));
+        end
+        cycles(10);
+        if (int'(u_dut.gen_port[0].u_port.unsent_q) != writebacks) begin
+          fail($sformatf("send cycle: %0d WriteBacks presented, %0d unsent at the port", writebacks,
+                         u_dut.gen_port[0].u_port.unsent_q));
+        end
+        @(negedge clk);
+        if (offset < 0) begin
+          core_knobs[0].gap_percent = 8'(0);
+          cycles(-offset);
+          slice_knobs[3].hold_credits = 1'b0;
+        end else begin
+          slice_knobs[3].hold_credits = 1'b0;
+          cycles(offset);
+          core_knobs[0].gap_percent = 8'(0);
+        end
+        drain("send cycle");
+      end
+    end
+    set_quiet();
+    cfg.slices = SLICES_8;
+    expected = '0;
+    expected[3:0] = 4'hf;
+    $display("  held beats met by a send in the cycle of an arriving beat: %b (bit per count)",
+             send_meets_beat);
+    if ((send_meets_beat & expected) != expected) begin
+      fail("send cycle: a send did not meet an arriving beat behind each of 0 to 3 held beats");
+    end
+    finish_test("WriteBack sent in the cycle of an arriving beat (X1)", errors_before);
   endtask
 
   task automatic measure_return(string label, output real worst);
@@ -1076,6 +1153,7 @@ module tb_ingress;
     test_random("random traffic, 2 slices", SLICES_2, 0, 6000);
     test_latency();
     test_writeback_deadlock();
+    test_writeback_send_cycle();
     test_return_backpressure();
     test_port_rate();
     test_request_throughput();
