@@ -148,21 +148,25 @@ A head that qualifies in consecutive cycles waits at most 31 of them (2 x 16 - 1
 WriteBack data
 --------------
 
-The core sends the two beats of a WriteBack after the request and in the order of its WriteBack requests. The port keeps a record of the home slice of each WriteBack whose data is still to come (two records at most) and a two-beat buffer for the data. Each beat is written into the buffer as soon as it arrives, so the core's write data channel is never blocked by a WriteBack that is waiting for a credit.
+The core sends the two beats of a WriteBack after the request and in the order of its WriteBack requests. The port keeps a record of the home slice of each WriteBack whose data is still to come (two records at most, ``WB_RECORDS``) and a four-beat buffer for the data (``WB_BUFFER_DEPTH``). Each beat is written into the buffer as soon as it arrives, so the core's write data channel is never blocked by a WriteBack that is waiting for a credit.
 
-A WriteBack counts as pending from its acceptance until its request has been loaded into a slice's crossbar register. It waits for a credit only while both credit counters of its slice are zero. The port holds at most one pending WriteBack, and it refuses a further WriteBack request (ready low) in these cases:
+A WriteBack is unsent from its acceptance until its request has been loaded into a slice's crossbar register. It waits for a credit only while both credit counters of its slice are zero. The port holds at most two unsent WriteBacks (``WB_UNSENT_LIMIT``), and it refuses a further WriteBack request (ready low) in these cases:
 
 .. list-table::
    :header-rows: 1
 
    * - condition
      - reason
-   * - a WriteBack is pending
-     - at most one WriteBack may wait for a credit, so that its two beats always fit in the buffer
+   * - two WriteBacks are unsent
+     - at most two WriteBacks may wait for a credit, so that their four beats always fit in the buffer
    * - two WriteBacks still owe data
      - the records are full
 
-Other requests are not affected. Beats of the pending WriteBack stay in the buffer until its request has been sent, and are then sent to its slice behind it. Beats of WriteBacks already sent go straight on. A beat therefore reaches its slice at least one cycle after its request, and the beats of one core arrive in the order of that core's WriteBack requests.
+Other requests are not affected. Beats of an unsent WriteBack stay in the buffer until its request has been sent, and are then sent to its slice behind it. Beats of WriteBacks already sent go straight on. A beat therefore reaches its slice at least one cycle after its request, and the beats of one core arrive in the order of that core's WriteBack requests.
+
+The port counts the buffered beats of unsent WriteBacks (``held_q``) and offers the head of the buffer only while the buffer holds more beats than that count. WriteBacks leave the eviction queue in the order of their acceptance and their data arrives in the same order, so the held beats are the tail of the buffer, an arriving beat belongs to an unsent WriteBack exactly when no more WriteBacks owe data than are unsent, and the first two held beats belong to the oldest unsent WriteBack. When a WriteBack is sent, its held beats (two, or all held beats when fewer are held) are taken off a count that already includes a beat of an unsent WriteBack arriving in the same cycle. A beat that arrives in the send cycle of its own WriteBack is therefore released with it, and the count is zero whenever no WriteBack is unsent.
+
+Write data always has a place, so WriteBack data never blocks the snoop data that a slice without credits waits for (design-review row R1). Every unsent WriteBack is younger than any sent one, and its data comes later. A beat of a sent WriteBack therefore finds no held beat in the buffer, and every beat ahead of it leaves without a credit. A beat of an unsent WriteBack finds at most three held beats (the two of an older unsent WriteBack and its own beat 0), so at least one place is taken by a beat that can leave. Snoop data has a buffer of its own.
 
 A core must send its WriteBack data without waiting for a later request to be accepted, because the third WriteBack in a row is accepted only after the data of the first has arrived.
 
@@ -277,7 +281,7 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
    * - module
      - checks
    * - ``sol_ingress_port``
-     - core valid and payload held until ready, nothing accepted before initialization or while held, open requests per slice within the limit and never taken below zero, no request accepted at the limit, one pending WriteBack, reads taken only while reads may be sent and evictions only with a credit, one eviction head, WriteBack data only with a record and in beat order, held beats within the buffer, rdata beats back to back with the same transaction id
+     - core valid and payload held until ready, nothing accepted before initialization or while held, open requests per slice within the limit and never taken below zero, no request accepted at the limit, at most two unsent WriteBacks and each of them in the eviction queue, reads taken only while reads may be sent and evictions only with a credit, one eviction head, WriteBack data only with a record and in beat order, held beats within the buffer, equal to the buffered beats of unsent WriteBacks and zero when no WriteBack is unsent, a WriteBack beat refused only while the buffer holds a beat that can leave, rdata beats back to back with the same transaction id
    * - ``sol_ingress_outq``
      - credits plus entries plus reserved entries equal the depth, no reservation without room, no push into a full queue, output held until taken, nothing valid before initialization
    * - ``sol_ingress_reqxbar``
@@ -288,6 +292,8 @@ Every module checks its own handshakes and invariants with the macros of ``sol_a
      - no grant without an offer or before initialization, no message without a grant, second rdata beat present, one source per core and cycle, no slice or core matched for rdata in consecutive cycles
    * - ``sol_ingress``
      - a delivery only for a tracker that has handed over its response, one response in flight per tracker
+
+The proof ``ingress_port`` of ``make formal`` (harness ``fv_ingress_port``) takes one port with free inputs and slices that take only what is offered. It counts the WriteBacks and WriteBack beats that enter and leave the port and proves, with no depth bound, that the held count equals the buffered beats of unsent WriteBacks and is zero when none is unsent, that the buffer holds exactly the beats accepted and not sent, that no beat leaves before the cycle after its request, and that a WriteBack beat is refused only while the buffer holds a beat that can leave. ``make unit-formal`` runs the same properties as concurrent assertions under random stimulus.
 
 Unit testbench
 --------------
@@ -318,7 +324,9 @@ It prints one line per test with the measured figures, then ``N passed, M failed
    * - unloaded latency
      - request at the slice two cycles after acceptance, read data at the port two cycles after the offer
    * - uncredited WriteBack
-     - slice 3 has given every credit to open requests (reads of cores 1 to 11 for the general credits, then two Evicts each of cores 12 to 15 for the eviction credits) and waits on dirty snoop data from core 0, which first sends a WriteBack to slice 3 with its data and a second WriteBack before it answers the snoop. The snoop data must reach slice 3 while neither WriteBack moves, and both must go once the credits return.
+     - slice 3 has given every credit to open requests (reads of cores 1 to 11 for the general credits, then two Evicts each of cores 12 to 15 for the eviction credits) and waits on dirty snoop data from core 0, which first sends WriteBacks to slices 3 and 5 with their data and presents a third WriteBack before it answers the snoop. The snoop data must reach slice 3 while neither WriteBack moves, the port must hold both with four held beats and refuse the third, and all three must go once the credits return.
+   * - WriteBack sent in the cycle of an arriving beat
+     - slice 3 starts from reset without credits, and core 0 holds the data of one or two WriteBacks to it. The release of the data is swept over 13 offsets against the release of the credits, so that the first WriteBack is sent in the cycle in which a beat of an unsent WriteBack arrives behind 0, 1, 2 and 3 held beats (beat 0 of the sent WriteBack, its beat 1, and beats 0 and 1 of the second). Every held count must be met, and every beat must reach slice 3 in the drain after each offset.
    * - stalled core
      - every slice streams read data to every core, and the lowest per-slice throughput to the other cores is measured with core 0 holding ready low
    * - port rate
@@ -351,9 +359,9 @@ Measured with seed 1:
      - 1.000 and 1.000
    * - requests at saturation, mean over the slices
      - 0.9 per cycle
-     - 0.906 (lowest slice 0.834)
+     - 0.943 (lowest slice 0.924)
    * - longest wait of a qualifying head, every core sending to one slice
      - 31 cycles
      - 31 (every core 125 of the 2,000 requests)
 
-Since the limit of open requests, the sink slices answer every request, and the request rate at saturation fell from 0.936 to 0.906 with seed 1 (0.922 with seed 2, lowest slice 0.896), close to its bound. The request bound is the crossbar load of the hit throughput target (0.45 lines per cycle per slice, one Evict per line read). The read data bound is the return crossbar load of the same target.
+Since the limit of open requests, the sink slices answer every request. The request rate at saturation depends on the random draws that the tests before it leave, so it moves when a test is added ahead of it. It is 0.943 with seed 1 and 0.918 with seed 2 (lowest slice 0.902), close to its bound, in ``make unit-ingress``. The request bound is the crossbar load of the hit throughput target (0.45 lines per cycle per slice, one Evict per line read). The read data bound is the return crossbar load of the same target.

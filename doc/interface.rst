@@ -298,7 +298,7 @@ Rules for the core
 ~~~~~~~~~~~~~~~~~~
 
 1. At most one outstanding request per line. An Evict or WriteBack counts until its acknowledgement.
-2. WriteBack data is sent after the request's transfer, in the order of the core's WriteBack requests, with the two beats back to back (no other beat between them), and without waiting for any response. A port accepts a third WriteBack request only after the data of the first has arrived. Snoop data follows its snoop response in the same way. WriteBack data and snoop data of different lines may interleave at line granularity.
+2. WriteBack data is sent after the request's transfer, in the order of the core's WriteBack requests, with the two beats back to back (no other beat between them), and without waiting for any response. A port accepts a WriteBack request only while fewer than two of the core's WriteBacks still owe data and fewer than two wait unsent at the port, so a third WriteBack in a row is accepted only after the data of the first has arrived. Snoop data follows its snoop response in the same way. WriteBack data and snoop data of different lines may interleave at line granularity.
 3. Every snoop is accepted and answered whatever the core's outstanding requests. A core never waits for an LLC response before it answers a snoop.
 4. The snoop answers of the table above, including a WriteBack or Evict in flight.
 5. Once the core has accepted the last beat of a data response or a dataless grant, any snoop accepted in a later cycle sees the granted state.
@@ -307,7 +307,7 @@ Rules for the core
 Rules for the LLC
 ~~~~~~~~~~~~~~~~~
 
-1. After initialization, snprsp and wdata are never held back except by arbitration with other cores for a few cycles. A read or upgrade for a slice waits in a two-entry queue per core and slice, so requests to other slices pass it, and an Evict or WriteBack waits in a two-entry eviction queue per core, so it never waits behind a read. Each slice offers 47 of its 48 general trackers to core requests and keeps one for maintenance. It has 12 more trackers that serve only Evict and WriteBack. An eviction takes one of those while any is free and one of the 47 otherwise, so evictions keep moving while reads fill a slice. An eviction can therefore reach its slice ahead of an earlier read of the same core to a different line. A port holds at most one WriteBack whose slice has no free tracker of either kind, with its two data beats buffered, and accepts no further WriteBack until that one has been sent on. Write data therefore always has a place and never blocks snoop data behind it.
+1. After initialization, snprsp and wdata are never held back except by arbitration with other cores for a few cycles. A read or upgrade for a slice waits in a two-entry queue per core and slice, so requests to other slices pass it, and an Evict or WriteBack waits in a two-entry eviction queue per core, so it never waits behind a read. Each slice offers 47 of its 48 general trackers to core requests and keeps one for maintenance. It has 12 more trackers that serve only Evict and WriteBack. An eviction takes one of those while any is free and one of the 47 otherwise, so evictions keep moving while reads fill a slice. An eviction can therefore reach its slice ahead of an earlier read of the same core to a different line. A port holds at most two WriteBacks that have not been sent on to their slices (for example because a slice has no free tracker of either kind), with their four data beats buffered, and accepts no further WriteBack while two are unsent. Write data therefore always has a place and never blocks snoop data behind it.
 2. A line is held by its request until the core has accepted the response. No snoop for the line is sent to any core in between, so a snoop never overtakes a grant. An Evict or WriteBack is the exception: it releases the line once the directory no longer lists the core and, for a WriteBack, the data is in the LLC, and its acknowledgement follows later.
 3. An Upgrade from a core that is no longer a sharer is served as ReadUnique, with data and state E.
 4. A WriteBack from a core that is not the recorded owner is stale. Its data was already taken by the snoop that removed the ownership, so it is discarded and acknowledged. In a marked directory set the sender is snooped first, as described above. An Evict from a core that holds nothing is acknowledged with no change.

@@ -3,7 +3,7 @@
 FORMAL_DIR   := $(BUILD)/formal
 FORMAL_TASKS := secded_data secded_tag secded_dir fifo_registered fifo_fall_through rr_arb \
                 tagpipe_lock ingress_credit tracker_cam reloc_bitmap tagpipe_decide \
-                quiesce_bound
+                quiesce_bound ingress_port
 SBY          ?= sby
 
 .PHONY: formal

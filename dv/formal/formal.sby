@@ -11,6 +11,7 @@ tracker_cam bounded
 reloc_bitmap sequential
 tagpipe_decide code
 quiesce_bound sequential
+ingress_port sequential
 
 [options]
 code: mode bmc
@@ -52,6 +53,8 @@ tagpipe_decide: read_slang -DFORMAL -DSOL_NO_ASSERT -DSOL_LLC_SET_BITS=4 -I. sol
 tagpipe_decide: prep -top fv_tagpipe_decide
 quiesce_bound: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_quiesce.sv fv_quiesce.sv --top fv_quiesce
 quiesce_bound: prep -top fv_quiesce
+ingress_port: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_fifo.sv sol_ingress_pkg.sv sol_ingress_outq.sv sol_ingress_port.sv fv_ingress_port.sv fv_tops.sv --top fv_ingress_port_zero
+ingress_port: prep -top fv_ingress_port_zero
 
 [files]
 rtl/sol_assert.svh
@@ -64,6 +67,8 @@ rtl/sol_rr_arb.sv
 rtl/sol_tagpipe_lock.sv
 rtl/sol_ingress_pkg.sv
 rtl/sol_ingress_reqxbar.sv
+rtl/sol_ingress_outq.sv
+rtl/sol_ingress_port.sv
 rtl/sol_tracker_pkg.sv
 rtl/sol_tracker_cam_match.sv
 rtl/sol_tracker_cam.sv
@@ -84,4 +89,5 @@ dv/formal/fv_tracker_cam.sv
 dv/formal/fv_reloc_bitmap.sv
 dv/formal/fv_tagpipe_decide.sv
 dv/formal/fv_quiesce.sv
+dv/formal/fv_ingress_port.sv
 dv/formal/fv_tops.sv

@@ -124,6 +124,27 @@ module fv_ingress_credit_full (
   fv_ingress_credit u_check (.*);
 endmodule
 
+module fv_ingress_port_zero (
+    input logic clk_i,
+    input logic rst_ni,
+    input sol_pkg::slice_count_e slices_i,
+    input logic init_done_i,
+    input logic hold_i,
+    input logic core_req_valid_i,
+    input sol_pkg::core_req_t core_req_i,
+    input logic core_wdata_valid_i,
+    input sol_pkg::core_wdata_t core_wdata_i,
+    input logic core_snprsp_valid_i,
+    input sol_pkg::core_snprsp_t core_snprsp_i,
+    input logic [sol_pkg::NUM_SLICES-1:0] read_open_i,
+    input logic [sol_pkg::NUM_SLICES-1:0] credit_open_i,
+    input logic [sol_pkg::NUM_SLICES-1:0] req_taken_i,
+    input logic wdata_taken_i,
+    input logic snprsp_taken_i
+);
+  fv_ingress_port u_check (.*);
+endmodule
+
 module fv_tracker_cam_full (
     input logic clk_i,
     input logic rst_ni,

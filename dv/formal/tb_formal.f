@@ -2,6 +2,8 @@
 rtl/sol_ingress_pkg.sv
 rtl/sol_tagpipe_lock.sv
 rtl/sol_ingress_reqxbar.sv
+rtl/sol_ingress_outq.sv
+rtl/sol_ingress_port.sv
 rtl/sol_tracker_pkg.sv
 rtl/sol_tracker_cam_match.sv
 rtl/sol_tracker_cam.sv
@@ -22,5 +24,6 @@ dv/formal/fv_tracker_cam.sv
 dv/formal/fv_reloc_bitmap.sv
 dv/formal/fv_tagpipe_decide.sv
 dv/formal/fv_quiesce.sv
+dv/formal/fv_ingress_port.sv
 dv/formal/fv_tops.sv
 dv/formal/tb_formal.sv

@@ -81,6 +81,29 @@ module tb_formal;
   logic                                          quiesce_job_err;
   int unsigned                                   quiesce_readies;
 
+  slice_count_e                                  port_slices;
+  logic                                          port_init_done;
+  logic                                          port_hold;
+  logic                                          port_req_valid;
+  core_req_t                                     port_req;
+  logic                                          port_wdata_valid;
+  core_wdata_t                                   port_wdata;
+  logic                                          port_snprsp_valid;
+  core_snprsp_t                                  port_snprsp;
+  logic [NUM_SLICES-1:0]                         port_read_open;
+  logic [NUM_SLICES-1:0]                         port_credit_open;
+  logic [NUM_SLICES-1:0]                         port_req_taken;
+  logic                                          port_wdata_taken;
+  logic                                          port_snprsp_taken;
+  logic                                          port_wb_beat;
+  logic                                          port_req_done;
+  logic                                          port_rst_n;
+  int unsigned                                   port_cycle;
+  logic                                          port_wdata_done;
+  logic                                          port_snprsp_done;
+  int unsigned                                   port_wb_sends;
+  int unsigned                                   port_full_held;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -203,6 +226,25 @@ module tb_formal;
       .internal_req_i(quiesce_internal),
       .walk_stop_i   (quiesce_walk_stop),
       .job_err_i     (quiesce_job_err)
+  );
+
+  fv_ingress_port_zero u_ingress_port (
+      .clk_i              (clk),
+      .rst_ni             (rst_n && port_rst_n),
+      .slices_i           (port_slices),
+      .init_done_i        (port_init_done),
+      .hold_i             (port_hold),
+      .core_req_valid_i   (port_req_valid),
+      .core_req_i         (port_req),
+      .core_wdata_valid_i (port_wdata_valid),
+      .core_wdata_i       (port_wdata),
+      .core_snprsp_valid_i(port_snprsp_valid),
+      .core_snprsp_i      (port_snprsp),
+      .read_open_i        (port_read_open),
+      .credit_open_i      (port_credit_open),
+      .req_taken_i        (port_req_taken),
+      .wdata_taken_i      (port_wdata_taken),
+      .snprsp_taken_i     (port_snprsp_taken)
   );
 
   assign granted = u_rr_arb.u_check.grant;
@@ -412,6 +454,61 @@ module tb_formal;
     quiesce_job_err = 1'($urandom_range(1));
   endtask
 
+  // A core that keeps to the interface (payload held until ready, WriteBack beats in order and
+  // only with a WriteBack owing data), mostly WriteBacks to few slices, and slices with credits
+  // that come and go, so that WriteBacks wait unsent with their data. No response returns, so
+  // the port is reset every 512 cycles before its open request counts stop it.
+  task automatic drive_port();
+    port_cycle++;
+    port_rst_n = port_cycle % 512 != 0;
+    if (!port_rst_n) begin
+      port_req_valid = 1'b0;
+      port_wdata_valid = 1'b0;
+      port_snprsp_valid = 1'b0;
+    end
+    if (port_rst_n && (!port_req_valid || port_req_done)) begin
+      port_req = core_req_t'({$urandom(), $urandom()});
+      port_req.line = line_t'($urandom_range(7));
+      port_req.op = $urandom_range(3) != 0 ? REQ_WRITEBACK :
+          req_op_e'($urandom_range(int'(REQ_EVICT)));
+      port_req_valid = $urandom_range(1) == 0;
+    end
+    if (port_rst_n && (!port_wdata_valid || port_wdata_done)) begin
+      port_wdata = core_wdata_t'({$urandom(), $urandom()});
+      port_wb_beat = u_ingress_port.u_check.u_port.record_valid && $urandom_range(3) != 0;
+      port_wdata.kind = port_wb_beat ? WDATA_WRITEBACK : WDATA_SNOOP;
+      port_wdata.beat = port_wb_beat ? u_ingress_port.u_check.u_port.wb_beat_q : 1'($urandom());
+      port_wdata_valid = $urandom_range(2) != 0;
+    end
+    if (port_rst_n && (!port_snprsp_valid || port_snprsp_done)) begin
+      port_snprsp = core_snprsp_t'($urandom());
+      port_snprsp_valid = $urandom_range(3) == 0;
+    end
+    port_slices = SLICES_8;
+    port_init_done = 1'b1;
+    port_hold = $urandom_range(15) == 0;
+    if ($urandom_range(15) == 0) port_credit_open = NUM_SLICES'($urandom());
+    port_read_open = port_credit_open & NUM_SLICES'($urandom());
+  endtask
+
+  // the slices take what is offered
+  task automatic take_port();
+    port_req_taken = u_ingress_port.u_check.req_valid & NUM_SLICES'($urandom());
+    port_wdata_taken = u_ingress_port.u_check.wdata_valid && $urandom_range(3) != 0;
+    port_snprsp_taken = u_ingress_port.u_check.snprsp_valid && $urandom_range(1) == 0;
+  endtask
+
+  // handshakes and counts in the middle of the cycle, after the inputs have settled
+  always @(negedge clk) begin
+    port_req_done <= port_req_valid && u_ingress_port.u_check.core_req_ready;
+    port_wdata_done <= port_wdata_valid && u_ingress_port.u_check.core_wdata_ready;
+    port_snprsp_done <= port_snprsp_valid && u_ingress_port.u_check.core_snprsp_ready;
+    if (rst_n && port_rst_n && u_ingress_port.u_check.sent) port_wb_sends <= port_wb_sends + 1;
+    if (rst_n && port_rst_n && u_ingress_port.u_check.held == 3'd4) begin
+      port_full_held <= port_full_held + 1;
+    end
+  end
+
   // count the grants that needed snoops, so the properties are seen to be exercised
   task automatic count_decide();
     if (u_tagpipe_decide.read_done && u_tagpipe_decide.old_others != '0) begin
@@ -463,6 +560,18 @@ module tb_formal;
     quiesce_readies = 0;
     quiesce_req = 1'b0;
     drive_quiesce();
+    port_req_valid = 1'b0;
+    port_wdata_valid = 1'b0;
+    port_snprsp_valid = 1'b0;
+    port_credit_open = '0;
+    port_wb_sends = 0;
+    port_full_held = 0;
+    port_req_done = 1'b0;
+    port_wdata_done = 1'b0;
+    port_snprsp_done = 1'b0;
+    port_cycle = 0;
+    drive_port();
+    take_port();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -477,15 +586,20 @@ module tb_formal;
       drive_bitmap(cycle);
       drive_decide();
       drive_quiesce();
+      drive_port();
       #1 served = advance ? granted : '0;
+      take_port();
     end
     $display("decision: %0d exclusive grants over other holders, %0d shared grants beside them",
              decide_exclusive_snooped, decide_shared_downgraded);
     $display("quiesce: %0d cycles at ready", quiesce_readies);
-    if (decide_exclusive_snooped < 100 || decide_shared_downgraded < 100 || quiesce_readies < 100) begin
+    $display("ingress port: %0d WriteBacks sent, %0d cycles with four held beats", port_wb_sends,
+             port_full_held);
+    if (decide_exclusive_snooped < 100 || decide_shared_downgraded < 100 || quiesce_readies < 100 ||
+        port_wb_sends < 100 || port_full_held < 100) begin
       $display("0 passed, 1 failed");
     end else begin
-      $display("12 passed, 0 failed");
+      $display("13 passed, 0 failed");
     end
     $finish;
   end
