@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal and are not built. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots and the back-invalidation of a held victim whose entry was lost are built. The handling of a lost entry on the move is not. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots and the back-invalidation of a held victim whose entry was lost are built. The handling of a lost entry on the move is not. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -738,15 +738,15 @@ Findings
    * - X1
      - In the proposed port, a send takes the sent WriteBack's held beats off the count, but a beat of that WriteBack that arrives in the same cycle is added as held after it. Its beat 1 then stays in the port buffer with no WriteBack unsent, the slice's tracker waits for it and a full quiesce never completes.
      - serious
-     - In the design, not built. The send subtracts the sent WriteBack's beats from the count that includes a beat held in the same cycle, so the count is zero whenever no WriteBack is unsent, which an assertion checks.
-     - none (a unit case with beat 0 in the send cycle behind 0, 1 and 2 held beats is planned with the RTL)
+     - The send subtracts the sent WriteBack's beats from the count that includes a beat held in the same cycle, so the count is zero whenever no WriteBack is unsent, which an assertion checks.
+     - ingress unit test (WriteBack sent in the cycle of an arriving beat, which meets beat 0 behind 0 and 2 held beats and beat 1 behind 1 and 3, because beat 0 never follows a single held beat); proof ``ingress_port``
    * - X2
      - The rule of one WriteBack without a tracker per port (row R1) is stated in the interface specification, for the LLC and for the core, and in the chapter on the ingress. A core model or checker written from those pages would flag the second unsent WriteBack.
      - minor
-     - In the design, not built. Both rules of the interface specification, the ingress chapter's WriteBack data section, assertion table and test list change with the RTL.
-     - none (not built)
+     - Both rules of the interface specification, the ingress chapter's WriteBack data section, assertion table and test list state two unsent WriteBacks per port. The top-level core model and checker do not encode the old rule and are unchanged.
+     - ingress unit test (uncredited WriteBack, with two WriteBacks held and the third refused); top-level tests ``r1_credit_writeback``, ``r10_dirty_stream`` and ``random``
    * - X3
      - The proof ``fv_ingress_credit`` covers only the request crossbar, so no proof checks the held beats of the port, whose accounting has an exact-cycle corner (row X1).
      - minor
-     - In the design, not built. The proof is not counted as evidence for the port change. A harness of ``sol_ingress_port`` that checks the held beats against the beats of unsent WriteBacks and that no beat leaves before its request is planned with the RTL.
-     - none (not built)
+     - The proof ``fv_ingress_credit`` is not counted as evidence for the port change. The harness ``fv_ingress_port`` checks the held beats against the beats of unsent WriteBacks counted from the port's inputs and outputs, that no beat is held while no WriteBack is unsent, that no beat leaves before the cycle after its request, and that a WriteBack beat is refused only while the buffer holds a beat that can leave.
+     - ``make formal-ingress_port`` (complete proof by PDR); the same properties as concurrent assertions in ``make unit-formal``

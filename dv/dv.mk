@@ -35,7 +35,7 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             err_dir_marked_writeback_stale.1 noninc_maint_whole_marks.1 noninc_marked_writeback.1
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 maint_clean_quarantined_owner.1
+DV_KNOWN := r10_dirty_stream.1 maint_clean_quarantined_owner.1 r10_dirty_stream_noninc.1
 
 # test.seed of either list that took 80 s or more in a CI run, longest first, so that the
 # last runs to start are short ones. The known failure is listed too, because dv-known

@@ -2254,6 +2254,13 @@ package sol_tests_pkg;
       stream(1'b1, "dirty_stream_lines_per_cycle_per_slice");
     endtask
 
+    task test_r10_dirty_stream_noninc();
+      bit ok;
+      noninc_setup(ok);
+      if (!ok) return;
+      stream(1'b1, "noninc_dirty_stream_lines_per_cycle_per_slice");
+    endtask
+
     task test_r12_stream();
       stream(1'b0, "stream_lines_per_cycle_per_slice");
     endtask
@@ -5666,6 +5673,7 @@ package sol_tests_pkg;
         "reloc_lost_victim": test_reloc_lost_victim();
         "rsp_stall_evict": test_rsp_stall_evict();
         "r10_dirty_stream": test_r10_dirty_stream();
+        "r10_dirty_stream_noninc": test_r10_dirty_stream_noninc();
         "r12_stream": test_r12_stream();
         "maint_clean": test_maint_clean();
         "maint_invalidate": test_maint_invalidate();
