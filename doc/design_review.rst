@@ -739,12 +739,12 @@ Findings
      - In the proposed port, a send takes the sent WriteBack's held beats off the count, but a beat of that WriteBack that arrives in the same cycle is added as held after it. Its beat 1 then stays in the port buffer with no WriteBack unsent, the slice's tracker waits for it and a full quiesce never completes.
      - serious
      - The send subtracts the sent WriteBack's beats from the count that includes a beat held in the same cycle, so the count is zero whenever no WriteBack is unsent, which an assertion checks.
-     - ingress unit test (WriteBack sent in the cycle of an arriving beat, which meets beat 0 behind 0 and 2 held beats and beat 1 behind 1 and 3, because beat 0 never follows a single held beat); proof ``ingress_port``
+     - ingress unit test (WriteBack sent in the cycle of an arriving beat, which meets beat 0 behind 0 and 2 held beats and beat 1 behind 1 and 3, because beat 0 never follows a single held beat), passing on seeds 1 and 2; proof ``ingress_port``
    * - X2
      - The rule of one WriteBack without a tracker per port (row R1) is stated in the interface specification, for the LLC and for the core, and in the chapter on the ingress. A core model or checker written from those pages would flag the second unsent WriteBack.
      - minor
      - Both rules of the interface specification, the ingress chapter's WriteBack data section, assertion table and test list state two unsent WriteBacks per port. The top-level core model and checker do not encode the old rule and are unchanged.
-     - ingress unit test (uncredited WriteBack, with two WriteBacks held and the third refused); top-level tests ``r1_credit_writeback``, ``r10_dirty_stream`` and ``random``
+     - ingress unit test (uncredited WriteBack, with two WriteBacks held and the third refused); top-level tests ``r1_credit_writeback``, ``random``, ``reset_traffic`` and ``smoke`` (seed 1, pass on this RTL). ``r10_dirty_stream`` measures 0.382 and stays a known failure
    * - X3
      - The proof ``fv_ingress_credit`` covers only the request crossbar, so no proof checks the held beats of the port, whose accounting has an exact-cycle corner (row X1).
      - minor
