@@ -43,6 +43,11 @@ module sol_tagpipe_decide_maint
   dir_way_vec_t pointer_hit;
   dir_way_t     pointer_way;
   dir_way_vec_t orphan;
+  dir_way_t     orphan_way;
+  logic         orphan_locked;
+  logic         home_row;
+  logic         orphan_line;
+  logic         answer_to_entry;
   dir_way_vec_t dir_listed;
   dir_way_t     dir_listed_way;
   way_vec_t     tag_listed;
@@ -83,7 +88,16 @@ module sol_tagpipe_decide_maint
     end
   end
 
-  assign pointer_way = first_way(pointer_hit);
+  assign pointer_way   = first_way(pointer_hit);
+  assign orphan_way    = first_way(orphan);
+  assign orphan_locked = |(orphan & dir_i.lock);
+  assign home_row      = set == op_i.set;
+
+  // The line's entry is at home but its tag is gone, which only a quarantined tag of the set
+  // leaves behind. The command serves it as LLC-absent, and a dirty answer goes to memory for
+  // invalidate as well, because the LLC copy that invalidate would discard is already lost.
+  assign orphan_line     = dir_i.hit && !dir_entry.llc_absent && !found;
+  assign answer_to_entry = orphan_line || (absent && op_i.maint != MAINT_INVALIDATE);
 
   // Scan candidates at or after the op's index. A private line of an unmarked set has an entry,
   // so the directory scan reached it. A relocated line is reached only through its home entry.
@@ -156,9 +170,9 @@ module sol_tagpipe_decide_maint
           d.res.snp_op      = op_i.maint == MAINT_CLEAN ? SNP_DOWNGRADE : SNP_INVALIDATE;
 
           // an absent line has no way, so a dirty answer goes to memory through an entry
-          if (absent) begin
+          if (answer_to_entry) begin
             d.res.absent  = 1'b1;
-            d.wb_only     = op_i.maint != MAINT_INVALIDATE;
+            d.wb_only     = 1'b1;
             d.victim_line = op_i.line;
           end
         end else begin
@@ -183,6 +197,10 @@ module sol_tagpipe_decide_maint
               d.res.ret_valid = 1'b1;
             end
           end
+          // without a dirty answer memory may be older than the lost LLC copy
+          if (orphan_line && op_i.maint != MAINT_INVALIDATE && !op_i.dirty) begin
+            d.res.poison_err = 1'b1;
+          end
           if (op_i.maint != MAINT_INVALIDATE && maint_dirty) begin
             d.victim_line    = op_i.line;
             d.victim_read    = 1'b1;
@@ -198,10 +216,21 @@ module sol_tagpipe_decide_maint
       TP_WALK: begin
         d.res.way = op_i.way;
         unique case (op_i.walk)
+          // On the target's home row an entry of the target set without a tag comes after
+          // the pointers. One that is locked may be a line on the move, so the row is read again.
           WALK_POINTER: begin
-            d.res.llc_hit  = |pointer_hit;
-            d.res.dir_way  = pointer_way;
-            d.res.vic_line = {dir_i.entries[pointer_way].tag, dir_set};
+            if (|pointer_hit) begin
+              d.res.llc_hit  = 1'b1;
+              d.res.dir_way  = pointer_way;
+              d.res.vic_line = {dir_i.entries[pointer_way].tag, dir_set};
+            end else if (home_row && orphan_locked) begin
+              d.res.status = RES_REPLAY;
+            end else if (home_row && |orphan) begin
+              d.res.llc_hit  = 1'b1;
+              d.res.absent   = 1'b1;
+              d.res.dir_way  = orphan_way;
+              d.res.vic_line = {dir_i.entries[orphan_way].tag, dir_set};
+            end
           end
 
           // A scan flags a row whose lost contents no pass can reach. In the non-inclusive policy
@@ -236,11 +265,11 @@ module sol_tagpipe_decide_maint
             d.res.poison_err = tag_i.quarantine_any || (cache_walk_i && relocated_left);
           end
 
-          // The release writes nothing to memory. It is refused with poison_err while the row
-          // holds an entry of this set that lost its tag, because that line may be the one here.
+          // The release writes nothing to memory. The pointer walk has served every entry of
+          // this set without a tag, and one found now is refused, because its line may be here.
           WALK_RELEASE: begin
             if (tag_i.quarantine[op_i.way]) begin
-              if (tag_i.lock[op_i.way]) begin
+              if (tag_i.lock[op_i.way] || orphan_locked) begin
                 d.res.status = RES_REPLAY;
               end else if (|orphan) begin
                 d.res.poison_err = 1'b1;
@@ -269,6 +298,8 @@ module sol_tagpipe_decide_maint
       walk_leaves_directory,
       valid_i && op_i.op == TP_WALK && !(cache_walk_i && op_i.walk == WALK_DIR) |-> decision_o.dir_entries == dir_i.entries && !decision_o.take_valid,
       clk_i, rst_ni)
+  `SOL_ASSERT(entry_without_tag_only_beside_quarantine,
+              valid_i && op_i.op == TP_MAINT && orphan_line |-> tag_i.quarantine_any, clk_i, rst_ni)
   `SOL_ASSERT(cache_walk_releases_quarantine,
               valid_i && op_i.op == TP_WALK && op_i.walk == WALK_DIR && cache_walk_i |->
                   decision_o.dir_quarantine == '0,

@@ -168,8 +168,15 @@ package sol_tagpipe_pkg;
         (op.op == TP_WALK && !(op.walk inside {WALK_POINTER, WALK_DIR}));
   endfunction
 
+  // A pointer walk takes the upper set bits from its target, so on the target's own directory
+  // row it reads the target's tag row as well, which the check for entries without a tag needs.
   function automatic line_t row_line(tp_op_t op);
-    return row_from_set(op) ? {line_llc_tag(op.line), op.set} : op.line;
+    line_t line;
+    line = row_from_set(op) ? {line_llc_tag(op.line), op.set} : op.line;
+    if (op.op == TP_WALK && op.walk == WALK_POINTER) begin
+      line[LLC_SET_BITS-1:DIR_SET_BITS] = op.set[LLC_SET_BITS-1:DIR_SET_BITS];
+    end
+    return line;
   endfunction
 
   // operations that may read the data array, and those that may need a writeback entry

@@ -223,7 +223,7 @@ module sol_tracker_entry
             end
 
             // the dirty answer for an absent line is already in its writeback entry
-            if (entry_q.maint_absent && entry_q.maint_op != MAINT_INVALIDATE) begin
+            if (entry_q.maint_absent) begin
               entry_d.rel_req  = 1'b1;
               entry_d.rel_drop = !snp_dirty_i;
               entry_d.mem_wait = snp_dirty_i;
@@ -374,8 +374,7 @@ module sol_tracker_entry
   assign rel_o.drop = entry_q.rel_drop;
   assign snp_to_wb_o = entry_q.snp_busy && (entry_q.snp_job == SNP_JOB_VICTIM ||
       (entry_q.snp_job == SNP_JOB_DIR_VICTIM && entry_q.dvic_absent) ||
-      (entry_q.snp_job == SNP_JOB_PRIMARY && entry_q.maint_absent &&
-       entry_q.maint_op != MAINT_INVALIDATE));
+      (entry_q.snp_job == SNP_JOB_PRIMARY && entry_q.maint_absent));
   assign vic_wb_o = entry_q.vic_wb;
 
   assign wr_req_o = entry_q.wr_pend & ~entry_q.wr_queued;

@@ -516,6 +516,9 @@ module tb_tagpipe;
   int unsigned count_lost;
   int unsigned count_scanned;
   int unsigned count_flagged;
+  int unsigned count_orphans;
+  int unsigned count_released;
+  int unsigned count_refused;
   bit          any_marked;
   int unsigned count_err;
   int unsigned count_forward;
@@ -1587,7 +1590,7 @@ module tb_tagpipe;
   endfunction
 
   // one error at a time, injected while the pipeline is empty
-  task automatic inject(bit is_tag, bit double_error);
+  task automatic inject(bit is_tag, bit double_error, bit held_only = 1'b0);
     int                        index = rand_range(0, ACTIVE_SETS - 1);
     set_t                      set = set_t'(ACTIVE[index]);
     dir_set_t                  dset = dset_of(line_t'(set));
@@ -1608,7 +1611,7 @@ module tb_tagpipe;
                 llc[set][candidate].line
             ) && !locked_now_llc(
                 set, candidate
-            )) begin
+            ) && (!held_only || (llc[set][candidate].priv && find_entry(llc[set][candidate].line) >= 0))) begin
           way = candidate;
         end
       end else begin
@@ -1741,6 +1744,93 @@ module tb_tagpipe;
     wait_cycles(1);
   endtask
 
+  task automatic walk_once(walk_mode_e mode, set_t set, int way, line_t line);
+    int guard = 0;
+    walk_op      = '0;
+    walk_op.op   = TP_WALK;
+    walk_op.walk = mode;
+    walk_op.set  = set;
+    walk_op.way  = way_t'(way);
+    walk_op.line = line;
+    walk_valid   = 1'b1;
+    #1;
+    while (!walk_grant) begin
+      wait_cycles(1);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    walk_valid = 1'b0;
+    while (!walk_res_valid && guard < 20) begin
+      wait_cycles(1);
+      guard++;
+    end
+    check(walk_res_valid, "walker result");
+  endtask
+
+  // Entries of a set at home that match no tag. The classic policy has no pointers, so every
+  // valid tag of the set is at home.
+  function automatic void orphans_of(set_t set, output line_t orphans[int]);
+    dir_set_t dset = dset_of(line_t'(set));
+    orphans.delete();
+    for (int e = 0; e < DIR_WAYS; e++) begin
+      if (dir[dset][e].valid && !dir[dset][e].quar && set_of(dir[dset][e].line) == set &&
+          find_way(dir[dset][e].line) < 0) begin
+        orphans[e] = dir[dset][e].line;
+      end
+    end
+  endfunction
+
+  // The pointer read of a quarantined way on its home row returns an entry of the set without a
+  // tag, the read for the other set of the row returns only that set's entries, and the release
+  // is refused while such an entry is left.
+  task automatic release_row(set_t set);
+    dir_set_t dset = dset_of(line_t'(set));
+    set_t     other = set ^ set_t'(DIR_SETS);
+    int       way = -1;
+    line_t    orphans[int];
+    line_t    other_orphans[int];
+    for (int w = LLC_WAYS - 1; w >= 0; w--) begin
+      if (llc[set][w].quar) way = w;
+    end
+    if (way < 0) return;
+    orphans_of(set, orphans);
+    orphans_of(other, other_orphans);
+
+    walk_once(WALK_POINTER, set, way, line_t'(dset));
+    check(res.status == RES_DONE && res.llc_hit == (orphans.size() != 0),
+          $sformatf("pointer read of set %0d: hit %0d with %0d entries without a tag", set,
+                    res.llc_hit, orphans.size()));
+    if (res.llc_hit) begin
+      check(res.absent && orphans.exists(int'(res.dir_way)) && orphans[int'(res.dir_way)] == res.vic_line,
+            $sformatf("pointer read of set %0d returned entry %0d line %h", set, res.dir_way,
+                      res.vic_line));
+    end
+    count_orphans += orphans.size();
+    wait_cycles(1);
+
+    walk_once(WALK_POINTER, other, way, line_t'(dset));
+    check(res.status == RES_DONE && res.llc_hit == (other_orphans.size() != 0),
+          $sformatf("pointer read of set %0d from the row of set %0d: hit %0d", other, set, res.llc_hit));
+    if (res.llc_hit) begin
+      check(other_orphans.exists(int'(res.dir_way)),
+            $sformatf("pointer read of set %0d returned entry %0d of the other set", other, res.dir_way));
+    end
+    wait_cycles(1);
+
+    walk_once(WALK_RELEASE, set, way, '0);
+    check(res.status == RES_DONE && res.poison_err == (orphans.size() != 0),
+          $sformatf("release of set %0d way %0d: refused %0d with %0d entries without a tag", set,
+                    way, res.poison_err, orphans.size()));
+    if (orphans.size() == 0) begin
+      llc[set][way] = '{default: '0};
+      count_released++;
+    end else begin
+      count_refused++;
+    end
+    wait_cycles(1);
+  endtask
+
   task automatic check_arrays();
     for (int s = 0; s < LLC_SETS; s++) begin
       logic [TAG_ROW_W-1:0] row = tag_row_read(set_t'(s));
@@ -1818,6 +1908,9 @@ module tb_tagpipe;
     walk_op          = '0;
     count_scanned    = 0;
     count_flagged    = 0;
+    count_orphans    = 0;
+    count_released   = 0;
+    count_refused    = 0;
     for (int k = 0; k < 8; k++) grant_hist[k] = -1;
     for (int t = 0; t < TRACKERS; t++) trk[t] = idle_tracker();
     for (int b = 0; b < BANKS; b++) wait_left[b] = 0;
@@ -1886,6 +1979,11 @@ module tb_tagpipe;
       run_traffic(1500, 0);
     end
 
+    // held lines lose their tags, which the next pass on each row finds
+    for (int i = 0; i < 4; i++) begin
+      inject(1'b1, 1'b1, 1'b1);
+    end
+
     drain();
     wait_cycles(10);
     check_arrays();
@@ -1900,6 +1998,13 @@ module tb_tagpipe;
       scan_row(1'b0, set_t'(ACTIVE[i]));
     end
     check(count_scanned > 20, $sformatf("scans found %0d lines", count_scanned));
+    for (int i = 0; i < ACTIVE_SETS; i++) begin
+      release_row(set_t'(ACTIVE[i]));
+    end
+    check_arrays();
+    check(count_orphans > 0 && count_released > 0 && count_refused > 0,
+          $sformatf("releases: %0d entries without a tag, %0d released, %0d refused", count_orphans,
+                    count_released, count_refused));
     any_marked = 1'b0;
     for (int d = 0; d < DIR_SETS; d++) any_marked |= dir_marked(dir_set_t'(d));
     check(slice_marked == any_marked, $sformatf("marked report %0d", slice_marked));
@@ -1937,6 +2042,8 @@ module tb_tagpipe;
              count_replay, count_cancel, count_stale, count_stale_last, count_undo, count_poison);
     $display("lost entries %0d", count_lost);
     $display("scanned lines %0d flagged rows %0d", count_scanned, count_flagged);
+    $display("entries without a tag %0d, quarantined ways released %0d, refused %0d", count_orphans,
+             count_released, count_refused);
     $display("forwarded rows %0d errors reported %0d, after a cancelled pass %0d", count_forward,
              count_err, count_err_replayed);
     $display("%0d passed, %0d failed", passed, failed);
