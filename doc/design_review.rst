@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal and are not built. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots and the back-invalidation of a held victim whose entry was lost are built. The handling of a lost entry on the move is not. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Y1 to Y3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal and are not built. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots and the back-invalidation of a held victim whose entry was lost are built. The handling of a lost entry on the move is not. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -278,8 +278,8 @@ Findings
    * - W2
      - Releasing a quarantined way at home can leave a held line with neither an LLC copy nor ``llc_absent``, and a later read may be served from stale memory.
      - serious
-     - The release is refused with the error flag, and the way stays quarantined, while the set's directory row holds an entry of that set at home that matches no tag. The reviewer's alternative, invalidating those holders first, is not built.
-     - no test (the quarantine test has no holders in the set)
+     - The pointer read of the home row returns every entry of the set at home that matches no tag, and the walker runs the command by address on it before the release. That command serves the entry as LLC-absent, invalidates its holders and writes a dirty answer to memory. The release is still refused with the error flag if such an entry is found at that point, and replays while one is locked (rows Y1 to Y3).
+     - top-level test ``maint_quarantine_owner``; tag pipeline unit test (pointer reads and releases of quarantined ways)
    * - W3
      - The take of an evacuation would drop a relocated line under the rule that an internal request's take invalidates.
      - serious
@@ -360,6 +360,21 @@ Findings
      - minor
      - The registers chapter gives MAINT_TARGET (sampled at the write of MAINT_CMD), STATUS.RETIRE_BUSY and the error cases, and the chapter on maintenance states what a set/way command acts on and that evacuations are counted neither as relocations nor as inclusion victims. The interface chapter is not changed.
      - unit test ``csr`` (header against the RTL)
+   * - Y1
+     - The owner of a line whose home tag is quarantined and whose entry is at home writes it back before any command. ``TP_WRITEBACK`` frees the entry and drops the data as stale, the set/way release then finds no entry and succeeds without the error flag, and the next read returns memory's older value. The same entry taken as directory victim by a miss of the other set of its row loses a dirty answer at ``TP_DIR_RELEASE``, which finds no way for it.
+     - serious
+     - Open, listed as known issues. Both fixes lie in the WriteBack and directory-victim decisions, and each needs a writeback entry or a way reserved at issue for an operation that reserves none today in the relocating and classic policies. The commands by address and the release of this change do not depend on them.
+     - none
+   * - Y2
+     - The completion bound of a set/way command on a quarantined way counted one internal request per entry without a tag, but not the extra pointer read per entry or the reads that replay while such an entry is locked.
+     - minor
+     - The chapter on maintenance (section Completion bounds) adds 33 + T per entry and the replays of at most one lock holder per entry, each bounded by T.
+     - top-level test ``maint_quarantine_owner`` (one entry, four times the bound of a core request). No test locks an entry during the pointer read.
+   * - Y3
+     - The interface specification did not state that invalidate of a line whose LLC copy was lost writes a dirty answer to memory, or that clean and clean-and-invalidate of such a line set ERROR without a dirty answer, so a reference model written from it would flag both.
+     - minor
+     - The maintenance table of the interface specification and the paragraph under it state both exceptions, and the registers chapter lists the new ERROR case.
+     - top-level tests ``maint_quarantine_owner`` and ``maint_clean_quarantined_owner``
    * - J1
      - A dirty line in a quarantined tag entry of slice 5 is skipped by a flush from 8 to 4 slices. After the load its new home misses and returns memory's old value without poison or error. Going up, a quarantined way of a remaining slice does the same.
      - serious

@@ -422,7 +422,7 @@ A command by address acts on its line at one point in the order of that line's r
      - a later read returns that value and is granted S or E as usual
    * - invalidate
      - none (every holder receives SnpInvalidate)
-     - unchanged by the command, dirty data is discarded
+     - unchanged by the command, dirty data is discarded (except for a line whose LLC copy was lost, below)
      - the line leaves the LLC, so a later read returns memory's value
    * - clean-and-invalidate
      - none (every holder receives SnpInvalidate)
@@ -430,6 +430,8 @@ A command by address acts on its line at one point in the order of that line's r
      - the line leaves the LLC, a later read returns that value
 
 Memory's value of a line is a value that the line held at some time since its last completed clean or clean-and-invalidate, or its initial value when it had none, because the LLC writes a dirty line back at any time it chooses. A read after an invalidate can therefore return any such value, and the line then holds the value returned. For clean and clean-and-invalidate, DONE is set only after the memory write has received its response, so a read of memory through any other path after DONE sees the value. A write response with SLVERR or DECERR sets MAINT_STATUS.ERROR and is also logged as an AXI write error. A command on a line that neither a core nor the LLC holds completes without a snoop or a memory access.
+
+A line whose LLC copy was lost to an uncorrectable tag error while cores hold it is an exception to the table. Every command on it writes a holder's dirty data to memory, invalidate included, and DONE is set only after that write's response. Clean and clean-and-invalidate of such a line set MAINT_STATUS.ERROR when no holder had dirty data, because the lost copy may have been newer than memory. An invalidate or clean-and-invalidate by set and way of the quarantined way invalidates the holders of every such line of its set in the same way before it releases the way.
 
 Response latency
 ~~~~~~~~~~~~~~~~

@@ -15,8 +15,6 @@ Features not built
      - Commands by address and by set and way, the way-retirement walk, the walker jobs and the full quiesce around them are built. A walker job keeps up to 48 internal requests in flight per slice, while commands and the retirement walk run one at a time on the kept tracker (design-review row M2).
    * - lines the retirement walk leaves
      - A quarantined way, and a line whose home entry is quarantined so that no request by address reaches it, are left in a retired way when the walk completes (rows W4 and W15). The walk does not log them.
-   * - quarantine release
-     - Invalidate and clean-and-invalidate by set and way release a quarantined tag entry, but refuse with the error flag while the set's directory row holds an entry of that set at home that matches no tag (row W2). Releasing it properly needs the walker to invalidate that entry's holders by address first and the command by address to treat such an entry as LLC-absent, so that a dirty answer reaches memory. Neither is built.
    * - marks in the non-inclusive policy
      - A whole-cache invalidation clears the marks of the directory sets only in the relocating and classic policies (design-review row J4). In the non-inclusive policy they are cleared only by reset, because no scan can reach a held line whose LLC-absent entry was lost.
    * - marked directory sets
@@ -108,7 +106,9 @@ Weaknesses
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
 * The replay of a WriteBack whose only way is held by a line with a lost entry has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which passes.
 * In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated. ``err_dir_marked_writeback_held_set`` tests the drop and the poisoned read, and passes.
-* A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and treats the line as held in the LLC, not as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design, and ``maint_clean_quarantined_owner`` fails on it.
+* A WriteBack from the owner of a line whose home tag is quarantined, while its entry is at home without a tag, is dropped as stale in every policy (chapter on the tag pipeline, section ECC and quarantine), so memory keeps the older value. A command by address or a set/way release that reaches the line first writes the owner's data to memory, but an eviction ahead of them loses it. The fix is for ``TP_WRITEBACK`` to place such a line in another way of the set, or to write it to memory through a writeback entry, as for an LLC-absent line. It was found by reading the design and has no test.
+* An entry at home without a tag that is chosen as directory victim by a miss of the other LLC set of its directory row loses a dirty answer of its holders, because ``TP_DIR_RELEASE`` finds no way for it and only an LLC-absent victim takes a writeback entry. The fix needs the release of the victim to take a writeback entry for such an entry. It was found by reading the design and has no test.
+* A set/way release is refused with the error flag when a tag of the set became quarantined, with its line held, after the walker's pointer read of the home row. The command can then be repeated.
 * An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy. A WriteBack there already snoops its sender and keeps the data only on a dirty answer. No test of this case exists yet.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.

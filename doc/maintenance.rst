@@ -104,7 +104,37 @@ LLC-absent entries, quarantine and marked sets
 
 An LLC-absent directory entry has holders but no LLC copy. Clean downgrades its exclusive holder and writes a dirty answer straight to memory through a writeback entry, keeping the entry LLC-absent. Invalidate and clean-and-invalidate invalidate every holder and free the entry, and clean-and-invalidate writes a dirty answer to memory. The first ``TP_MAINT`` returns ``absent`` with the snoop and, except for invalidate, allocates the writeback entry (``vic_wb``, ``auto_release`` clear). The snoop data goes to that entry, the tracker releases it once every holder has answered (with ``drop`` when no answer was dirty) and waits for the write response of a dirty answer. The final ``TP_MAINT`` writes the entry and no tag. A clean that finds no exclusive holder needs no snoop and writes nothing to memory, because memory is current for an absent line that no core holds in E or M.
 
-A quarantined tag entry is never matched, so a command by address does not reach it. It is cleared only by invalidate or clean-and-invalidate by set and way, which write nothing to memory because its contents are unknown. A command by address in a marked directory set that finds its line private in the LLC but no entry for it snoops every core, with SnpDowngrade for clean and SnpInvalidate otherwise, because the holders are unknown. The marks are cleared by a whole-cache invalidate or clean-and-invalidate as described under Walker jobs.
+A quarantined tag entry is never matched, so a command by address does not reach it. It is cleared only by invalidate or clean-and-invalidate by set and way, which write nothing to memory because its contents are unknown.
+
+A directory entry that is at home (no pointer, not LLC-absent) but matches no tag of its set has lost its LLC copy with a quarantined tag. Outside a move no other case leaves such an entry, and a line on the move is locked. A command by address serves it as LLC-absent, with one difference: a dirty answer is written to memory for all three commands, invalidate included. The LLC copy that invalidate would discard is already lost, and in a release by set and way (below) the line may belong to another quarantined way of the set, which the command did not name. The first ``TP_MAINT`` returns ``absent`` with the snoop and allocates the writeback entry, and the tracker releases it and waits for the write response as for an absent line. The final ``TP_MAINT`` sets the entry shared for clean, leaving it without a tag, and frees it otherwise. Clean and clean-and-invalidate complete with the error flag when no holder answered dirty, because the lost copy may have been dirty, so memory may be older than the line. A read of the line is still answered with poison while the set holds the quarantined tag (chapter on the tag pipeline).
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - holders
+     - dirty answer
+     - entry
+     - error flag
+   * - clean
+     - an exclusive holder receives SnpDowngrade
+     - written to memory
+     - shared, still without a tag
+     - set when no answer was dirty
+   * - invalidate
+     - every holder receives SnpInvalidate
+     - written to memory
+     - freed
+     - clear
+   * - clean-and-invalidate
+     - every holder receives SnpInvalidate
+     - written to memory
+     - freed
+     - set when no answer was dirty
+
+The error flag is also set when the write response is SLVERR or DECERR. No error is logged beyond the uncorrectable tag error, which the operation that found it logged.
+
+A command by address in a marked directory set that finds its line private in the LLC but no entry for it snoops every core, with SnpDowngrade for clean and SnpInvalidate otherwise, because the holders are unknown. The marks are cleared by a whole-cache invalidate or clean-and-invalidate as described under Walker jobs.
 
 Commands by set and way
 -----------------------
@@ -114,13 +144,12 @@ A set/way command names a slice, an LLC set and a way (MAINT_TARGET). The slice'
 Quarantined tag entries
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A quarantined entry is never matched, so only a set/way command reaches it. Clean cannot give memory the line's value, so it leaves the entry and completes with the error flag. Invalidate and clean-and-invalidate release the entry in three steps.
+A quarantined entry is never matched, so only a set/way command reaches it. Clean cannot give memory the line's value, so it leaves the entry and completes with the error flag. Invalidate and clean-and-invalidate release the entry in two steps.
 
-1. The walker reads every directory row of the slice with ``TP_WALK`` in pointer mode. A row that holds a relocated entry pointing at the quarantined way returns that line, and the walker runs the command by address on it. Its take invalidates the way and clears the quarantine mark, because the pointer is the authority for what the way holds. The walker then reads the same row again, and moves to the next row when none is left.
+1. The walker reads every directory row of the slice with ``TP_WALK`` in pointer mode. A row that holds a relocated entry pointing at the quarantined way returns that line, and the walker runs the command by address on it. Its take invalidates the way and clears the quarantine mark, because the pointer is the authority for what the way holds. On the home row of the way's set, once no pointer is left, the read returns an entry of that set that is at home and matches no tag, and the walker runs the command by address on its line as well. Such a line may be the one the quarantined way held. The command invalidates its holders, writes a dirty answer to memory and frees the entry (section LLC-absent entries, quarantine and marked sets). The walker then reads the same row again, and moves to the next row when none is left.
 2. The walker issues ``TP_WALK`` in release mode on the way. It writes the entry invalid with the check bits of the zero entry and clears the mark. Nothing is written to memory, because the contents are unknown.
-3. The release is refused, and the entry stays quarantined, while the set's directory row holds an entry of that set that is at home (no pointer, not LLC-absent) and matches no tag of the set. Such a line may be the one the quarantined way held, and its holders must not lose their LLC copy. The command then completes with the error flag.
 
-A locked way returns ``RES_REPLAY`` and the walker issues the release again. Clean-and-invalidate of a quarantined way completes with the error flag even when the release succeeds, because memory may not hold the line's value.
+A pointer read on the home row that finds such an entry locked returns ``RES_REPLAY``, because the line may be on the move, and the walker reads the row again. A locked way, or an entry of the set without a tag that is locked, makes the release return ``RES_REPLAY`` and the walker issues it again. The release is still refused with the error flag, and the entry stays quarantined, if an unlocked entry of the set without a tag is found at that point, which the first step leaves only when a tag of the set became quarantined after its home row was read. Clean-and-invalidate of a quarantined way completes with the error flag even when the release succeeds, because memory may not hold the line's value. Invalidate completes without it unless a write response of its requests failed.
 
 Walker
 ~~~~~~
@@ -170,7 +199,7 @@ Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. O
      - out
      - the job is pending or running, and its error flag
 
-``TP_WALK`` names its tag row in ``op.set`` like the move operations, except in pointer and directory mode, where ``op.line`` holds the directory row (and in pointer mode ``op.set`` and ``op.way`` the target). It reads no data, reserves no writeback entry and writes both rows back, so ECC corrections still land. Its result goes to ``walk_res_valid_o`` of the slice and never to the trackers.
+``TP_WALK`` names its tag row in ``op.set`` like the move operations, except in pointer and directory mode, where ``op.line`` holds the directory row (and in pointer mode ``op.set`` and ``op.way`` the target). A pointer read takes the upper set bits of its tag row from ``op.set``, so on the home row of ``op.set`` it reads that set's tags. It reads no data, reserves no writeback entry and writes both rows back, so ECC corrections still land. Its result goes to ``walk_res_valid_o`` of the slice and never to the trackers.
 
 .. list-table::
    :header-rows: 1
@@ -183,10 +212,10 @@ Each slice has one walker (``sol_maint_walk``), instantiated by ``sol_maint``. O
      - ``llc_hit`` when way ``op.way`` is valid and not quarantined, its line in ``vic_line``, ``poison_err`` when it is quarantined
    * - ``WALK_POINTER``
      - unchanged
-     - ``llc_hit`` when an entry of the row points at (``op.set``, ``op.way``), its line in ``vic_line``
+     - ``llc_hit`` when an entry of the row points at (``op.set``, ``op.way``), its line in ``vic_line``. On the home row of ``op.set``, when no entry points there, ``llc_hit`` and ``absent`` for the lowest entry of ``op.set`` at home that matches no tag, and ``RES_REPLAY`` when such an entry is locked.
    * - ``WALK_RELEASE``
      - the quarantined way invalid and unmarked
-     - ``poison_err`` when refused, ``RES_REPLAY`` when the way is locked
+     - ``poison_err`` when refused, ``RES_REPLAY`` when the way or an entry of the set without a tag is locked
    * - ``WALK_DIR``
      - unchanged, except in a cache walk, where every quarantined entry is written invalid and unmarked
      - ``llc_hit`` when an entry at or after index ``op.dir_way`` is valid and not quarantined. The lowest such entry is returned in ``dir_way``, its line in ``vic_line`` and its ``llc_absent`` bit in ``absent``. Outside a cache walk, ``poison_err`` when the row holds a quarantined entry, or in the non-inclusive policy when the set is marked.
@@ -475,7 +504,7 @@ A request that reaches a core port while the hold is set is not accepted, and th
 Completion bounds
 -----------------
 
-The interface specification states the bound B of a transaction in normal operation (section Completion bound). Maintenance and reconfiguration lengthen it as the interface specification lists there. A command by address itself completes within 2B of the write of MAINT_CMD, because it can wait for one walker request on its slice's internal-request port before its own. A set/way command takes one ``TP_WALK`` and at most one internal request, so it completes within 2B plus 40 cycles. On a quarantined way it adds one ``TP_WALK`` per directory row of the slice, at most 33 cycles each, and one internal request per pointer found.
+The interface specification states the bound B of a transaction in normal operation (section Completion bound). Maintenance and reconfiguration lengthen it as the interface specification lists there. A command by address itself completes within 2B of the write of MAINT_CMD, because it can wait for one walker request on its slice's internal-request port before its own. A set/way command takes one ``TP_WALK`` and at most one internal request, so it completes within 2B plus 40 cycles. On a quarantined way it adds one ``TP_WALK`` per directory row of the slice, at most 33 cycles each, and one internal request and one more ``TP_WALK`` of the row per pointer found. Each of the k entries of the set without a tag (at most 16) adds 33 + T cycles, where T is the bound of one internal request (section Walker jobs, Duration), and the pointer reads that replay while such an entry is locked, for at most one lock holder per entry. A lock holder is a directory victim's tracker or a relocation slot, each bounded by T.
 
 A full quiesce lasts at most B for the transactions in the cache to drain, F for its jobs, 2M for the last write responses and 64 cycles for the pipeline quiesce and the load. F is the bound J of one job on the fullest slice (section Walker jobs, Duration), and the sum of the two jobs' bounds for a commit that leaves the non-inclusive policy and changes the slice count.
 

@@ -331,7 +331,7 @@ Register fields
    * - MAINT_STATUS
      - 2
      - ERROR
-     - the memory write of the last command was answered with SLVERR or DECERR, or a set/way command found its way quarantined (except an invalidate that released it). For a whole-cache command, a slice reported AXI_WRITE while it ran or the walker job reported an error.
+     - the memory write of the last command was answered with SLVERR or DECERR, or a set/way command found its way quarantined (except an invalidate that released it), or a clean or clean-and-invalidate found its line's LLC copy lost to a quarantined tag and no holder with dirty data. For a whole-cache command, a slice reported AXI_WRITE while it ran or the walker job reported an error.
    * - ERR_STATUS
      - 0
      - VALID

@@ -164,7 +164,7 @@ The arbiter registers the inclusion policy and opens one cycle after ``quiesce_i
 
 The maintenance walker's ``TP_WALK`` obeys the same rules and is granted only in a cycle in which no move or tracker operation is eligible. Once ``walk_urgent_i`` is set (the walker has waited 32 cycles), it masks the tracker grant until the walker is granted. The chapter on maintenance describes the operation.
 
-The scan modes of ``TP_WALK`` (``WALK_DIR`` and ``WALK_TAGS``) pick the lowest candidate of the row at or after the index in the operation. The candidates are formed from the decoded row in the decision stage, and the pick is one ``first_way`` with a 16 to 1 multiplexer of the candidate's tag, the same shape as the pointer mode. The directory mode takes its row from ``op.line`` like the pointer mode, and the tag mode from ``op.set`` like the entry mode.
+The scan modes of ``TP_WALK`` (``WALK_DIR`` and ``WALK_TAGS``) pick the lowest candidate of the row at or after the index in the operation. The candidates are formed from the decoded row in the decision stage, and the pick is one ``first_way`` with a 16 to 1 multiplexer of the candidate's tag, the same shape as the pointer mode. The directory mode takes its row from ``op.line`` like the pointer mode, and the tag mode from ``op.set`` like the entry mode. The pointer mode takes the upper set bits of its tag row from ``op.set``, so on the home row of its target it reads the target's tag row. Every stage (the RAM read, the lock decode, the forwarding compares and the row written back) takes its set from the same ``row_line`` of the operation, so they cannot disagree.
 
 Forwarding
 ~~~~~~~~~~
@@ -352,7 +352,7 @@ A single-bit error is corrected, and the corrected entry is written back by the 
      - zero
      - zero
 
-A quarantined tag entry is never matched, chosen or targeted. A ``TP_READ`` that misses in a set holding one returns ``poison_err`` with ``RES_DONE`` and changes nothing, and counts as a miss. A ``TP_WRITEBACK`` from the owner of a line whose tag is quarantined frees the directory entry and returns ``stale``, because the data has no place left.
+A quarantined tag entry is never matched, chosen or targeted. A ``TP_READ`` that misses in a set holding one returns ``poison_err`` with ``RES_DONE`` and changes nothing, and counts as a miss. A ``TP_WRITEBACK`` from the owner of a line whose tag is quarantined frees the directory entry and returns ``stale``, because the data has no place left. A ``TP_MAINT`` whose line has an entry at home (no pointer, not LLC-absent) but no tag serves it as an absent line, and allocates the writeback entry for invalidate as well. Its final pass returns ``poison_err`` for clean and clean-and-invalidate when ``op.dirty`` is clear (chapter on maintenance, section LLC-absent entries, quarantine and marked sets).
 
 A quarantined directory entry marks its directory set. The row itself counts as marked while it holds a quarantined entry, which covers the operation that finds the error. The unit also records up to four marked sets and marks the whole slice when a fifth arrives. A record is taken from the directory write register, one cycle after the row is written, so that the line compare's cancel does not reach the records. Until then the quarantined entry in the written or forwarded row marks the set. Reset clears the records, and so does the end of a whole-cache invalidation without error in the relocating and classic policies (``marks_clear_i``), except records taken while it ran (chapter on maintenance, section Marked sets). In a marked set, a line that hits in the LLC with its private bit set but has no directory entry has lost its entry, and any other core may hold it. The unit then acts as follows.
 

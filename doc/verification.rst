@@ -299,7 +299,10 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - design-review row J4, non-inclusive policy: LLC-absent entries with a dirty owner and with two sharers in four slices, and a shared LLC-absent line of slice 6 whose entry takes a double-bit error. A whole-cache clean and then a whole-cache clean-and-invalidate must each end with ERROR. After the clean the absent entries keep their holders with none in E or M, after the clean-and-invalidate none is left, and memory must hold the latest value of every line. After each command a miss in the marked set must still snoop all 15 other cores, and at the end a commit of the relocating policy must be refused
    * - ``maint_clean_quarantined_owner``
      - 1
-     - the known issue of a clean by address of a line whose home tag is quarantined while its owner holds it in M (two lines). The clean must complete without ERROR and log the tag error, memory must then hold the owner's value and the owner must no longer be exclusive. After the owner leaves and the quarantined way is released by set and way, a read must return that value
+     - a clean by address of a line whose home tag is quarantined while its owner holds it in M (two lines). The clean must complete without ERROR and log the tag error, memory must then hold the owner's value and the owner must no longer be exclusive. After the owner leaves and the quarantined way is released by set and way, a read must return that value
+   * - ``maint_quarantine_owner``
+     - 1
+     - design-review row W2: the home tag of a line that its owner holds in M is quarantined by a set/way clean, which must end with ERROR and log the tag error. The line is then invalidated by set and way, cleaned and invalidated by set and way, invalidated by address and cleaned and invalidated by address (one round each, the commands by address followed by an invalidate by set and way). Every set/way command on the quarantined way must release it, with ERROR only for clean-and-invalidate, and every command by address must complete without ERROR. The owner must end in I, memory must hold its value, another core's line in the other LLC set of the directory row must keep its sharer, and a read after the release must return the owner's value
    * - ``race_writeback_second_snoop``
      - 1
      - protocol-model counterexample: a core holds its WriteBack back at the request channel while another core's ReadShared snoops it and takes the data. An Upgrade or a third core's ReadUnique then snoops it again, and the WriteBack is let go 0 to 44 cycles later (in the last twelve cases already during the first snoop). The second snoop is answered not held, the owner ends in I, and a fresh reader gets the stored value
@@ -462,7 +465,7 @@ The cases below are those that live reconfiguration and maintenance need at the 
    * - clean of a relocated dirty line
      - ``maint_reloc`` (by address), ``maint_whole_cache`` (whole cache)
    * - invalidate of a quarantined entry
-     - ``maint_quarantine`` (invalidate by set and way releases a quarantined tag entry)
+     - ``maint_quarantine`` (invalidate by set and way releases a quarantined tag entry), ``maint_clean_quarantined_owner`` and ``maint_quarantine_owner`` (a line whose home tag is quarantined while its owner holds it in M)
    * - a relocation behind the walker (design-review case S5)
      - ``s5_reloc_behind_walker``, and ``maint_whole_cache`` for relocated and LLC-absent lines that stay in place during the job
    * - reset in mid-walk, in mid-commit and in a full quiesce

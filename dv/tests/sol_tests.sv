@@ -1864,6 +1864,71 @@ package sol_tests_pkg;
       end
     endtask
 
+    // A quarantined way whose line an owner holds in M. Set/way invalidate and clean-and-invalidate
+    // release the way after invalidating the owner, and commands by address on the line invalidate
+    // it. In every case the owner's dirty data reaches memory, and a read after the release
+    // returns it. A line of the other LLC set of the directory row keeps its sharer.
+    task test_maint_quarantine_owner();
+      maint_op_e ops[2] = '{MAINT_INVALIDATE, MAINT_CLEAN_INVALIDATE};
+      line_t l;
+      line_t other;
+      int way;
+      int unsigned owner;
+      int unsigned slice;
+      int unsigned set;
+      bit by_way;
+      logic [31:0] info;
+      logic [31:0] logged_set;
+      line_t logged;
+      line_data_t stored;
+      quiet_settings();
+      for (int unsigned round = 0; round < 4; round++) begin
+        by_way = round < 2;
+        owner = 4 + round;
+        l = make_line(round, 21, 0, 66);
+        slice = home_slice(l);
+        set = int'(line_set(l));
+        other = make_line(slice, set ^ DIR_SETS, 0, 66);
+        $display("%s of %s by %s, owner core %0d in M, home tag quarantined", ops[round % 2].name(), hex_line(l),
+                 by_way ? "set and way" : "address", owner);
+        do_cmd(12, CMD_READ_SHARED, other);
+        do_cmd(owner, CMD_STORE, l);
+        expect_state(owner, l, MESI_M, "store before the tag error");
+        stored = ref_model.latest(l);
+        clear_error_log();
+        flip_tag(l, tag_field_bit(0), tag_field_bit(0) + 1, way);
+        arrays.skip_tag[loc_key(slice, set, way)] = 1'b1;
+        maint_way_run(MAINT_CLEAN, slice, set, way, l, 1'b0, 1'b1);
+        log_expect(ERR_TAG_UE, slice, "tag double-bit error found by a set/way read", info, logged_set, logged);
+        irq_expect(IRQ_UE, "tag double-bit error found by a set/way read");
+
+        if (by_way) begin
+          maint_way_run(ops[round % 2], slice, set, way, l, 1'b1, ops[round % 2] == MAINT_CLEAN_INVALIDATE);
+        end else begin
+          maint_run(ops[round % 2], l);
+          maint_irq_clear();
+          maint_way_run(MAINT_INVALIDATE, slice, set, way, l, 1'b0);
+        end
+        arrays.skip_tag.delete(loc_key(slice, set, way));
+        check(ref_state(owner, l) == MESI_I, $sformatf("round %0d: owner still holds %s", round, hex_line(l)));
+        check(mem_image.read_data(l) == stored,
+              $sformatf("round %0d: memory lacks the owner's dirty data of %s", round, hex_line(l)));
+        check(ref_state(12, other) == MESI_E || ref_state(12, other) == MESI_S,
+              $sformatf("round %0d: the sharer of %s in the same directory row lost it", round, hex_line(other)));
+        snapshot(1'b0);
+        check(!arrays.tag_entry(slice, set, way).valid,
+              $sformatf("round %0d: way %0d of set %0d still valid after the release", round, way, set));
+
+        do_cmd(10, CMD_READ_SHARED, l);
+        check(agents[10].cache.exists(l) && agents[10].cache[l].data == stored,
+              $sformatf("round %0d: a read after the release does not return the owner's data of %s", round,
+                        hex_line(l)));
+        do_cmd(10, CMD_EVICT, l);
+        do_cmd(12, CMD_EVICT, other);
+        quiesce_check($sformatf("quarantined way with an owner, round %0d", round), 1'b1);
+      end
+    endtask
+
     // protocol model counterexamples
 
     function bit write_pending(line_t line);
@@ -5657,6 +5722,7 @@ package sol_tests_pkg;
         "noninc_marked_writeback": test_noninc_marked_writeback();
         "noninc_maint_whole_marks": test_noninc_maint_whole_marks();
         "maint_clean_quarantined_owner": test_maint_clean_quarantined_owner();
+        "maint_quarantine_owner": test_maint_quarantine_owner();
         "race_writeback_second_snoop": test_race_writeback_second_snoop();
         "race_fill_behind_writeback": test_race_fill_behind_writeback();
         "race_directory_row_back_to_back": test_race_directory_row_back_to_back();
