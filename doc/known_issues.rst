@@ -61,9 +61,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream.1``
      - ``dirty_stream_lines_per_cycle_per_slice 0.378 below target 0.400`` at cycle 8010
      - missed target (see the targets above)
-   * - ``maint_clean_quarantined_owner.1``
-     - ``clean of line 0x00040000029 (pa 0x001000000a40): memory holds a value the line did not have since the command`` at cycle 124, then memory, a later read and the LLC copy hold the value from before the owner's store (16 failed checks over two lines)
-     - data loss, the weakness below on a clean by address of a line whose home tag is quarantined while its owner holds it in M
 
 Checks
 ------

@@ -24,7 +24,8 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1 \
             noninc_drop.1 noninc_read_absent.1 noninc_writeback.1 noninc_dir_victim.1 noninc_axi_read_error.1 \
             noninc_maint.1 uc1_noninclusive.1 \
-            maint_reloc.1 maint_set_way.1 maint_quarantine.1 retire_walk.1 retire_walk.2 \
+            maint_reloc.1 maint_set_way.1 maint_quarantine.1 maint_clean_quarantined_owner.1 \
+            maint_quarantine_owner.1 retire_walk.1 retire_walk.2 \
             uc4_partition.1 uc4_partition.2 repartition.1 repartition.2 reset_mid_commit.1 reset_mid_commit.2 \
             first_cycle_after_reset.1 r12_stream.1 slices_8_4_8.1 slices_8_2_8.1 maint_whole_cache.1 \
             maint_whole_marks.1 reset_mid_quiesce.1 \
@@ -35,7 +36,7 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             err_dir_marked_writeback_stale.1 noninc_maint_whole_marks.1 noninc_marked_writeback.1
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := r10_dirty_stream.1 maint_clean_quarantined_owner.1
+DV_KNOWN := r10_dirty_stream.1
 
 # test.seed of either list that took 80 s or more in a CI run, longest first, so that the
 # last runs to start are short ones. The known failure is listed too, because dv-known
