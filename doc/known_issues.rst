@@ -20,7 +20,7 @@ Features not built
    * - marks in the non-inclusive policy
      - A whole-cache invalidation clears the marks of the directory sets only in the relocating and classic policies (design-review row J4). In the non-inclusive policy they are cleared only by reset, because no scan can reach a held line whose LLC-absent entry was lost.
    * - marked directory sets
-     - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. The walk that restores the pointers of relocated lines homed in a marked set (design-review case S3) is not built, so a read of such a line misses at home and is served from memory, which may be older than the relocated copy (row H4).
+     - A request that finds no entry in a marked set invalidates every other core instead of rebuilding the entry from downgrade answers. The walk that restores the pointers of relocated lines homed in a marked set (design-review case S3) is not built, so a read of such a line misses at home and is served from memory, which may be older than the relocated copy or than its holder's copy (row H4). ``err_marked_reloc_read`` fails on it.
 
 Targets
 -------
@@ -66,6 +66,21 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``maint_clean_quarantined_owner.1``
      - ``clean of line 0x00040000029 (pa 0x001000000a40): memory holds a value the line did not have since the command`` at cycle 124, then memory, a later read and the LLC copy hold the value from before the owner's store (16 failed checks over two lines)
      - data loss, the weakness below on a clean by address of a line whose home tag is quarantined while its owner holds it in M
+   * - ``err_reloc_double_fault.1``
+     - no complete run yet. The first run did not end, and the test was changed to drop a poll of the relocation counter that ran beside the watch of the rows
+     - not yet passed
+   * - ``err_reloc_double_fault_dirty.1``
+     - no complete run yet, as above
+     - not yet passed
+   * - ``err_marked_reloc_read.1``
+     - ``core 9 REQ_READ_SHARED of line 0x00043000036 (pa 0x0010c0000d80): word 2 expected 0x5c00000000000001, seen 0xa200000043000036`` at cycle 325, and granted E while core 0 holds the line in M. The relocated line's pointer entry was lost, and the read returned memory's value without poison. The dirty relocated copy of the second round is lost the same way (27 failed checks)
+     - data loss, the weakness below on a relocated line whose pointer was lost (design-review row H4)
+   * - ``err_marked_writeback_no_way.1``
+     - ``core 15 REQ_READ_SHARED of line 0x0004400007a (pa 0x001100001e80): word 1 expected 0x5c00000000000001, seen 0xa10000004400007a`` at cycle 1115, after the quarantined way was released by set and way. The owner's WriteBack had been dropped, and the read returned memory's value without poison (2 failed checks)
+     - data loss, the weakness below on a WriteBack kept after the snoop of its sender when every way holds a line that cores keep (design-review row H2)
+   * - ``err_marked_writeback_no_way_reloc.1``
+     - ``core 6 REQ_READ_SHARED of line 0x0004500004a (pa 0x001140001280): word 5 expected 0x5c00000000000001, seen 0xa50000004500004a`` at cycle 1239. The relocated line's WriteBack was dropped for want of a way, the read returned memory's value without poison, and the old relocated copy stays in slice 6 set 0 way 0 with no pointer (10 failed checks)
+     - data loss, as above for a relocated line whose pointer was lost (design-review rows H2 and H4)
 
 Checks
 ------
@@ -107,9 +122,9 @@ Weaknesses
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
 * The replay of a WriteBack whose only way is held by a line with a lost entry has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which passes.
-* In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated. ``err_dir_marked_writeback_held_set`` tests the drop and the poisoned read, and passes.
+* In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated. ``err_dir_marked_writeback_held_set`` tests the drop and the poisoned read, and passes. ``err_marked_writeback_no_way`` reads the line after the release and ``err_marked_writeback_no_way_reloc`` reads a relocated line, and both fail on memory's older value.
 * A clean by address of a line whose home tag is quarantined while its owner holds it in M downgrades the owner and drops the dirty answer, because the command finds no way to write it to and treats the line as held in the LLC, not as LLC-absent. Memory keeps the older value, which a read returns once the quarantined way has been released and the holders have left. This was found by reading the design, and ``maint_clean_quarantined_owner`` fails on it.
-* An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy. A WriteBack there already snoops its sender and keeps the data only on a dirty answer. No test of this case exists yet.
+* An uncorrectable error in the directory entry of a line on the move (between its hand-over and its pointer operation) is a double fault. The pointer operation leaves the quarantined entry as it is, so the moved line is reachable from neither its home set nor a pointer until reset, and its dirty LLC data is lost to later reads. The reviewed fix is not built (design-review rows G2 to G5). The pointer operation is to write the entry back quarantined and report the loss, the slot is to clear its placed way and write a dirty line back, a read in a marked set that finds neither entry nor tag is to invalidate every other core before its fill in every policy. A WriteBack there already snoops its sender and keeps the data only on a dirty answer. ``err_reloc_double_fault`` and ``err_reloc_double_fault_dirty`` test this case and are among the known failures.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built. It needs more than the walker, because an evacuation by address acts only on a line in a retired way, and no walker result says whether a way holds a relocated line, so the decision stage needs a rule of its own for it.

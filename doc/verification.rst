@@ -300,6 +300,21 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``maint_clean_quarantined_owner``
      - 1
      - the known issue of a clean by address of a line whose home tag is quarantined while its owner holds it in M (two lines). The clean must complete without ERROR and log the tag error, memory must then hold the owner's value and the owner must no longer be exclusive. After the owner leaves and the quarantined way is released by set and way, a read must return that value
+   * - ``err_reloc_double_fault``
+     - 1
+     - design-review rows G2 to G5, relocating policy, two slices: a miss moves one line of a held pair whose LLC copy is clean. The testbench copies the home tag row and directory row every cycle, and as soon as the moved line's tag has left the home row it flips two bits of its directory entry in place, before the slot's pointer operation, flipping again whenever an operation writes the old entry back. The test fails when the pointer is written before the flip lands. The holder in E then writes silently, and another core reads the line, in the second round after the holder's WriteBack. The read must return the holder's value or poison with an error logged, the error must be logged once (ERR_COUNT 1, the entry named), the relocation counter must not count the move, and a read after every holder left must again return the latest value or poison
+   * - ``err_reloc_double_fault_dirty``
+     - 1
+     - as ``err_reloc_double_fault`` with a dirty LLC copy and no write by the holder, which evicts before the read in the second round
+   * - ``err_marked_reloc_read``
+     - 1
+     - design-review row H4 and case S3, relocating policy: the directory entry of a relocated line takes a double-bit error, and another core reads the line while its holder keeps it, written silently in the first round and unwritten with a dirty relocated copy in the second. The read must return the latest value or poison, the error must be logged once, and a read after every holder left must do the same
+   * - ``err_marked_writeback_no_way``
+     - 1
+     - design-review row H2, relocating policy: as ``err_dir_marked_writeback_held_set``, then the quarantined way is released by a set/way invalidate, which must end without ERROR, and a ReadShared of core 15 must return the owner's value or poison, as must a read after every holder left
+   * - ``err_marked_writeback_no_way_reloc``
+     - 1
+     - design-review rows H2 and H4, relocating policy with way 15 retired: a relocated line whose owner wrote it silently loses its pointer entry to a double-bit error while every usable way of its home set holds a line that a core keeps (15 lines, with the pointer entry a full directory row). The owner writes it back, must be snooped once and end in I, the error must be logged, and a ReadShared of another core must return the owner's value or poison, as must a read after every holder left
    * - ``race_writeback_second_snoop``
      - 1
      - protocol-model counterexample: a core holds its WriteBack back at the request channel while another core's ReadShared snoops it and takes the data. An Upgrade or a third core's ReadUnique then snoops it again, and the WriteBack is let go 0 to 44 cycles later (in the last twelve cases already during the first snoop). The second snoop is answered not held, the owner ends in I, and a fresh reader gets the stored value
@@ -1296,7 +1311,7 @@ Not covered
 * Partition ids other than 0 are sent only by the use case 1, use case 4, reconfiguration and relocation tests.
 * A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
 * In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.
-* A directory set marked after an uncorrectable error is tested with one ReadShared, with a WriteBack of the owner kept through the private bit of its LLC copy, and with a WriteBack of the owner kept after the snoop of its sender when its home tag is quarantined too. A sender that answers that snoop not held, a kept WriteBack whose only victims are held, and a whole-cache invalidation in the non-inclusive policy or with a relocated line whose pointer was lost have no directed test.
+* A directory set marked after an uncorrectable error is tested with one ReadShared, with a WriteBack of the owner kept through the private bit of its LLC copy, and with a WriteBack of the owner kept after the snoop of its sender when its home tag is quarantined too. A sender that answers that snoop not held and a whole-cache invalidation in the non-inclusive policy or with a relocated line whose pointer was lost have no directed test.
 * The test of design-review row K1 (48 LLC-absent entries held in M with delayed snoop answers, against the bound of a walker with several requests in flight) is not written, because that walker is not built.
 * ``maint_set_way_traffic`` names only valid ways that hold a known line. A set/way command on an invalid or quarantined way under traffic is not run.
 * ``s5_reloc_behind_walker`` cannot tell from the ports whether a move ended before or after the walker passed its set. It requires only that a line moved between the write of the command and DONE.

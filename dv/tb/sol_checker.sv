@@ -20,6 +20,8 @@ package sol_checker_pkg;
     logic [TAG_ROW_W-1:0] tag_rows[NUM_SLICES][BANKS][TAG_ROWS];
     logic [DIR_ROW_W-1:0] dir_rows[NUM_SLICES][BANKS][DIR_ROWS];
     logic [DATA_ROW_W-1:0] data_rows[NUM_SLICES][BANKS][DATA_ROWS];
+    logic [TAG_ROW_W-1:0] watch_tag;
+    logic [DIR_ROW_W-1:0] watch_dir;
     bit skip_tag[int unsigned];
     bit skip_dir[int unsigned];
     bit inclusive = 1'b1;

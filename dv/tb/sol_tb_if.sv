@@ -31,4 +31,8 @@ interface sol_tb_if
   int unsigned             poke_bank;
   int unsigned             poke_row;
   logic [BD_W-1:0]         poke_value;
+  logic                    poke_xor;
+  logic                    watch;
+  int unsigned             watch_slice;
+  int unsigned             watch_set;
 endinterface

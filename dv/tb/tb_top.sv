@@ -218,16 +218,31 @@ module tb_top;
             arrays.data_rows[s][b][r] = u_dut.gen_slice[s].u_slice.u_data.gen_bank[b].u_ram.backdoor_read(r);
         end
         if (u_if.poke && u_if.poke_slice == s && u_if.poke_bank == b) begin
+          // an xor poke flips bits of the row as it is in this cycle
           case (u_if.poke_array)
             ARRAY_TAG:
             u_dut.gen_slice[s].u_slice.u_tagpipe.gen_bank[b].u_tag_ram.backdoor_write(u_if.poke_row,
-                                                                                       u_if.poke_value[TAG_ROW_W-1:0]);
+                u_if.poke_value[TAG_ROW_W-1:0] ^
+                (u_if.poke_xor ? u_dut.gen_slice[s].u_slice.u_tagpipe.gen_bank[b].u_tag_ram.backdoor_read(u_if.poke_row) :
+                 '0));
             ARRAY_DIR:
             u_dut.gen_slice[s].u_slice.u_tagpipe.u_dir.gen_bank[b].u_dir_ram.backdoor_write(u_if.poke_row,
-                                                                                             u_if.poke_value[DIR_ROW_W-1:0]);
+                u_if.poke_value[DIR_ROW_W-1:0] ^
+                (u_if.poke_xor ? u_dut.gen_slice[s].u_slice.u_tagpipe.u_dir.gen_bank[b].u_dir_ram.backdoor_read(u_if.poke_row) :
+                 '0));
             default:
-            u_dut.gen_slice[s].u_slice.u_data.gen_bank[b].u_ram.backdoor_write(u_if.poke_row, u_if.poke_value[DATA_ROW_W-1:0]);
+            u_dut.gen_slice[s].u_slice.u_data.gen_bank[b].u_ram.backdoor_write(u_if.poke_row,
+                u_if.poke_value[DATA_ROW_W-1:0] ^
+                (u_if.poke_xor ? u_dut.gen_slice[s].u_slice.u_data.gen_bank[b].u_ram.backdoor_read(u_if.poke_row) : '0));
           endcase
+        end
+        // the tag row of one set and its directory row, copied every cycle
+        if (u_if.watch && u_if.watch_slice == s) begin
+          if (u_if.watch_set % BANKS == b)
+            arrays.watch_tag = u_dut.gen_slice[s].u_slice.u_tagpipe.gen_bank[b].u_tag_ram.backdoor_read(u_if.watch_set / BANKS);
+          if ((u_if.watch_set % DIR_SETS) % BANKS == b)
+            arrays.watch_dir =
+                u_dut.gen_slice[s].u_slice.u_tagpipe.u_dir.gen_bank[b].u_dir_ram.backdoor_read((u_if.watch_set % DIR_SETS) / BANKS);
         end
       end
     end
@@ -288,6 +303,8 @@ module tb_top;
     u_if.snap_arrays = 1'b0;
     u_if.snap_data = 1'b0;
     u_if.poke = 1'b0;
+    u_if.poke_xor = 1'b0;
+    u_if.watch = 1'b0;
     // the flops behind the synchronized reset can show power-up values up to the first edge,
     // so the design's assertions skip that edge
     $assertoff(0, u_dut);

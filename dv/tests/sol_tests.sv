@@ -1864,6 +1864,373 @@ package sol_tests_pkg;
       end
     endtask
 
+    // watched rows and in-place flips for errors timed against a move
+
+    task watch_rows(int unsigned slice, int unsigned set);
+      @(negedge vif.clk);
+      vif.watch_slice = slice;
+      vif.watch_set = set;
+      vif.watch = 1'b1;
+      @(negedge vif.clk);
+    endtask
+
+    task watch_stop();
+      @(negedge vif.clk);
+      vif.watch = 1'b0;
+    endtask
+
+    function bit watched_at_home(line_t line);
+      tag_entry_t entry;
+      for (int unsigned way = 0; way < LLC_WAYS; way++) begin
+        entry = tag_entry_t'(arrays.watch_tag[way*TAG_CODE_W+:TAG_ENTRY_W]);
+        if (entry.valid && !entry.relocated && entry.tag == line_llc_tag(line)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function logic [DIR_CODE_W-1:0] watched_dir_code(int unsigned dir_way);
+      return arrays.watch_dir[dir_way*DIR_CODE_W+:DIR_CODE_W];
+    endfunction
+
+    // Called at a falling edge, the flip lands on the row as it stands at the next rising edge.
+    task flip_dir_in_place(int unsigned slice, int unsigned dir_set, int unsigned dir_way);
+      logic [BD_W-1:0] mask;
+      mask = '0;
+      mask[dir_way*DIR_CODE_W+dir_field_bit(0)] = 1'b1;
+      mask[dir_way*DIR_CODE_W+dir_field_bit(0)+1] = 1'b1;
+      vif.poke_array = ARRAY_DIR;
+      vif.poke_slice = slice;
+      vif.poke_bank = dir_set % BANKS;
+      vif.poke_row = dir_set / BANKS;
+      vif.poke_value = mask;
+      vif.poke_xor = 1'b1;
+      vif.poke = 1'b1;
+      @(negedge vif.clk);
+      vif.poke = 1'b0;
+      vif.poke_xor = 1'b0;
+    endtask
+
+    // The miss of third hands one line of the pair to a relocation slot. Two bits of that line's
+    // directory entry are flipped once its tag has left the home row, before the slot's pointer
+    // operation. An operation that read the row before the flip writes the old entry back, so
+    // the flip is repeated whenever the entry reads as it did before the move.
+    task move_with_lost_entry(line_t pair[2], line_t third, int unsigned requester, output line_t moved,
+                              output int dir_way, output bit ok);
+      int unsigned slice;
+      int unsigned set;
+      int unsigned dir_set;
+      int dir_ways[2];
+      logic [DIR_CODE_W-1:0] original[2];
+      logic [DIR_CODE_W-1:0] code;
+      dir_entry_t entry;
+      dir_entry_t old_entry;
+      longint unsigned start;
+      longint unsigned handed;
+      int unsigned flips;
+      int moved_index;
+      bit missed;
+      slice = home_slice(third);
+      set = int'(line_set(third));
+      dir_set = int'(line_dir_set(third));
+      moved = pair[0];
+      dir_way = -1;
+      snapshot(1'b0);
+      for (int unsigned i = 0; i < 2; i++) begin
+        dir_ways[i] = arrays.find_dir_way(pair[i]);
+        original[i] = '0;
+        if (dir_ways[i] >= 0)
+          original[i] = arrays.dir_rows[slice][dir_set%BANKS][dir_set/BANKS][dir_ways[i]*DIR_CODE_W+:DIR_CODE_W];
+      end
+      ok = dir_ways[0] >= 0 && dir_ways[1] >= 0 && arrays.find_way(pair[0]) >= 0 && arrays.find_way(pair[1]) >= 0;
+      require(ok, $sformatf("both lines of the pair held at home with entries before the miss of %s", hex_line(third)));
+      if (!ok) return;
+      watch_rows(slice, set);
+      core_ctl[requester].push(CMD_READ_SHARED, third);
+      start = cycle;
+      handed = 0;
+      moved_index = -1;
+      flips = 0;
+      missed = 1'b0;
+      while (cycle - start < 600) begin
+        @(negedge vif.clk);
+        if (moved_index < 0) begin
+          for (int unsigned i = 0; i < 2; i++) if (moved_index < 0 && !watched_at_home(pair[i])) moved_index = int'(i);
+          if (moved_index < 0) continue;
+          handed = cycle;
+          flip_dir_in_place(slice, dir_set, dir_ways[moved_index]);
+          flips++;
+          continue;
+        end
+        code = watched_dir_code(dir_ways[moved_index]);
+        entry = dir_entry_t'(code[DIR_ENTRY_W-1:0]);
+        old_entry = dir_entry_t'(original[moved_index][DIR_ENTRY_W-1:0]);
+        if (code == original[moved_index]) begin
+          flip_dir_in_place(slice, dir_set, dir_ways[moved_index]);
+          flips++;
+        end else if (entry.valid && entry.ptr_valid && entry.tag == old_entry.tag) begin
+          missed = 1'b1;
+          break;
+        end
+        if (core_ctl[requester].idle() && cycle - handed > 300) break;
+      end
+      watch_stop();
+
+      ok = moved_index >= 0 && !missed;
+      if (moved_index >= 0) begin
+        moved = pair[moved_index];
+        dir_way = dir_ways[moved_index];
+      end
+      $display("COVER move with a lost entry: %s from set %0d of slice %0d, hand-over seen at cycle %0d, %0d flips of entry %0d, pointer written before the flip %0d",
+               hex_line(moved), set, slice, handed, flips, dir_way, missed);
+      $fflush();
+      require(moved_index >= 0, $sformatf("miss of %s handed a line of the pair to a slot", hex_line(third)));
+      require(!missed, $sformatf("entry of %s lost before the pointer operation", hex_line(moved)));
+      if (dir_way >= 0) arrays.skip_dir[loc_key(slice, dir_set, dir_way)] = 1'b1;
+    endtask
+
+    // exactly one record since the log was cleared, the uncorrectable error of the given entry
+    task expect_one_dir_error(int unsigned slice, int unsigned dir_set, int dir_way, string what);
+      logic [31:0] info;
+      logic [31:0] set;
+      logic [31:0] count;
+      line_t logged;
+      log_expect(ERR_DIR_UE, slice, what, info, set, logged);
+      check(set[11:0] == 12'(dir_set) && int'(info[15:12]) == dir_way,
+            $sformatf("%s: error log names directory set %0d entry %0d, expected set %0d entry %0d", what, set[11:0],
+                      info[15:12], dir_set, dir_way));
+      reg_read(REG_ERR_COUNT, count);
+      check(count == 1, $sformatf("%s: ERR_COUNT %0d, expected the error reported once", what, count));
+    endtask
+
+    // a read that returns the latest value, or poison while the error log holds an entry
+    task read_latest_or_poison(int unsigned core, line_t line, string what);
+      longint unsigned seen;
+      logic [31:0] status;
+      seen = core_ctl[core].poison_seen + core_ctl[core].errors_seen;
+      do_cmd(core, CMD_READ_SHARED, line);
+      check(ref_state(core, line) != MESI_I || core_ctl[core].errors_seen > 0,
+            $sformatf("%s: core %0d got no copy of %s", what, core, hex_line(line)));
+      if (core_ctl[core].poison_seen + core_ctl[core].errors_seen > seen) begin
+        reg_read(REG_ERR_STATUS, status);
+        check(status[0], $sformatf("%s: %s returned poison with an empty error log", what, hex_line(line)));
+      end
+    endtask
+
+    // An uncorrectable error in the entry of a line on the move. The holder in E then writes
+    // silently, and another core reads the line, in the second round after the holder's
+    // WriteBack. With a dirty LLC copy the holder does not write, and in the second round it
+    // evicts first.
+    task reloc_double_fault(bit dirty);
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      int dir_way;
+      int unsigned slice;
+      int unsigned dir_set;
+      int unsigned holder;
+      longint unsigned moves[2];
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 2; round++) begin
+        slice = (dirty ? 4 : 1) + round;
+        reloc_prepare(slice, 3 + 4 * round, dirty ? 66 : 65, 0, 1'b0, dirty, pair, third);
+        dir_set = int'(line_dir_set(third));
+        clear_error_log();
+        slice_counter(slice, CNT_RELOCATIONS, moves[0]);
+        move_with_lost_entry(pair, third, 4, moved, dir_way, ok);
+        if (!ok) continue;
+        $display("round %0d: %s moved with its entry lost, %s LLC copy", round, hex_line(moved), dirty ? "dirty" : "clean");
+        $fflush();
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+        ref_model.mark_bad(moved, '1, 1'b1);
+        wait_idle();
+        holder = moved == pair[0] ? 0 : 2;
+        expect_state(holder, moved, MESI_E, "holder of the line moved with a lost entry");
+        slice_counter(slice, CNT_RELOCATIONS, moves[1]);
+        check(moves[1] == moves[0], $sformatf("round %0d: relocation counter +%0d for a move whose pointer was lost",
+                                              round, moves[1] - moves[0]));
+        if (!dirty) begin
+          do_cmd(holder, CMD_STORE, moved);
+          expect_state(holder, moved, MESI_M, "holder after its silent write");
+        end
+        if (round == 1) do_cmd(holder, CMD_EVICT, moved);
+        read_latest_or_poison(9 + round, moved, $sformatf("round %0d: read after a move with a lost entry", round));
+        expect_one_dir_error(slice, dir_set, dir_way, $sformatf("round %0d: lost entry of a line on the move", round));
+        evict_all_holders(moved);
+        read_latest_or_poison(11 + round, moved, $sformatf("round %0d: read after every holder left", round));
+        evict_all_holders(moved);
+        flush_all();
+        quiesce_check($sformatf("move with a lost entry, round %0d", round), 1'b1);
+      end
+    endtask
+
+    task test_err_reloc_double_fault();
+      reloc_double_fault(1'b0);
+    endtask
+
+    task test_err_reloc_double_fault_dirty();
+      reloc_double_fault(1'b1);
+    endtask
+
+    // A relocated line loses its pointer entry to a double-bit error, and another core reads it
+    // while its holder still has it: written silently in the first round, unwritten with a dirty
+    // relocated copy in the second.
+    task test_err_marked_reloc_read();
+      line_t pair[2];
+      line_t third;
+      line_t moved;
+      line_t kept;
+      int dir_way;
+      int unsigned slice;
+      int unsigned holder;
+      bit dirty;
+      bit ok;
+      quiet_settings();
+      reloc_setup(ok);
+      if (!ok) return;
+      for (int unsigned round = 0; round < 2; round++) begin
+        dirty = round == 1;
+        slice = 2 + 3 * round;
+        reloc_prepare(slice, 6 + round, 67, 0, 1'b0, dirty, pair, third);
+        reloc_trigger(pair, third, 0, moved, kept, ok);
+        if (!ok) continue;
+        holder = moved == pair[0] ? 0 : 2;
+        expect_state(holder, moved, MESI_E, "holder of the relocated line");
+        if (!dirty) do_cmd(holder, CMD_STORE, moved);
+        $display("round %0d: relocated %s, holder core %0d in %s, %s relocated copy", round, hex_line(moved), holder,
+                 ref_state(holder, moved).name(), dirty ? "dirty" : "clean");
+        $fflush();
+        clear_error_log();
+        flip_dir(moved, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(slice, int'(line_dir_set(moved)), dir_way)] = 1'b1;
+        ref_model.mark_bad(moved, '1, 1'b1);
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+        read_latest_or_poison(9 + round, moved, $sformatf("round %0d: read of a relocated line with its pointer lost",
+                                                          round));
+        expect_one_dir_error(slice, int'(line_dir_set(moved)), dir_way,
+                             $sformatf("round %0d: pointer entry of a relocated line", round));
+        evict_all_holders(moved);
+        read_latest_or_poison(11 + round, moved, $sformatf("round %0d: read after every holder left", round));
+        evict_all_holders(moved);
+        flush_all();
+        quiesce_check($sformatf("relocated line read after its pointer was lost, round %0d", round), 1'b1);
+      end
+    endtask
+
+    // The owner's WriteBack in a marked set is kept after the snoop of its sender while every
+    // way of the set holds a line that a core keeps. At home the line's tag is quarantined too,
+    // and the read comes after a set/way invalidate released that way. The relocated line has
+    // lost its pointer entry and is read with no release. Its home set has one way retired,
+    // because the pointer entry takes one of the 16 entries of the directory row, so only 15
+    // ways can be held.
+    task marked_writeback_no_way(bit relocated);
+      line_t l;
+      line_t pair[2];
+      line_t third;
+      line_t kept;
+      line_t held[$];
+      tag_entry_t entry;
+      int way;
+      int dir_way;
+      int unsigned slice;
+      int unsigned set;
+      int unsigned owner;
+      int unsigned region;
+      int unsigned full;
+      int unsigned usable;
+      longint unsigned snoops;
+      longint unsigned took;
+      logic [31:0] info;
+      logic [31:0] logged_set;
+      line_t logged;
+      bit ok;
+      quiet_settings();
+      slice = relocated ? 6 : 1;
+      set = 10;
+      region = relocated ? 69 : 68;
+      held.delete();
+      usable = LLC_WAYS;
+      if (relocated) begin
+        reloc_setup(ok);
+        if (!ok) return;
+        retire_ways(16'h8000, 200000, took, ok);
+        if (!ok) return;
+        usable = LLC_WAYS - 1;
+        reloc_prepare(slice, set, region, 0, 1'b0, 1'b0, pair, third);
+        reloc_trigger(pair, third, 0, l, kept, ok);
+        if (!ok) return;
+        owner = l == pair[0] ? 0 : 2;
+        for (int unsigned i = 0; i < usable - 2; i++) begin
+          held.push_back(make_line(slice, set, 3 + i, region));
+          do_cmd(8 + i % 8, CMD_READ_SHARED, held[i]);
+        end
+        do_cmd(owner, CMD_STORE, l);
+      end else begin
+        owner = 0;
+        l = make_line(slice, set, 0, region);
+        do_cmd(owner, CMD_STORE, l);
+        for (int unsigned i = 0; i < LLC_WAYS - 1; i++) begin
+          held.push_back(make_line(slice, set, 1 + i, region));
+          do_cmd(1 + i, CMD_READ_SHARED, held[i]);
+        end
+      end
+      expect_state(owner, l, MESI_M, "owner before the errors");
+      $display("WriteBack of %s%s in a set of held lines", hex_line(l), relocated ? ", relocated," : "");
+      $fflush();
+      snapshot(1'b0);
+      full = 0;
+      for (int unsigned w = 0; w < usable; w++) begin
+        entry = arrays.tag_entry(slice, set, w);
+        if (entry.valid && entry.priv) full++;
+      end
+      require(full == usable, $sformatf("every usable way of set %0d of slice %0d held by a core (%0d of %0d held)",
+                                        set, slice, full, usable));
+
+      clear_error_log();
+      flip_dir(l, dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+      arrays.skip_dir[loc_key(slice, int'(line_dir_set(l)), dir_way)] = 1'b1;
+      way = -1;
+      if (!relocated) begin
+        flip_tag(l, tag_field_bit(0), tag_field_bit(0) + 1, way);
+        arrays.skip_tag[loc_key(slice, set, way)] = 1'b1;
+      end
+      ref_model.mark_bad(l, '1, 1'b1);
+      for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+      snoops = core_ctl[owner].snoops;
+      do_cmd(owner, CMD_EVICT, l);
+      expect_state(owner, l, MESI_I, "owner after its WriteBack");
+      check(core_ctl[owner].snoops == snoops + 1, $sformatf("the WriteBack's sender took %0d snoops, expected 1",
+                                                            core_ctl[owner].snoops - snoops));
+      wait_idle();
+      if (relocated) log_expect(ERR_DIR_UE, slice, "directory double-bit error found by the WriteBack", info,
+                                logged_set, logged);
+      else log_expect(ERR_TAG_UE, slice, "tag double-bit error found by the WriteBack", info, logged_set, logged);
+
+      if (!relocated) begin
+        maint_way_run(MAINT_INVALIDATE, slice, set, way, l, 1'b0);
+        arrays.skip_tag.delete(loc_key(slice, set, way));
+      end
+      read_latest_or_poison(relocated ? 6 : 15, l, relocated ? "read of the relocated line after its WriteBack" :
+                            "read after the quarantined tag was released");
+      evict_all_holders(l);
+      read_latest_or_poison(relocated ? 5 : 14, l, "read after every holder left");
+      evict_all_holders(l);
+      foreach (held[i]) evict_all_holders(held[i]);
+      flush_all();
+      quiesce_check(relocated ? "WriteBack of a relocated line in a set of held lines" :
+                    "WriteBack in a set of held lines, way released", 1'b1);
+    endtask
+
+    task test_err_marked_writeback_no_way();
+      marked_writeback_no_way(1'b0);
+    endtask
+
+    task test_err_marked_writeback_no_way_reloc();
+      marked_writeback_no_way(1'b1);
+    endtask
+
     // protocol model counterexamples
 
     function bit write_pending(line_t line);
@@ -5657,6 +6024,11 @@ package sol_tests_pkg;
         "noninc_marked_writeback": test_noninc_marked_writeback();
         "noninc_maint_whole_marks": test_noninc_maint_whole_marks();
         "maint_clean_quarantined_owner": test_maint_clean_quarantined_owner();
+        "err_reloc_double_fault": test_err_reloc_double_fault();
+        "err_reloc_double_fault_dirty": test_err_reloc_double_fault_dirty();
+        "err_marked_reloc_read": test_err_marked_reloc_read();
+        "err_marked_writeback_no_way": test_err_marked_writeback_no_way();
+        "err_marked_writeback_no_way_reloc": test_err_marked_writeback_no_way_reloc();
         "race_writeback_second_snoop": test_race_writeback_second_snoop();
         "race_fill_behind_writeback": test_race_fill_behind_writeback();
         "race_directory_row_back_to_back": test_race_directory_row_back_to_back();
