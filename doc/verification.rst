@@ -1300,6 +1300,10 @@ The testbench takes the reading given here wherever the interface specification 
 * The core drops a line when it queues the Evict or WriteBack, which can be cycles before it raises valid (``req_gate`` makes this long on purpose). A snoop in between is answered as for a notice in flight. The specification says the line is dropped "when sent", which the testbench reads as the moment the notice is committed to the channel. To the block the two are the same as a notice that waits at a port that is not ready.
 * A read that meets a write of its line still waiting for its response must wait for that response. The core model fails a first data beat presented before the response, also when the data would be correct, because the specification gives no exception for data served from the write table.
 * HITS and MISSES count requests whose lookup found or missed the line. The register chapter does not say whether Evict, WriteBack and Upgrade count, so ``counters`` clears the counters after its set-up and counts ReadShared and ReadUnique only. It expects one count per request, also when the request replays after a directory victim.
+* A move whose pointer entry is found lost is counted as a relocation by the counter table of the relocation chapter ("every ``TP_MOVE_POINTER`` result"), and is not counted by design-review row G5. ``err_reloc_double_fault`` takes the row, read together with "one per completed relocation", and fails a count.
+* A clean by address whose line's home tag is quarantined leaves the owner in S by the table of the maintenance chapter, which would leave a private copy with no LLC copy. ``maint_clean_quarantined_owner`` accepts S or I and requires only that the owner is no longer exclusive.
+* After a WriteBack dropped for want of a way (design-review row H2), and for a relocated line whose pointer was lost (row H4), the design review and the known issues accept memory's older value once the quarantined tag is released or when the line was relocated. The requirements allow a double-bit error on a dirty line to end only in poison with a log entry. The tests of these cases take the requirements and accept the latest value or poison while the error log holds an entry, never older data without poison.
+* The maintenance chapter says that misses in a marked set should not be served from memory before the walk that restores pointers, but not what such a read returns meanwhile. The tests accept the latest value or poison.
 * At power-up a synchronized reset that starts low has no falling edge in simulation, so the port outputs are checked from the third cycle of the first reset on, and the design's assertions are switched off for the first clock edge. A reset in mid-traffic is checked from its first cycle.
 
 Not covered
