@@ -67,11 +67,11 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
      - ``clean of line 0x00040000029 (pa 0x001000000a40): memory holds a value the line did not have since the command`` at cycle 124, then memory, a later read and the LLC copy hold the value from before the owner's store (16 failed checks over two lines)
      - data loss, the weakness below on a clean by address of a line whose home tag is quarantined while its owner holds it in M
    * - ``err_reloc_double_fault.1``
-     - no complete run yet. The first run did not end, and the test was changed to drop a poll of the relocation counter that ran beside the watch of the rows
-     - not yet passed
+     - ``round 0: relocation counter +1 for a move whose pointer was lost`` at cycle 523, then ``core 9 REQ_READ_SHARED of line 0x00041000013 (pa 0x0010400004c0): word 0 expected 0x5c00000000000001, seen 0xa000000041000013`` at cycle 571, granted E while core 0 holds the line in M. The entry was flipped once, at the clock edge after the watch of the home tag row saw the hand-over (cycle 154), before the pointer operation, and the moved copy stays in slice 1 set 0 way 0 with no pointer. The holder's WriteBack of the second round is kept (25 failed checks)
+     - data loss, the weakness below on a lost entry of a line on the move (design-review rows G3 and G5)
    * - ``err_reloc_double_fault_dirty.1``
-     - no complete run yet, as above
-     - not yet passed
+     - ``round 0: relocation counter +1 for a move whose pointer was lost`` at cycle 610, then ``core 9 REQ_READ_SHARED of line 0x00042000023 (pa 0x0010800008c0): word 3 expected 0x5c00000000000001, seen 0xa300000042000023`` at cycle 665. The dirty LLC copy is lost to every later read, also after the holder's Evict in the second round (28 failed checks)
+     - data loss, as above
    * - ``err_marked_reloc_read.1``
      - ``core 9 REQ_READ_SHARED of line 0x00043000036 (pa 0x0010c0000d80): word 2 expected 0x5c00000000000001, seen 0xa200000043000036`` at cycle 325, and granted E while core 0 holds the line in M. The relocated line's pointer entry was lost, and the read returned memory's value without poison. The dirty relocated copy of the second round is lost the same way (27 failed checks)
      - data loss, the weakness below on a relocated line whose pointer was lost (design-review row H4)
