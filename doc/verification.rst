@@ -305,6 +305,21 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``maint_quarantine_owner``
      - 1
      - design-review row W2: the home tag of a line that its owner holds in M is quarantined by a set/way clean, which must end with ERROR and log the tag error. The line is then invalidated by set and way, cleaned and invalidated by set and way, invalidated by address and cleaned and invalidated by address (one round each, the commands by address followed by an invalidate by set and way). Every set/way command on the quarantined way must release it, with ERROR only for clean-and-invalidate, and every command by address must complete without ERROR. The owner must end in I, memory must hold its value, another core's line in the other LLC set of the directory row must keep its sharer, and a read after the release must return the owner's value
+   * - ``err_reloc_double_fault``
+     - 1
+     - design-review rows G2 to G5, relocating policy, two slices: a miss moves one line of a held pair whose LLC copy is clean. The testbench copies the home tag row and directory row every cycle, and as soon as the moved line's tag has left the home row it flips two bits of its directory entry in place, before the slot's pointer operation, flipping again whenever an operation writes the old entry back. The test fails when the pointer is written before the flip lands. The holder in E then writes silently, and another core reads the line, in the second round after the holder's WriteBack. The read must return the holder's value or poison with an error logged, the error must be logged once (ERR_COUNT 1, the entry named), the relocation counter must not count the move, and a read after every holder left must again return the latest value or poison
+   * - ``err_reloc_double_fault_dirty``
+     - 1
+     - as ``err_reloc_double_fault`` with a dirty LLC copy and no write by the holder, which evicts before the read in the second round
+   * - ``err_marked_reloc_read``
+     - 1
+     - design-review row H4 and case S3, relocating policy: the directory entry of a relocated line takes a double-bit error, and another core reads the line while its holder keeps it, written silently in the first round and unwritten with a dirty relocated copy in the second. The read must return the latest value or poison, the error must be logged once, and a read after every holder left must do the same
+   * - ``err_marked_writeback_no_way``
+     - 1
+     - design-review row H2, relocating policy: as ``err_dir_marked_writeback_held_set``, then the quarantined way is released by a set/way invalidate, which must end without ERROR, and a ReadShared of core 15 must return the owner's value or poison, as must a read after every holder left
+   * - ``err_marked_writeback_no_way_reloc``
+     - 1
+     - design-review rows H2 and H4, relocating policy with way 15 retired: a relocated line whose owner wrote it silently loses its pointer entry to a double-bit error while every usable way of its home set holds a line that a core keeps (15 lines, with the pointer entry a full directory row). The owner writes it back, must be snooped once and end in I, the error must be logged, and a ReadShared of another core must return the owner's value or poison, as must a read after every holder left
    * - ``race_writeback_second_snoop``
      - 1
      - protocol-model counterexample: a core holds its WriteBack back at the request channel while another core's ReadShared snoops it and takes the data. An Upgrade or a third core's ReadUnique then snoops it again, and the WriteBack is let go 0 to 44 cycles later (in the last twelve cases already during the first snoop). The second snoop is answered not held, the owner ends in I, and a fresh reader gets the stored value
@@ -1335,6 +1350,10 @@ The testbench takes the reading given here wherever the interface specification 
 * The chapter on relocation says both that a victim whose directory entry is quarantined is never chosen and that a relocating miss whose held victim has no valid entry back-invalidates it as an inclusion victim. When every held line of a full set has lost its entry, the reference model follows the second rule (``counters_reloc``). With lost and intact entries mixed it leaves the count undecided.
 * The register chapter does not give the SECDED codes, so the tests check only that the logged syndrome of an array error is not 0. Whether errors in both beats of one line give one record or two is not stated either, so the tests inject one word per line.
 * A counter that wraps and ERR_COUNT at its saturation value 0xFFFFFFFF need 2^32 events, which the ports cannot produce within a simulation, and an event in the exact cycle of COUNTER_CTRL.CLEAR or of the log clear cannot be placed from the ports. None of the three is tested.
+* A move whose pointer entry is found lost is counted as a relocation by the counter table of the relocation chapter ("every ``TP_MOVE_POINTER`` result"), and is not counted by design-review row G5. ``err_reloc_double_fault`` takes the row, read together with "one per completed relocation", and fails a count.
+* A clean by address whose line's home tag is quarantined leaves the owner in S by the table of the maintenance chapter, which would leave a private copy with no LLC copy. ``maint_clean_quarantined_owner`` accepts S or I and requires only that the owner is no longer exclusive.
+* After a WriteBack dropped for want of a way (design-review row H2), and for a relocated line whose pointer was lost (row H4), the design review and the known issues accept memory's older value once the quarantined tag is released or when the line was relocated. The requirements allow a double-bit error on a dirty line to end only in poison with a log entry. The tests of these cases take the requirements and accept the latest value or poison while the error log holds an entry, never older data without poison.
+* The maintenance chapter says that misses in a marked set should not be served from memory before the walk that restores pointers, but not what such a read returns meanwhile. The tests accept the latest value or poison.
 * At power-up a synchronized reset that starts low has no falling edge in simulation, so the port outputs are checked from the third cycle of the first reset on, and the design's assertions are switched off for the first clock edge. A reset in mid-traffic is checked from its first cycle.
 
 Not covered
@@ -1346,7 +1365,7 @@ Not covered
 * Partition ids other than 0 are sent only by the use case 1, use case 4, reconfiguration and relocation tests.
 * A relocation target chosen by the search cannot be forced from the ports, so ``reloc_target_in_flight`` makes every possible target a set with lines in flight instead.
 * In the reduced build one directory set of 16 entries covers two LLC sets, so with full partition masks a set can never have all its ways held while its directory set has room, and no relocation can happen. The use case 1 tests therefore give each group of four cores a partition of four ways.
-* A directory set marked after an uncorrectable error is tested with one ReadShared, with a WriteBack of the owner kept through the private bit of its LLC copy, and with a WriteBack of the owner kept after the snoop of its sender when its home tag is quarantined too. A sender that answers that snoop not held, a kept WriteBack whose only victims are held, and a whole-cache invalidation in the non-inclusive policy or with a relocated line whose pointer was lost have no directed test.
+* A directory set marked after an uncorrectable error is tested with one ReadShared, with a WriteBack of the owner kept through the private bit of its LLC copy, and with a WriteBack of the owner kept after the snoop of its sender when its home tag is quarantined too. A sender that answers that snoop not held and a whole-cache invalidation in the non-inclusive policy or with a relocated line whose pointer was lost have no directed test.
 * The test of design-review row K1 (48 LLC-absent entries held in M with delayed snoop answers, against the bound of a walker with several requests in flight) is not written, because that walker is not built.
 * ``maint_set_way_traffic`` names only valid ways that hold a known line. A set/way command on an invalid or quarantined way under traffic is not run.
 * ``s5_reloc_behind_walker`` cannot tell from the ports whether a move ended before or after the walker passed its set. It requires only that a line moved between the write of the command and DONE.
