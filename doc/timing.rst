@@ -666,12 +666,20 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +16.4
      - 0
      - 0
+   * - ``sol_reloc``
+     - 7,676
+     - +432.3
+     - +51.9
+     - +811.0
+     - +36.6
+     - 0
+     - 0
 
 ``sol_tracker_out`` fails setup at WC on paths from an input to an output. The worst runs from the state of a tracker entry (``trk_i``) through the pick of the dataless response to ``rsp_o`` and takes 848 ps inside the unit, where the two port budgets of 521.7 ps leave 695.6 ps. It is the path from the tracker entry state to ``rsp_o`` that ``make synth-slice`` lists among the slice outputs, so it is fixed in the RTL of the tracker and not in the layout.
 
-``sol_tagpipe_lookup`` has no registers, so every path of the unit runs from an input to an output. The worst runs from the decoded row (``row_i``) through the compares, the classes and the victim choice to ``look_o.victim_way`` and takes 1,053.6 ps inside the unit against the 695.6 ps that the two port budgets leave. In the tag pipeline ``row_i`` comes from a 3-to-1 select of the decoded row registers and ``look_o`` is loaded into ``dec_q``, so the unit has nearly the whole period there, and the slice synthesis of this release met ``dec_q`` by +279.2 ps (section Slice on the RTL of this release). The layout run took 74 minutes with a peak of 1.4 GB. ``sol_tagpipe_decide_move`` meets every figure at 12% utilization, and its steps took 101 minutes with a peak of 1.7 GB. ``sol_snoop``, laid out from a copy of ``rtl/`` whose snoop unit is the one of this release, meets every figure at 40% utilization.
+``sol_tagpipe_lookup`` has no registers, so every path of the unit runs from an input to an output. The worst runs from the decoded row (``row_i``) through the compares, the classes and the victim choice to ``look_o.victim_way`` and takes 1,053.6 ps inside the unit against the 695.6 ps that the two port budgets leave. In the tag pipeline ``row_i`` comes from a 3-to-1 select of the decoded row registers and ``look_o`` is loaded into ``dec_q``, so the unit has nearly the whole period there, and the slice synthesis of this release met ``dec_q`` by +279.2 ps (section Slice on the RTL of this release). The layout run took 74 minutes with a peak of 1.4 GB. ``sol_tagpipe_decide_move`` meets every figure at 12% utilization, and its steps took 101 minutes with a peak of 1.7 GB. ``sol_snoop`` and ``sol_reloc`` meet every figure at 40% utilization. They were laid out from one copy of ``rtl/`` taken before the changes of this release, whose snoop unit is unchanged since and whose relocation slot has since gained the states that clear a way after a lost pointer, so the ``sol_reloc`` row is of the earlier slot.
 
-The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. Of the units not yet laid out, ``sol_tagpipe_decide_notice``, ``sol_reloc``, ``sol_tagpipe_decide_read``, ``sol_maint``, ``sol_tracker_cam``, ``sol_ingress_reqxbar``, ``sol_csr``, ``sol_ingress_port``, ``sol_dir``, ``sol_tagpipe_decide_maint``, ``sol_data`` and ``sol_mem`` are to run next, in that order, on one copy of ``rtl/``. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
+The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. Of the units not yet laid out, ``sol_tagpipe_decide_notice``, ``sol_tagpipe_decide_read``, ``sol_maint``, ``sol_tracker_cam``, ``sol_ingress_reqxbar``, ``sol_csr``, ``sol_ingress_port``, ``sol_dir``, ``sol_tagpipe_decide_maint``, ``sol_data`` and ``sol_mem`` are to run next, in that order, on one copy of ``rtl/``. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
 Gate-level reset test
 ~~~~~~~~~~~~~~~~~~~~~

@@ -660,7 +660,7 @@ Mutants
 
 The mutant table (``dv/mutants/mutants.tsv``) lists deliberate test bugs, one line each. A row gives the file, the line number at the draw, the class (control or data), the old and the new text, the unit test that must catch it, its status and the whole statement. ``dv/mutants/draw.sh`` draws lines with shuf from a stream seeded by its first argument, half of them from control lines (handshakes, states, grants, credits and conditions) unless ``CONTROL`` gives the number, and applies the first operator of its fixed list that the line contains. A file may be limited to a range of lines. ``make mutants`` applies every row whose test is in ``MUTANT_TESTS`` to a copy of the tree, builds that unit test in the copy and runs it on its seeds. A row is killed when its test fails on a check, an assertion of the design or the testbench's cycle watchdog. A build error or a wall-clock time-out is never a kill, and the target fails unless every row is killed or waived.
 
-The table holds 30 rows. Rows 1 to 27 less the four whose lines are gone (8, 11, 16 and 20) were drawn first, and 21 of them are killed. Rows 23 and 27 survive and are waived with the reasons given in the table. Rows 28 to 34 were drawn in one pass for the units that had none, one draw each with seeds 101 to 106, and committed before any of them ran. The read queue of the data array was drawn from lines 143 to 224 of ``rtl/sol_data.sv``, the acknowledgement queue from lines 188 to 272 of ``rtl/sol_tracker_out.sv``, and the eviction trackers from their credit logic in the request crossbar (lines 65 to 112 of ``rtl/sol_ingress_reqxbar.sv``), because ``rtl/sol_tracker.sv`` is being split into several files. Each new row was run with ``make mutant-N`` on this release, and all seven are killed. A full ``make -j2 mutants`` then ran all 30 rows on the final testbenches of this release and reported 28 killed and the 2 waived rows surviving, with no time-out, in about 49 minutes of wall time on the shared machine, including the first builds of the ten unit testbenches. The run of row 33 took about 12 minutes of wall time on the shared machine, most of it in the build of the slice testbench, and each of the other new rows between 1 and 6 minutes including the first build of its unit.
+The table holds 30 rows. Rows 1 to 27 less the five whose lines are gone (8, 11, 12, 16 and 20) were drawn first, and 21 of them are killed. Rows 23 and 27 survive and are waived with the reasons given in the table. Rows 28 to 34 were drawn in one pass for the units that had none, one draw each with seeds 101 to 106, and committed before any of them ran. The read queue of the data array was drawn from lines 143 to 224 of ``rtl/sol_data.sv``, the acknowledgement queue from lines 188 to 272 of ``rtl/sol_tracker_out.sv``, and the eviction trackers from their credit logic in the request crossbar (lines 65 to 112 of ``rtl/sol_ingress_reqxbar.sv``), because ``rtl/sol_tracker.sv`` is being split into several files. Each new row was run with ``make mutant-N`` on this release, and all seven are killed. A full ``make -j2 mutants`` then ran all 30 rows on the final testbenches of this release and reported 28 killed and the 2 waived rows surviving, with no time-out, in about 49 minutes of wall time on the shared machine, including the first builds of the ten unit testbenches. The run of row 33 took about 12 minutes of wall time on the shared machine, most of it in the build of the slice testbench, and each of the other new rows between 1 and 6 minutes including the first build of its unit. Row 12 left the table when its line went with the port that holds two unsent WriteBacks, and row 35 was then drawn on that port by ``CONTROL=1 dv/mutants/draw.sh 35 1 unit-ingress rtl/sol_ingress_port.sv`` and committed before its run. ``dv/mutants/run.sh one 35`` reports it killed by ``unit-ingress``.
 
 .. list-table::
    :header-rows: 1
