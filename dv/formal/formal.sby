@@ -49,7 +49,7 @@ tracker_cam: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_rr_arb.sv so
 tracker_cam: prep -top fv_tracker_cam_four
 reloc_bitmap: read_slang -DFORMAL -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_reloc_bitmap.sv fv_reloc_bitmap.sv fv_tops.sv --top fv_reloc_bitmap_sets
 reloc_bitmap: prep -top fv_reloc_bitmap_sets
-tagpipe_decide: read_slang -DFORMAL -DSOL_NO_ASSERT -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_tagpipe_pkg.sv sol_tagpipe_decide_read.sv sol_tagpipe_decide_notice.sv sol_tagpipe_decide_move.sv sol_tagpipe_decide_maint.sv sol_tagpipe_decide.sv fv_tagpipe_decide.sv --top fv_tagpipe_decide
+tagpipe_decide: read_slang -DFORMAL -DSOL_NO_ASSERT -DSOL_LLC_SET_BITS=4 -I. sol_pkg.sv sol_secded_pkg.sv sol_tagpipe_pkg.sv sol_tagpipe_decide_read.sv sol_tagpipe_decide_notice.sv sol_tagpipe_decide_move.sv sol_tagpipe_decide_maint.sv sol_tagpipe_decide.sv fv_tagpipe_decide.sv --top fv_tagpipe_decide
 tagpipe_decide: prep -top fv_tagpipe_decide
 quiesce_bound: read_slang -DFORMAL -DSOL_NO_ASSERT -I. sol_pkg.sv sol_quiesce.sv fv_quiesce.sv --top fv_quiesce
 quiesce_bound: prep -top fv_quiesce
