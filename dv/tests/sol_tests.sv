@@ -3642,11 +3642,19 @@ package sol_tests_pkg;
       end
       core_ctl[5].stall_low = 160;
       core_ctl[5].stall_high = 240;
-      random_phase(cycles, 4);
+
+      // LLC-absent entries come and go with the traffic, so each quiesce point of the phase counts them
+      absent = 0;
+      for (int unsigned k = 0; k < 4; k++) begin
+        set_random(1'b1);
+        wait_cycles(int'(cycles / 64'd4));
+        set_random(1'b0);
+        quiesce_check($sformatf("random, pass %0d", k));
+        if (absent_entries() > absent) absent = absent_entries();
+      end
       core_ctl[5].stall_low = 0;
       if (incl == INCL_NON_INCLUSIVE) begin
-        absent = absent_entries();
-        $display("COVER uc1 LLC-absent entries before the flush %0d", absent);
+        $display("COVER uc1 most LLC-absent entries at a quiesce point %0d", absent);
         require(absent > 0, "held victims dropped to LLC-absent entries");
       end
       flush_all();
