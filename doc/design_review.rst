@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9), and the registered array write grant, delivery report and data response candidates of the tracker (rows Y1 to Y4) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -780,23 +780,3 @@ Findings
      - minor
      - The proof ``fv_ingress_credit`` is not counted as evidence for the port change. The harness ``fv_ingress_port`` checks the held beats against the beats of unsent WriteBacks counted from the port's inputs and outputs, that no beat is held while no WriteBack is unsent, that no beat leaves before the cycle after its request, and that a WriteBack beat is refused only while the buffer holds a beat that can leave.
      - ``make formal-ingress_port`` (complete proof by PDR); the same properties as concurrent assertions in ``make unit-formal``
-   * - Y1
-     - Paths a (-445.3 ps) and b (-154.6 ps) were found by a whole-design ``make synth``, but the change is timed only module by module, so it cannot show that either path closes or that no new path opens, for example the selection of the write target at the registered index in front of the queue storage.
-     - minor
-     - No whole run in this change. ``make synth`` and ``make synth-slice`` take hours of the shared machine and were not run, and ``make synth-unit-sol_tracker`` does not finish. Each changed module is timed alone before and after, the target selection falls in the between-registers group of ``sol_tracker_write`` alone, and the chapter on timing and the known issues state that the whole-design slack of the three paths is not known.
-     - ``make synth-unit-sol_tracker_write``, ``make synth-unit-sol_tracker_out`` and ``make synth-unit-sol_tracker_alloc`` before and after (chapter on timing); ``make synth`` not run
-   * - Y2
-     - The data response loader failed (-318.0 ps) only against the port budget of ``sol_tracker_out`` alone, and inside the slice it starts at the entry registers with the whole period, yet the registered candidates cost every response that misses the early load one cycle, and a clean miss one cycle of credit hold.
-     - minor
-     - Kept. ``make pnr`` lays out ``sol_tracker_out`` alone against the same port budgets and must end with no negative setup slack, so the path has to close in the unit. The cost is measured by the streaming and hit-rate tests.
-     - ``make synth-unit-sol_tracker_out`` (+276.3 ps from inputs to registers, every group met); top-level tests ``hit_latency``, ``r8_hit_rate``, ``r9_hit_rate_stall`` and ``r12_stream`` (chapter on timing)
-   * - Y3
-     - The cost estimate leaves out the dirty stream. A dirty miss whose last work is its fill write holds its general credit up to three cycles longer and a WriteBack its eviction credit one cycle longer, which puts both budgets of the dirty stream within about a cycle of their limits (113.5 and 26 cycles at 0.4 lines per cycle).
-     - minor
-     - ``r10_dirty_stream`` is measured on this RTL with its hold tables, and the result is recorded in the known issues. The cycle of the registered delivery falls inside the tracker hold that the performance monitor measures, so the four cycles that the sizing in the chapter on performance adds after the free stay. That chapter's tables and hold figures are not updated in this change, which the known issues list.
-     - top-level test ``r10_dirty_stream`` (known failure, 0.381 lines per cycle per slice, miss held 111.1 cycles, WriteBack held 25.1 cycles)
-   * - Y4
-     - The chapter on the tracker still frees a tracker in the cycle of ``deliver_i``, returns its credit one cycle after the report and moves array writes through two-entry queues, and the known issues call ``owed_q`` the open-request counters of the ports.
-     - minor
-     - The chapters on the tracker and on timing and the known issues describe the registered delivery, the credit two cycles after the report, the registered write grant with three-entry queues and the registered data candidates. ``owed_q`` is named as the credit count of ``u_alloc``.
-     - none (documents)

@@ -31,19 +31,19 @@ Targets
    * - read hit first beat within 16 cycles
      - 15 cycles, met (``make test``, test ``hit_latency``). The plan's budget of 14 is exceeded by one cycle, because the ingress registers the slice's return messages and the data array distributes its request over the macro groups in a stage of its own.
    * - 0.45 hit lines per cycle per slice
-     - 0.456, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the integrated RTL of this release). The registered slice outputs measured 0.459 and 0.454, and the registered write grant, delivery and data response candidates of the tracker 0.459 and 0.456, with 0.451 in ``rsp_stall_evict``. The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
+     - 0.456, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the integrated RTL of this release). The registered slice outputs measured 0.459 and 0.454. The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
      - met with clean victims, missed with dirty victims. The integrated RTL of this release measures 0.418 with clean victims and 0.378 with dirty victims (tests ``r12_stream`` and ``r10_dirty_stream``, seed 1, whose tables ``make perf-stream`` prints). The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream was limited to 0.25 by the data array's single write port (design-review row Q7), which accepted 0.91 beats per cycle in that test. With a write port per sub-bank in the data array and two write stages in the tracker unit (rows B1 to B3) the dirty stream rose from 0.226 to 0.378, still short of 0.4, so the test stays among the known failures. The tables of ``make perf-stream`` on the RTL with one unsent WriteBack per port showed no slice resource at its limit (chapter on performance, section Where the cycles go). That stream was held at the core ports, where a WriteBack waited while an earlier WriteBack of the same port was unsent to its slice (row R1). A core port now holds two unsent WriteBacks with a four-beat data buffer (design-review rows X1 to X3), and the dirty stream measures 0.382, and 0.380 in the non-inclusive policy (tests ``r10_dirty_stream`` and ``r10_dirty_stream_noninc``, seed 1, on this RTL), so both stay among the known failures. A core still presents a WriteBack that its port does not take in 61% of core cycles, and which condition of the port refuses it is not measured. The tables of the run show the slice's credits of both kinds near their limits. A WriteBack holds its eviction tracker for 28.2 cycles (24.2 before), 25.8 of them from its lookup issue to its acknowledgement, and at that hold the 12 eviction credits allow 0.37 WriteBacks per cycle against the 0.4 needed. 8% of the evictions took a general credit, the ingress had no eviction credit in 8% of cycles and no general credit in 8% (3% and 5% before), and misses hold 41.8 of the 47 general trackers. The next limit is therefore the tracker hold of a WriteBack, while the array write ports refuse 0.35 port cycles per cycle.
    * - at least 60% of a slice's throughput during a retirement walk
      - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7
-     - not met. A full ``make synth`` of the RTL with the dataless response stages and the second array write stage gives -445.3 ps worst setup slack for the whole design and +31.4 ps hold, with the ingress at -16.5 ps and the registers at +214.6 ps (chapter on timing, section Whole design with the dataless response stages). The RTL of this release differs from it in the split of the tracker modules, which changes no behaviour, and in the registered array write grant, delivery report and data response candidates of the tracker, which were timed only module by module. These paths fail in that run:
+     - not met. A full ``make synth`` of the RTL with the dataless response stages and the second array write stage gives -445.3 ps worst setup slack for the whole design and +31.4 ps hold, with the ingress at -16.5 ps and the registers at +214.6 ps (chapter on timing, section Whole design with the dataless response stages). The RTL of this release differs from it only in the tracker modules, which are split with no change of behaviour. These paths fail:
 
-       * the second array write stage of the tracker, -445.3 ps from the count of a write queue through the write arbiter and the line buffer read multiplexer into the storage of a write queue. The RTL of this release registers the grant and reads the line buffer in the next cycle (design-review rows Y1 to Y4). ``make synth-unit-sol_tracker_write`` on it meets the clock between registers (+463.4 ps, -27.0 before) and fails only on the grant outputs against the port budgets of the unit alone (-12.6 and -349.1 ps), which in the tracker start and end at registers. The line buffer read multiplexer that now follows the grant registers takes 482.8 ps alone (``make synth-unit-sol_tracker_lbuf``). Both halves cross into ``sol_tracker_lbuf`` or the trackers and are timed as a whole only in the whole tracker, which was not synthesized, so their slack is not known.
-       * the credit count of the tracker, -154.6 ps from ``deliver_i`` through the free of a tracker into ``owed_q`` of ``u_alloc`` in the slice alone. The trackers of this release see the delivery through a register, so the path starts at a flop. ``sol_tracker_alloc`` alone takes 1,270.6 ps from a free input into ``owed_q``. The path was not timed in the tracker or the slice.
+       * the second array write stage of the tracker, -445.3 ps from the count of a write queue through the write arbiter and the line buffer read multiplexer into the storage of a write queue. It was added with the write port per sub-bank and had never been synthesized. The fix it needs is a registered grant of the write arbiter, with the line buffer read in the next cycle, which moves each array write beat one cycle later and needs a review before its RTL. No attempt has been made on this path.
+       * the open-request counters of the ports in the tracker, -154.6 ps from ``deliver_i`` into ``owed_q`` in the slice alone. The fix it needs is a registered copy of the delivery, which lowers a counter one cycle later and keeps the limit safe. No attempt has been made on this path.
        * the memory interface at -124.3 ps inside the slice on a path the run did not list, after the staged writeback pick took it from -227.4 ps (``make synth-unit-sol_mem`` alone meets the clock with +212.1 ps).
        * the ingress at -16.5 ps in the whole design on a path the run did not list (+145.7 ps alone), and ``quiesce_i`` to ``walk_grant_o`` at -15.0 ps in the slice alone against the port budgets.
-       * the data response loader of the tracker's output unit, -318.0 ps in ``make synth-unit-sol_tracker_out`` from ``trk_i`` through the round-robin pick of a core over 60 trackers, the load arbiter over the cores and the index multiplexer into ``held_q``, against the 30% budget of a unit alone. With the registered data response candidates of this release the unit meets every path group, +16.5 ps at worst (``rsp_grant_i`` to ``rsp_o``) and +276.3 ps from inputs to registers. ``make synth-unit-sol_tracker`` has never finished.
+       * the data response loader of the tracker's output unit, -318.0 ps in ``make synth-unit-sol_tracker_out`` from ``trk_i`` through the round-robin pick of a core over 60 trackers, the load arbiter over the cores and the index multiplexer into ``held_q``, against the 30% budget of a unit alone. Inside the slice the path starts at the entry registers with the whole period, and the slice run did not list it. The fix it would need is registered data response candidates per core, as the dataless stages have. ``make synth-unit-sol_tracker`` has never finished.
 
        The acknowledgement pick and the dataless response (-416.5 ps on the RTL before their stages), the data array (-158.2 ps) and the tag pipeline (-109.8 ps, and -245.3 ps from ``cfg_i`` to ``walk_grant_o``) meet the clock in this run. The issue stage of the tag pipeline still fails alone, by -272.7 ps from ``move_i`` to ``grant_op_o`` in ``make synth-unit-sol_tagpipe_issue`` against the 30% budget of a unit alone. A change that judges waiting operations from registers was reviewed (design-review rows V1 to V6) and built, but it is not in this release, because the top-level tests of the RTL that held it together with two other changes failed and were not traced to one change in time.
 
@@ -110,8 +110,7 @@ Weaknesses
 * An Evict or WriteBack can reach its slice ahead of an earlier read of the same core to another line, because evictions have their own queue at each port.
 * A write of a line whose data array read still waits in the read queue is refused until that read starts, which can take 16 cycles behind a full queue. The tracker's queue and the slot turn of that sub-bank are in order, so the writes behind it for the same sub-bank wait as well, while the other sub-banks go on. Such a refusal does not count towards ``wr_wait_o``.
 * Each array write port carries one sub-bank, so a stream whose sets fall on one sub-bank is still limited to one write beat per cycle. The tracker unit moves at most two beats per cycle into the port queues, one for the even and one for the odd sub-banks.
-* The line buffer read ports of the array write stages (``LBUF_PORT_ARRAY`` and ``LBUF_PORT_ARRAY_ODD``) have not been timed inside the tracker, because ``make synth-unit-sol_tracker`` does not finish (design-review rows B3 and Y1). The arbiters and queues of both stages are timed in ``make synth-unit-sol_tracker_write``.
-* The tables and the sizing of the chapter on performance come from the RTL before the registered write grant, delivery and data response candidates of the tracker, and have not been updated. On this RTL a miss holds its tracker 110.0 cycles in the clean stream and 111.1 in the dirty stream (108.4 and 109.7 in that chapter), and a WriteBack 25.1 cycles. The cycle added by the registered delivery falls inside the tracker hold, so the four cycles that the sizing adds after the free stay. The dirty stream's budgets of credit hold then sit within about a cycle of their limits (design-review row Y3).
+* The second array write stage of the tracker unit (its arbiter, the line buffer read port ``LBUF_PORT_ARRAY_ODD`` and the four port queues) has not been synthesized, because ``make synth-unit-sol_tracker`` does not finish (design-review row B3). Its read port has the depth of the first one.
 * ``sol_perf_mon`` prints the write beats and refusals summed over the four ports, not one row per port as design-review row B2 asked.
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming in that policy measures 0.380 lines per cycle per slice (``r10_dirty_stream_noninc``, a known failure).

@@ -65,7 +65,7 @@ In the whole design the slice's output paths meet the ingress instead of the 30%
 Whole design with the dataless response stages
 ----------------------------------------------
 
-``make synth`` was run on the RTL with the dataless response stages, the split line compare, the staged writeback pick, the shortened issue stage, the registered end of initialization in the ingress, the array write port per sub-bank with the second write stage of the tracker, the limit of open requests per port and the walker jobs. The RTL of this release differs from it in the split of the tracker modules, which changes no behaviour and is shown equivalent in Yosys (chapter on verification, section Results), and in the registered write grant, delivery and data response candidates of the tracker (section below). The run took 2 hours 48 minutes with ``make -j3 synth SYN_THREADS=3`` on the shared machine.
+``make synth`` was run on the RTL with the dataless response stages, the split line compare, the staged writeback pick, the shortened issue stage, the registered end of initialization in the ingress, the array write port per sub-bank with the second write stage of the tracker, the limit of open requests per port and the walker jobs. The RTL of this release differs from it only in the split of the tracker modules, which changes no behaviour and is shown equivalent in Yosys (chapter on verification, section Results). The run took 2 hours 48 minutes with ``make -j3 synth SYN_THREADS=3`` on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +107,7 @@ Whole design with the dataless response stages
      - +216.5
      -
 
-The path groups of the whole design are -445.3 ps between registers, +214.6 ps from inputs to registers, +281.6 ps from registers to outputs and +189.2 ps from inputs to outputs. ``dec_q`` is met by +434.7 ps and ``chk_q`` by +56.0 ps. Against the run below, the acknowledgement pick and the dataless response no longer fail, the data array and the tag pipeline meet the clock inside the slice, the memory interface improves from -227.4 to -124.3 ps and the ingress from -161.0 to -16.5 ps. The worst path is new. The second write stage picks a tracker for a queue with room and reads its beat from the line buffer in the same cycle, so the queue count, the arbiter and the line buffer read multiplexer form one path. The credit count of the tracker (``owed_q`` of ``u_alloc``) took the delivery of the ingress through the free of a tracker in the cycle it arrived.
+The path groups of the whole design are -445.3 ps between registers, +214.6 ps from inputs to registers, +281.6 ps from registers to outputs and +189.2 ps from inputs to outputs. ``dec_q`` is met by +434.7 ps and ``chk_q`` by +56.0 ps. Against the run below, the acknowledgement pick and the dataless response no longer fail, the data array and the tag pipeline meet the clock inside the slice, the memory interface improves from -227.4 to -124.3 ps and the ingress from -161.0 to -16.5 ps. The worst path is new. The second write stage picks a tracker for a queue with room and reads its beat from the line buffer in the same cycle, so the queue count, the arbiter and the line buffer read multiplexer form one path. The open-request counters of the ports (``owed_q``) take the delivery of the ingress in the cycle it arrives.
 
 Whole design before the timing changes of this release
 ------------------------------------------------------
@@ -396,116 +396,6 @@ The baseline is the ``make synth-slice`` run of the section on the slice above, 
    * - ``make synth-slice SYN_THREADS=2``
      - both changes
      - stopped after 25 minutes in the coarse passes, before any mapping, to leave the shared machine to the build of the top-level testbench, so no figure
-
-Registered write grant, delivery and data response candidates
--------------------------------------------------------------
-
-Three paths of the tracker are cut by a register each (chapter on the tracker and snoop unit):
-
-* The array write stages register the grant of their arbiters and read the line buffer in the next cycle. The path from a queue count through the arbiter and the line buffer read multiplexer into a queue becomes two paths, from the queue count and the tracker's write request through the arbiter into the grant registers, and from the grant registers through the line buffer read multiplexer into the queue. The write queues have three entries, and their room is counted from registers.
-* The trackers see ``deliver_i`` through a register, so the path from ``deliver_i`` through the free of a tracker and the count of freed trackers into ``owed_q`` of ``u_alloc`` starts at a flop with the whole period.
-* The line buffer load of a data response picks from registered candidates per core. The early load of an unloaded hit gives way to a line buffer load of the same core, so the announcement of the data array no longer reaches the load arbiter.
-
-Each module was synthesized alone with ``make synth-unit-<module> SYN_THREADS=2``, on the RTL before the change and after it. The figures are the worst setup slack of each path group in ps. Port paths are timed against the 30% budget of a unit alone.
-
-.. list-table::
-   :header-rows: 1
-
-   * - make target
-     - RTL
-     - cells
-     - between registers
-     - inputs to registers
-     - registers to outputs
-     - inputs to outputs
-   * - ``synth-unit-sol_tracker_write``
-     - before
-     - 16,655
-     - -27.0
-     - -358.4
-     - -516.9
-     - -848.3
-   * - ``synth-unit-sol_tracker_write``
-     - after
-     - 22,642
-     - +463.4
-     - +126.9
-     - -12.6
-     - -349.1
-   * - ``synth-unit-sol_tracker_out``
-     - before
-     - 68,791
-     - +154.3
-     - -318.0
-     - +425.7
-     - +36.8
-   * - ``synth-unit-sol_tracker_out``
-     - after
-     - 72,410
-     - +257.3
-     - +276.3
-     - +425.7
-     - +16.5
-   * - ``synth-unit-sol_tracker_alloc``
-     - unchanged
-     - 1,577
-     - +916.0
-     - -89.7
-     - +688.9
-     - -140.6
-   * - ``synth-unit-sol_tracker_lbuf``
-     - after (read ports unchanged)
-     - 435,715
-     - +1,305.8
-     - +742.4
-     - +793.2
-     - +212.8
-
-In ``sol_tracker_write`` alone the remaining failures are the grant outputs. ``wr_i`` through the arbiter to ``wr_beat_o`` takes 1,044.7 ps inside the unit, against the 695.6 ps that two port budgets leave, and the queue count through the arbiter to ``wr_beat_o`` takes 1,229.9 ps against 1,217.3 ps. In the tracker both start at registers (the write requests of the trackers and the queue counts) and end in the trackers' ``wr_queued`` flags, so they have the whole period less a few gates of the tracker's next state. The line buffer read multiplexer lies in ``sol_tracker_lbuf``, between the grant registers and the queue storage. Alone it takes 482.8 ps from ``rd_index_i`` to ``rd_data_o`` (the inputs-to-outputs group), so the second half of the former worst path is a register, that multiplexer and the queue's write data, far inside the period, although it was not timed as one path. The target of the write (``wr_i`` at the registered index) is selected beside it and enters the queue storage from the grant registers, which is the between-registers group of the unit alone.
-
-A first run of ``sol_tracker_out`` with the registered candidates alone failed by -14.2 ps from ``array_next_index_i`` through the early load and the load arbiter into the priority register of a core's pick. The early load now gives way to a line buffer load of the same core, and the row "after" above is that RTL. Its worst path runs from ``rsp_grant_i`` through the dataless stage multiplexer to ``rsp_o``, which the change does not touch.
-
-``sol_tracker_alloc`` is unchanged. Alone, its path from a free input (``maint_free_i``, ``free_i``) through the count of freed trackers into ``owed_q`` takes 1,270.6 ps from the input. In the tracker the free is formed from the registered delivery and the tracker state in a few gates, so the path has the whole period. Its worst path alone, from ``busy_i`` to ``alloc_o``, ends in the tracker entries.
-
-The three changes have not been timed together in the tracker or the slice. ``make synth-unit-sol_tracker`` does not finish, and ``make synth`` and ``make synth-slice`` were not run on this RTL, so the whole-design slack of these paths and any new path between the modules is not known.
-
-The change moves three steps by one cycle. An array write beat enters its queue one cycle after its grant, a tracker frees one cycle after its delivery report, and a data response that misses the early load is staged one cycle later. The unloaded hit keeps the early load. The slice unit test (``make unit-slice``, seeds 1 to 8) and ``make lint`` pass on this RTL, and the top-level tests below were run on it with ``make build/dv/run/<test>.1.pass``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - figure
-     - before the change
-   * - ``hit_latency.1``
-     - 15 cycles
-     - 15 cycles
-   * - ``r8_hit_rate.1``
-     - 0.459 lines per cycle per slice
-     - 0.459
-   * - ``r9_hit_rate_stall.1``
-     - 0.456 lines per cycle per slice
-     - 0.454
-   * - ``rsp_stall_evict.1``
-     - 0.451 lines per cycle per slice
-     - 0.453
-   * - ``r12_stream.1``
-     - 0.412 lines per cycle per slice, miss held 110.0 cycles
-     - 0.418, 108.4 cycles
-   * - ``r10_dirty_stream.1`` (known failure)
-     - 0.381 lines per cycle per slice, miss held 111.1 cycles, WriteBack held 25.1 cycles
-     - 0.378, 109.7 cycles
-   * - ``random.1``, ``random.2`` and ``smoke.1``
-     - 409,526, 412,910 and 137 checks passed
-     -
-   * - ``c1_fairness.1``
-     - 0.448 lines per cycle per slice for the other cores, 0.453 with rsp ready held low
-     -
-   * - ``race_writeback.1``, ``err_data.1``, ``reloc_return.1``, ``maint_clean.1``
-     - 4,561, 376, 2,263 and 342 checks passed
-     -
-
-In the clean stream the miss hold grows by 1.6 cycles, 0.8 from the first R beat to the first core beat and 1.0 from the first core beat to the free, which leaves 0.412 lines per cycle against the 0.4 of the requirement. The dirty stream's WriteBack holds its eviction credit for 25.1 cycles of the 26 that 12 credits allow at 0.4 lines per cycle.
 
 Layout unit by unit
 -------------------

@@ -75,7 +75,7 @@ Work in ``ENTRY_SERVE`` is kept in flags that run in parallel: a pending operati
    * - ``OUT_DELIVERED``
      - the core has accepted the response
 
-A tracker frees when it is in ``ENTRY_SERVE``, its response is delivered and nothing it started is outstanding: no operation, snoop, AR, fill beat, array beat, array write, writeback release, relocated-line return or WriteBack beat. An array write counts as outstanding until ``sol_data`` has accepted it. The trackers see ``deliver_i`` through a register, so a tracker whose work is done when the report arrives frees in the next cycle.
+A tracker frees when it is in ``ENTRY_SERVE``, its response is delivered and nothing it started is outstanding: no operation, snoop, AR, fill beat, array beat, array write, writeback release, relocated-line return or WriteBack beat. An array write counts as outstanding until ``sol_data`` has accepted it. A tracker whose work is done when ``deliver_i`` arrives frees in that cycle.
 
 The acknowledgement of an Evict or WriteBack (channel ``CHAN_ACK``) is not offered by its tracker. Once nothing the tracker started is outstanding, it requests a push into the acknowledgement queue, and it frees in the cycle in which the push is granted. One push is granted per cycle, in round-robin order.
 
@@ -96,7 +96,7 @@ The acknowledgement of an Evict or WriteBack (channel ``CHAN_ACK``) is not offer
 Allocation and credits
 ----------------------
 
-The unit keeps two kinds of credit, general credits on ``credit_o`` and eviction credits on ``evict_credit_o``. A request on ``req_i`` is registered and allocated in the next cycle. With ``evict_credit`` set it goes to the lowest free eviction tracker, otherwise to the lowest free general tracker. After ``init_done_i`` rises the unit owes the ingress 47 general and 12 eviction credits, and it owes one more of the same kind for every tracker that frees, except the tracker of an internal request. One general tracker is thus never offered to the ingress. Each kind has its own owed count and a register that sends one credit per cycle, set when the unit owes any or a tracker of that kind frees in the cycle before. A freed tracker's credit therefore reaches the ingress two cycles after its delivery report at the earliest, and every path from ``deliver_i`` ends at the delivery register. A delivery that is seen late only frees its tracker and returns its credit later, so the credits never exceed the free trackers. The limit of open requests per port and slice is counted by the ingress from its own transfers and does not depend on this delay. Because the ingress sends only against credits of the kind it names, allocation always finds a free tracker of that kind.
+The unit keeps two kinds of credit, general credits on ``credit_o`` and eviction credits on ``evict_credit_o``. A request on ``req_i`` is registered and allocated in the next cycle. With ``evict_credit`` set it goes to the lowest free eviction tracker, otherwise to the lowest free general tracker. After ``init_done_i`` rises the unit owes the ingress 47 general and 12 eviction credits, and it owes one more of the same kind for every tracker that frees, except the tracker of an internal request. One general tracker is thus never offered to the ingress. Each kind has its own owed count and a register that sends one credit per cycle, set when the unit owes any or a tracker of that kind frees in the cycle before. A freed tracker's credit therefore reaches the ingress one cycle after its delivery report at the earliest, and no combinational path runs from ``deliver_i`` to either credit output. Because the ingress sends only against credits of the kind it names, allocation always finds a free tracker of that kind.
 
 The credit of an Evict or WriteBack depends on the queue. When fewer than 16 acknowledgements (``ACK_EARLY``) are queued at its push, the credit is owed at the free like any other. Otherwise the acknowledgement keeps the credit, with a flag for its kind, and it is owed when the acknowledgement is sent.
 
@@ -172,7 +172,7 @@ Each tracker has a line buffer of two 256-bit beats with four poison bits each, 
      - tracker named in the beat, snooped bit set
      - none
 
-A snoop beat for an inclusion victim goes to the victim's writeback entry on ``wbdata_o`` instead, one cycle after it arrives. The present and snooped bits are cleared at allocation and when a ``TP_READ`` is granted, and a write in the same cycle wins over the clear. Two read ports feed the response path and two the array writes, one for each write stage. An array write port is read in the cycle after its grant, and the beat it reads must then be present and must not be written in that cycle. This holds because a write becomes pending only once its data are final (both beats present, no fill expected and the primary snoop answered), and a later array or fill beat finds the snooped bit set and is dropped.
+A snoop beat for an inclusion victim goes to the victim's writeback entry on ``wbdata_o`` instead, one cycle after it arrives. The present and snooped bits are cleared at allocation and when a ``TP_READ`` is granted, and a write in the same cycle wins over the clear. Two read ports feed the response path and two the array writes, one for each write stage.
 
 Sequences
 ---------
@@ -261,10 +261,10 @@ For each core, ``sol_tracker_out`` keeps a stage that holds beat 0 of the core's
 
 A stage is free for a load when it is empty in the next cycle, which includes the grant cycle of its own response. Two loads can start per cycle, to different cores.
 
-* A line buffer load. A tracker is a candidate of its core while it offers a data response whose beat 0 is in the line buffer, or an error response, and is not already staged. The candidates are registered per core, leaving out the trackers staged or loaded in the current cycle. A round-robin choice per core picks among the registered candidates, and a round-robin choice over the cores with a free stage picks one pick per cycle into a load register, through one-hot selects. In the next cycle a third read port of the line buffer, addressed from that register, fills the stage.
-* An early load. The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. The result arms it, and the data array's announcement of beat 0 for this tracker (``data_next_valid_i`` with ``DEST_TRACKER``) raises it, because a queued read returns later than the fixed four and five cycles after the result. When the core's stage is free in that cycle, the stage takes beat 0 in the next cycle straight from the data array's return, in the cycle in which the line buffer writes it. Otherwise, and when a line buffer load of the same core is granted in that cycle, the response waits for a line buffer load. The line buffer load takes precedence, so that the announcement stays off the load arbiter.
+* A line buffer load. A tracker is a candidate of its core while it offers a data response whose beat 0 is in the line buffer, or an error response, and is not already staged. A round-robin choice per core picks among the candidates, and a round-robin choice over the cores with a free stage picks one pick per cycle into a load register. In the next cycle a third read port of the line buffer, addressed from that register, fills the stage.
+* An early load. The offer of a hit without snoops is raised one cycle before beat 0 reaches the line buffer. The result arms it, and the data array's announcement of beat 0 for this tracker (``data_next_valid_i`` with ``DEST_TRACKER``) raises it, because a queued read returns later than the fixed four and five cycles after the result. When the core's stage is free in that cycle, the stage takes beat 0 in the next cycle straight from the data array's return, in the cycle in which the line buffer writes it. Otherwise the response waits for a line buffer load. An early load takes precedence over a line buffer load of the same core.
 
-A staged tracker stays in ``OUT_OFFER`` until it is sent, and its beat 0 is final when it is staged, because a data response is offered only after its snoops and fill. A core that receives no grant holds only its own stage, and the loads of the other cores go on. After a grant the next response of the same core can be loaded in the grant cycle and granted two cycles after the first, as often as the ingress grants rdata to a slice. A response that does not take the early load reaches ``rdata_o`` two cycles later than an offer from the tracker state would, because of the candidate and load registers. A registered candidate still offers in the next cycle, because a tracker leaves ``OUT_OFFER`` only when its staged response is sent, and a response sent in a cycle is still marked as staged in that cycle, so it is no candidate in the next.
+A staged tracker stays in ``OUT_OFFER`` until it is sent, and its beat 0 is final when it is staged, because a data response is offered only after its snoops and fill. A core that receives no grant holds only its own stage, and the loads of the other cores go on. After a grant the next response of the same core can be loaded in the grant cycle and granted two cycles after the first, as often as the ingress grants rdata to a slice. A response that does not take the early load reaches ``rdata_o`` one cycle later than an offer from the tracker state would, because of the load register.
 
 .. list-table::
    :header-rows: 1
@@ -347,7 +347,7 @@ Requests to other units
 
 Round-robin arbiters over the trackers load the output stages. The AR stage is a two-entry queue, so that ``ar_ready_i`` only moves the queue and never reaches the arbiter or the trackers.
 
-Array writes have two stages, one for the even sub-banks (set[0] = 0) and one for the odd ones. Each has its own arbiter and its own line buffer read port. The grant is registered with its tracker, beat and sub-bank, the line buffer is read in the next cycle at the registered index, and the beat enters the three-entry queue of its sub-bank at the end of that cycle. Each stage thus moves one beat per cycle, and a beat leaves for ``sol_data`` at the earliest two cycles after its grant. The four queues feed the four write ports of ``sol_data``, so ``data_wr_ready_i[b]`` only moves queue b. A tracker takes part in the arbiter of its write's stage only while the queue of its sub-bank has room, so a sub-bank held back by reads or by a queued read of the same line stops only the writes queued for it. Room is counted from registers as the queued beats plus the beat granted in the cycle before, without the pop of the current cycle, which keeps ``data_wr_ready_i`` off the arbiter. The third entry lets a queue that drains every cycle still take one beat per cycle under this rule. Both beats of a write share the set and thus the stage and the queue, and beat 0 is granted before beat 1. A tracker keeps an array write pending after its grant until the write leaves the queue, because the line must stay held until the array has the data, and the target of a pending write never changes.
+Array writes have two stages, one for the even sub-banks (set[0] = 0) and one for the odd ones. Each has its own arbiter and its own line buffer read port, and each cycle it moves one beat into the two-entry queue of the beat's sub-bank. The four queues feed the four write ports of ``sol_data``, so ``data_wr_ready_i[b]`` only moves queue b. A tracker takes part in the arbiter of its write's stage only while the queue of its sub-bank has room, so a sub-bank held back by reads or by a queued read of the same line stops only the writes queued for it. Both beats of a write share the set and thus the stage and the queue, and beat 0 is granted before beat 1. A tracker keeps an array write pending after its grant until the write leaves the queue, because the line must stay held until the array has the data, and the target of a pending write never changes.
 
 .. list-table::
    :header-rows: 1
@@ -400,7 +400,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 Assertions
 ----------
 
-Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, general credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free general trackers other than the kept one, eviction credits always equal to the free eviction trackers, an eviction credit spent only by Evict or WriteBack, an eviction tracker that holds nothing else, a free slot for every push, at most 16 queued acknowledgements without a credit, a queued count equal to the valid slots and the staged acknowledgements, a dataless stage that still matches its tracker's offer, no dataless response from an eviction tracker, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, a beat read by an array write that is present and not written in that cycle, a write queue with a free entry for every push, one delivery report per tracker, a registered data candidate that still offers its beat to its core and is not staged, a grant that finds a full stage, a staged response still offered to its core with the header it was loaded with, a snoop stage that matches its record and is empty only while its core has no unsent snoop, and output registers held until their ready.
+Every module checks its handshakes with the assertion macros. Among the invariants checked are these: one tracker per line and secondary line outside wait chains and the decision stage, a predecessor that still holds the line, a tracker in the decision stage with no wait flag, no result that hands out the line of a tracker started in the cycle before, a pending tracker in ``ENTRY_WAIT`` and pending only until its decision, general credits (owed, in the credit register, held by the ingress, in the allocation stage and held by queued acknowledgements) never above 47 and always equal to the free general trackers other than the kept one, eviction credits always equal to the free eviction trackers, an eviction credit spent only by Evict or WriteBack, an eviction tracker that holds nothing else, a free slot for every push, at most 16 queued acknowledgements without a credit, a queued count equal to the valid slots and the staged acknowledgements, a dataless stage that still matches its tracker's offer, no dataless response from an eviction tracker, no secondary line left at a free, no delivery to a free tracker, no result, fill, array beat or snoop completion for a tracker that does not expect it, no snoop answer or data beat for a tracker without a snoop, every WriteBack beat matched, every beat sent present in the line buffer, a grant that finds a full stage, a staged response still offered to its core with the header it was loaded with, a snoop stage that matches its record and is empty only while its core has no unsent snoop, and output registers held until their ready.
 
 Verification
 ------------

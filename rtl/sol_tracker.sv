@@ -169,8 +169,6 @@ module sol_tracker
   logic            [    TRACKERS-1:0][BEATS-1:0] fill_write_q;
   trk_vec_t                                      fill_row;
 
-  trk_vec_t                                      deliver_q;
-
   // write data routing
   logic                                          wdata_wb;
   logic                                          wdata_snoop;
@@ -180,7 +178,6 @@ module sol_tracker
   // line buffer read ports
   trk_id_t         [  LBUF_PORTS-1:0]            lbuf_rd_index;
   logic            [  LBUF_PORTS-1:0]            lbuf_rd_beat;
-  logic            [  LBUF_PORTS-1:0]            lbuf_rd_final;
   beat_data_t      [  LBUF_PORTS-1:0]            lbuf_rd_data;
   poison_t         [  LBUF_PORTS-1:0]            lbuf_rd_poison;
 
@@ -189,7 +186,6 @@ module sol_tracker
   logic            [WRITE_STAGES-1:0]            wr_beat;
   trk_id_t         [WRITE_STAGES-1:0]            write_lbuf_index;
   logic            [WRITE_STAGES-1:0]            write_lbuf_beat;
-  logic            [WRITE_STAGES-1:0]            write_lbuf_valid;
   beat_data_t      [WRITE_STAGES-1:0]            write_lbuf_data;
   poison_t         [WRITE_STAGES-1:0]            write_lbuf_poison;
   logic                                          wbdata_valid_q;
@@ -324,17 +320,6 @@ module sol_tracker
     end
   end
 
-  // delivery reports
-  // A delivery is registered before the trackers see it, so a tracker frees one cycle after
-  // its report and no path runs from the ingress through the free into the credit count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deliver_q <= '0;
-    end else begin
-      deliver_q <= deliver_i;
-    end
-  end
-
   // trackers
   for (genvar t = 0; t < TRACKERS; t++) begin : gen_entry
     sol_tracker_entry #(
@@ -401,7 +386,7 @@ module sol_tracker
         .snp_held_i(snp_done_held_i),
         .rsp_o(trk_rsp[t]),
         .sent_i(sent[t]),
-        .deliver_i(deliver_q[t]),
+        .deliver_i(deliver_i[t]),
         .ack_req_o(ack_req[t]),
         .ack_grant_i(ack_grant[t])
     );
@@ -436,7 +421,6 @@ module sol_tracker
       .rd_beat_i     (lbuf_rd_beat),
       .rd_data_o     (lbuf_rd_data),
       .rd_poison_o   (lbuf_rd_poison),
-      .rd_final_i    (lbuf_rd_final),
       .present_o     (present)
   );
 
@@ -496,9 +480,7 @@ module sol_tracker
       .ack_evict_held_o  (ack_evict_held)
   );
 
-  assign lbuf_rd_beat[LBUF_PORT_STAGE]  = 1'b0;
-  assign lbuf_rd_final[LBUF_PORT_RDATA] = 1'b0;
-  assign lbuf_rd_final[LBUF_PORT_STAGE] = 1'b0;
+  assign lbuf_rd_beat[LBUF_PORT_STAGE] = 1'b0;
 
   // acknowledgement pushes, one per cycle
   // The pushed tracker frees in the same cycle. While the queue is short its credit returns at
@@ -566,7 +548,6 @@ module sol_tracker
       .wr_done_beat_o (wr_done_beat_to),
       .lbuf_index_o   (write_lbuf_index),
       .lbuf_beat_o    (write_lbuf_beat),
-      .lbuf_valid_o   (write_lbuf_valid),
       .lbuf_data_i    (write_lbuf_data),
       .lbuf_poison_i  (write_lbuf_poison),
       .data_wr_valid_o(data_wr_valid_o),
@@ -579,7 +560,6 @@ module sol_tracker
 
     assign lbuf_rd_index[LBUF_PORT] = write_lbuf_index[stage];
     assign lbuf_rd_beat[LBUF_PORT]  = write_lbuf_beat[stage];
-    assign lbuf_rd_final[LBUF_PORT] = write_lbuf_valid[stage];
     assign write_lbuf_data[stage]   = lbuf_rd_data[LBUF_PORT];
     assign write_lbuf_poison[stage] = lbuf_rd_poison[LBUF_PORT];
   end
@@ -595,7 +575,6 @@ module sol_tracker
       init_done_i |-> cfg_i.incl inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE},
       clk_i, rst_ni)
   `SOL_ASSERT(deliver_to_busy, (deliver_i & ~busy) == '0, clk_i, rst_ni)
-  `SOL_ASSERT(deliver_once, (deliver_i & deliver_q) == '0, clk_i, rst_ni)
   `SOL_ASSERT(ack_push_frees, (ack_grant & ~free) == '0, clk_i, rst_ni)
   `SOL_ASSERT(ack_queue_bounded,
               int'(ack_count) - int'(ack_held) - int'(ack_evict_held) <= int'(ACK_EARLY), clk_i,

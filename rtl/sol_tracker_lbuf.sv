@@ -32,10 +32,6 @@ module sol_tracker_lbuf
     input  logic       [LBUF_PORTS-1:0] rd_beat_i,
     output beat_data_t [LBUF_PORTS-1:0] rd_data_o,
     output poison_t    [LBUF_PORTS-1:0] rd_poison_o,
-    // only read by an assertion
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [LBUF_PORTS-1:0] rd_final_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [TRACKERS-1:0][BEATS-1:0] present_o
 );
@@ -45,7 +41,6 @@ module sol_tracker_lbuf
   poison_t    [TRACKERS-1:0][BEATS-1:0] poison_q;
   logic       [TRACKERS-1:0][BEATS-1:0] present_q;
   logic       [TRACKERS-1:0][BEATS-1:0] snooped_q;
-  logic       [TRACKERS-1:0][BEATS-1:0] written;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : gen_line
     for (genvar b = 0; b < BEATS; b++) begin : gen_beat
@@ -58,7 +53,6 @@ module sol_tracker_lbuf
       assign fill_hit = fill_write_i[t][b] && !snooped_q[t][b];
       assign array_hit = array_valid_i && array_index_i == trk_id_t'(t) &&
           array_beat_i == b[0] && !snooped_q[t][b];
-      assign written[t][b] = core_hit || fill_hit || array_hit;
 
       always_ff @(posedge clk_i) begin
         if (core_hit) begin
@@ -78,7 +72,7 @@ module sol_tracker_lbuf
           present_q[t][b] <= 1'b0;
           snooped_q[t][b] <= 1'b0;
         end else begin
-          present_q[t][b] <= written[t][b] || (present_q[t][b] && !clear_i[t]);
+          present_q[t][b] <= core_hit || fill_hit || array_hit || (present_q[t][b] && !clear_i[t]);
           snooped_q[t][b] <= (core_hit && core_snoop_i) || (snooped_q[t][b] && !clear_i[t]);
         end
       end
@@ -93,13 +87,6 @@ module sol_tracker_lbuf
   assign present_o = present_q;
 
   // assertions
-  // An array write reads its beat a cycle after its grant, so the beat must be final by then.
-  for (genvar p = 0; p < LBUF_PORTS; p++) begin : gen_read_check
-    `SOL_ASSERT(read_beat_final,
-                rd_final_i[p] |-> present_q[rd_index_i[p]][rd_beat_i[p]] &&
-                !written[rd_index_i[p]][rd_beat_i[p]] && !clear_i[rd_index_i[p]],
-                clk_i, rst_ni)
-  end
   for (genvar t = 0; t < TRACKERS; t++) begin : gen_check
     `SOL_ASSERT(core_beat_once,
                 core_write_i[t] && !core_snoop_i && !clear_i[t] |-> !present_q[t][core_beat_i],

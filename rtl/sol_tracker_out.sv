@@ -66,21 +66,17 @@ module sol_tracker_out
   trk_vec_t                                      held_d;
 
   // stage loads, one from the line buffer and one from the data array per cycle
-  trk_vec_t     [ NUM_CORES-1:0]                 rdata_cand_q;
-  trk_vec_t     [ NUM_CORES-1:0]                 rdata_cand_d;
-  logic         [ NUM_CORES-1:0]                 rdata_pick_valid;
-  trk_vec_t     [ NUM_CORES-1:0]                 rdata_pick_vec;
-  // only the one-hot picks are used
-  /* verilator lint_off UNUSEDSIGNAL */
+  trk_vec_t     [ NUM_CORES-1:0]                 rdata_cand;
   trk_id_t      [ NUM_CORES-1:0]                 rdata_pick;
-  /* verilator lint_on UNUSEDSIGNAL */
-  core_id_t                                      load_core;
+  logic         [ NUM_CORES-1:0]                 rdata_pick_valid;
+  // only the index of each pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_vec_t     [ NUM_CORES-1:0]                 rdata_pick_vec;
   core_vec_t                                     load_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   core_vec_t                                     load_want;
+  core_id_t                                      load_core;
   logic                                          load_any;
-  trk_vec_t                                      load_vec;
-  trk_id_t                                       load_tracker;
-  trk_vec_t                                      early_vec;
   logic                                          load_valid_q;
   core_id_t                                      load_core_q;
   trk_id_t                                       load_tracker_q;
@@ -139,24 +135,13 @@ module sol_tracker_out
 
   // data response candidates per core
   // A response is loaded into its core's stage once its beat 0 is in the line buffer, or is an
-  // error response that sends no data. The candidates are registered, so the picks start at
-  // flops. A tracker leaves OUT_OFFER only when its staged response is sent, so a registered
-  // candidate that is neither held nor loaded in this cycle still offers in the next, and a
-  // response sent in this cycle is still held, so it is no candidate in the next.
+  // error response that sends no data.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int t = 0; t < TRACKERS; t++) begin
-        rdata_cand_d[c][t] = trk_i[t].rdata_offer && (present_i[t][0] || trk_i[t].err) &&
-            !held_q[t] && !load_vec[t] && !early_vec[t] && trk_i[t].core == core_id_t'(c);
+        rdata_cand[c][t] = trk_i[t].rdata_offer && (present_i[t][0] || trk_i[t].err) &&
+            !held_q[t] && trk_i[t].core == core_id_t'(c);
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_cand_q <= '0;
-    end else begin
-      rdata_cand_q <= rdata_cand_d;
     end
   end
 
@@ -172,12 +157,10 @@ module sol_tracker_out
   end
 
   // The unloaded hit is loaded from the data array in the cycle its beat 0 returns, which is
-  // the cycle after the announcement, so it is offered as early as without the stage. A line
-  // buffer load of the same core in this cycle wins, which keeps the announcement off the load
-  // arbiter, and the hit then waits for a line buffer load of its own.
+  // the cycle after the announcement, so it is offered as early as without the stage.
   assign early_core = trk_i[array_next_index_i].core;
   assign early_take = array_next_i && trk_i[array_next_index_i].rdata_early &&
-      stage_free[early_core] && !load_gnt[early_core];
+      stage_free[early_core];
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
     sol_rr_arb #(
@@ -185,14 +168,15 @@ module sol_tracker_out
     ) u_rdata_arb (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .req_i      (rdata_cand_q[c]),
-        .advance_i  (load_gnt[c]),
+        .req_i      (rdata_cand[c]),
+        .advance_i  (load_any && load_core == core_id_t'(c)),
         .gnt_o      (rdata_pick_vec[c]),
         .gnt_idx_o  (rdata_pick[c]),
         .gnt_valid_o(rdata_pick_valid[c])
     );
 
-    assign load_want[c] = rdata_pick_valid[c] && stage_free[c];
+    assign load_want[c] = rdata_pick_valid[c] && stage_free[c] &&
+        !(early_take && early_core == core_id_t'(c));
   end
 
   sol_rr_arb #(
@@ -207,26 +191,17 @@ module sol_tracker_out
       .gnt_valid_o(load_any)
   );
 
-  // the loaded tracker, one-hot from the pick of the granted core
-  always_comb begin
-    load_vec = '0;
-    load_tracker = '0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      load_vec |= load_gnt[c] ? rdata_pick_vec[c] : '0;
-    end
-    for (int t = 0; t < TRACKERS; t++) begin
-      load_tracker |= load_vec[t] ? trk_id_t'(t) : '0;
-    end
-    early_vec = '0;
-    early_vec[array_next_index_i] = early_take;
-  end
-
   always_comb begin
     held_d = held_q;
     if (rdata_send) begin
       held_d[rdata_index] = 1'b0;
     end
-    held_d |= load_vec | early_vec;
+    if (load_any) begin
+      held_d[rdata_pick[load_core]] = 1'b1;
+    end
+    if (early_take) begin
+      held_d[array_next_index_i] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,7 +217,7 @@ module sol_tracker_out
       held_q          <= held_d;
       load_valid_q    <= load_any;
       load_core_q     <= load_core;
-      load_tracker_q  <= load_tracker;
+      load_tracker_q  <= rdata_pick[load_core];
       early_valid_q   <= early_take;
       early_core_q    <= early_core;
       early_tracker_q <= array_next_index_i;
@@ -578,18 +553,6 @@ module sol_tracker_out
   `SOL_ASSERT(stage_load_present,
               load_valid_q |-> present_i[load_tracker_q][0] || trk_i[load_tracker_q].err, clk_i,
               rst_ni)
-  for (genvar t = 0; t < TRACKERS; t++) begin : gen_cand_check
-    core_vec_t cand_cores;
-
-    for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
-      assign cand_cores[c] = rdata_cand_q[c][t];
-    end
-
-    `SOL_ASSERT(rdata_cand_live,
-                cand_cores != '0 |-> cand_cores == core_vec_t'(1) << trk_i[t].core &&
-                trk_i[t].rdata_offer && !held_q[t] && (present_i[t][0] || trk_i[t].err),
-                clk_i, rst_ni)
-  end
   `SOL_ASSERT(early_load_returns,
               early_valid_q |-> array_valid_i && array_index_i == early_tracker_q && !array_beat_i,
               clk_i, rst_ni)

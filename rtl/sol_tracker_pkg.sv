@@ -11,7 +11,7 @@ package sol_tracker_pkg;
 
   // array write stages, one for the even and one for the odd sub-banks
   localparam int unsigned WRITE_STAGES = 2;
-  localparam int unsigned WRITE_QUEUE = 3;
+  localparam int unsigned WRITE_QUEUE = 2;
 
   localparam int unsigned CREDIT_W = $clog2(TRACKERS + 1);
 
