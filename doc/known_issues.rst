@@ -64,23 +64,14 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``r10_dirty_stream_noninc.1``
      - ``noninc_dirty_stream_lines_per_cycle_per_slice 0.380 below target 0.400`` at cycle 8034
      - missed target, the same stream after a commit of the non-inclusive policy (see the targets above)
-   * - ``counters_ecc.1``
-     - ``data single-bit error, dirty line: ERR_COUNT 0, the model has 1 records`` at cycle 688, then ERR_COUNT 2 against 3 records at cycle 940 and CORRECTED 0 against 1 in slices 0 and 2 (13 failed checks)
-     - fault of the test. It flipped words 5 and 7 of a beat, which has four words, so no error was injected in those two lines. The indexes are now 3 and 2 and an index outside the beat fails the injection, but the corrected test has not been run, because the testbench build takes over an hour on the shared machine. Every other step passed (data, tag and directory single-bit errors logged with their fields, the double-bit error on a dirty line poisoned and logged, the clear rules)
-   * - ``err_reloc_double_fault.1``
-     - ``round 0: relocation counter +1 for a move whose pointer was lost`` at cycle 523, then ``core 9 REQ_READ_SHARED of line 0x00041000013 (pa 0x0010400004c0): word 0 expected 0x5c00000000000001, seen 0xa000000041000013`` at cycle 571, granted E while core 0 holds the line in M. The entry was flipped once, at the clock edge after the watch of the home tag row saw the hand-over (cycle 154), before the pointer operation, and the moved copy stays in slice 1 set 0 way 0 with no pointer. The holder's WriteBack of the second round is kept (25 failed checks)
-     - data loss, the weakness below on a lost entry of a line on the move (design-review rows G3 and G5)
-   * - ``err_reloc_double_fault_dirty.1``
-     - ``round 0: relocation counter +1 for a move whose pointer was lost`` at cycle 610, then ``core 9 REQ_READ_SHARED of line 0x00042000023 (pa 0x0010800008c0): word 3 expected 0x5c00000000000001, seen 0xa300000042000023`` at cycle 665. The dirty LLC copy is lost to every later read, also after the holder's Evict in the second round (28 failed checks)
-     - data loss, as above
    * - ``err_marked_reloc_read.1``
-     - ``core 9 REQ_READ_SHARED of line 0x00043000036 (pa 0x0010c0000d80): word 2 expected 0x5c00000000000001, seen 0xa200000043000036`` at cycle 325, and granted E while core 0 holds the line in M. The relocated line's pointer entry was lost, and the read returned memory's value without poison. The dirty relocated copy of the second round is lost the same way (27 failed checks)
+     - ``relocated line 0x00043000036 (pa 0x0010c0000d80) at slice 2 set 0 way 0 not reached through exactly one pointer`` at cycle 667, with the line present at home and relocated, then ``core 10 REQ_READ_SHARED of line 0x00043000007 (pa 0x0010c00001c0): word 3 expected 0x5c00000000000002, seen 0xa300000043000007`` at cycle 1061 (22 failed checks). The read of the line whose pointer was lost fills from memory at home beside the relocated copy
      - data loss, the weakness below on a relocated line whose pointer was lost (design-review row H4)
    * - ``err_marked_writeback_no_way.1``
-     - ``core 15 REQ_READ_SHARED of line 0x0004400007a (pa 0x001100001e80): word 1 expected 0x5c00000000000001, seen 0xa10000004400007a`` at cycle 1115, after the quarantined way was released by set and way. The owner's WriteBack had been dropped, and the read returned memory's value without poison (2 failed checks)
+     - ``core 15 REQ_READ_SHARED of line 0x0004400007a (pa 0x001100001e80): word 1 expected 0x5c00000000000001, seen 0xa10000004400007a`` at cycle 1128, after the quarantined way was released by set and way. The owner's WriteBack had been dropped, and the read returned memory's older value without poison (2 failed checks)
      - data loss, the weakness below on a WriteBack kept after the snoop of its sender when every way holds a line that cores keep (design-review row H2)
    * - ``err_marked_writeback_no_way_reloc.1``
-     - ``core 6 REQ_READ_SHARED of line 0x0004500004a (pa 0x001140001280): word 5 expected 0x5c00000000000001, seen 0xa50000004500004a`` at cycle 1239. The relocated line's WriteBack was dropped for want of a way, the read returned memory's value without poison, and the old relocated copy stays in slice 6 set 0 way 0 with no pointer (10 failed checks)
+     - ``core 6 REQ_READ_SHARED of line 0x0004500004a (pa 0x001140001280): word 5 expected 0x5c00000000000001, seen 0xa50000004500004a`` at cycle 1252. The relocated line's WriteBack was dropped for want of a way, the read returned memory's value without poison, and the relocated copy stays with no pointer (10 failed checks)
      - data loss, as above for a relocated line whose pointer was lost (design-review rows H2 and H4)
 
 Checks
