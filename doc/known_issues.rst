@@ -77,7 +77,7 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 Checks
 ------
 
-* The CI run is beyond its aim of half an hour, or not shown within it. Two runs of ``bash .ci/run`` on clean clones of the integrated RTL of this release took 39.9 and 34.3 minutes on the shared machine beside other heavy jobs, and a later one with elaboration alone first took 48.4 minutes. Elaboration is now split into five runs of a few GB each inside the parallel make, which removes its 10 minutes from the serial part. The top-level testbench build and the top-level runs behind it still take about 38 minutes of that run together (chapter on verification, section Continuous integration). ``.ci/run`` has not been run whole in the new order.
+* The CI run is beyond its aim of half an hour, or not shown within it. On the integrated RTL of this release, with a tracker change that was then taken out, ``bash .ci/run`` on a clean clone with an empty HOME took 52 minutes on the machine shared with other jobs. Two runs of ``bash .ci/run`` on clean clones of the integrated RTL of this release took 39.9 and 34.3 minutes on the shared machine beside other heavy jobs, and a later one with elaboration alone first took 48.4 minutes. Elaboration is now split into five runs of a few GB each inside the parallel make, which removes its 10 minutes from the serial part. The top-level testbench build and the top-level runs behind it still take about 38 minutes of that run together (chapter on verification, section Continuous integration). ``.ci/run`` has not been run whole in the new order.
 * ``make elab`` can find a combinational loop that runs through the ports of the slice, the ingress and the register block only at the layout sizes, where the whole design is elaborated flat. At full size each part and the top are checked alone, so such a loop that exists only at the full sizes would not be found.
 * ``make coverage`` gives 98.9% of the line points and 99.0% of the branch points of the RTL (3,682 of 3,723 and 1,204 of 1,216) in the second of those runs. Every cover bin is hit except the six request bins excluded with their reasons in the chapter on verification.
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Row 35 replaces row 12, whose line went with the port that holds two unsent WriteBacks, and is killed. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.

@@ -49,7 +49,7 @@ DV_FIRST := reset_mid_commit.2 reset_mid_commit.1 policy_cycle.2 policy_cycle.1 
             r2_victim_race.2 r2_victim_race.1 uc4_partition.2 uc4_partition.1 maint_whole_cache.1 \
             s5_reloc_behind_walker.1 repartition.2 repartition.1 slices_8_2_8.1 k2_walker_clean.1 \
             slices_8_4_8.1 reloc_race_evict.1 race_fill_behind_writeback.1 first_cycle_after_reset.1 \
-            reset_traffic.1 reset_traffic.2 stale_writeback.1 r10_dirty_stream.1 uc4_isolation.1 \
+            reset_traffic.1 reset_traffic.2 stale_writeback.1 r10_dirty_stream.1 r10_dirty_stream_noninc.1 uc4_isolation.1 \
             uc4_isolation.2 race_directory_row_back_to_back.1 uc4_isolation.3 r9_hit_rate_stall.1 \
             r8_hit_rate.1 uc4_isolation.4 retire_walk.1 c1_fairness.1 uc1_classic.1 retire_walk.2 \
             race_writeback.1 whole_clean_rate.1 random.1 race_evict.1 uc1_relocating.2 uc1_classic.2 \
