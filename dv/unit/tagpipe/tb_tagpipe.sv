@@ -1712,27 +1712,7 @@ module tb_tagpipe;
       end
     end
     forever begin
-      int guard = 0;
-      walk_op         = '0;
-      walk_op.op      = TP_WALK;
-      walk_op.walk    = directory ? WALK_DIR : WALK_TAGS;
-      walk_op.set     = set;
-      walk_op.way     = way_t'(index);
-      walk_op.dir_way = dir_way_t'(index);
-      walk_op.line    = directory ? line_t'(dset) : '0;
-      walk_valid      = 1'b1;
-      #1;
-      while (!walk_grant) begin
-        wait_cycles(1);
-        #1;
-      end
-      @(posedge clk);
-      #1;
-      walk_valid = 1'b0;
-      while (!walk_res_valid && guard < 20) begin
-        wait_cycles(1);
-        guard++;
-      end
+      walk_once(directory ? WALK_DIR : WALK_TAGS, set, index, directory ? line_t'(dset) : '0, index);
       check(walk_res_valid && res.status == RES_DONE && !res.absent, "scan result");
       check(res.poison_err == flagged, $sformatf("scan of row %0d flag %0d", set, res.poison_err));
       if (!res.llc_hit) break;
@@ -1755,15 +1735,16 @@ module tb_tagpipe;
     wait_cycles(1);
   endtask
 
-  task automatic walk_once(walk_mode_e mode, set_t set, int way, line_t line);
+  task automatic walk_once(walk_mode_e mode, set_t set, int way, line_t line, int dir_way = 0);
     int guard = 0;
-    walk_op      = '0;
-    walk_op.op   = TP_WALK;
-    walk_op.walk = mode;
-    walk_op.set  = set;
-    walk_op.way  = way_t'(way);
-    walk_op.line = line;
-    walk_valid   = 1'b1;
+    walk_op         = '0;
+    walk_op.op      = TP_WALK;
+    walk_op.walk    = mode;
+    walk_op.set     = set;
+    walk_op.way     = way_t'(way);
+    walk_op.dir_way = dir_way_t'(dir_way);
+    walk_op.line    = line;
+    walk_valid      = 1'b1;
     #1;
     while (!walk_grant) begin
       wait_cycles(1);
