@@ -507,7 +507,7 @@ A read answered with SLVERR or DECERR fails the request that caused it: the core
 Configuration port
 ------------------
 
-APB4 at 32 bits with a 12-bit byte address. Every transfer completes without wait states. Access rules, the register map, the commit sequence, the error log, the interrupt and the counters are specified in the chapter on registers, which is part of this specification.
+APB4 at 32 bits with a 12-bit byte address. Every transfer completes without wait states except just after reset. Access rules, the register map, the commit sequence, the error log, the interrupt and the counters are specified in the chapter on registers, which is part of this specification.
 
 .. include:: registers.rst
 
@@ -519,4 +519,4 @@ Reset and initialization
 
 After reset every slice writes each tag and directory row as invalid with correct check bits, one row per cycle in each bank. Until every slice has finished, no core port accepts a transfer (the ready outputs of req, wdata and snprsp are low and the valid outputs of rsp, rdata and snp are low), and the AXI masters issue nothing. Initialization takes about ``LLC_SETS / 4`` cycles (1,024 at full size). The status register reports its end, and a request may be sent in the first cycle in which ``core_req_ready_o`` is high.
 
-The APB port is ready from the first cycle after reset is released.
+PREADY rises at the third rising edge of ``clk_i`` at which ``rst_ni`` is high, and an APB transfer whose setup phase ends before that edge waits for it (chapter on registers, section Access).

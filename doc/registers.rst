@@ -6,7 +6,9 @@ The register block (``sol_csr``) is the APB4 slave of the configuration port. It
 Access
 ~~~~~~
 
-A transfer whose setup phase lies outside reset completes without wait states. The register block takes the read data and the response in the setup phase, so a read returns the value the register held in that cycle. A write takes effect at the end of the access phase and is seen by a read whose setup phase follows it. PPROT is ignored. In reset PREADY is low and PRDATA is 0. A transfer whose setup phase falls in reset completes with one wait state.
+A transfer completes without wait states except just after reset. The register block takes the read data and the response in the setup phase, so a read returns the value the register held in that cycle. A write takes effect at the end of the access phase and is seen by a read whose setup phase follows it. PPROT is ignored.
+
+PREADY is low and PRDATA is 0 until the third rising edge of ``clk_i`` at which ``rst_ni`` is high. A transfer whose setup phase ends at an earlier edge completes in the cycle after that third edge, with its normal data and response. It therefore has one wait state when its setup phase ends at the second such edge, two at the first, and more when it ends while ``rst_ni`` is low. A transfer whose setup phase ends at the third edge or later has none.
 
 .. list-table::
    :header-rows: 1
