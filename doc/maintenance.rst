@@ -381,7 +381,7 @@ The evacuation is a clean-and-invalidate by address with ``evacuate`` set in ``m
 
    * - line
      - relocating policy
-     - classic policy
+     - classic and non-inclusive policies
    * - without holders
      - invalidated, written back when dirty
      - the same
@@ -395,7 +395,7 @@ The evacuation is a clean-and-invalidate by address with ``evacuate`` set in ``m
      - back-invalidated to every core (row W4)
      - the same
 
-A take of an internal request without ``evacuate`` (or whose home pass returned ``ret_valid`` without ``stale``) invalidates the way and hands nothing to a slot. Evacuations count neither as relocations nor as inclusion victims. A line found again right after its own evacuation cannot be reached by address (its home entry is quarantined), and the walker leaves it and moves on rather than stop. Quarantined ways are skipped as well. Both cases can leave a line in a retired way when the walk completes.
+A take of an internal request without ``evacuate`` (or whose home pass returned ``ret_valid`` without ``stale``) invalidates the way and hands nothing to a slot. An evacuation that moves a held line to another set counts as a relocation, and no evacuation counts as an inclusion victim. A line found again right after its own evacuation cannot be reached by address (its home entry is quarantined), and the walker leaves it and moves on rather than stop. Quarantined ways are skipped as well. Both cases can leave a line in a retired way when the walk completes.
 
 Share of the issue slots
 ^^^^^^^^^^^^^^^^^^^^^^^^
