@@ -459,13 +459,15 @@ cycles in normal operation. The factor covers up to 16 requests queued on one li
    * - commit of inclusion policy, replacement policy, partition masks or retired ways
      - B + 64, because issue stops for at most the time the tag pipelines need to drain (ten cycles) and the load takes two
    * - maintenance command by address on the transaction's line
-     - B + (2M + S + 128), because one internal request can be queued ahead of it on the line. The command itself completes within B of the write of MAINT_CMD.
+     - B + (2M + S + 128), because one internal request can be queued ahead of it on the line
    * - way retirement walk
      - B + (2M + S + 128), for the same reason
    * - change of active slice count, leaving the non-inclusive policy, and commands of the whole cache (full quiesce)
      - 2B + 2M + F + 64, where F bounds the walker jobs of the full quiesce as the chapter on maintenance states (section Completion bounds). The request waits at the port while every transaction drains (B), the jobs run (F), the last write responses return (2M) and the pipeline quiesce and load end (64).
    * - commands by set and way
-     - B + (2M + S + 128) (not built, refused)
+     - B + (2M + S + 128)
+
+The bound of a command itself, from the write of MAINT_CMD to DONE, is given in the chapter on maintenance (section Completion bounds).
 
 Memory interface
 ----------------
