@@ -261,7 +261,7 @@ Register fields
    * - SNOOP_TIMEOUT
      - 23:0
      - CYCLES
-     - cycles a snoop may wait for its answer before the timeout is reported, 0 disables
+     - snoop timeout, 0 disables. An answer that arrives CYCLES or more cycles after the slice issued the snoop, or never, is reported as a timeout. While no ready is held low, that count is four more than the cycles from the snp transfer to the snprsp transfer.
    * - COMMIT
      - 0
      - START
