@@ -509,10 +509,10 @@ Every slice has six 32-bit counters, which wrap.
      - counts
    * - 0
      - HITS
-     - requests whose lookup found the line in the LLC
+     - ReadShared, ReadUnique and Upgrade requests whose lookup found the line in the LLC, including an Upgrade answered without data
    * - 1
      - MISSES
-     - requests whose lookup missed in the LLC
+     - ReadShared, ReadUnique and Upgrade requests whose lookup did not find the line in the LLC, including one that found it LLC-absent
    * - 2
      - RELOCATIONS
      - lines moved to another set
@@ -526,7 +526,7 @@ Every slice has six 32-bit counters, which wrap.
      - CORRECTED
      - DATA_CE, TAG_CE and DIR_CE records of the slice
 
-CORRECTED can grow by more than one in a cycle when several units of the slice report a corrected error together. Writing COUNTER_CTRL with CLEAR set clears every counter of every slice. An event that reaches the counters in the cycle of the clear is counted from zero.
+HITS and MISSES count a request once, at the lookup that completes. Evict and WriteBack requests, maintenance requests and walker operations count in neither. CORRECTED can grow by more than one in a cycle when several units of the slice report a corrected error together. Writing COUNTER_CTRL with CLEAR set clears every counter of every slice. An event that reaches the counters in the cycle of the clear is counted from zero.
 
 Maintenance
 ~~~~~~~~~~~
