@@ -531,7 +531,7 @@ HITS and MISSES count a request once, at the lookup that completes. Evict and Wr
 Maintenance
 ~~~~~~~~~~~
 
-A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. SCOPE 1 starts a command by set and way on the way in MAINT_TARGET. SCOPE 2 starts a command of the whole cache, which runs at the full quiesce point, so the core ports accept no request until it completes. The address and the target are taken in the cycle of the write, so these registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice, the target slice's walker or the full quiesce of a whole-cache command reports completion, BUSY is cleared, DONE is set, ERROR is set as the field table gives, and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
+A write to MAINT_CMD with SCOPE 0 and OP not 0 starts a command by address on the line in MAINT_ADDR_HI and MAINT_ADDR_LO. SCOPE 1 starts a command by set and way on the way in MAINT_TARGET. SCOPE 2 starts a command of the whole cache, which runs at the full quiesce point, so the core ports accept no request from the second cycle after the write of MAINT_CMD until one cycle after DONE is set. The address and the target are taken in the cycle of the write, so these registers may be rewritten while the command runs. From the next cycle MAINT_STATUS.BUSY is set and DONE and ERROR are clear. When the home slice, the target slice's walker or the full quiesce of a whole-cache command reports completion, BUSY is cleared, DONE is set, ERROR is set as the field table gives, and IRQ_STATUS.MAINT_DONE is set, all in the same cycle. The chapter on maintenance describes what each command does, and the interface specification (section Maintenance commands) states what can be observed.
 
 A write to MAINT_CMD is refused, with PSLVERR and no effect, while BUSY is set, when OP is 0, when SCOPE is 3, for SCOPE 1 when MAINT_TARGET.SLICE is not an active slice, for SCOPE 2 while COMMIT_BUSY is set, and for every scope while a commit runs the full quiesce. A command written before STATUS.INIT_DONE is set starts its request once initialization has ended.
 
