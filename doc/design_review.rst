@@ -358,7 +358,7 @@ Findings
    * - W18
      - The registers and interface chapters lack the new fields, the sampling of MAINT_TARGET and the counters of evacuations.
      - minor
-     - The registers chapter gives MAINT_TARGET (sampled at the write of MAINT_CMD), STATUS.RETIRE_BUSY and the error cases, and the chapter on maintenance states what a set/way command acts on and that evacuations are counted neither as relocations nor as inclusion victims. The interface chapter is not changed.
+     - The registers chapter gives MAINT_TARGET (sampled at the write of MAINT_CMD), STATUS.RETIRE_BUSY and the error cases, and the chapter on maintenance states what a set/way command acts on and that an evacuation that moves a held line to another set counts as a relocation and none as an inclusion victim. The interface chapter is not changed.
      - unit test ``csr`` (header against the RTL)
    * - Z1
      - The owner of a line whose home tag is quarantined and whose entry is at home writes it back before any command. ``TP_WRITEBACK`` frees the entry and drops the data as stale, the set/way release then finds no entry and succeeds without the error flag, and the next read returns memory's older value. The same entry taken as directory victim by a miss of the other set of its row loses a dirty answer at ``TP_DIR_RELEASE``, which finds no way for it.

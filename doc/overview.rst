@@ -42,7 +42,7 @@ Units
      - 1
      - full quiesce: ingress hold, drain, walker jobs, settle, hand-over to the commit
 
-``sol_slice`` instantiates the units of one slice and ``sol_llc`` instantiates the ingress, the register block and eight slices. The relocation unit (``sol_reloc``) is instantiated in ``sol_slice``, and the maintenance unit (``sol_maint``) is not built yet. The chapter on known issues lists what this means for the policies and for reconfiguration.
+``sol_slice`` instantiates the units of one slice and ``sol_llc`` instantiates the ingress, the register block and eight slices. The relocation unit (``sol_reloc``) is instantiated in ``sol_slice``, and the maintenance unit (``sol_maint``) with its eight walkers and the full quiesce sequencer (``sol_quiesce``) in ``sol_llc``.
 
 Common parts are the RAM wrappers (``sol_ram_1p``, ``sol_ram_1r1w``), the reset synchronizer (``sol_rst_sync``), a FIFO (``sol_fifo``), a round-robin arbiter (``sol_rr_arb``), the SECDED encoders and decoders, and the assertion macros of ``sol_assert.svh``. No module of ``sol_llc`` instantiates ``sol_ram_1r1w``. Its read data follows the read enable by two cycles, and a read of the row written in the same cycle returns the old contents, with flops and with macros alike.
 
