@@ -38,6 +38,9 @@ Units
    * - ``sol_csr``
      - 1
      - APB4 registers, shadow and active configuration, error log, interrupt, counters
+   * - ``sol_maint``
+     - 1
+     - maintenance commands by address and by set and way, one walker per slice for set/way commands, the retirement walk and the walker jobs
    * - ``sol_quiesce``
      - 1
      - full quiesce: ingress hold, drain, walker jobs, settle, hand-over to the commit
