@@ -161,15 +161,17 @@ dv-lint:
 	$(VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps --top-module tb_top -f $(SMALL_F) $(VLT) \
 	  dv/tb/sol_tb_waivers.vlt -Idv/tb $(DV_SRCS)
 
-# phase and utilization tables of slice 0 in the two streaming tests
-PERF_STREAM := r12_stream.1 r10_dirty_stream.1
+# Phase and utilization tables of slice 0 in the streaming tests, as test.seed with plusargs
+# after a colon. The last run writes each line back right after its grant.
+PERF_STREAM := r12_stream.1 r10_dirty_stream.1 r10_dirty_stream.1:+STREAM_WRITEBACK_AT_GRANT
 
 perf-stream: $(DV_TB)
 	@mkdir -p $(DV_BUILD)/run
 	@for run in $(PERF_STREAM); do \
-	  test=$${run%.*}; seed=$${run##*.}; log=$(DV_BUILD)/run/perf-$$run.log; \
+	  spec=$${run%%:*}; args=$$(echo "$${run#$$spec}" | tr ':' ' '); \
+	  test=$${spec%.*}; seed=$${spec##*.}; log=$(DV_BUILD)/run/perf-$$(echo "$$run" | tr -d '+' | tr ':' '-').log; \
 	  timeout 1200 $(DV_TB) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +verilator+error+limit+100000 > $$log 2>&1 || true; \
+	    +verilator+error+limit+100000 $$args > $$log 2>&1 || true; \
 	  echo "$$run"; \
 	  grep -E '^(MEASURED|PERF)' $$log || { echo "$$run: no PERF lines, see $$log"; exit 1; }; \
 	done

@@ -552,6 +552,9 @@ package sol_core_pkg;
       ctl.read_latency_sum += cycle - pend[t].start;
       if (pend[t].store_after && state == GRANT_E) local_store(line);
       complete(t);
+
+      // after complete, which would otherwise clear the new request's entry in line_txn
+      if (ctl.stream_on && ctl.stream_writeback_at_grant) evict_line(line);
     endfunction
 
     // snoops

@@ -217,6 +217,7 @@ package sol_tb_pkg;
     line_t stream_next;
     int unsigned stream_step = 1;
     bit stream_dirty;
+    bit stream_writeback_at_grant;
 
     int unsigned req_valid_pct = 100;
     int unsigned wdata_valid_pct = 100;

@@ -2648,12 +2648,16 @@ package sol_tests_pkg;
       longint unsigned start_cycle;
       longint unsigned lines;
       real rate;
+      bit writeback_at_grant;
+      writeback_at_grant = $test$plusargs("STREAM_WRITEBACK_AT_GRANT");
+      if (writeback_at_grant) name = {name, "_writeback_at_grant"};
       quiet_settings();
       mem_ctl.fixed_latency(86);
       set_mix(100, 0, 0, 100, MAX_TXN - 4);
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         core_ctl[c].stream_on = 1'b1;
         core_ctl[c].stream_dirty = dirty;
+        core_ctl[c].stream_writeback_at_grant = writeback_at_grant;
         core_ctl[c].stream_step = 1;
         core_ctl[c].stream_next = line_t'(42'h100_0000) * line_t'(c) + line_t'(42'h100_0000);
       end
@@ -2692,7 +2696,9 @@ package sol_tests_pkg;
       $display("COVER %s request port not ready with a valid request: %0d%% of core cycles behind an eviction, %0d%% behind a read",
                name, blocked_evict * 100 / 64'(5000 * NUM_CORES), blocked_read * 100 / 64'(5000 * NUM_CORES));
       rate = real'(lines - start_lines) / real'(cycle - start_cycle) / real'(NUM_SLICES);
-      if (floor > 0.0) measured_floor(name, rate, 0.4, floor);
+
+      // the floors were measured with the oldest line written back
+      if (floor > 0.0 && !writeback_at_grant) measured_floor(name, rate, 0.4, floor);
       else measured(name, rate, 0.4, 1'b0);
       sol_perf_pkg::perf_stats.report(name, dirty);
       set_random(1'b0);
