@@ -4,7 +4,7 @@ Performance
 Streaming misses
 ----------------
 
-The top-level testbench contains a passive monitor of slice 0 (``sol_perf_mon`` in ``dv/tb``), instantiated in ``tb_top``. It reads the core ports of the ingress and the unit ports of slice 0 through hierarchical references and drives nothing. The tests ``r12_stream`` (clean victims) and ``r10_dirty_stream`` (dirty victims) open its window for their own 5,000-cycle measurement and print its tables after their figure. ``make perf-stream`` runs both tests on seed 1 and prints the figure and the tables, which are the lines that start with ``MEASURED`` and ``PERF``. The test settings are those of the requirement: 16 streaming cores, an 86-cycle memory and no backpressure.
+The top-level testbench contains a passive monitor of slice 0 (``sol_perf_mon`` in ``dv/tb``), instantiated in ``tb_top``. It reads the core ports of the ingress and the unit ports of slice 0 through hierarchical references and drives nothing. The tests ``r12_stream`` (clean victims) and ``r10_dirty_stream`` (dirty victims) open its window for their own 5,000-cycle measurement and print its tables after their figure. ``make perf-stream`` runs both tests on seed 1, and ``r10_dirty_stream`` once more with every line written back right after its grant (``+STREAM_WRITEBACK_AT_GRANT``), and prints the figure and the tables, which are the lines that start with ``MEASURED`` and ``PERF``. The test settings are those of the requirement: 16 streaming cores, an 86-cycle memory and no backpressure.
 
 Measurement points
 ~~~~~~~~~~~~~~~~~~

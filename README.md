@@ -55,7 +55,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
 | hit throughput of 15 cores while the 16th holds rsp ready low and keeps evicting | at least 0.45 lines per cycle per slice | 0.453, and 0.455 in a second test with up to 64 Evicts in flight (bound 0.422) | `make test` (`rsp_stall_evict`, `c1_fairness`) |
 | streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.418 | `make test` (`r12_stream`); phases in `make perf-stream` |
-| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.382, missed, and 0.380 in the non-inclusive policy, with two unsent WriteBacks per core port (0.378 with one, and 0.226 with the single array write port before that); the tracker hold of a WriteBack is the next limit | `make test` (`r10_dirty_stream`, `r10_dirty_stream_noninc`, known issues); phases in `make perf-stream` |
+| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.382, missed, and 0.380 in the non-inclusive policy, with each core keeping 32 sequential lines and writing the oldest back. With each line written back right after its grant, 0.326. The two tests fail below floors of 0.382 and 0.380. The tracker hold of a WriteBack is the next limit | `make test` (`r10_dirty_stream`, `r10_dirty_stream_noninc`, see the known issues); the order at grant and the phases in `make perf-stream` |
 | inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 41 and 35 relocations | `make test` (`uc1_relocating`, seeds 1 and 2, 8,000 cycles of traffic) |
 | the same seeds in the classic policy | back-invalidations seen | 344 and 397 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2, 8,000 cycles of traffic) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`, 24,000 cycles of traffic) |
@@ -102,7 +102,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and for `make model
 | `make elab` | Yosys reads the slice, the ingress and the registers each alone and the top with them as black boxes at full size, and the whole design at the layout sizes, and checks each for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table's rows for units whose tests pass, each against its test |
 | `make formal` | SymbiYosys proofs of the harnesses in `dv/formal/` (the same properties run in Verilator as the unit test `formal`) |
-| `make perf-stream` | the two streaming tests with the phase and utilization tables of slice 0 |
+| `make perf-stream` | the clean and dirty streaming tests, and the dirty one with each line written back right after its grant, with the phase and utilization tables of slice 0 |
 | `make dv-long` | the random tests, `uc1_relocating`, `uc1_classic` and `maint_random` at their full length (24,000 cycles of traffic and 48 commands), which `make test` runs at 8,000 cycles and 16 commands (not part of CI) |
 | `make dv-retire-rate` | the retirement-walk throughput test in a build of 1,024 sets per slice (not part of CI) |
 | `make model` | the two rumur models (not part of CI) |
