@@ -33,7 +33,7 @@ Targets
    * - 0.45 hit lines per cycle per slice
      - 0.456, and 0.454 with one core stalled, met with little margin (tests ``r8_hit_rate`` and ``r9_hit_rate_stall``, seed 1, run with ``make build/dv/run/<test>.1.pass`` on the integrated RTL of this release). The registered slice outputs measured 0.459 and 0.454. The RTL before them measured 0.455 and 0.455, the release before the eviction trackers measured 0.453 and 0.454, and the release before the read queue 0.458 and 0.454.
    * - 0.4 streaming miss lines per cycle per slice
-     - met with clean victims, missed with dirty victims. The integrated RTL of this release measures 0.418 with clean victims (test ``r12_stream``, seed 1). In the dirty stream of the tests every core reads sequential lines for ownership and stores to each, keeps 32 of them and writes the oldest back. That stream measures 0.382, and 0.380 in the non-inclusive policy (tests ``r10_dirty_stream`` and ``r10_dirty_stream_noninc``, seed 1, ``make test``). Both tests are among the tests that must pass. A rate below the 0.4 target is printed as the known miss, and a rate below the floor of the test fails it, 0.382 for ``r10_dirty_stream`` and 0.380 for ``r10_dirty_stream_noninc``. When every core writes each line back right after its grant instead, the same RTL measures 0.326 (``r10_dirty_stream``, seed 1, with ``+STREAM_WRITEBACK_AT_GRANT``, in ``make perf-stream``). No test holds that order to a floor. ``make perf-stream`` prints the tables of the clean stream and of both dirty orders. The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream was limited to 0.25 by the data array's single write port (design-review row Q7), which accepted 0.91 beats per cycle in that test. With a write port per sub-bank in the data array and two write stages in the tracker unit (rows B1 to B3) the dirty stream rose from 0.226 to 0.378. The tables of ``make perf-stream`` on the RTL with one unsent WriteBack per port showed no slice resource at its limit (chapter on performance, section Where the cycles go). That stream was held at the core ports, where a WriteBack waited while an earlier WriteBack of the same port was unsent to its slice (row R1). A core port now holds two unsent WriteBacks with a four-beat data buffer (design-review rows X1 to X3), which raised the stream to 0.382. A core still presents a WriteBack that its port does not take in 61% of core cycles, and which condition of the port refuses it is not measured. The tables of the run show the slice's credits of both kinds near their limits. A WriteBack holds its eviction tracker for 28.2 cycles (24.2 before), 25.8 of them from its lookup issue to its acknowledgement, and at that hold the 12 eviction credits allow 0.37 WriteBacks per cycle against the 0.4 needed. 8% of the evictions took a general credit, the ingress had no eviction credit in 8% of cycles and no general credit in 8% (3% and 5% before), and misses hold 41.8 of the 47 general trackers. The next limit is therefore the tracker hold of a WriteBack, while the array write ports refuse 0.35 port cycles per cycle.
+     - met with clean victims, missed with dirty victims. The integrated RTL of this release measures 0.418 with clean victims (test ``r12_stream``, seed 1). In the dirty stream of the tests every core reads sequential lines for ownership and stores to each, keeps 32 of them and writes the oldest back. That stream measures 0.3815, and 0.3803 in the non-inclusive policy (tests ``r10_dirty_stream`` and ``r10_dirty_stream_noninc``, seed 1, ``make test``). Both tests are among the tests that must pass. A rate below the 0.4 target is printed as the known miss, and a rate below the floor of the test fails it, 0.3815 for ``r10_dirty_stream`` and 0.3803 for ``r10_dirty_stream_noninc``. When every core writes each line back right after its grant instead, the same RTL measures 0.326 (``r10_dirty_stream``, seed 1, with ``+STREAM_WRITEBACK_AT_GRANT``, in ``make perf-stream``). No test holds that order to a floor. ``make perf-stream`` prints the tables of the clean stream and of both dirty orders. The clean stream is still limited by the 47 general credits, which allow 0.42 at a miss hold of 108 cycles, so its margin is small. The dirty stream was limited to 0.25 by the data array's single write port (design-review row Q7), which accepted 0.91 beats per cycle in that test. With a write port per sub-bank in the data array and two write stages in the tracker unit (rows B1 to B3) the dirty stream rose from 0.226 to 0.378. The tables of ``make perf-stream`` on the RTL with one unsent WriteBack per port showed no slice resource at its limit (chapter on performance, section Where the cycles go). That stream was held at the core ports, where a WriteBack waited while an earlier WriteBack of the same port was unsent to its slice (row R1). A core port now holds two unsent WriteBacks with a four-beat data buffer (design-review rows X1 to X3), which raised the stream to 0.3815. A core still presents a WriteBack that its port does not take in 61% of core cycles, and which condition of the port refuses it is not measured. The tables of the run show the slice's credits of both kinds near their limits. A WriteBack holds its eviction tracker for 28.2 cycles (24.2 before), 25.8 of them from its lookup issue to its acknowledgement, and at that hold the 12 eviction credits allow 0.37 WriteBacks per cycle against the 0.4 needed. 8% of the evictions took a general credit, the ingress had no eviction credit in 8% of cycles and no general credit in 8% (3% and 5% before), and misses hold 41.8 of the 47 general trackers. The next limit is therefore the tracker hold of a WriteBack, while the array write ports refuse 0.35 port cycles per cycle.
    * - at least 60% of a slice's throughput during a retirement walk
      - met, 97.4% (``make dv-retire-rate``, test ``r17_retire_rate``, seed 1). In a build of 1,024 sets per slice the slice carries 0.452 lines per cycle before the walk and 0.440 during its 93,834 cycles. The run was made on the RTL of this release before its registered slice outputs, in the relocating reset policy, because the test commits no policy of its own.
    * - 575 MHz on ASAP7

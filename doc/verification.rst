@@ -512,7 +512,7 @@ The cases below are those that live reconfiguration and maintenance need at the 
 Measured targets
 ----------------
 
-Each measurement is printed as ``MEASURED name value target t`` and fails its test when it misses. The dirty streams miss their target, a known issue. Their line ends with ``known miss, floor f``, and the test fails only when the rate, rounded to thousandths as printed, is below the floor f, which is 0.382 for ``r10_dirty_stream`` and 0.380 for ``r10_dirty_stream_noninc``. The floor holds the default stream order only, and with ``+STREAM_WRITEBACK_AT_GRANT`` the rate is held to the target.
+Each measurement is printed as ``MEASURED name value target t`` and fails its test when it misses. The dirty streams miss their target, a known issue. Their line ends with ``known miss, floor f``, and the test fails only when the rate is below the floor f, which is 0.3815 for ``r10_dirty_stream`` and 0.3803 for ``r10_dirty_stream_noninc``. The floor holds the default stream order only, and with ``+STREAM_WRITEBACK_AT_GRANT`` the rate is held to the target.
 
 .. list-table::
    :header-rows: 1
@@ -543,11 +543,11 @@ Each measurement is printed as ``MEASURED name value target t`` and fails its te
      - lines delivered over 5,000 cycles after 3,000 cycles of warm-up, divided by 8
    * - ``dirty_stream_lines_per_cycle_per_slice``
      - ``r10_dirty_stream``
-     - at least 0.4, floor 0.382
+     - at least 0.4, floor 0.3815
      - as above with every line stored and written back
    * - ``noninc_dirty_stream_lines_per_cycle_per_slice``
      - ``r10_dirty_stream_noninc``
-     - at least 0.4, floor 0.380
+     - at least 0.4, floor 0.3803
      - as above in the non-inclusive policy
    * - ``dirty_stream_lines_per_cycle_per_slice_writeback_at_grant``
      - ``r10_dirty_stream`` with ``+STREAM_WRITEBACK_AT_GRANT`` (``make perf-stream``)

@@ -85,8 +85,8 @@ package sol_tests_pkg;
   localparam int unsigned UC4_ACCESSES = 1500;
 
   // The dirty streams miss the 0.4 target, a known issue. A rate below these floors fails.
-  localparam real DIRTY_STREAM_FLOOR = 0.382;
-  localparam real NONINC_DIRTY_STREAM_FLOOR = 0.380;
+  localparam real DIRTY_STREAM_FLOOR = 0.3815;
+  localparam real NONINC_DIRTY_STREAM_FLOOR = 0.3803;
 
 
   class sol_tests;
@@ -367,16 +367,14 @@ package sol_tests_pkg;
       else check(value >= target, $sformatf("%s %0.3f below target %0.3f", name, value, target));
     endfunction
 
-    // A rate whose miss of its target is a known issue. The floor is compared in thousandths,
-    // the precision in which the rate is printed and stated.
+    // a rate whose miss of its target is a known issue, held to its floor
     function void measured_floor(string name, real value, real target, real floor);
       if (value >= target) begin
         measured(name, value, target, 1'b0);
         return;
       end
-      $display("MEASURED %s %0.3f target %0.3f, known miss, floor %0.3f", name, value, target, floor);
-      check($rtoi(value * 1000.0 + 0.5) >= $rtoi(floor * 1000.0 + 0.5),
-            $sformatf("%s %0.4f below floor %0.3f", name, value, floor));
+      $display("MEASURED %s %0.4f target %0.3f, known miss, floor %0.4f", name, value, target, floor);
+      check(value >= floor, $sformatf("%s %0.5f below floor %0.4f", name, value, floor));
     endfunction
 
     task quiet_settings();

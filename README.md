@@ -55,7 +55,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | hit throughput with one core stalled | at least 0.45 lines per cycle per slice | 0.454 | `make test` (`r9_hit_rate_stall`) |
 | hit throughput of 15 cores while the 16th holds rsp ready low and keeps evicting | at least 0.45 lines per cycle per slice | 0.453, and 0.455 in a second test with up to 64 Evicts in flight (bound 0.422) | `make test` (`rsp_stall_evict`, `c1_fairness`) |
 | streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.418 | `make test` (`r12_stream`); phases in `make perf-stream` |
-| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.382, missed, and 0.380 in the non-inclusive policy, with each core keeping 32 sequential lines and writing the oldest back. With each line written back right after its grant, 0.326. The two tests fail below floors of 0.382 and 0.380. The tracker hold of a WriteBack is the next limit | `make test` (`r10_dirty_stream`, `r10_dirty_stream_noninc`, see the known issues); the order at grant and the phases in `make perf-stream` |
+| dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.3815, missed, and 0.3803 in the non-inclusive policy, with each core keeping 32 sequential lines and writing the oldest back. With each line written back right after its grant, 0.326. The two tests fail below floors of 0.3815 and 0.3803. The tracker hold of a WriteBack is the next limit | `make test` (`r10_dirty_stream`, `r10_dirty_stream_noninc`, see the known issues); the order at grant and the phases in `make perf-stream` |
 | inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 41 and 35 relocations | `make test` (`uc1_relocating`, seeds 1 and 2, 8,000 cycles of traffic) |
 | the same seeds in the classic policy | back-invalidations seen | 344 and 397 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2, 8,000 cycles of traffic) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`, 24,000 cycles of traffic) |
