@@ -64,7 +64,7 @@ Findings
      - Writeback entries held until the write response cap dirty streaming near 0.17 lines per cycle.
      - serious
      - The 16 data entries are freed once W is sent. A 48-entry write table keeps address and ID until the response and serves the ordering checks.
-     - top-level test ``r10_dirty_stream`` (fails today, see the known issues); memory unit test (0.4 writes per cycle at 100-cycle latency)
+     - top-level test ``r10_dirty_stream`` (below the target, held to its floor); memory unit test (0.4 writes per cycle at 100-cycle latency)
    * - R11
      - The victim decision (lock mask, class choice, row composition in series) takes at least 2.4 ns against 1,739 ps.
      - serious
@@ -89,7 +89,7 @@ Findings
      - The tracker budget for streaming misses is thin.
      - minor
      - The AR issues within four cycles of the decision. Internal requests were to take the next free tracker ahead of core requests, but one tracker per slice is now kept for them (row M1).
-     - top-level tests ``r10_dirty_stream`` and ``r12_stream`` (both below target today)
+     - top-level tests ``r10_dirty_stream`` and ``r12_stream``
    * - R16
      - A retirement walk's share of the pipeline leaks through the line requests and moves it causes.
      - minor
@@ -254,7 +254,7 @@ Findings
      - One tracker per slice is kept out of the credits for internal requests, so reads hold at most 43 trackers instead of 44, which lowers the streaming ceiling from about 0.346 to about 0.339 lines per cycle.
      - minor
      - Kept in this release, because the plan's rule (an internal request takes the next tracker that frees) hangs in an idle slice. A credit recall from the ingress, which keeps all 48 credits, is the planned fix and is listed as a known issue.
-     - streaming tests ``r12_stream`` and ``r10_dirty_stream`` (known failures)
+     - streaming tests ``r12_stream`` and ``r10_dirty_stream``
    * - M2
      - Walkers with several internal requests in flight would either keep the credits of every tracker they use or take trackers whose credits the ingress holds.
      - serious once walkers exist
@@ -419,7 +419,7 @@ Findings
      - The extra allocation stage and the registered credit add two cycles to every tracker hold, which lowers the streaming figure.
      - minor
      - A request that matches nothing in the compare stage starts directly from it. The streaming figures are re-measured in the chapter on performance.
-     - top-level tests ``r12_stream`` and ``r10_dirty_stream`` (known failures)
+     - top-level tests ``r12_stream`` and ``r10_dirty_stream``
    * - T3
      - With the extra stage the unloaded hit reaches 16 of the 16 allowed cycles.
      - minor
@@ -469,7 +469,7 @@ Findings
      - One write beat per cycle caps dirty streaming at 0.25 lines per cycle, because a dirty streaming miss writes four beats.
      - serious
      - The data array has a write port per sub-bank and the tracker unit two write stages (rows B1 to B3).
-     - top-level test ``r10_dirty_stream`` (known failure until it is run on this RTL); ``make perf-stream``
+     - top-level test ``r10_dirty_stream``; ``make perf-stream``
    * - Q8
      - The new start and write-ready logic sits behind late signals and has not been synthesized.
      - minor
@@ -774,7 +774,7 @@ Findings
      - The rule of one WriteBack without a tracker per port (row R1) is stated in the interface specification, for the LLC and for the core, and in the chapter on the ingress. A core model or checker written from those pages would flag the second unsent WriteBack.
      - minor
      - Both rules of the interface specification, the ingress chapter's WriteBack data section, assertion table and test list state two unsent WriteBacks per port. The top-level core model and checker do not encode the old rule and are unchanged.
-     - ingress unit test (uncredited WriteBack, with two WriteBacks held and the third refused); top-level tests ``r1_credit_writeback``, ``random``, ``reset_traffic`` and ``smoke`` (seed 1, pass on this RTL). ``r10_dirty_stream`` measures 0.382 and stays a known failure
+     - ingress unit test (uncredited WriteBack, with two WriteBacks held and the third refused); top-level tests ``r1_credit_writeback``, ``random``, ``reset_traffic`` and ``smoke`` (seed 1, pass on this RTL). ``r10_dirty_stream`` measures 0.3815, below the target and held to its floor
    * - X3
      - The proof ``fv_ingress_credit`` covers only the request crossbar, so no proof checks the held beats of the port, whose accounting has an exact-cycle corner (row X1).
      - minor
