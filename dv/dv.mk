@@ -171,7 +171,7 @@ perf-stream: $(DV_TB)
 	  spec=$${run%%:*}; args=$$(echo "$${run#$$spec}" | tr ':' ' '); \
 	  test=$${spec%.*}; seed=$${spec##*.}; log=$(DV_BUILD)/run/perf-$$(echo "$$run" | tr -d '+' | tr ':' '-').log; \
 	  timeout 1200 $(DV_TB) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +verilator+error+limit+100000 $$args > $$log 2>&1 || true; \
+	    +verilator+error+limit+100000 +verilator+coverage+file+$${log%.log}.dat $$args > $$log 2>&1 || true; \
 	  echo "$$run"; \
 	  grep -E '^(MEASURED|PERF)' $$log || { echo "$$run: no PERF lines, see $$log"; exit 1; }; \
 	done
