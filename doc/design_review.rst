@@ -324,7 +324,7 @@ Findings
      - Completion bounds ignore the shared internal-request port, the single internal tracker and set/way commands and walks.
      - minor
      - A command by address is bounded by 2B, a set/way command by 2B plus 40 cycles and, on a quarantined way, one walker operation per directory row and one request per pointer. The 16-request text is marked as the whole-cache design. No walk bound is given.
-     - the set/way tests use four times the bound of a core request
+     - the set/way tests check every command against 2B + 40 cycles, with the terms of the release on a quarantined way
    * - W12
      - A reset in mid-walk or in a set/way command is not specified.
      - minor
@@ -369,7 +369,7 @@ Findings
      - The completion bound of a set/way command on a quarantined way counted one internal request per entry without a tag, but not the extra pointer read per entry or the reads that replay while such an entry is locked.
      - minor
      - The chapter on maintenance (section Completion bounds) adds 33 + T per entry and the replays of at most one lock holder per entry, each bounded by T.
-     - top-level test ``maint_quarantine_owner`` (one entry, four times the bound of a core request). No test locks an entry during the pointer read.
+     - top-level test ``maint_quarantine_owner`` (one entry, checked against 2B + 40 plus the terms of the release). No test locks an entry during the pointer read.
    * - Z3
      - The interface specification did not state that invalidate of a line whose LLC copy was lost writes a dirty answer to memory, or that clean and clean-and-invalidate of such a line set ERROR without a dirty answer, so a reference model written from it would flag both.
      - minor

@@ -155,6 +155,8 @@ Through reset and initialization no core port may show ready or valid and no AXI
 
 The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy.
 
+A set/way command must show DONE within 2B + 40 cycles of the write of MAINT_CMD (chapter on maintenance, section Completion bounds). The cycles are counted from the edge that completes the APB write to the edge that completes the status read that shows DONE, which can only overstate them. An invalidate or clean-and-invalidate of a quarantined way is given 33 cycles more per directory row of the slice and 33 + T more per pointer to the way and per entry of its set without a tag that the test leaves, with T = 2M + S + 128. No test releases a way while a directory victim or a relocation slot could lock an entry of its set, so no replays of the pointer read are charged. A command still busy at twice its bound fails and ends the wait. Every command prints its cycles and bound, and each test that runs one prints its largest ratio of cycles to bound as ``set_way_cycles_to_bound``.
+
 Cover points
 ------------
 

@@ -9,6 +9,9 @@ package sol_apb_pkg;
 
     virtual sol_tb_if vif;
 
+    // cycle of the last transfer's completing edge
+    longint unsigned done_cycle;
+
     function new(virtual sol_tb_if bus);
       vif = bus;
       vif.psel = 1'b0;
@@ -40,6 +43,7 @@ package sol_apb_pkg;
         waits++;
         if (waits > 64) break;
       end
+      done_cycle = cycle;
       rdata = vif.prdata;
       err = vif.pslverr;
       check(waits <= MAX_WAIT, $sformatf("APB %s at 0x%03h took %0d wait states", write ? "write" : "read",

@@ -312,6 +312,29 @@ package sol_tb_pkg;
     return 32 * (2 * 64'(mem_ctl.worst_time()) + worst_s + worst_r + 128);
   endfunction
 
+  // T = 2M + S + 128, the bound of one internal request
+  function automatic longint unsigned request_bound();
+    longint unsigned worst_s;
+    worst_s = 0;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
+    return 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
+  endfunction
+
+  // set/way command, from the write of MAINT_CMD to DONE
+  function automatic longint unsigned set_way_bound(bit way_release, int unsigned pointers = 0,
+                                                    int unsigned tagless = 0);
+    longint unsigned bound;
+    bound = 2 * completion_bound() + 40;
+    if (!way_release) return bound;
+
+    // pointer walk of every directory row of the slice
+    bound += 33 * 64'(DIR_SETS);
+    bound += 64'(pointers) * (request_bound() + 33);
+    bound += 64'(tagless) * (33 + request_bound());
+    return bound;
+  endfunction
+
   // full quiesce windows, from the write that starts one to the status read that shows its end
   bit full_quiesce_open;
   bit full_quiesce_seen;

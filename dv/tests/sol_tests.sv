@@ -1902,8 +1902,9 @@ package sol_tests_pkg;
         log_expect(ERR_TAG_UE, slice, "tag double-bit error found by a set/way read", info, logged_set, logged);
         irq_expect(IRQ_UE, "tag double-bit error found by a set/way read");
 
+        // the owner's entry is the one entry of the set without a tag
         if (by_way) begin
-          maint_way_run(ops[round % 2], slice, set, way, l, 1'b1, ops[round % 2] == MAINT_CLEAN_INVALIDATE);
+          maint_way_run(ops[round % 2], slice, set, way, l, 1'b1, ops[round % 2] == MAINT_CLEAN_INVALIDATE, 0, 1);
         end else begin
           maint_run(ops[round % 2], l);
           maint_irq_clear();
@@ -3296,23 +3297,53 @@ package sol_tests_pkg;
 
     // commands by set and way
 
-    // one command on a way, with the reference model told about the line the way holds
+    // worst set/way command of the test against its bound
+    int unsigned set_way_commands;
+    real set_way_worst_ratio;
+    longint unsigned set_way_worst_cycles;
+    longint unsigned set_way_worst_bound;
+
+    // One command on a way, with the reference model told about the line the way holds. A
+    // release of a quarantined way is charged the pointer walk, with the pointers and entries
+    // without a tag that the caller set up in the way's set.
     task maint_way_run(maint_op_e op, int unsigned slice, int unsigned set, int unsigned way, line_t line,
-                       bit has_line, bit expect_error = 1'b0);
+                       bit has_line, bit expect_error = 1'b0, int unsigned pointers = 0,
+                       int unsigned tagless = 0);
       logic [31:0] status;
       longint unsigned start;
+      longint unsigned took;
+      longint unsigned bound;
+      real ratio;
+      bound = set_way_bound(arrays.skip_tag.exists(loc_key(slice, set, way)) && op != MAINT_CLEAN, pointers,
+                            tagless);
       reg_write(REG_MAINT_TARGET, (32'(slice) << 24) | (32'(way) << 16) | 32'(set));
       if (has_line) ref_model.maint_issue(line, op);
       reg_write(REG_MAINT_CMD, 32'(op) | (32'h1 << 4));
-      start = cycle;
+      start = apb.done_cycle;
+
+      // the watchdog only ends the wait, the bound is checked below
       status = '1;
       while (status[0]) begin
         reg_read(REG_MAINT_STATUS, status);
-        if (cycle - start > 4 * completion_bound()) begin
-          fail($sformatf("%s of slice %0d set %0d way %0d not done", op.name(), slice, set, way));
-          return;
-        end
+        if (status[0] && apb.done_cycle - start > 2 * bound) break;
       end
+      took = apb.done_cycle - start;
+      ratio = real'(took) / real'(bound);
+      $display("set/way %s of slice %0d set %0d way %0d written at cycle %0d: %0d cycles, bound %0d", op.name(),
+               slice, set, way, start, took, bound);
+      set_way_commands++;
+      if (ratio > set_way_worst_ratio) begin
+        set_way_worst_ratio = ratio;
+        set_way_worst_cycles = took;
+        set_way_worst_bound = bound;
+      end
+      if (status[0]) begin
+        fail($sformatf("%s of slice %0d set %0d way %0d written at cycle %0d not done after %0d cycles, bound %0d",
+                       op.name(), slice, set, way, start, took, bound));
+        return;
+      end
+      check(took <= bound, $sformatf("%s of slice %0d set %0d way %0d written at cycle %0d took %0d cycles, bound %0d",
+                                     op.name(), slice, set, way, start, took, bound));
       check(status[2:1] == {expect_error, 1'b1}, $sformatf("%s of slice %0d set %0d way %0d ends with MAINT_STATUS 0x%0h",
                                                           op.name(), slice, set, way, status));
       if (has_line) ref_model.maint_done(line, op, mem_image.read_data(line));
@@ -6343,13 +6374,7 @@ package sol_tests_pkg;
     endfunction
 
     function longint unsigned job_bound(int unsigned reads, int unsigned requests);
-      longint unsigned worst_s;
-      longint unsigned request_bound;
-      worst_s = 0;
-      for (int c = 0; c < NUM_CORES; c++)
-        if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
-      request_bound = 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
-      return 15 * 64'(reads) + (64'((requests + WB_ENTRIES - 1) / WB_ENTRIES) + 3) * request_bound;
+      return 15 * 64'(reads) + (64'((requests + WB_ENTRIES - 1) / WB_ENTRIES) + 3) * request_bound();
     endfunction
 
     // Every slice's job against its bound, and the steady rate of the slices from the first
@@ -6590,6 +6615,9 @@ package sol_tests_pkg;
           return;
         end
       endcase
+      if (set_way_commands > 0)
+        $display("MEASURED set_way_cycles_to_bound %0.4f, %0d cycles against %0d, worst of %0d commands",
+                 set_way_worst_ratio, set_way_worst_cycles, set_way_worst_bound, set_way_commands);
       quiesce_check("end of test", 1'b1);
     endtask
   endclass
