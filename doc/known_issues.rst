@@ -100,6 +100,7 @@ Weaknesses
 * ``tb_sol_mem`` holds ``wb_pend_i`` low, so the writeback buffer's wait for queued array beats is exercised only by the slice and top-level tests.
 * In the non-inclusive policy every ``TP_WRITEBACK`` reserves a writeback entry at issue and obeys the data-read spacing of the issue rules, because the issue stage cannot see whether its line is LLC-absent (design-review row N10). Dirty streaming in that policy measures 0.380 lines per cycle per slice (``r10_dirty_stream_noninc``, below the target).
 * In the non-inclusive policy a WriteBack from the owner of a line whose tag is quarantined is still discarded (row N4), absent drops are not counted by any counter (row N13), and a dirty held victim is chosen as readily as a clean one (row N5).
+* The APB bus-functional model of the top-level testbench accepts one wait state on every transfer, while the chapter on registers (section Access) allows wait states only to a transfer whose setup phase ends before the third clock edge after reset. A wait state added in normal operation would therefore pass every top-level test.
 * The tag pipeline unit test drives the classic policy only.
 * The maintenance unit test (``tb_maint``) runs retirement walks and walker jobs only between commands, never beside them, and checks the order of the scan reads only through the lines they find and the start of the tag scan after the last directory request. No test starts a job while a retirement step has its request in flight (design-review row J7).
 * The full-quiesce bound of the top-level testbench (``full_quiesce_bound`` in ``dv/tb/sol_tb_pkg.sv``) charges every row and every way a serial read and request, so it is far above the job bound J. Only ``whole_clean_rate`` and ``k1_absent_bound`` check a job against J, and they take M and S from the testbench's worst-case figures, which include queueing behind 48 reads, so J is loose there as well (1,073 cycles against 16,184 in ``k1_absent_bound``).

@@ -4,7 +4,8 @@ package sol_apb_pkg;
 
   // APB4 master on the testbench interface, one transfer at a time
   class sol_apb_bfm;
-    // the specification allows one wait state
+    // A transfer right after reset waits for the port, so one wait state is allowed on every
+    // transfer, although the specification allows none once the port is ready.
     localparam int unsigned MAX_WAIT = 1;
 
     virtual sol_tb_if vif;
