@@ -574,7 +574,7 @@ Findings
      - In a set whose ways outside a retirement hold relocated lines that cores keep, a partition keeps ways of its mask but none it can use, and its misses there replay until a holder evicts one. The W6 refusal does not see it, and a repartition does the same.
      - serious
      - Open. The commit cannot see the rows. A walk that evacuates one relocated line of each such set after the commit is needed. Listed as a known issue.
-     - none
+     - top-level tests ``partition_relocated_ways``, ``partition_relocated_ways_classic`` and ``retire_relocated_ways``, known failures
    * - F3
      - A whole-cache clean skips a quarantined tag that held a dirty line and ends with ERROR clear, so memory does not hold the line's value at DONE.
      - moderate

@@ -73,6 +73,15 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``err_marked_writeback_no_way_reloc.1``
      - ``core 6 REQ_READ_SHARED of line 0x0004500004a (pa 0x001140001280): word 5 expected 0x5c00000000000001, seen 0xa50000004500004a`` at cycle 1252. The relocated line's WriteBack was dropped for want of a way, the read returned memory's value without poison, and the relocated copy stays with no pointer (10 failed checks)
      - data loss, as above for a relocated line whose pointer was lost (design-review rows H2 and H4)
+   * - ``partition_relocated_ways.1``
+     - ``core 8: REQ_READ_SHARED of line 0x00035000011 (pa 0x000d40000440) not complete after 50178 cycles (bound 50176)`` at cycle 51464. All 64 relocated lines lie in way 0, and the reads of partition 1 in the eight sets of slice 0 whose way 0 holds one of them are not answered within B (8 failed checks). They complete only after the keepers evict their lines
+     - hang until a holder leaves, design-review row F2 after a repartition
+   * - ``retire_relocated_ways.1``
+     - ``core 8: REQ_READ_SHARED of line 0x00035000011 (pa 0x000d40000440) not complete after 51714 cycles (bound 51712)`` at cycle 53000. Way 1 is retired and partition 0 keeps way 0, which holds all 64 relocated lines. The walk ends after 471 cycles with the retired way empty and every kept line still held, and the same eight reads of slice 0 miss B + 2M + S + 128 (8 failed checks)
+     - hang until a holder leaves, design-review row F2 after a retirement
+   * - ``partition_relocated_ways_classic.1``
+     - ``core 8: REQ_READ_SHARED of line 0x00035000011 (pa 0x000d40000440) not complete after 50189 cycles (bound 50176)`` at cycle 51496, the same eight reads as in the relocating policy (8 failed checks)
+     - hang until a holder leaves, design-review row F2 in the classic policy
 
 Checks
 ------
@@ -121,5 +130,5 @@ Weaknesses
 * A set/way release is refused with the error flag when a tag of the set became quarantined, with its line held, after the walker's pointer read of the home row. The command can then be repeated.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
-* A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built. It needs more than the walker, because an evacuation by address acts only on a line in a retired way, and no walker result says whether a way holds a relocated line, so the decision stage needs a rule of its own for it.
+* A retired mask that leaves a partition some ways of its mask can still leave it no usable way in a set whose remaining ways all hold relocated lines that cores keep (design-review row F2). That partition's misses in the set then replay until a holder evicts one of them. The same happens after a repartition, and in the classic policy, because a relocated way is never a victim. ``partition_relocated_ways``, ``partition_relocated_ways_classic`` and ``retire_relocated_ways`` fail on it. The commit cannot see the rows, and the walk that would evacuate one relocated line of such a set is not built. It needs more than the walker, because an evacuation by address acts only on a line in a retired way, and no walker result says whether a way holds a relocated line, so the decision stage needs a rule of its own for it.
 * ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. The issue stage has since been shortened without a new stage, and whether that closes these paths has not been shown (design-review row U3). If it does not, the spacing compares of operations that were already valid in the cycle before can be taken from registers, leaving only a rising operation on the same-cycle path.

@@ -153,7 +153,7 @@ The top level carries concurrent assertions at every core, AXI and APB port. Val
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 
-The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy.
+The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy. A transaction outstanding while a retirement walk runs (from the write of COMMIT to the status read that shows STATUS.RETIRE_BUSY clear) is given B + 2M + S + 128, the bound of that case. Only the tests that wait for the end of the walk open this window (``retire_walk``, ``reset_mid_walk``, ``err_marked_writeback_no_way_reloc`` and ``retire_relocated_ways``).
 
 Cover points
 ------------
@@ -407,6 +407,15 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``repartition``
      - 1, 2
      - the four partitions of ``uc1_relocating`` give up two of their ways to a neighbour in a commit under traffic, and take them back in a second one. Lines left outside their partition's new mask must still be in their way after the commit, and reading them must cause no memory read. After each commit the cores move to lines they never used before, and every such line in its home set must lie in a way of its partition's new mask
+   * - ``partition_relocated_ways``
+     - 1
+     - design-review row F2, relocating policy: every partition takes ways 0 and 1, and cores 0 to 7 keep four lines of partition 0 in each of sets 0, 4, 8 and 12 of every slice. The first two lines of every set are read before the others, so the third and fourth misses of each set relocate their held victims, and RELOCATIONS must rise by exactly 64 with every moved line still held and no inclusion victim. A commit then leaves partition 1 way 0 alone, and core 8 reads a fresh line of partition 1 in each of the 16 sets of every slice, at most eight at a time, evicting each after its grant. Every read must be answered within B. When every open read has missed it, the keepers evict their lines so that the test ends. At the end no inclusion victim may be counted, and the keepers must still hold every line unless they had to evict them
+   * - ``retire_relocated_ways``
+     - 1
+     - as ``partition_relocated_ways``, but the commit retires whichever of ways 0 and 1 holds fewer relocated lines, and core 8 reads in partition 0, whose mask then keeps the other way. The reads meet the retirement walk and are given B + 2M + S + 128. When RETIRE_BUSY falls no valid line may be left in the retired way, and every kept line must still be held and lie outside the retired way once its relocation slot has placed it
+   * - ``partition_relocated_ways_classic``
+     - 1
+     - as ``partition_relocated_ways``, with a commit of the classic policy between the relocations and the repartition, because a relocated way is never a victim in any policy. Every read must be answered within B, and every back-invalidation must be a counted inclusion or directory victim
    * - ``policy_cycle``
      - 1, 2
      - relocating, classic, non-inclusive, relocating, twice, under traffic in the partitions of ``uc1_relocating``. Before each switch core 15 leaves the random traffic and reads up to eight relocated lines found by backdoor, and every footprint loses the lines of their home directory sets, because a directory victim would send such a line home in any policy. Out of relocating, the test waits until core 15 holds four such lines, and before every switch out of relocating or classic the backdoor must show at least one. Before each switch out of non-inclusive it must show an LLC-absent entry (relocated lines are counted there but not required). After a switch to classic or non-inclusive at most one relocation per slice may complete, and after a switch to classic inclusion victims must occur. In classic the relocated lines are then read through their pointers, and once every holder of half of them has left, those must be back home or gone. After a switch to relocating the footprints are restored, relocations must occur again and the quiesce check finds no LLC-absent entry
@@ -481,6 +490,8 @@ The cases below are those that live reconfiguration and maintenance need at the 
      - ``retire_walk`` 1 (classic) and 2 (relocating), and ``r17_retire_rate`` for the throughput during the walk
    * - repartitioning under random traffic
      - ``repartition`` 1 and 2
+   * - a repartition or a retirement that leaves a partition one way, which holds relocated lines that cores keep (design-review row F2)
+     - ``partition_relocated_ways`` (relocating), ``partition_relocated_ways_classic`` (classic) and ``retire_relocated_ways``, known failures
    * - 8 to 4 to 8 and 8 to 2 to 8 active slices under random traffic
      - ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1
    * - use case 4 with a protected working set larger than its four ways, in tree-PLRU and SRRIP, classic and relocating
@@ -746,7 +757,7 @@ Lint
 Continuous integration
 ----------------------
 
-``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, and the known failure ``r10_dirty_stream.1`` with them, which ``dv-known`` would otherwise start after every other run.
+``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, and the known failures ``r10_dirty_stream.1``, ``partition_relocated_ways.1``, ``partition_relocated_ways_classic.1`` and ``retire_relocated_ways.1`` with them, which ``dv-known`` would otherwise start after every other run. The last three took 240 to 260 s each outside CI, three at a time on the shared machine.
 
 ``make elab`` applies the checks of ``syn/elab.tcl`` (the hierarchy check, no latch after process lowering and ``check -assert`` for loops, undriven and multiply driven nets) in five Yosys runs that make can place beside each other. Yosys needs about 13 GB for the whole ``sol_llc`` at full size, so the slice, the ingress and the register block are each elaborated alone at full size, and ``sol_llc`` is elaborated with the three as black boxes. A black box part is read as its port list alone (``build/elab/<module>_ports.sv``, cut from its source), because slang elaborates the body of every instance even when the netlist leaves it out, and that alone took 292 s of processor time for ``sol_llc``. The whole design is then elaborated flat once more at the layout sizes (``PNR_SIZES``), where a loop through the ports of two parts is found. A loop across parts that exists only at the full sizes is not checked. The runs were measured with ``/usr/bin/time -v`` on the shared machine under load.
 

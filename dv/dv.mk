@@ -39,12 +39,15 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := r10_dirty_stream.1 r10_dirty_stream_noninc.1 err_marked_reloc_read.1 err_marked_writeback_no_way.1 \
-            err_marked_writeback_no_way_reloc.1
+            err_marked_writeback_no_way_reloc.1 partition_relocated_ways.1 retire_relocated_ways.1 \
+            partition_relocated_ways_classic.1
 
 # test.seed of either list that took 80 s or more in a CI run, longest first, so that the
-# last runs to start are short ones. The known failure is listed too, because dv-known
-# would otherwise start it after every other run.
-DV_FIRST := reset_mid_commit.2 reset_mid_commit.1 policy_cycle.2 policy_cycle.1 \
+# last runs to start are short ones. Known failures are listed too, because dv-known
+# would otherwise start them after every other run. The three tests of partitions left one
+# way took 240 to 260 s each outside CI.
+DV_FIRST := reset_mid_commit.2 reset_mid_commit.1 retire_relocated_ways.1 partition_relocated_ways_classic.1 \
+            partition_relocated_ways.1 policy_cycle.2 policy_cycle.1 \
             pipe_cancel_forward.2 pipe_cancel_forward.1 uc1_noninclusive.1 reset_mid_quiesce.1 \
             r2_victim_race.2 r2_victim_race.1 uc4_partition.2 uc4_partition.1 maint_whole_cache.1 \
             s5_reloc_behind_walker.1 repartition.2 repartition.1 slices_8_2_8.1 k2_walker_clean.1 \

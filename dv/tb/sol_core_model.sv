@@ -664,8 +664,8 @@ package sol_core_pkg;
       longint unsigned bound;
       normal = completion_bound();
       for (int t = 0; t < MAX_TXN; t++) begin
-        if (!pend[t].valid || !pend[t].sent || pend[t].overdue) continue;
-        bound = met_full_quiesce(pend[t].start) ? full_quiesce_bound() : normal;
+        if (!pend[t].valid || !pend[t].sent || pend[t].overdue || cycle - pend[t].start <= normal) continue;
+        bound = transaction_bound(pend[t].start);
         if (cycle - pend[t].start > bound) begin
           pend[t].overdue = 1'b1;
           fail($sformatf("%s: %s of %s not complete after %0d cycles (bound %0d)", who(), pend[t].op.name(),

@@ -348,4 +348,40 @@ package sol_tb_pkg;
     return full_quiesce_open || (full_quiesce_seen && full_quiesce_end >= start);
   endfunction
 
+  // T = 2M + S + 128, the bound of one internal request
+  function automatic longint unsigned request_bound();
+    longint unsigned worst_s;
+    worst_s = 0;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
+    return 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
+  endfunction
+
+  // retirement walk windows, from the write of COMMIT to the status read that shows RETIRE_BUSY clear
+  bit retire_walk_open;
+  bit retire_walk_seen;
+  longint unsigned retire_walk_end;
+
+  function automatic void retire_walk_begin();
+    retire_walk_open = 1'b1;
+  endfunction
+
+  function automatic void retire_walk_finish();
+    if (!retire_walk_open) return;
+    retire_walk_open = 1'b0;
+    retire_walk_seen = 1'b1;
+    retire_walk_end = cycle;
+  endfunction
+
+  function automatic bit met_retire_walk(longint unsigned start);
+    return retire_walk_open || (retire_walk_seen && retire_walk_end >= start);
+  endfunction
+
+  // the bound of a transaction sent at start, B + T while a retirement walk runs
+  function automatic longint unsigned transaction_bound(longint unsigned start);
+    if (met_full_quiesce(start)) return full_quiesce_bound();
+    if (met_retire_walk(start)) return completion_bound() + request_bound();
+    return completion_bound();
+  endfunction
+
 endpackage

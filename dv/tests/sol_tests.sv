@@ -167,6 +167,7 @@ package sol_tests_pkg;
       vif.rst_n = 1'b0;
       ref_model.reset();
       full_quiesce_finish();
+      retire_walk_finish();
       active_slices = SLICES_8;
       arrays.inclusive = 1'b1;
       repeat (cycles) @(negedge vif.clk);
@@ -3454,12 +3455,14 @@ package sol_tests_pkg;
       reg_write(REG_RETIRE, 32'(ways));
       reg_read(REG_ACTIVE_CFG, cfg);
       start = cycle;
+      retire_walk_begin();
       commit_cfg(cfg, refused);
       check(!refused, "retirement commit refused");
       status = '1;
       while (status[3] && cycle - start < limit) reg_read(REG_STATUS, status);
       took = cycle - start;
       ended = !status[3];
+      if (ended) retire_walk_finish();
       check(ended, $sformatf("retirement walk still busy after %0d cycles", took));
     endtask
 
@@ -4471,6 +4474,297 @@ package sol_tests_pkg;
       flush_all();
       quiesce_check("repartition, flushed", 1'b1);
       victims_explained(1'b1);
+    endtask
+
+    // partitions left one way that holds relocated lines (design-review row F2)
+
+    localparam int unsigned F2_READER = 8;
+    localparam int unsigned F2_OPEN = 8;
+
+    bit holders_released;
+
+    // Four cores keep four lines of partition 0 (ways 0 and 1) in each of sets 0, 4, 8 and 12 of
+    // every slice. The first two lines of every set are in place before the third is read, so
+    // the third and fourth misses of each set find both ways held and relocate their victims.
+    task keep_four_per_set(output line_t lines[$], output int unsigned keepers[$]);
+      line_t found[$];
+      longint unsigned moves_before;
+      longint unsigned moves_after;
+      longint unsigned incl;
+      int unsigned moved;
+      lines.delete();
+      keepers.delete();
+      counter_sum(CNT_RELOCATIONS, moves_before);
+      for (int unsigned i = 0; i < 4; i++) begin
+        for (int unsigned s = 0; s < NUM_SLICES; s++)
+          for (int unsigned set = 0; set < LLC_SETS; set += 4) begin
+            line_t line;
+            int unsigned core;
+            line = make_line(s, set, i, 52);
+            core = i + 4 * (s % 2);
+            core_ctl[core].push(CMD_READ_SHARED, line);
+            lines.push_back(line);
+            keepers.push_back(core);
+          end
+        wait_idle();
+      end
+      quiesce_check("four held lines in sets 0, 4, 8 and 12", 1'b1);
+
+      counter_sum(CNT_RELOCATIONS, moves_after);
+      counter_sum(CNT_INCL_VICTIMS, incl);
+      check(moves_after - moves_before == 64'(NUM_SLICES * 8),
+            $sformatf("RELOCATIONS rose by %0d over the held sets, expected %0d", moves_after - moves_before,
+                      NUM_SLICES * 8));
+      check(incl == 0, $sformatf("%0d inclusion victims in the relocating policy", incl));
+      relocated_lines(found);
+      moved = 0;
+      foreach (found[i])
+        foreach (lines[k])
+          if (found[i] == lines[k]) begin
+            moved++;
+            check(ref_state(keepers[k], lines[k]) != MESI_I, $sformatf("relocated %s no longer held by core %0d",
+                                                                      hex_line(lines[k]), keepers[k]));
+          end
+      check(moved == NUM_SLICES * 8 && found.size() == NUM_SLICES * 8,
+            $sformatf("%0d relocated lines, %0d of them held, expected %0d", found.size(), moved, NUM_SLICES * 8));
+    endtask
+
+    // Core reads every line once with at most eight reads open and evicts each after its grant.
+    // The core model's watchdog fails a read that outlives its bound. Once every open read has
+    // done so, the keepers evict their lines, so that the sweep can end.
+    task read_sweep(int unsigned core, line_t lines[$], int unsigned keepers[$], output int unsigned late,
+                    output longint unsigned longest);
+      longint unsigned start[$];
+      bit sent[$];
+      bit answered[$];
+      bit overdue[$];
+      longint unsigned progress;
+      longint unsigned took;
+      int unsigned next;
+      int unsigned open;
+      int unsigned done;
+      int unsigned stuck;
+      bit keeping[int unsigned];
+      longest = 0;
+      next = 0;
+      open = 0;
+      done = 0;
+      holders_released = 1'b0;
+      core_ctl[core].max_outstanding = 2 * F2_OPEN;
+      foreach (lines[i]) begin
+        start.push_back(0);
+        sent.push_back(1'b0);
+        answered.push_back(1'b0);
+        overdue.push_back(1'b0);
+      end
+      progress = cycle;
+
+      while (done < lines.size()) begin
+        @(posedge vif.clk);
+        stuck = 0;
+        for (int unsigned i = 0; i < next; i++) begin
+          int unsigned t;
+          if (answered[i]) continue;
+          if (!sent[i]) begin
+            if (agents[core].line_busy(lines[i]) && agents[core].pend[agents[core].line_txn[lines[i]]].sent) begin
+              sent[i] = 1'b1;
+              start[i] = agents[core].pend[agents[core].line_txn[lines[i]]].start;
+            end
+            continue;
+          end
+          if (!agents[core].line_busy(lines[i])) begin
+            answered[i] = 1'b1;
+            done++;
+            open--;
+            progress = cycle;
+            took = cycle - start[i];
+            if (took > longest) longest = took;
+            if (!overdue[i] && took > transaction_bound(start[i])) begin
+              overdue[i] = 1'b1;
+              fail($sformatf("core %0d: ReadShared of %s sent at cycle %0d answered after %0d cycles (bound %0d)", core,
+                             hex_line(lines[i]), start[i], took, transaction_bound(start[i])));
+            end
+            core_ctl[core].push(CMD_EVICT, lines[i]);
+            continue;
+          end
+          t = agents[core].line_txn[lines[i]];
+          if (agents[core].pend[t].overdue) overdue[i] = 1'b1;
+          if (overdue[i]) stuck++;
+        end
+
+        while (next < lines.size() && open < F2_OPEN) begin
+          core_ctl[core].push(CMD_READ_SHARED, lines[next]);
+          next++;
+          open++;
+        end
+
+        if (open > 0 && stuck == open && !holders_released) begin
+          note($sformatf("%0d reads of core %0d late, %0d answered, %0d not sent; the keepers evict their lines", stuck,
+                         core, done, lines.size() - next));
+          foreach (keepers[k]) keeping[keepers[k]] = 1'b1;
+          foreach (keeping[c]) core_ctl[c].push(CMD_FLUSH, '0);
+          holders_released = 1'b1;
+          progress = cycle;
+        end
+        if (cycle - progress > 2 * completion_bound() + request_bound()) begin
+          fail($sformatf("core %0d: %0d of %0d reads answered, none for %0d cycles", core, done, lines.size(),
+                         cycle - progress));
+          break;
+        end
+      end
+      core_ctl[core].max_outstanding = F2_OPEN;
+      late = 0;
+      foreach (overdue[i]) if (overdue[i]) late++;
+    endtask
+
+    // waits for the retirement walk and checks its evacuations while the keepers hold their lines
+    task walk_check(logic [15:0] retired, line_t held[$], int unsigned keepers[$]);
+      logic [31:0] status;
+      longint unsigned start;
+      longint unsigned ended;
+      int unsigned left;
+      int unsigned placed;
+      loc_t loc;
+      bit moved;
+      start = cycle;
+      status = '1;
+      while (status[3] && cycle - start <= completion_bound()) reg_read(REG_STATUS, status);
+      check(!status[3], $sformatf("retirement walk still busy after %0d cycles", cycle - start));
+      if (status[3]) return;
+      retire_walk_finish();
+      ended = cycle;
+      $display("COVER retire_relocated_ways walk ended after %0d cycles, holders left before %0d", cycle - start,
+               holders_released);
+      snapshot(1'b0);
+      left = lines_in_retired(retired);
+      check(left == 0, $sformatf("%0d valid lines left in retired ways after the walk", left));
+
+      // the last evacuations may still be in a relocation slot when RETIRE_BUSY falls
+      forever begin
+        placed = 0;
+        foreach (held[i]) if (arrays.find_anywhere(held[i], loc, moved) && !retired[loc.way]) placed++;
+        if (placed == held.size() || cycle - ended > request_bound()) break;
+        wait_cycles(64);
+        snapshot(1'b0);
+      end
+      if (holders_released) begin
+        fail("the walk ended after the keepers evicted their lines, its evacuations of held lines are unchecked");
+        return;
+      end
+      foreach (held[i]) begin
+        check(ref_state(keepers[i], held[i]) != MESI_I, $sformatf("%s taken from core %0d during the walk",
+                                                                  hex_line(held[i]), keepers[i]));
+        check(arrays.find_anywhere(held[i], loc, moved) && !retired[loc.way],
+              $sformatf("held %s not found outside the retired ways %0d cycles after the walk", hex_line(held[i]),
+                        cycle - ended));
+      end
+    endtask
+
+    // Every partition takes ways 0 and 1, and held lines relocate into one of those ways of other
+    // sets. The commit then leaves one partition a single way, by a repartition or by retiring
+    // the other way, and core 8 reads one fresh line of that partition in every set of every
+    // slice. Where the way left holds a relocated line that its core keeps, the read has no way
+    // to take, and must still be answered within its bound.
+    task relocated_ways(int unsigned policy, bit retire);
+      line_t held[$];
+      int unsigned keepers[$];
+      line_t reads[$];
+      logic [15:0] retired;
+      tag_entry_t entry;
+      longint unsigned incl;
+      longint unsigned relocations;
+      longint unsigned moves;
+      longint unsigned longest;
+      int unsigned in_way[2];
+      int unsigned kept_way;
+      int unsigned late;
+      string name;
+      bit ok;
+      name = {retire ? "retire" : "partition", "_relocated_ways", policy == INCL_CLASSIC ? "_classic" : ""};
+      quiet_settings();
+      reg_expect(REG_ACTIVE_CFG, CFG_RESET, 32'h3, "after reset");
+      for (int unsigned c = 0; c <= F2_READER; c++) core_ctl[c].part = part_t'(0);
+      for (int unsigned p = 0; p < NUM_PARTS; p++) set_part_mask(p, 16'h0003);
+      commit_now(ok);
+      if (!ok) return;
+      for (int unsigned p = 0; p < NUM_PARTS; p++)
+        reg_expect(REG_ACTIVE_PART_MASK + 12'(4 * p), 32'h0003, '1, $sformatf("of partition %0d", p));
+
+      keep_four_per_set(held, keepers);
+      counter_sum(CNT_RELOCATIONS, relocations);
+
+      // the way kept by the commit must hold relocated lines
+      snapshot(1'b0);
+      in_way = '{0, 0};
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned way = 0; way < 2; way++) begin
+            entry = arrays.tag_entry(s, set, way);
+            if (entry.valid && entry.relocated) in_way[way]++;
+          end
+      kept_way = retire && in_way[1] > in_way[0] ? 1 : 0;
+      $display("COVER %s relocated lines in way 0 %0d, in way 1 %0d, the commit keeps way %0d", name, in_way[0], in_way[1],
+               kept_way);
+      require(in_way[kept_way] > 0, $sformatf("relocated lines held in way %0d", kept_way));
+
+      if (policy != INCL_RELOCATING) begin
+        set_policy(policy, ok);
+        if (!ok) return;
+      end
+
+      if (retire) begin
+        retired = 16'h0003 & ~(16'h0001 << kept_way);
+        reg_write(REG_RETIRE, 32'(retired));
+        retire_walk_begin();
+        commit_now(ok);
+        reg_expect(REG_ACTIVE_RETIRE, 32'(retired), '1, "after the retirement");
+        core_ctl[F2_READER].part = part_t'(0);
+      end else begin
+        set_part_mask(1, 16'h0001);
+        commit_now(ok);
+        reg_expect(REG_ACTIVE_PART_MASK + 12'h4, 32'h0001, '1, "of partition 1 after the repartition");
+        core_ctl[F2_READER].part = part_t'(1);
+      end
+      if (!ok) begin
+        retire_walk_finish();
+        return;
+      end
+
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++) reads.push_back(make_line(s, set, 0, 53));
+      fork
+        read_sweep(F2_READER, reads, keepers, late, longest);
+        if (retire) walk_check(retired, held, keepers);
+      join
+      counter_sum(CNT_RELOCATIONS, moves);
+      $display("COVER %s longest read %0d cycles, %0d of %0d reads late, B %0d, T %0d, relocations since the held sets %0d",
+               name, longest, late, reads.size(), completion_bound(), request_bound(), moves - relocations);
+
+      wait_idle();
+      counter_sum(CNT_INCL_VICTIMS, incl);
+      if (policy == INCL_RELOCATING) begin
+        check(incl == 0, $sformatf("%0d inclusion victims in the relocating policy", incl));
+        if (!holders_released)
+          foreach (held[i])
+            check(ref_state(keepers[i], held[i]) != MESI_I, $sformatf("%s taken from core %0d", hex_line(held[i]),
+                                                                      keepers[i]));
+      end
+      quiesce_check($sformatf("%s, reads done", name), 1'b1);
+      flush_all();
+      quiesce_check($sformatf("%s, flushed", name), 1'b1);
+      victims_explained(policy == INCL_RELOCATING);
+    endtask
+
+    task test_partition_relocated_ways();
+      relocated_ways(INCL_RELOCATING, 1'b0);
+    endtask
+
+    task test_retire_relocated_ways();
+      relocated_ways(INCL_RELOCATING, 1'b1);
+    endtask
+
+    task test_partition_relocated_ways_classic();
+      relocated_ways(INCL_CLASSIC, 1'b0);
     endtask
 
     // Relocating, classic, non-inclusive and relocating again, twice. Each switch has relocated
@@ -6049,9 +6343,7 @@ package sol_tests_pkg;
       longint unsigned writes_seen[NUM_SLICES];
       longint unsigned start;
       longint unsigned took;
-      longint unsigned request_bound;
       longint unsigned job_bound;
-      longint unsigned worst_s;
       logic [31:0] status;
       int unsigned valid_dirty;
       int unsigned slowest;
@@ -6139,11 +6431,7 @@ package sol_tests_pkg;
           slowest = s;
         end
       end
-      worst_s = 0;
-      for (int unsigned c = 0; c < NUM_CORES; c++)
-        if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
-      request_bound = 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
-      job_bound = 33 * 17 * 64'(LLC_SETS + DIR_SETS) + 64'(LLC_SETS * LLC_WAYS) * request_bound;
+      job_bound = 33 * 17 * 64'(LLC_SETS + DIR_SETS) + 64'(LLC_SETS * LLC_WAYS) * request_bound();
       $display("MEASURED walker_clean_steady_lines_per_cycle %0.3f (slice %0d, the lowest of %0d)", lowest, slowest,
                NUM_SLICES);
       $display("MEASURED walker_clean_job_lines_per_cycle %0.3f, %0d lines per slice in %0d cycles",
@@ -6343,13 +6631,7 @@ package sol_tests_pkg;
     endfunction
 
     function longint unsigned job_bound(int unsigned reads, int unsigned requests);
-      longint unsigned worst_s;
-      longint unsigned request_bound;
-      worst_s = 0;
-      for (int c = 0; c < NUM_CORES; c++)
-        if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
-      request_bound = 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
-      return 15 * 64'(reads) + (64'((requests + WB_ENTRIES - 1) / WB_ENTRIES) + 3) * request_bound;
+      return 15 * 64'(reads) + (64'((requests + WB_ENTRIES - 1) / WB_ENTRIES) + 3) * request_bound();
     endfunction
 
     // Every slice's job against its bound, and the steady rate of the slices from the first
@@ -6565,6 +6847,9 @@ package sol_tests_pkg;
         "uc4_partition": test_uc4_partition();
         "uc4_isolation": test_uc4_isolation();
         "repartition": test_repartition();
+        "partition_relocated_ways": test_partition_relocated_ways();
+        "retire_relocated_ways": test_retire_relocated_ways();
+        "partition_relocated_ways_classic": test_partition_relocated_ways_classic();
         "policy_cycle": test_policy_cycle();
         "reset_mid_commit": test_reset_mid_commit();
         "reset_mid_walk": test_reset_mid_walk();
