@@ -30,6 +30,15 @@ set_output_delay -min $output_min -clock clk_i {*}$reference $outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
 
-# rst_ni is asserted asynchronously and released through sol_rst_sync, and its
-# fanout is buffered only in layout, so it is not timed as data
-set_false_path -from [get_ports rst_ni]
+# Only the clear pins of u_rst_sync are exempt from rst_ni, because its second
+# stage resolves a release that misses recovery. A unit laid out alone gets the
+# synchronized reset on rst_ni and times it like any other input.
+set sync_clears {}
+foreach pin [all_registers -async_pins] {
+  if {[string match u_rst_sync?* [get_full_name $pin]]} {
+    lappend sync_clears $pin
+  }
+}
+if {[llength $sync_clears] > 0} {
+  set_false_path -from [get_ports rst_ni] -to $sync_clears
+}

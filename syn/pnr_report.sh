@@ -36,7 +36,10 @@ echo "router DRC violations: $drc"
 
 # routing and slack per corner
 corners=0
+resets=0
+clears=
 seen_end=0
+number='-?[0-9]+\.[0-9]+'
 while read -r key rest; do
   case $key in
     signal_nets)
@@ -48,8 +51,12 @@ while read -r key rest; do
       echo "unrouted nets: $rest"
       ((rest == 0)) || fail "unrouted nets $rest"
       ;;
+    async_pins)
+      [[ $rest =~ ^[0-9]+$ ]] || { echo "FAIL unreadable line: $key $rest"; exit 1; }
+      clears=$rest
+      echo "asynchronous set and clear pins: $clears"
+      ;;
     corner)
-      number='-?[0-9]+\.[0-9]+'
       pattern="^([A-Z]+) setup_ws ($number) setup_tns ($number) hold_ws ($number) hold_tns ($number)$"
       [[ $rest =~ $pattern ]] || { echo "FAIL unreadable line: $key $rest"; exit 1; }
       name=${BASH_REMATCH[1]}
@@ -59,6 +66,27 @@ while read -r key rest; do
       [[ $setup == -* ]] && fail "negative setup slack at $name"
       [[ $hold == -* ]] && fail "negative hold slack at $name"
       corners=$((corners + 1))
+      ;;
+    async)
+      [[ -n $clears ]] || { echo "FAIL async line before async_pins: $key $rest"; exit 1; }
+      pattern="^([A-Z]+) recovery_ws ($number|none) removal_ws ($number|none) checked_pins ([0-9]+)$"
+      [[ $rest =~ $pattern ]] || { echo "FAIL unreadable line: $key $rest"; exit 1; }
+      name=${BASH_REMATCH[1]}
+      recovery=${BASH_REMATCH[2]}
+      removal=${BASH_REMATCH[3]}
+      checked=${BASH_REMATCH[4]}
+      if ((clears == 0)); then
+        [[ $recovery == none && $removal == none && $checked == 0 ]] \
+          || { echo "FAIL recovery or removal figure without asynchronous pins: $key $rest"; exit 1; }
+        echo "corner $name: no asynchronous set or clear pin, so no recovery or removal check"
+      else
+        [[ $recovery != none && $removal != none ]] || fail "no recovery or removal check at $name"
+        echo "corner $name: recovery worst ${recovery} ps, removal worst ${removal} ps, $checked of $clears pins checked"
+        [[ $recovery == -* ]] && fail "negative recovery slack at $name"
+        [[ $removal == -* ]] && fail "negative removal slack at $name"
+        ((checked == clears)) || fail "$((clears - checked)) asynchronous pins without a recovery check at $name"
+      fi
+      resets=$((resets + 1))
       ;;
     end)
       seen_end=1
@@ -72,5 +100,6 @@ done < "$reports/6_signoff.rpt"
 
 ((seen_end == 1)) || { echo "FAIL $reports/6_signoff.rpt is cut off"; exit 1; }
 ((corners == 2)) || fail "expected two corners, found $corners"
+((resets == 2)) || fail "expected recovery and removal at two corners, found $resets"
 
 exit $status

@@ -10,27 +10,36 @@ foreach netlist $::env(SYN_NETLISTS) {
 link_design $top
 read_sdc $::env(SYN_SDC)
 
-# reset nets stay unbuffered until placement, so only data pins are timed
-set sta_recovery_removal_checks_enabled 0
-
+# Groups end at data pins, so recovery and removal ends stay in a group of
+# their own.
 set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*" *]
 set storage [concat [all_registers] $macros]
 group_path -name in2out -from [all_inputs] -to [all_outputs]
-group_path -name in2reg -from [all_inputs] -to $storage
+group_path -name in2reg -from [all_inputs] -to [concat [all_registers -data_pins] $macros]
 group_path -name reg2out -from $storage -to [all_outputs]
 
-# A search frees the path ends of the previous one, so every slack is read
-# before the next search starts.
-proc worst_slack_of {delay args} {
-  set ends [find_timing_paths -path_delay $delay -sort_by_slack {*}$args]
-  if {[llength $ends] == 0} {
-    return -
+# asynchronous set and clear pins not tied off
+set clears {}
+foreach pin [all_registers -async_pins] {
+  if {[sta::pin_sim_logic_value $pin] == "X"} {
+    lappend clears $pin
   }
-  return [format %.1f [expr {[[lindex $ends 0] slack] * 1e12}]]
+}
+
+# A search frees the path ends of the previous one, so every slack is read
+# before the next search starts. The search gives the worst end of each group,
+# and the first of the wanted kind is the worst of that kind.
+proc worst_slack_of {delay async args} {
+  foreach end [find_timing_paths -path_delay $delay -sort_by_slack {*}$args] {
+    if {([$end check_role] in {recovery removal}) == $async} {
+      return [format %.1f [expr {[$end slack] * 1e12}]]
+    }
+  }
+  return -
 }
 
 proc worst_setup {args} {
-  return [worst_slack_of max {*}$args]
+  return [worst_slack_of max 0 {*}$args]
 }
 
 # cells, area and registers by first-level instance
@@ -78,7 +87,17 @@ puts $summary "path groups"
 foreach group {clk_i in2reg reg2out in2out} {
   puts $summary [format "%-10s %12s" $group [worst_setup -path_group $group]]
 }
-puts $summary [format "%-10s %12s" hold [worst_slack_of min]]
+puts $summary [format "%-10s %12s" hold [worst_slack_of min 0]]
+if {[llength $clears] > 0} {
+  set recovery [worst_slack_of max 1 -to $clears]
+  set removal [worst_slack_of min 1 -to $clears]
+  if {$recovery == "-" || $removal == "-"} {
+    error "[llength $clears] asynchronous pins and no recovery or removal check"
+  }
+  puts $summary [format "%-10s %12s" recovery $recovery]
+  puts $summary [format "%-10s %12s" removal $removal]
+}
+puts $summary [format "%-10s %12d" "async pins" [llength $clears]]
 puts $summary ""
 puts $summary "watched registers"
 foreach pattern $::env(SYN_WATCH) {
