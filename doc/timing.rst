@@ -1,7 +1,7 @@
 Timing
 ======
 
-``make synth`` synthesizes every distinct unit of the full-size design for ASAP7 with the fakeram macros as black boxes and times the whole design at the slow corner against one 1,739 ps clock (575 MHz). Slice 0 stands for all eight slices. Inputs and outputs of a unit are constrained to 30% of the period on the far side (``syn/constraint.sdc``), so a port path of a unit is timed against 70% of the period. The summary of each run is written to ``build/synth/<top>/summary.txt`` and its worst paths to ``setup_paths.rpt``.
+``make synth`` synthesizes every distinct unit of the full-size design for ASAP7 with the fakeram macros as black boxes and times the whole design at the slow corner against one 1,739 ps clock (575 MHz). Slice 0 stands for all eight slices. Inputs and outputs of a unit are constrained to 30% of the period on the far side (``syn/constraint.sdc``), so a port path of a unit is timed against 70% of the period. The summary of each run is written to ``build/synth/<top>/summary.txt`` and its worst paths to ``setup_paths.rpt``. The summary also gives the worst recovery and removal slack at the asynchronous set and clear pins and the number of those pins, and the two path reports include them.
 
 Results
 -------
@@ -470,16 +470,16 @@ The clock is 1,739 ps (575 MHz) in both corners of the flow (``CORNERS = WC BC``
 
 The delays are taken from the clock pin of one flop of the unit (``-reference_pin``), because a neighbour block sits on the same balanced clock tree. Taken from the ideal clock, every short path from an input to a flop of a unit alone misses hold by the insertion delay of its clock tree, and the first run of ``sol_tracker_out`` stopped in clock tree synthesis after 3,291 hold buffers for 1,522 such endpoints at -107 ps. Before clock tree synthesis, and in ``make synth``, the clock is ideal and the reference adds nothing.
 
-The only exception is ``rst_ni``, which is asserted asynchronously and released through ``sol_rst_sync``, so it is not timed as data.
+``rst_ni`` is timed like the other inputs, and its release is checked at the clear pin of every flop, for recovery against the maximum input delay and for removal against the minimum. The only exception is the path from ``rst_ni`` to the clear pins of the two flops of ``u_rst_sync`` in ``sol_llc``, because the second stage of the synchronizer resolves a release that misses recovery. A unit laid out alone receives the synchronized reset on its ``rst_ni`` port, so every flop of it is checked. Before placement the reset net is not buffered, and the recovery slack of ``make synth`` is that of one driver with the whole fanout.
 
-A small unit with wide ports can have more pins than its die edge holds at the flow's default spacing of two tracks. ``sol_tagpipe_issue`` has 1,391 pins for 2,549 instances and stopped in pin placement, so ``syn/config.mk`` lets pins sit on every track (``PLACE_PINS_ARGS``). The units laid out before that change (``sol_quiesce``, ``sol_tracker_out``, ``sol_tracker_entry`` and ``sol_tagpipe_lock``) have the default spacing. Even on every track the die of 40% utilization is too small for the three units of the decision stage other than ``sol_tagpipe_decide_maint`` and for the request crossbar of the ingress, which have 4,276 to 5,746 pins for 4,113 to 14,676 cells. ``sol_tagpipe_decide_move`` stopped in pin placement with 4,276 pins for 2,536 places. These units are laid out at a lower utilization (``SOL_UTILIZATION_<module>`` in ``syn/config.mk``: 12% for ``sol_tagpipe_decide_move``, 15% for ``sol_tagpipe_decide_notice`` and ``sol_ingress_reqxbar``, 16% for ``sol_tagpipe_decide_read``), chosen from the perimeter that the pin placer asked for and the pin counts of the units at the layout sizes.
+A small unit with wide ports can have more pins than its die edge holds at the flow's default spacing of two tracks. ``sol_tagpipe_issue`` has 1,391 pins for 2,549 instances and stopped in pin placement, so ``syn/config.mk`` lets pins sit on every track (``PLACE_PINS_ARGS``). ``sol_tracker_entry``, laid out before that change, has the default spacing. Even on every track the die of 40% utilization is too small for the three units of the decision stage other than ``sol_tagpipe_decide_maint`` and for the request crossbar of the ingress, which have 4,276 to 5,746 pins for 4,113 to 14,676 cells. ``sol_tagpipe_decide_move`` stopped in pin placement with 4,276 pins for 2,536 places. These units are laid out at a lower utilization (``SOL_UTILIZATION_<module>`` in ``syn/config.mk``: 12% for ``sol_tagpipe_decide_move``, 15% for ``sol_tagpipe_decide_notice`` and ``sol_ingress_reqxbar``, 16% for ``sol_tagpipe_decide_read``), chosen from the perimeter that the pin placer asked for and the pin counts of the units at the layout sizes.
 
-``make pnr-report`` reads the reports of every unit and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets and the worst and total negative setup and hold slack of each corner. The last two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. The target fails when a report or a section is missing, when a line cannot be read, and when a figure is not met.
+``make pnr-report`` reads the reports of every unit and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets, the worst and total negative setup and hold slack of each corner, and the worst recovery and removal slack of each corner with the number of asynchronous set and clear pins that are not tied off. All but the first two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. A unit without such pins is reported as having none. The target fails when a report or a section is missing, when a line cannot be read, when a figure is not met, and when one of the pins has no recovery check.
 
 Results
 ~~~~~~~
 
-Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>`` with the SDC above. Slack is in ps, and the hold figures are those after the flow's hold repair. The first five rows were laid out from earlier RTL, ``sol_tracker_out`` and ``sol_tagpipe_issue`` before this release's dataless response stages and issue-stage changes. The other rows come from one copy of ``rtl/`` taken by ``make pnr-src`` from the current RTL.
+Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold and removal figures are those after the flow's hold repair. The first four rows come from one copy of ``rtl/`` taken by ``make pnr-src`` from the current RTL and were laid out with the SDC above. The other rows were laid out with the earlier SDC, which set a false path from ``rst_ni`` and therefore had no recovery or removal check, and from older copies of ``rtl/``. ``sol_tracker_entry`` and ``sol_tagpipe_issue`` come from earlier RTL, ``sol_tagpipe_issue`` from before this release's issue-stage changes. ``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` come from an earlier copy of the RTL of this release, and ``sol_reloc`` from a copy taken before the changes of this release.
 
 .. list-table::
    :header-rows: 1
@@ -490,22 +490,48 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - hold at WC
      - setup at BC
      - hold at BC
+     - recovery at WC and BC
+     - removal at WC and BC
      - unrouted nets
      - router violations
    * - ``sol_quiesce``
-     - 101
-     - +894.8
-     - +56.1
-     - +1,073.5
-     - +41.3
+     - 110
+     - +455.5
+     - +53.2
+     - +587.3
+     - +40.0
+     - +1,178.6 and +1,202.2 (15 pins)
+     - +30.2 and +30.1
+     - 0
+     - 0
+   * - ``sol_snoop``
+     - 9,567
+     - +279.9
+     - +23.2
+     - +470.9
+     - +16.4
+     - +709.0 and +948.6 (1,365 pins)
+     - +24.6 and +28.5
      - 0
      - 0
    * - ``sol_tracker_out``
-     - 14,315
-     - -152.3 (total -1,329.9)
-     - +44.1
-     - +295.1
-     - +34.8
+     - 14,750
+     - +113.5
+     - +48.5
+     - +363.8
+     - +34.9
+     - +754.2 and +985.0 (853 pins)
+     - +23.0 and +25.2
+     - 0
+     - 0
+   * - ``sol_tagpipe_lock``
+     - 851
+     - +716.5
+     - +62.4
+     - +993.2
+     - +28.3
+     - +1,035.9 and +1,130.7 (96 pins)
+     - +43.6 and +36.0
      - 0
      - 0
    * - ``sol_tracker_entry``
@@ -514,14 +540,8 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +37.4
      - +474.2
      - +33.0
-     - 0
-     - 0
-   * - ``sol_tagpipe_lock``
-     - 851
-     - +719.2
-     - +63.4
-     - +995.3
-     - +29.1
+     - not checked, earlier SDC
+     - not checked, earlier SDC
      - 0
      - 0
    * - ``sol_tagpipe_issue``
@@ -530,6 +550,8 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +33.5
      - +269.2
      - +30.1
+     - not checked, earlier SDC
+     - not checked, earlier SDC
      - 0
      - 0
    * - ``sol_tagpipe_lookup``
@@ -538,6 +560,8 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +22.5
      - +209.8
      - +16.0
+     - not checked, earlier SDC
+     - not checked, earlier SDC
      - 0
      - 0
    * - ``sol_tagpipe_decide_move``
@@ -546,14 +570,8 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +22.6
      - +358.9
      - +16.1
-     - 0
-     - 0
-   * - ``sol_snoop``
-     - 9,567
-     - +262.8
-     - +23.2
-     - +474.9
-     - +16.4
+     - not checked, earlier SDC
+     - not checked, earlier SDC
      - 0
      - 0
    * - ``sol_reloc``
@@ -562,12 +580,14 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +51.9
      - +811.0
      - +36.6
+     - not checked, earlier SDC
+     - not checked, earlier SDC
      - 0
      - 0
 
-``sol_tracker_out`` fails setup at WC on paths from an input to an output. The worst runs from the state of a tracker entry (``trk_i``) through the pick of the dataless response to ``rsp_o`` and takes 848 ps inside the unit, where the two port budgets of 521.7 ps leave 695.6 ps. It is the path from the tracker entry state to ``rsp_o`` that ``make synth-slice`` lists among the slice outputs, so it is fixed in the RTL of the tracker and not in the layout.
+The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. The four units of the current RTL meet every figure at 40% utilization with pins on every track. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine.
 
-``sol_tagpipe_lookup`` has no registers, so every path of the unit runs from an input to an output. The worst runs from the decoded row (``row_i``) through the compares, the classes and the victim choice to ``look_o.victim_way`` and takes 1,053.6 ps inside the unit against the 695.6 ps that the two port budgets leave. In the tag pipeline ``row_i`` comes from a 3-to-1 select of the decoded row registers and ``look_o`` is loaded into ``dec_q``, so the unit has nearly the whole period there, and the slice synthesis of this release met ``dec_q`` by +279.2 ps (section Slice on the RTL of this release). The layout run took 74 minutes with a peak of 1.4 GB. ``sol_tagpipe_decide_move`` meets every figure at 12% utilization, and its steps took 101 minutes with a peak of 1.7 GB. ``sol_snoop`` and ``sol_reloc`` meet every figure at 40% utilization. They were laid out from one copy of ``rtl/`` taken before the changes of this release, whose snoop unit is unchanged since and whose relocation slot has since gained the states that clear a way after a lost pointer, so the ``sol_reloc`` row is of the earlier slot.
+``sol_tagpipe_lookup`` has no registers, so every path of the unit runs from an input to an output. The worst runs from the decoded row (``row_i``) through the compares, the classes and the victim choice to ``look_o.victim_way`` and takes 1,053.6 ps inside the unit against the 695.6 ps that the two port budgets leave. In the tag pipeline ``row_i`` comes from a 3-to-1 select of the decoded row registers and ``look_o`` is loaded into ``dec_q``, so the unit has nearly the whole period there, and the slice synthesis of this release met ``dec_q`` by +279.2 ps (section Slice on the RTL of this release). The layout run took 74 minutes with a peak of 1.4 GB. ``sol_tagpipe_decide_move`` meets every figure at 12% utilization, and its steps took 101 minutes with a peak of 1.7 GB. ``sol_reloc`` meets every figure at 40% utilization. It was laid out before its relocation slot gained the states that clear a way after a lost pointer, so the row is of the earlier slot.
 
 The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. Of the units not yet laid out, ``sol_tagpipe_decide_notice``, ``sol_tagpipe_decide_read``, ``sol_maint``, ``sol_tracker_cam``, ``sol_ingress_reqxbar``, ``sol_csr``, ``sol_ingress_port``, ``sol_dir``, ``sol_tagpipe_decide_maint``, ``sol_data`` and ``sol_mem`` are to run next, in that order, on one copy of ``rtl/``. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
