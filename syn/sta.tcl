@@ -10,21 +10,29 @@ foreach netlist $::env(SYN_NETLISTS) {
 link_design $top
 read_sdc $::env(SYN_SDC)
 
-# Groups end at data pins, so recovery and removal ends stay in a group of
-# their own.
-set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*" *]
-set storage [concat [all_registers] $macros]
-group_path -name in2out -from [all_inputs] -to [all_outputs]
-group_path -name in2reg -from [all_inputs] -to [concat [all_registers -data_pins] $macros]
-group_path -name reg2out -from $storage -to [all_outputs]
-
-# asynchronous set and clear pins not tied off
+# asynchronous set and clear pins, and those not tied off
+set async {}
 set clears {}
 foreach pin [all_registers -async_pins] {
+  dict set async $pin 1
   if {[sta::pin_sim_logic_value $pin] == "X"} {
     lappend clears $pin
   }
 }
+
+# Groups end at data pins, so recovery and removal ends stay in a group of
+# their own. The data pins of the tool include the asynchronous ones.
+set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*" *]
+set storage [concat [all_registers] $macros]
+set captures $macros
+foreach pin [all_registers -data_pins] {
+  if {![dict exists $async $pin]} {
+    lappend captures $pin
+  }
+}
+group_path -name in2out -from [all_inputs] -to [all_outputs]
+group_path -name in2reg -from [all_inputs] -to $captures
+group_path -name reg2out -from $storage -to [all_outputs]
 
 # A search frees the path ends of the previous one, so every slack is read
 # before the next search starts. The search gives the worst end of each group,
