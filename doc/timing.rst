@@ -470,7 +470,7 @@ The clock is 1,739 ps (575 MHz) in both corners of the flow (``CORNERS = WC BC``
 
 The delays are taken from the clock pin of one flop of the unit (``-reference_pin``), because a neighbour block sits on the same balanced clock tree. Taken from the ideal clock, every short path from an input to a flop of a unit alone misses hold by the insertion delay of its clock tree, and the first run of ``sol_tracker_out`` stopped in clock tree synthesis after 3,291 hold buffers for 1,522 such endpoints at -107 ps. Before clock tree synthesis, and in ``make synth``, the clock is ideal and the reference adds nothing.
 
-``rst_ni`` is timed like the other inputs, and its release is checked at the clear pin of every flop, for recovery against the maximum input delay and for removal against the minimum. The only exception is the path from ``rst_ni`` to the clear pins of the two flops of ``u_rst_sync`` in ``sol_llc``, because the second stage of the synchronizer resolves a release that misses recovery. A unit laid out alone receives the synchronized reset on its ``rst_ni`` port, so every flop of it is checked. Before placement the reset net is not buffered, and the recovery slack of ``make synth`` is that of one driver with the whole fanout.
+``rst_ni`` is timed like the other inputs, and its release is checked at the clear pin of every flop, for recovery against the maximum input delay and for removal against the minimum. The only exception is the path from ``rst_ni`` to the clear pins of the two flops of ``u_rst_sync`` in ``sol_llc``, because the second stage of the synchronizer resolves a release that misses recovery. A unit laid out alone receives the synchronized reset on its ``rst_ni`` port, so every flop of it is checked. Before placement the reset net is not buffered, and the recovery slack of ``make synth`` is that of one driver with the whole fanout. In ``make synth-unit-sol_csr`` on the current RTL, ``rst_ni`` drives 2,509 pins from the driving cell of the inputs, with a slew of 13.7 ns, so recovery fails by -7,094.5 ps and removal is met by +4,114.6 ps, while setup is met by +214.6 ps and hold by +15.3 ps.
 
 A small unit with wide ports can have more pins than its die edge holds at the flow's default spacing of two tracks. ``sol_tagpipe_issue`` has 1,391 pins for 2,549 instances and stopped in pin placement, so ``syn/config.mk`` lets pins sit on every track (``PLACE_PINS_ARGS``). ``sol_tracker_entry``, laid out before that change, has the default spacing. Even on every track the die of 40% utilization is too small for the three units of the decision stage other than ``sol_tagpipe_decide_maint`` and for the request crossbar of the ingress, which have 4,276 to 5,746 pins for 4,113 to 14,676 cells. ``sol_tagpipe_decide_move`` stopped in pin placement with 4,276 pins for 2,536 places. These units are laid out at a lower utilization (``SOL_UTILIZATION_<module>`` in ``syn/config.mk``: 12% for ``sol_tagpipe_decide_move``, 15% for ``sol_tagpipe_decide_notice`` and ``sol_ingress_reqxbar``, 16% for ``sol_tagpipe_decide_read``), chosen from the perimeter that the pin placer asked for and the pin counts of the units at the layout sizes.
 
