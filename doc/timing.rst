@@ -479,7 +479,7 @@ A small unit with wide ports can have more pins than its die edge holds at the f
 Results
 ~~~~~~~
 
-Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold and removal figures are those after the flow's hold repair. The first four rows come from one copy of ``rtl/`` taken by ``make pnr-src`` from the current RTL and were laid out with the SDC above. The other rows were laid out with the earlier SDC, which set a false path from ``rst_ni`` and therefore had no recovery or removal check, and from older copies of ``rtl/``. ``sol_tracker_entry`` and ``sol_tagpipe_issue`` come from earlier RTL, ``sol_tagpipe_issue`` from before this release's issue-stage changes. ``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` come from an earlier copy of the RTL of this release, and ``sol_reloc`` from a copy taken before the changes of this release.
+Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold figures are those after the flow's hold repair. The first four rows come from one copy of ``rtl/`` taken by ``make pnr-src`` from the current RTL and were laid out with the SDC above. The other rows were laid out with the earlier SDC, which set a false path from ``rst_ni`` and therefore had no recovery or removal check, and from older copies of ``rtl/``. ``sol_tracker_entry`` and ``sol_tagpipe_issue`` come from earlier RTL, ``sol_tagpipe_issue`` from before this release's issue-stage changes. ``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` come from an earlier copy of the RTL of this release, and ``sol_reloc`` from a copy taken before the changes of this release.
 
 .. list-table::
    :header-rows: 1
