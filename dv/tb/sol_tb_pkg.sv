@@ -343,17 +343,11 @@ package sol_tb_pkg;
 
   // 2B + 2M + J + 64, with J the duration of one walker job at one request in flight per slice
   function automatic longint unsigned full_quiesce_bound();
-    longint unsigned worst_s;
-    longint unsigned worst_m;
     longint unsigned rows;
     longint unsigned job;
-    worst_s = 0;
-    for (int c = 0; c < NUM_CORES; c++)
-      if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
-    worst_m = 64'(mem_ctl.worst_time());
     rows = 64'(LLC_SETS + DIR_SETS);
-    job = 33 * 17 * rows + 16 * rows * (2 * worst_m + worst_s + 128);
-    return 2 * completion_bound() + 2 * worst_m + job + 64;
+    job = 33 * 17 * rows + 16 * rows * request_bound();
+    return 2 * completion_bound() + 2 * 64'(mem_ctl.worst_time()) + job + 64;
   endfunction
 
   function automatic void full_quiesce_begin();
@@ -370,15 +364,6 @@ package sol_tb_pkg;
   // a transaction alive during a full quiesce gets the longer bound of that case
   function automatic bit met_full_quiesce(longint unsigned start);
     return full_quiesce_open || (full_quiesce_seen && full_quiesce_end >= start);
-  endfunction
-
-  // T = 2M + S + 128, the bound of one internal request
-  function automatic longint unsigned request_bound();
-    longint unsigned worst_s;
-    worst_s = 0;
-    for (int c = 0; c < NUM_CORES; c++)
-      if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
-    return 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
   endfunction
 
   // retirement walk windows, from the write of COMMIT to the status read that shows RETIRE_BUSY clear
