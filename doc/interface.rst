@@ -451,6 +451,8 @@ Let M be the memory's worst time from an address transfer to the last data beat 
 
 cycles in normal operation. The factor covers up to 16 requests queued on one line, each of which may wait for its line's write to memory before its fill, and a tracker that replays while the ways it needs are held. The testbench's per-transaction watchdog enforces B.
 
+A miss whose allowed ways all hold relocated lines, which a commit of partition masks or retired ways can leave behind, moves one of these lines on to another set (chapter on relocation, section Move-on sequence). The move-on adds three tag pipeline operations of the miss's tracker, about 25 cycles on an unloaded slice, and the take may wait for the relocating slot as a relocating miss does. It needs no snoop and no memory access, so it stays within the 128 cycles that each term of B allows beyond M, S and R, and such a miss completes within B, or B + 64 when it also meets the commit.
+
 .. list-table::
    :header-rows: 1
 

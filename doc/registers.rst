@@ -413,6 +413,8 @@ The reset policy is relocating. A commit is refused in these cases:
 * the commit needs a walker job that its full quiesce did not run, because a shadow was written after COMMIT,
 * the flush of a slice count change reported an error, for example a line in a quarantined tag entry that it could not move, because that line would be read from memory at its new home.
 
+A commit can leave a partition, in some set, only ways that hold relocated lines, because the check does not read the rows. It is accepted, and the partition's misses in that set move such a line on (chapter on relocation, section Move-on sequence).
+
 The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. A commit that is already refused when COMMIT is written runs no full quiesce. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
 
 Error log

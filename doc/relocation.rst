@@ -26,7 +26,7 @@ The inclusion policy is a field of the active configuration (``cfg_t.incl``). It
      - as relocating
      - dropped from the LLC without a snoop, written back when dirty, its directory entry kept with ``llc_absent`` set and its pointer cleared
 
-A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. A miss whose set has no allowed way replays. Placements keep at least one way of every partition's mask free of relocated lines in every set (see the relocation sequence), so such a replay lasts only while ways are locked.
+A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. Placements keep at least one way of every partition's mask free of relocated lines in every set (see the relocation sequence), but only under the masks and the retired ways in force when they place. A later commit can leave a partition a set in which every way it may take holds a relocated line, and a miss there moves one of these lines on to another set (see the move-on sequence). A miss whose set has no allowed way at all replays, which lasts only while ways are locked.
 
 In the relocating policy a victim with holders is chosen only when every allowed way is held, so replacement never takes a held line while another way qualifies. A victim whose directory entry is quarantined is never chosen, because its holders are unknown. The tag pipeline checks this with a concurrent assertion. The new line needs a directory entry of its own, because the victim keeps its entry. It takes a free entry or, when the directory set is full, returns a directory victim as usual, and the miss replays after the directory victim has been released. When the directory set is full and no slot is free, the result is ``RES_DIR_VICTIM``. A directory victim whose line is the chosen LLC victim is therefore back-invalidated first, and the replayed miss then finds the line without holders (design-review finding R3).
 
@@ -59,7 +59,7 @@ A slot takes a line in one of two ways.
      - handed over by
      - data
    * - relocation
-     - the decision of a read miss whose victim has holders (relocating policy)
+     - the decision of a read miss whose victim has holders (relocating policy), or the take of an evacuation or of a move-on
      - read from the victim's way by that decision, ``DEST_RELOC``
    * - return
      - a ``TP_MOVE_TAKE`` issued by a tracker once the last holder of a relocated line has left
@@ -93,6 +93,45 @@ A relocated line V at (R, t) whose last holder leaves is returned by the tracker
 
 A return is never counted as a relocation.
 
+Move-on sequence
+~~~~~~~~~~~~~~~~
+
+A read miss of line L in set H whose partition finds no invalid or replaceable way, but an allowed way r that holds a relocated line V, moves V on instead of replaying. V's home set is H' and its directory entry is e in the directory row of H'. The move-on is the same in every policy, because the classic and non-inclusive policies keep the relocated lines of an earlier relocating period, and it never snoops V's holders.
+
+1. The ``TP_READ`` returns ``RES_MOVE_ON`` and writes nothing. The result carries V in ``dvic_line`` and (H, r) in ``data_set``, ``way`` and ``way_valid``, which claims the way. V is sent on the line compare as a directory victim is, so a tracker or slot that holds V cancels the read. The lowest allowed relocated way is taken.
+2. The tracker holds V as its secondary line and (H, r) in its location record, and issues ``TP_DIR_RELEASE`` with ``op.move_on`` set, ``op.line`` = V, ``op.set`` = H and ``op.way`` = r. This home pass finds e on the row of H', clears its pointer and ``reloc_dirty``, and returns ``ret_valid`` and ``stale`` with (H, r), ``ret_dirty`` = ``reloc_dirty`` and e in ``dir_way`` with ``dir_valid``. The tracker's record locks e from this result on.
+3. The tracker issues ``TP_MOVE_TAKE`` with ``op.move_on`` set on (H, r). The take invalidates the way, reads both beats into a slot that may relocate and hands it V as a relocation, with V's partition from the tag, the dirty bit and entry e. Without such a slot free it returns ``RES_REPLAY``.
+4. The slot carries on from step 2 of the relocation sequence. The placement rule keeps the freed way for every partition whose last usable way it is, so V never goes back into it.
+5. In the cycle after the take's result the tracker gives up V and its record and issues its ``TP_READ`` again.
+
+A move-on adds three operations of the tracker (steps 1 to 3) to the read, about 25 cycles on an unloaded slice, and the take may wait for the relocating slot as a relocating miss does. The read then takes the freed way unless another miss of the set took it first, in which case that miss has completed and the read may move on again. The chapter on the interface (section Completion bound) counts this cost. Each move-on ends with a pointer operation and is counted as a relocation.
+
+These cases differ from the steps above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - handling
+   * - e lost to an uncorrectable error before the home pass
+     - The home pass finds no entry for V, writes nothing and returns ``ret_valid`` without ``stale``, with (H, r) and ``ret_dirty`` set, because the dirty bit was lost with e. The take then hands V over as a return with ``drop`` set, to any free slot, and the slot writes V to memory through a writeback entry. V keeps its holders without an entry or a tag, which the rules of marked sets cover as for a line dropped after a lost entry on the move (section Errors during a move).
+   * - e lost after the home pass
+     - The slot's pointer operation finds e quarantined and drops V as a relocation does.
+   * - (H, r) quarantined at the take
+     - The take still moves V, because the pointer was the authority for its place, and hands it over with the requester's partition (``op.part``) instead of the partition field of the damaged tag. The way stays quarantined.
+   * - e points elsewhere at the home pass
+     - This cannot happen while the tracker holds V. The home pass writes nothing and returns ``RES_DONE`` without ``ret_valid``, the tracker issues its read again at once, and an assertion flags the case.
+   * - Evict or WriteBack of V from a core during the move-on
+     - A tracker allocated before the read's line compare cancels the read. One allocated later waits behind the secondary line of the moving tracker and then for the slot's line, and finds V through the new pointer, so a last holder then returns V home from its new set.
+   * - return of V
+     - The returning tracker or slot holds V, so the read is cancelled and replays, and finds (H, r) free after the take of the return.
+   * - two misses of the set that want r
+     - The claim of the first result and the record of its tracker lock (H, r), so a later miss moves another relocated way on or replays. A miss that chose r before the lock is cancelled on V by the line compare.
+   * - commit during the move-on
+     - The home pass and the take do not depend on the configuration. The slot's placement follows the configuration in force when it issues, and the replayed read follows the new masks.
+   * - retirement walk during the move-on
+     - A walker that reads V in a way retired by the commit issues an evacuation of V by address, which waits behind the tracker and then the slot as any request for V does. It finds V outside the retired ways afterwards and completes without change.
+
 Tag pipeline operations
 -----------------------
 
@@ -118,14 +157,14 @@ The three move operations are granted ahead of every tracker operation. They obe
      - tag row: way ``op.way`` invalidated
      - ``RES_DONE`` with the slot, or ``RES_REPLAY`` without a free slot
 
-Results carry their source (a tracker or a slot) and its index, so the slots and the trackers take only their own.
+Results carry their source (a tracker or a slot) and its index, so the slots and the trackers take only their own. A take with ``op.move_on`` set hands its line to a slot that may relocate, or with ``op.place`` = ``PLACE_DROP`` to any free slot as a return with ``drop`` set (section Move-on sequence).
 
 Requests to relocated lines
 ---------------------------
 
 A lookup never matches a tag with ``relocated`` set. A request whose directory entry has ``ptr_valid`` is served as a hit at (``ptr_set``, ``ptr_way``): the data read goes there, and the result gives that location in ``data_set`` and ``way``. The check stage tests the write wait of the pointer's sub-bank (``data_wr_wait_i``), not the home bank's, and replays the operation while it is set, so hits through pointers cannot starve a write. Every grant, snoop and directory change is that of an ordinary hit. Dirty snoop data and WriteBack data are written at that location, and where an ordinary hit would set the LLC ``dirty`` bit the operation sets ``reloc_dirty`` instead, because the tag row of R is not part of the operation. A pointer hit takes the same pipeline as any hit, so its first data beat keeps the hit latency of the chapter on the interface.
 
-Classic and non-inclusive policies after a switch can leave relocated lines in place. They stay reachable through their pointers and return home when their last holder leaves, in every policy.
+Classic and non-inclusive policies after a switch can leave relocated lines in place. They stay reachable through their pointers, return home when their last holder leaves and are moved on by a miss that needs their way, in every policy.
 
 Non-inclusive policy
 --------------------
@@ -156,7 +195,7 @@ Counters and events
    * - counter
      - counts
    * - relocations
-     - every ``TP_MOVE_POINTER`` result that sets a pointer, one per completed relocation
+     - every ``TP_MOVE_POINTER`` result that sets a pointer, one per completed relocation or move-on
    * - inclusion victims
      - every LLC victim with holders that is back-invalidated. In the relocating policy only a held victim whose directory entry was lost to an uncorrectable error is counted (see Pipeline and tracker rules)
    * - directory victims

@@ -128,6 +128,14 @@ Every operation reads the LLC row of its line's set and the directory row of tha
      - directory victim after its snoops
      - entry freed, LLC private cleared, LLC dirty set when ``op.dirty``
      - way for the data write when ``op.dirty``
+   * - TP_READ
+     - miss, every allowed way relocated
+     - none
+     - ``RES_MOVE_ON``, the relocated line and its way
+   * - TP_DIR_RELEASE, ``op.move_on``
+     - entry of the relocated line, pointing at (``op.set``, ``op.way``)
+     - pointer and ``reloc_dirty`` cleared
+     - ``ret_valid``, ``stale``, the way, the dirty bit and the entry
    * - TP_UNDO
      - read miss whose fill returned an AXI error
      - the way it allocated invalidated, the requester removed and the entry freed if the miss created it
@@ -141,7 +149,7 @@ Every operation reads the LLC row of its line's set and the directory row of tha
      - clean: entry shared, LLC dirty cleared. Otherwise entry freed and LLC way invalidated
      - ``mem_write`` when the line (LLC dirty or ``op.dirty``) was read into a writeback entry with ``auto_release``, except for invalidate
 
-Victims of a miss (classic policy). The way is chosen among ways that are not held, not retired, not quarantined, not relocated and in the requester's partition mask: an invalid way first, otherwise the replacement policy's choice. A relocated way is never chosen. The relocating policy and its hand-over of a held victim to a slot are described in the relocation chapter.
+Victims of a miss (classic policy). The way is chosen among ways that are not held, not retired, not quarantined, not relocated and in the requester's partition mask: an invalid way first, otherwise the replacement policy's choice. A relocated way is never chosen, and when no other way is left the miss moves a relocated line on. The relocating policy with its hand-over of a held victim to a slot, and the move-on, are described in the relocation chapter.
 
 * A clean way without holders is dropped.
 * A dirty way without holders is read into a writeback entry that the pipeline allocates (``wb_alloc_o.auto_release`` set), and ``sol_mem`` writes it out once both beats are in.
@@ -150,6 +158,8 @@ Victims of a miss (classic policy). The way is chosen among ways that are not he
 A writeback entry is reserved when an operation that may need one issues. An operation that may need one is not issued while none is free after the reservations of the operations ahead of it.
 
 Directory victims. When a grant needs a new entry and the directory set has none free, the operation writes nothing and returns ``RES_DIR_VICTIM`` with ``dvic_line``, ``dvic_way`` and ``dvic_targets``. The tracker holds the victim entry and line, sends SnpInvalidate to the targets, collects dirty data in its line buffer, issues TP_DIR_RELEASE for the victim line (``op.dirty``, ``op.dir_way``), writes the dirty data into the LLC way returned, and then replays its TP_READ.
+
+Move-on. A miss whose only allowed ways hold relocated lines writes nothing and returns ``RES_MOVE_ON`` with one such line in ``dvic_line`` and its way. The tracker holds the line as its secondary line and the way in its record, issues ``TP_DIR_RELEASE`` with ``op.move_on`` on the line's home row, then ``TP_MOVE_TAKE`` with ``op.move_on``, which hands the line to a relocation slot, and then replays its TP_READ.
 
 Replay. ``RES_REPLAY`` means the operation changed nothing (line compare hit, or no way could be chosen). The tracker issues it again after any tracker frees a location or a line.
 

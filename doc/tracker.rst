@@ -53,7 +53,7 @@ Tracker states
    * - ``ENTRY_LOOKUP``
      - issues ``TP_READ``, ``TP_EVICT`` or ``TP_WRITEBACK``, or waits to replay it
    * - ``ENTRY_DIR_VICTIM``
-     - holds a directory victim, snoops its holders, issues ``TP_DIR_RELEASE`` and writes the dirty data
+     - holds a directory victim, snoops its holders, issues ``TP_DIR_RELEASE`` and writes the dirty data, or holds a relocated line that it moves on
    * - ``ENTRY_SERVE``
      - lookup done, works through fill, snoops, array writes, writeback release, ``TP_UNDO`` and the response
 
@@ -146,7 +146,7 @@ Every line compare is an instance of ``sol_tracker_cam_match``, one per key. The
 Victim check
 ------------
 
-``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters and the tracker in the decision stage, with the request in the allocation stage, with the request arriving on ``req_i``, with the lines of the relocation slots, with a line handed to a slot in the current cycle and with the secondary line taken from the result of the current cycle. That secondary line is decoded from ``res_i`` directly (a directory victim, or a done result with ``vic_valid``) rather than gathered from the trackers, which keeps the result off the path to ``cam_hit_o``. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
+``cam_hit_o`` answers the tag pipeline in the same cycle. Each valid ``cam_line_i`` is compared with the line and secondary line of every busy tracker including waiters and the tracker in the decision stage, with the request in the allocation stage, with the request arriving on ``req_i``, with the lines of the relocation slots, with a line handed to a slot in the current cycle and with the secondary line taken from the result of the current cycle. That secondary line is decoded from ``res_i`` directly (a directory victim, a move-on, or a done result with ``vic_valid``) rather than gathered from the trackers, which keeps the result off the path to ``cam_hit_o``. The arriving request is included so that a request that arrives after the check is allocated after the victim's rows are written. It then finds a clean victim gone, or a dirty victim's line in ``mem_lines_i``.
 
 Line buffers
 ------------
@@ -207,6 +207,12 @@ Directory victim
    4. Its result clears the directory record. With ``way_valid`` the record names the victim's way (at ``data_set``), and both beats are written there when the answer was dirty.
    5. With ``ret_valid`` the victim was relocated, and its return follows the writes (see below).
    6. The record and the secondary line are dropped and ``TP_READ`` is issued again.
+
+Move-on of a relocated line
+   1. ``TP_READ`` returns ``RES_MOVE_ON``. ``dvic_line`` becomes the secondary line, and the location record takes the way (``data_set``, ``way``), which is also kept for the next operation.
+   2. ``TP_DIR_RELEASE`` is issued at once with ``op.move_on``, the secondary line, and that set and way. No snoop goes out.
+   3. With ``ret_valid`` the record also takes the entry (``dir_way`` in the secondary line's directory set), and ``TP_MOVE_TAKE`` follows with ``op.move_on``, ``op.dir_way`` set to that entry and the dirty bit. ``op.place`` is ``PLACE_DROP`` when ``stale`` was clear (the entry was lost), else ``PLACE_MASK``.
+   4. After the take's ``RES_DONE``, or at once after a home pass without ``ret_valid``, the record and the secondary line are dropped and ``TP_READ`` is issued again, as after a directory victim.
 
 Read of an LLC-absent line
    1. ``TP_READ`` returns ``absent`` with the way that now holds the line's tag, the grant and the snoop of a hit.
