@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. The move-on of a relocated line that mends row F2 (rows I1 to I15) was reviewed as a proposal before its RTL. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -573,8 +573,8 @@ Findings
    * - F2
      - In a set whose ways outside a retirement hold relocated lines that cores keep, a partition keeps ways of its mask but none it can use, and its misses there replay until a holder evicts one. The W6 refusal does not see it, and a repartition does the same.
      - serious
-     - Open. The commit cannot see the rows. A walk that evacuates one relocated line of each such set after the commit is needed. Listed as a known issue.
-     - none
+     - A miss whose partition has no way of its mask in the set that is neither retired nor relocated moves one relocated line out of a way of its mask (chapter on relocation, section Move-on sequence): relocated elsewhere by the relocating slot in the relocating policy, back-invalidated and returned home in the classic policy, dropped to an LLC-absent entry in the non-inclusive policy. The commit still cannot see the rows and needs not. Rows I1 to I15 give the review of the change.
+     - top-level tests of the repartition and the retirement case; slice unit test (move-on phase, every seed)
    * - F3
      - A whole-cache clean skips a quarantined tag that held a dirty line and ends with ERROR clear, so memory does not hold the line's value at DONE.
      - moderate
@@ -780,3 +780,78 @@ Findings
      - minor
      - The proof ``fv_ingress_credit`` is not counted as evidence for the port change. The harness ``fv_ingress_port`` checks the held beats against the beats of unsent WriteBacks counted from the port's inputs and outputs, that no beat is held while no WriteBack is unsent, that no beat leaves before the cycle after its request, and that a WriteBack beat is refused only while the buffer holds a beat that can leave.
      - ``make formal-ingress_port`` (complete proof by PDR); the same properties as concurrent assertions in ``make unit-formal``
+   * - I1
+     - A move-on whose home pass finds the entry of the relocated line lost drops the line without setting the flag that keeps the marks until reset, so a later whole-cache invalidation clears the mark while the holders keep the line, and a read then fills stale data from memory.
+     - serious
+     - The home pass reports the loss as a pointer operation does, an ``ERR_DIR_UE`` record with the line in ``line``, and sets the same flag. The line is then dropped and written to memory. The back-invalidation to every core of row W4 was not taken, because the drop keeps the relocating policy free of back-invalidations.
+     - slice unit test (move-on phase with a lost entry, every seed)
+   * - I2
+     - Relocating the moved line in the classic and non-inclusive policies depends on a placement, and with RETIRE = 0xFFFE (accepted outside the relocating policy) or with one-way masks no placement exists, so the relocating slot and the line are held for ever, and a full quiesce with them.
+     - serious
+     - The classic policy back-invalidates the moved line through the directory-victim sequence and returns it home or to memory, and the non-inclusive policy drops it to an LLC-absent entry, so neither needs a placement. In the relocating policy a commit is refused when every way outside RETIRE is the only such way of some PART_MASK.
+     - slice unit test (move-on phase in both policies of its seeds); CSR unit test (the new refusal)
+   * - I3
+     - A miss whose only non-relocated way is locked moved a relocated line out in normal operation, and the line could be placed back into the way it left, so the move repeated for as long as the lock lasted.
+     - moderate
+     - A miss moves a line out only when its partition has no way of its mask that is neither retired nor relocated, locked and quarantined ways counting as present. The hand-over names the set the line leaves, and the relocating slot's search excludes it besides the home set.
+     - slice unit test (move-on phase); the bitmap exclusion by the assertion ``found_not_source`` of ``sol_reloc_bitmap``
+   * - I4
+     - After a lost entry a home copy of the line can exist (row H4). A move-on then finds an entry that does not point at the relocated way and replays for ever, or finds no entry and writes the older relocated copy over newer memory.
+     - serious
+     - A home pass that finds an entry without that pointer, or a home tag of the line, drops the relocated copy without a write. The case of neither an entry nor a home tag after a kept WriteBack was evicted still writes the older copy, and is listed with row H4 in the chapter on known issues.
+     - none (no test loses an entry beside a home copy)
+   * - I5
+     - The tracker record seemed unable to lock an entry of another directory row, leaving the moved line's entry at home without a tag and unlocked between the home pass and the slot's record, where the pointer walk of a set/way release would act on it.
+     - serious
+     - ``loc_rec_t`` carries the entry's directory set, which for a move-on is that of the secondary line, and the registered stand-in of a take names the line's home directory set. The pointer walk replays on a locked entry at home without a tag. The chapters on slice interfaces and relocation state it.
+     - none (no test releases a quarantined way during a move-on)
+   * - I6
+     - A WriteBack of an LLC-absent line, or the snooped second pass in a marked set, that finds every way relocated still replays without bound.
+     - serious
+     - Open. Writing such a WriteBack to memory needs a path from the line buffer to a writeback entry, which was not built in this change. Listed as a known issue.
+     - none
+   * - I7
+     - The bound of the proposal did not count the wait for the relocating slot, which exceeds 128 cycles in the fault's own case and has no stated limit.
+     - moderate
+     - The chapter on the interface states P, the longest job of the slot, and a bound of B + 47P for a read that moves a line out in the relocating policy, and B + S in the classic policy. That the slot goes to waiting trackers in turn, and a limit on placements past RELOC_LIMIT, are not built and are listed as known issues.
+     - top-level tests of the repartition and the retirement case (8 outstanding move-ons under the watchdog)
+   * - I8
+     - "Allowed" was defined with and without "not relocated".
+     - minor
+     - The relocated way class is defined on its own terms: in the mask, not retired, not locked, not quarantined, valid and relocated.
+     - none needed (text)
+   * - I9
+     - The state of a way found quarantined at the take, and the partition the moved line keeps, were given three ways.
+     - minor
+     - The take clears the entry and keeps the quarantine mark until a release by set and way, and the line keeps the requester's partition.
+     - none needed (text)
+   * - I10
+     - RELOCATIONS was defined in three conflicting ways.
+     - minor
+     - It counts every pointer operation that sets a pointer, including the moves of a move-on and of an evacuation, and a move-on that ends in a drop or a back-invalidation counts none. The chapter on maintenance no longer says that evacuations are not counted, which the RTL never did.
+     - none needed (text)
+   * - I11
+     - The error record of a home pass that finds the entry lost was not given.
+     - minor
+     - ``ERR_DIR_UE`` with the home directory set, the entry of the row's uncorrectable error or else its lowest quarantined entry, the line, and the syndrome or the quarantine mark, in place of any other error of the pass.
+     - slice unit test (move-on phase with a lost entry)
+   * - I12
+     - The order of a quarantined tag's poison against a move-on was not stated.
+     - minor
+     - A miss in a set holding a quarantined tag returns ``poison_err`` first. A read of an LLC-absent line ignores the quarantined tag and may move a line out.
+     - none needed (text)
+   * - I13
+     - When the tracker gives up the way of its record was given two ways.
+     - minor
+     - At the take's result. The entry and the secondary line go in the next cycle.
+     - none needed (text)
+   * - I14
+     - No limit of move-ons per read was given.
+     - minor
+     - At most one between two commits, because the freed way is then the partition's only usable way, which the placement rule keeps free of relocated lines.
+     - none needed (text)
+   * - I15
+     - The result of a home pass that finds no entry was not fully given.
+     - minor
+     - ``dir_valid`` is clear, so the record locks no entry. The chapter on relocation gives every outcome in a table.
+     - none needed (text)

@@ -451,7 +451,21 @@ Let M be the memory's worst time from an address transfer to the last data beat 
 
 cycles in normal operation. The factor covers up to 16 requests queued on one line, each of which may wait for its line's write to memory before its fill, and a tracker that replays while the ways it needs are held. The testbench's per-transaction watchdog enforces B.
 
-A miss whose allowed ways all hold relocated lines, which a commit of partition masks or retired ways can leave behind, moves one of these lines on to another set (chapter on relocation, section Move-on sequence). The move-on adds three tag pipeline operations of the miss's tracker, about 25 cycles on an unloaded slice, and the take may wait for the relocating slot as a relocating miss does. It needs no snoop and no memory access, so it stays within the 128 cycles that each term of B allows beyond M, S and R, and such a miss completes within B, or B + 64 when it also meets the commit.
+A miss whose partition has no usable way in its set, which a commit of partition masks or retired ways can leave behind, first moves a relocated line out of a way of its mask (chapter on relocation, section Move-on sequence). This happens at most once between two commits and adds three tag pipeline operations of the miss's tracker, about 25 cycles on an unloaded slice, which the 128 cycles of its term of B cover. In the classic policy it adds the snoop of the moved line's holders as well. In the relocating policy the take waits for the relocating slot. Let P be the longest job of that slot: about 30 cycles on an unloaded slice, and about 9 more for each failed placement, of which at most RELOC_LIMIT (one when it is zero) fall within the partition mask. The take can wait behind one job for each of the other 47 general trackers when the waiting trackers get the slot in turn. A miss that meets a move-on therefore completes within
+
+.. list-table::
+   :header-rows: 1
+
+   * - policy
+     - bound
+   * - relocating
+     - B + 47P, and B + 47P + 64 when it also meets the commit
+   * - classic
+     - B + S, and B + S + 64 when it also meets the commit
+   * - non-inclusive
+     - B, and B + 64 when it also meets the commit
+
+The slot is not claimed in turn by design, and placements past RELOC_LIMIT have no bound of their own (chapter on known issues).
 
 .. list-table::
    :header-rows: 1

@@ -395,9 +395,9 @@ The evacuation is a clean-and-invalidate by address with ``evacuate`` set in ``m
      - back-invalidated to every core (row W4)
      - the same
 
-A take of an internal request without ``evacuate`` (or whose home pass returned ``ret_valid`` without ``stale``) invalidates the way and hands nothing to a slot. Evacuations count neither as relocations nor as inclusion victims. A line found again right after its own evacuation cannot be reached by address (its home entry is quarantined), and the walker leaves it and moves on rather than stop. Quarantined ways are skipped as well. Both cases can leave a line in a retired way when the walk completes.
+A take of an internal request without ``evacuate`` (or whose home pass returned ``ret_valid`` without ``stale``) invalidates the way and hands nothing to a slot. An evacuation counts no inclusion victim. One that moves a held line to a slot ends with a pointer operation and counts as a relocation. A line found again right after its own evacuation cannot be reached by address (its home entry is quarantined), and the walker leaves it and moves on rather than stop. Quarantined ways are skipped as well. Both cases can leave a line in a retired way when the walk completes.
 
-A retired mask can leave a partition, in some set, only ways that hold relocated lines. The walk does nothing for it, because the partition's misses there move such a line on (chapter on relocation, section Move-on sequence).
+A retired mask can leave a partition, in some set, only ways that hold relocated lines. The walk does nothing for it, because the partition's misses there move such a line out (chapter on relocation, section Move-on sequence).
 
 Share of the issue slots
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -409,11 +409,12 @@ The reset policy is relocating. A commit is refused in these cases:
 * CFG.INCL or CFG.SLICES holds the reserved encoding 3,
 * the shadow policy is relocating and RETIRE has more than seven ways set, because a relocation could then find no target,
 * RETIRE covers every way of some PART_MASK, a mask of zero included, because that partition could never allocate,
+* the shadow policy is relocating and every way outside RETIRE is the only way outside RETIRE of some PART_MASK, because a relocation could then never be placed,
 * the commit leaves the non-inclusive policy, or changes the slice count while the policy is non-inclusive, and a directory set of an active slice is marked, because a line whose LLC-absent entry was lost is then protected only by the mark,
 * the commit needs a walker job that its full quiesce did not run, because a shadow was written after COMMIT,
 * the flush of a slice count change reported an error, for example a line in a quarantined tag entry that it could not move, because that line would be read from memory at its new home.
 
-A commit can leave a partition, in some set, only ways that hold relocated lines, because the check does not read the rows. It is accepted, and the partition's misses in that set move such a line on (chapter on relocation, section Move-on sequence).
+A commit can leave a partition, in some set, only ways that hold relocated lines, because the check does not read the rows. It is accepted, and the partition's misses in that set move such a line out (chapter on relocation, section Move-on sequence).
 
 The check is made in the load cycle. A refused commit runs the same quiesce sequence, loads nothing, sets STATUS.COMMIT_REFUSED and sets IRQ_STATUS.COMMIT_DONE. A commit that is already refused when COMMIT is written runs no full quiesce. COMMIT_REFUSED shows the outcome of the last commit, so an accepted commit clears it.
 

@@ -26,7 +26,7 @@ The inclusion policy is a field of the active configuration (``cfg_t.incl``). It
      - as relocating
      - dropped from the LLC without a snoop, written back when dirty, its directory entry kept with ``llc_absent`` set and its pointer cleared
 
-A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. Placements keep at least one way of every partition's mask free of relocated lines in every set (see the relocation sequence), but only under the masks and the retired ways in force when they place. A later commit can leave a partition a set in which every way it may take holds a relocated line, and a miss there moves one of these lines on to another set (see the move-on sequence). A miss whose set has no allowed way at all replays, which lasts only while ways are locked.
+A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. Placements keep at least one way of every partition's mask free of relocated lines in every set (see the relocation sequence), but only under the masks and the retired ways in force when they place. A later commit can leave a partition a set in which every way of its mask that is not retired holds a relocated line, and a miss there moves one of these lines out (see the move-on sequence). Any other miss whose set has no allowed way replays, which lasts only while ways are locked.
 
 In the relocating policy a victim with holders is chosen only when every allowed way is held, so replacement never takes a held line while another way qualifies. A victim whose directory entry is quarantined is never chosen, because its holders are unknown. The tag pipeline checks this with a concurrent assertion. The new line needs a directory entry of its own, because the victim keeps its entry. It takes a free entry or, when the directory set is full, returns a directory victim as usual, and the miss replays after the directory victim has been released. When the directory set is full and no slot is free, the result is ``RES_DIR_VICTIM``. A directory victim whose line is the chosen LLC victim is therefore back-invalidated first, and the replayed miss then finds the line without holders (design-review finding R3).
 
@@ -39,7 +39,7 @@ Relocation bitmap
 
 The tag pipeline recomputes the bit of a set from the row it writes, in the cycle of every row write, and sends it to ``sol_reloc`` (``bit_valid``, ``bit_set``, ``bit_value``). Since every tag change passes through that write, the bitmap is exact for the active retired mask. After reset every bit is one, which matches the invalid rows written by initialization. A change of the retired mask at a commit can leave bits set that no longer hold. This is safe, because the bitmap is only a hint and the placement operation decides on the row itself.
 
-A search takes two cycles. The first finds the first group at or after a rotating pointer whose bit is set, wrapping around, and the second finds the first set of that group at or after the pointer whose bit is set, wrapping within the group, the victim's home set excluded. The pointer then moves to the set after the one found, or after the searched group when nothing was found, so a failed search never repeats itself. One search starts per cycle in the slice, and the slots take turns.
+A search takes two cycles. The first finds the first group at or after a rotating pointer whose bit is set, wrapping around, and the second finds the first set of that group at or after the pointer whose bit is set, wrapping within the group, the victim's home set and the set it left excluded. The pointer then moves to the set after the one found, or after the searched group when nothing was found, so a failed search never repeats itself. One search starts per cycle in the slice, and the slots take turns.
 
 The first stage reads the group bits and the second stage the set bits, each as left by the updates of the cycles before it, so an update in the cycle of a stage is not seen by that stage. The pointer that a search starts from is the one left by the search before it, also when the two run back to back. When no group bit is set, the search fails and the pointer stays. A slot whose search fails searches again. A failed search is not a failed placement and does not count towards ``reloc_limit``.
 
@@ -96,41 +96,63 @@ A return is never counted as a relocation.
 Move-on sequence
 ~~~~~~~~~~~~~~~~
 
-A read miss of line L in set H whose partition finds no invalid or replaceable way, but an allowed way r that holds a relocated line V, moves V on instead of replaying. V's home set is H' and its directory entry is e in the directory row of H'. The move-on is the same in every policy, because the classic and non-inclusive policies keep the relocated lines of an earlier relocating period, and it never snoops V's holders.
+The placement rule keeps a usable way of every partition's mask only under the masks and retired ways in force when a line is placed. A usable way of a partition is a way of its mask that is neither retired nor relocated, and a locked or quarantined way counts as usable. After a commit that narrows a mask or retires ways, a partition can have no usable way in a set because every remaining way of its mask holds a relocated line. A read miss of line L in set H whose partition has no usable way in H moves such a relocated line V out of its way r instead of replaying, when r is not retired, not locked and not quarantined. V's home set is H' and its directory entry is e in the directory row of H'. The classic and non-inclusive policies keep the relocated lines of an earlier relocating period, so the move-on acts in every policy, each in its own way.
 
-1. The ``TP_READ`` returns ``RES_MOVE_ON`` and writes nothing. The result carries V in ``dvic_line`` and (H, r) in ``data_set``, ``way`` and ``way_valid``, which claims the way. V is sent on the line compare as a directory victim is, so a tracker or slot that holds V cancels the read. The lowest allowed relocated way is taken.
-2. The tracker holds V as its secondary line and (H, r) in its location record, and issues ``TP_DIR_RELEASE`` with ``op.move_on`` set, ``op.line`` = V, ``op.set`` = H and ``op.way`` = r. This home pass finds e on the row of H', clears its pointer and ``reloc_dirty``, and returns ``ret_valid`` and ``stale`` with (H, r), ``ret_dirty`` = ``reloc_dirty`` and e in ``dir_way`` with ``dir_valid``. The tracker's record locks e from this result on.
-3. The tracker issues ``TP_MOVE_TAKE`` with ``op.move_on`` set on (H, r). The take invalidates the way, reads both beats into a slot that may relocate and hands it V as a relocation, with V's partition from the tag, the dirty bit and entry e. Without such a slot free it returns ``RES_REPLAY``.
-4. The slot carries on from step 2 of the relocation sequence. The placement rule keeps the freed way for every partition whose last usable way it is, so V never goes back into it.
-5. In the cycle after the take's result the tracker gives up V and its record and issues its ``TP_READ`` again.
-
-A move-on adds three operations of the tracker (steps 1 to 3) to the read, about 25 cycles on an unloaded slice, and the take may wait for the relocating slot as a relocating miss does. The read then takes the freed way unless another miss of the set took it first, in which case that miss has completed and the read may move on again. The chapter on the interface (section Completion bound) counts this cost. Each move-on ends with a pointer operation and is counted as a relocation.
-
-These cases differ from the steps above.
+1. The ``TP_READ`` returns ``RES_MOVE_ON`` and writes nothing. The result carries V in ``dvic_line``, (H, r) in ``data_set`` and ``way`` with ``way_valid`` set, which claims the way, and ``dir_valid`` clear. V is sent on the line compare as a directory victim is, so a tracker or slot that holds V cancels the read. The lowest such way is taken. A miss in a set holding a quarantined tag returns ``poison_err`` first, as any miss there does, while a read of an LLC-absent line ignores the quarantined tag and may move a line on.
+2. The tracker holds V as its secondary line and (H, r) in its location record, and issues ``TP_DIR_RELEASE`` with ``op.move_on`` set, ``op.line`` = V, ``op.set`` = H and ``op.way`` = r. This home pass works on the rows of H' and looks for e by V's tag. The table below gives its outcomes.
+3. After a home pass with ``ret_valid`` the tracker issues ``TP_MOVE_TAKE`` with ``op.move_on`` set on (H, r), with ``ret_dirty`` as ``op.dirty`` and e as ``op.dir_way``. With ``op.place`` = ``PLACE_MASK`` the take hands V to a slot that may relocate, as a relocation with V's partition from the tag, the dirty bit, entry e and H as the set it leaves. With ``PLACE_DROP`` it hands V to any free slot as a return with ``drop`` set. Either take invalidates r and reads both beats into the slot, and returns ``RES_REPLAY`` while no fitting slot is free.
+4. A relocating slot goes on from step 2 of the relocation sequence, and its search excludes H as well as H', so V never goes back into the set it left. A dropping slot writes a dirty V to memory through a writeback entry and drops a clean one.
+5. The tracker's record gives up r at the take's result. In the next cycle the tracker drops V and the rest of its record and issues its ``TP_READ`` again, which finds r invalid unless another miss of the set took it first.
 
 .. list-table::
    :header-rows: 1
 
-   * - case
+   * - home pass finds
+     - rows written
+     - result, and what the tracker does next
+   * - e pointing at (H, r), relocating policy
+     - pointer and ``reloc_dirty`` of e cleared
+     - ``ret_valid`` and ``stale``, ``ret_dirty`` = ``reloc_dirty``, e in ``dir_way`` with ``dir_valid``. The record locks e from this result on, and the take relocates V (``PLACE_MASK``). It counts as a relocation at the slot's pointer operation.
+   * - e pointing at (H, r), classic policy
+     - none
+     - ``snp_targets`` = e's holders with SnpInvalidate, e in ``dir_way`` with ``dir_valid``, and an inclusion victim is counted. The tracker locks e, snoops the holders and goes on as for a relocated directory victim: ``TP_DIR_RELEASE`` without ``move_on`` frees e and returns ``ret_valid`` with (H, r), dirty data is written there, and a take without ``move_on`` returns V home or to memory.
+   * - e pointing at (H, r), non-inclusive policy
+     - e made LLC-absent, its pointer cleared
+     - ``ret_valid`` without ``stale``, ``ret_dirty`` = ``reloc_dirty``, e in ``dir_way`` with ``dir_valid``. The take drops V (``PLACE_DROP``), as the policy drops a held victim.
+   * - no entry and no home tag of V (e was lost)
+     - none
+     - ``ret_valid`` without ``stale`` and with ``ret_dirty`` set, because the dirty bit was lost with e, and ``dir_valid`` clear. The take drops V, which is written to memory. The pass reports the loss as a pointer operation does (section Errors during a move) and sets the same flag.
+   * - an entry of V that does not point at (H, r), or a home tag of V
+     - none
+     - ``ret_valid`` without ``stale`` or ``ret_dirty``, and ``dir_valid`` clear. The copy at (H, r) lost its pointer earlier and is older than the home copy or entry, so the take drops it without a write.
+
+The loss report of the fourth row is an ``ERR_DIR_UE`` record with the directory set of H', the entry of the row's uncorrectable error or else its lowest quarantined entry (zero when it has none), V's line in ``line``, and the syndrome found or the quarantine mark. It takes the place of any other error of the pass. V then keeps its holders without an entry or a tag, which the rules of marked sets cover as for a line dropped after its entry was lost on the move.
+
+Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). A read moves lines on at most once between two commits. After the take, r is the only usable way of the partition in H, which the placement rule keeps free of relocated lines, and a line that another miss puts in r is a candidate of the read's replacement choice. A move-on that ends in a drop or a back-invalidation counts no relocation.
+
+These events can meet a move-on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
      - handling
-   * - e lost to an uncorrectable error before the home pass
-     - The home pass finds no entry for V, writes nothing and returns ``ret_valid`` without ``stale``, with (H, r) and ``ret_dirty`` set, because the dirty bit was lost with e. The take then hands V over as a return with ``drop`` set, to any free slot, and the slot writes V to memory through a writeback entry. V keeps its holders without an entry or a tag, which the rules of marked sets cover as for a line dropped after a lost entry on the move (section Errors during a move).
    * - e lost after the home pass
      - The slot's pointer operation finds e quarantined and drops V as a relocation does.
    * - (H, r) quarantined at the take
-     - The take still moves V, because the pointer was the authority for its place, and hands it over with the requester's partition (``op.part``) instead of the partition field of the damaged tag. The way stays quarantined.
-   * - e points elsewhere at the home pass
-     - This cannot happen while the tracker holds V. The home pass writes nothing and returns ``RES_DONE`` without ``ret_valid``, the tracker issues its read again at once, and an assertion flags the case.
-   * - Evict or WriteBack of V from a core during the move-on
-     - A tracker allocated before the read's line compare cancels the read. One allocated later waits behind the secondary line of the moving tracker and then for the slot's line, and finds V through the new pointer, so a last holder then returns V home from its new set.
+     - The take still moves V, because the pointer was the authority for its place. It hands V over with the requester's partition (``op.part``), which V's tag keeps from then on, instead of the partition field of the damaged tag. The way keeps its quarantine mark until it is released by set and way.
+   * - Evict or WriteBack of V from a core
+     - A tracker allocated before the read's line compare cancels the read. One allocated later waits behind the secondary line of the moving tracker and then for the slot's line, and acts on V where it then is.
    * - return of V
-     - The returning tracker or slot holds V, so the read is cancelled and replays, and finds (H, r) free after the take of the return.
-   * - two misses of the set that want r
-     - The claim of the first result and the record of its tracker lock (H, r), so a later miss moves another relocated way on or replays. A miss that chose r before the lock is cancelled on V by the line compare.
+     - The returning tracker or slot holds V, so the read is cancelled and replays, and finds r free after the take of the return.
+   * - two misses of the set that need a way of r's partition
+     - The claim of the first result and the record of its tracker lock r, so the second one replays. A miss that chose r before the lock is cancelled on V by the line compare.
    * - commit during the move-on
-     - The home pass and the take do not depend on the configuration. The slot's placement follows the configuration in force when it issues, and the replayed read follows the new masks.
+     - The steps after the read follow the policy of the home pass. The slot's placement follows the configuration in force when it issues, and the replayed read follows the new masks.
    * - retirement walk during the move-on
-     - A walker that reads V in a way retired by the commit issues an evacuation of V by address, which waits behind the tracker and then the slot as any request for V does. It finds V outside the retired ways afterwards and completes without change.
+     - A walker that reads V in a way retired by the commit issues an evacuation of V by address, which waits behind the tracker and then the slot as any request for V does. It then finds V outside the retired ways and completes without change.
+   * - set/way release of a quarantined way of H'
+     - Between the home pass and the slot's record e is at home without a tag. The tracker's record locks e, so the pointer walk of the release replays on it instead of acting on V.
 
 Tag pipeline operations
 -----------------------
@@ -157,7 +179,7 @@ The three move operations are granted ahead of every tracker operation. They obe
      - tag row: way ``op.way`` invalidated
      - ``RES_DONE`` with the slot, or ``RES_REPLAY`` without a free slot
 
-Results carry their source (a tracker or a slot) and its index, so the slots and the trackers take only their own. A take with ``op.move_on`` set hands its line to a slot that may relocate, or with ``op.place`` = ``PLACE_DROP`` to any free slot as a return with ``drop`` set (section Move-on sequence).
+Results carry their source (a tracker or a slot) and its index, so the slots and the trackers take only their own. A take with ``op.move_on`` set hands its line to a slot that may relocate, or with ``op.place`` = ``PLACE_DROP`` to any free slot as a return with ``drop`` set (section Move-on sequence). A hand-over names the set the line leaves (``reloc_take_t.source``), which a relocating slot's search excludes besides the line's home set.
 
 Requests to relocated lines
 ---------------------------
@@ -195,9 +217,9 @@ Counters and events
    * - counter
      - counts
    * - relocations
-     - every ``TP_MOVE_POINTER`` result that sets a pointer, one per completed relocation or move-on
+     - every ``TP_MOVE_POINTER`` result that sets a pointer, one per completed relocation, including the moves of a move-on and of an evacuation
    * - inclusion victims
-     - every LLC victim with holders that is back-invalidated. In the relocating policy only a held victim whose directory entry was lost to an uncorrectable error is counted (see Pipeline and tracker rules)
+     - every LLC victim with holders that is back-invalidated, and every relocated line whose holders a move-on snoops in the classic policy. In the relocating policy only a held victim whose directory entry was lost to an uncorrectable error is counted (see Pipeline and tracker rules)
    * - directory victims
      - every directory entry taken from holders to make room, in every policy
 

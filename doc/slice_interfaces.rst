@@ -61,7 +61,7 @@ An operation that reaches u+5 on the same row as an older one compares against t
 Location records
 ~~~~~~~~~~~~~~~~
 
-``loc_o[t]`` names the LLC way and the directory entry that tracker t holds. A tracker loads its record from the result (``data_set``, ``way``/``way_valid``, ``dir_way``/``dir_valid``) in the cycle it sees the result and clears it when it frees. ``data_set`` is the set of the way, which differs from the line's set for a relocated line. A directory victim's entry is held through ``dir_way`` until its release operation completes. The tag pipeline never chooses a held way or entry as a victim. Because a record becomes visible only in u+6, the decision of a later operation on the same row also excludes the ways and entries claimed by older operations still in the pipeline.
+``loc_o[t]`` names the LLC way and the directory entry that tracker t holds. A tracker loads its record from the result (``data_set``, ``way``/``way_valid``, ``dir_way``/``dir_valid``) in the cycle it sees the result and clears it when it frees. The record names the entry's directory set (``loc_rec_t.dir_set``), which is that of the tracker's line, or of its secondary line while it moves a relocated line out. ``data_set`` is the set of the way, which differs from the line's set for a relocated line. A directory victim's entry is held through ``dir_way`` until its release operation completes. The tag pipeline never chooses a held way or entry as a victim. Because a record becomes visible only in u+6, the decision of a later operation on the same row also excludes the ways and entries claimed by older operations still in the pipeline.
 
 Line compare
 ~~~~~~~~~~~~
@@ -134,8 +134,8 @@ Every operation reads the LLC row of its line's set and the directory row of tha
      - ``RES_MOVE_ON``, the relocated line and its way
    * - TP_DIR_RELEASE, ``op.move_on``
      - entry of the relocated line, pointing at (``op.set``, ``op.way``)
-     - pointer and ``reloc_dirty`` cleared
-     - ``ret_valid``, ``stale``, the way, the dirty bit and the entry
+     - relocating: pointer and ``reloc_dirty`` cleared. Classic: none. Non-inclusive: entry made LLC-absent
+     - relocating: ``ret_valid``, ``stale``, the way, the dirty bit and the entry. Classic: ``snp_targets`` and the entry. Non-inclusive: ``ret_valid``, the way, the dirty bit and the entry
    * - TP_UNDO
      - read miss whose fill returned an AXI error
      - the way it allocated invalidated, the requester removed and the entry freed if the miss created it
@@ -159,7 +159,7 @@ A writeback entry is reserved when an operation that may need one issues. An ope
 
 Directory victims. When a grant needs a new entry and the directory set has none free, the operation writes nothing and returns ``RES_DIR_VICTIM`` with ``dvic_line``, ``dvic_way`` and ``dvic_targets``. The tracker holds the victim entry and line, sends SnpInvalidate to the targets, collects dirty data in its line buffer, issues TP_DIR_RELEASE for the victim line (``op.dirty``, ``op.dir_way``), writes the dirty data into the LLC way returned, and then replays its TP_READ.
 
-Move-on. A miss whose only allowed ways hold relocated lines writes nothing and returns ``RES_MOVE_ON`` with one such line in ``dvic_line`` and its way. The tracker holds the line as its secondary line and the way in its record, issues ``TP_DIR_RELEASE`` with ``op.move_on`` on the line's home row, then ``TP_MOVE_TAKE`` with ``op.move_on``, which hands the line to a relocation slot, and then replays its TP_READ.
+Move-on. A miss whose partition has no way in the set that is neither retired nor relocated writes nothing and returns ``RES_MOVE_ON`` with one relocated line in ``dvic_line`` and its way. The tracker holds the line as its secondary line and the way in its record, and issues ``TP_DIR_RELEASE`` with ``op.move_on`` on the line's home row. It then either takes the line out with ``TP_MOVE_TAKE`` and ``op.move_on``, which hands it to a relocation slot, or in the classic policy snoops its holders and releases it as a directory victim. Last it replays its TP_READ (chapter on relocation, section Move-on sequence).
 
 Replay. ``RES_REPLAY`` means the operation changed nothing (line compare hit, or no way could be chosen). The tracker issues it again after any tracker frees a location or a line.
 

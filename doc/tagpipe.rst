@@ -200,8 +200,8 @@ The lookup stage forms these classes.
      - allowed, invalid first, else valid without holders and not relocated by the replacement policy
      - ``TP_MOVE_PLACE``
    * - relocated way
-     - allowed, valid and relocated, lowest way first
-     - never a victim. A read that finds no invalid or replaceable way moves it on
+     - in the partition mask, not retired, not locked, not quarantined, valid and relocated, lowest way first
+     - never a victim. A read whose partition has no usable way in the set moves it out
    * - free entry
      - invalid, not quarantined, not locked, lowest entry first
      - new directory entry
@@ -213,7 +213,7 @@ A way is allowed when it is in ``cfg_i.part_mask[op.part]``, not in ``cfg_i.reti
 
 The classes of a placement are formed beside those of the other operations from the same allowed ways, the same locks and the same forwarded row. Only the placement classes pass through the partition rule, so the rule is never on the path of a miss. The replacement choice is made for the valid ways, for the ways without holders and for the placement's ways side by side, and the operation and the presence of a way without holders then select one of them. Under SRRIP each choice takes the first way of the highest RRPV present among its candidates, which is the way the ageing would bring to 3 first. The lookup hands the decision the candidate vector of the selected class and its ageing step (3 minus that highest RRPV), and the decision ages those ways when it writes a victim's way, so only the class the way came from is aged.
 
-In the classic policy a read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. In the relocating policy such a victim keeps its entry and goes to a slot, and the miss needs an entry of its own. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss with no invalid or replaceable way returns ``RES_MOVE_ON`` with the relocated way and its line when that class has one, and writes nothing (chapter on relocation, section Move-on sequence). Only a miss with no allowed way at all returns ``RES_REPLAY``. The move-on comes ahead of the directory entry, which the replayed read looks for. In the classic policy a victim with private copies brings its entry along, so the LLC victim and the directory victim of one operation cannot be the same line. In the non-inclusive policy such a victim keeps its entry, which is marked LLC-absent (see below), and the miss needs an entry of its own as in the relocating policy.
+In the classic policy a read miss whose victim has private copies reuses the victim's directory entry, which is in the same directory row. The decision finds it by comparing the victim's line with the 16 directory tags. In the relocating policy such a victim keeps its entry and goes to a slot, and the miss needs an entry of its own. A miss whose victim has none, and a hit without an entry, take a free entry, else return ``RES_DIR_VICTIM`` and write nothing, else return ``RES_REPLAY``. A miss whose partition has no usable way in the set (a way of its mask that is neither retired nor relocated, locked and quarantined ways included) returns ``RES_MOVE_ON`` with the way and line of the relocated way class when that class has one, and writes nothing (chapter on relocation, section Move-on sequence). Any other miss with no allowed way returns ``RES_REPLAY``. The move-on comes ahead of the directory entry, which the replayed read looks for. A miss in a set holding a quarantined tag returns ``poison_err`` before either. In the classic policy a victim with private copies brings its entry along, so the LLC victim and the directory victim of one operation cannot be the same line. In the non-inclusive policy such a victim keeps its entry, which is marked LLC-absent (see below), and the miss needs an entry of its own as in the relocating policy.
 
 The relocation chapter describes the move operations, pointer hits and returns. A relocating miss whose held victim has no entry in a marked set, which happens only after an uncorrectable directory error, back-invalidates that victim as in the classic policy, with every core as a target, and counts an inclusion victim. The victim cannot go to a slot, because no entry could take its pointer.
 
@@ -371,7 +371,7 @@ The slice interfaces chapter leaves these points open. The unit implements the f
 
 * ``RES_DIR_VICTIM`` returns the victim entry in ``dir_way`` with ``dir_valid`` set as well as in ``dvic_way``, and ``way_valid`` clear.
 * ``RES_MOVE_ON`` returns the relocated line in ``dvic_line`` and its way with ``way_valid`` set, ``dir_valid`` clear, and every grant, snoop and victim field zero. It counts no event.
-* ``TP_DIR_RELEASE`` with ``op.move_on`` finds the entry by the line's tag, not by ``op.dir_way``, and compares its pointer with ``op.set`` and ``op.way``.
+* ``TP_DIR_RELEASE`` with ``op.move_on`` finds the entry by the line's tag, not by ``op.dir_way``, compares its pointer with ``op.set`` and ``op.way``, and checks the tag row for a home copy of the line. Its outcomes are given in the chapter on relocation (section Move-on sequence).
 * The result of ``TP_DIR_RELEASE`` has ``way_valid`` set only when ``op.dirty`` is set and the line is in the LLC.
 * A ``TP_WRITEBACK`` from a core that is not the owner but is still listed as a sharer removes it. Such a core lost its data to a SnpDowngrade while its WriteBack was in flight and holds nothing.
 * ``dir_created`` is set for all read misses, including one that reuses the entry of its inclusion victim, and for a hit that allocates an entry. It is clear for a read of an absent line, which keeps its entry.

@@ -211,8 +211,9 @@ Directory victim
 Move-on of a relocated line
    1. ``TP_READ`` returns ``RES_MOVE_ON``. ``dvic_line`` becomes the secondary line, and the location record takes the way (``data_set``, ``way``), which is also kept for the next operation.
    2. ``TP_DIR_RELEASE`` is issued at once with ``op.move_on``, the secondary line, and that set and way. No snoop goes out.
-   3. With ``ret_valid`` the record also takes the entry (``dir_way`` in the secondary line's directory set), and ``TP_MOVE_TAKE`` follows with ``op.move_on``, ``op.dir_way`` set to that entry and the dirty bit. ``op.place`` is ``PLACE_DROP`` when ``stale`` was clear (the entry was lost), else ``PLACE_MASK``.
-   4. After the take's ``RES_DONE``, or at once after a home pass without ``ret_valid``, the record and the secondary line are dropped and ``TP_READ`` is issued again, as after a directory victim.
+   3. With ``dir_valid`` the record also takes the entry (``dir_way`` in the secondary line's directory set). With ``ret_valid``, ``TP_MOVE_TAKE`` follows with ``op.move_on``, ``op.dir_way`` set to that entry and ``ret_dirty``. ``op.place`` is ``PLACE_MASK`` when ``stale`` was set and ``PLACE_DROP`` otherwise. The take's ``RES_DONE`` clears the way from the record.
+   4. With ``snp_targets`` instead (classic policy), ``move_on`` is cleared and the sequence of a directory victim follows from its step 2 with that entry, including the return of the relocated line.
+   5. In the cycle after the last of these results the record and the secondary line are dropped and ``TP_READ`` is issued again, as after a directory victim.
 
 Read of an LLC-absent line
    1. ``TP_READ`` returns ``absent`` with the way that now holds the line's tag, the grant and the snoop of a hit.
