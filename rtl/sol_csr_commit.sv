@@ -101,6 +101,8 @@ module sol_csr_commit
   logic commit_legal;
   logic [WAY_W:0] retire_count;
   logic [NUM_PARTS-1:0] part_retired;
+  way_vec_t             sole_ways;
+  logic                 no_placement;
   logic need_flush;
   logic need_absent;
   logic [NUM_SLICES-1:0] active_slice_mask;
@@ -129,6 +131,21 @@ module sol_csr_commit
     end
   end
 
+  // A relocation may never take the last way of a partition that is not retired. When every way
+  // left is some partition's last one, no relocation can be placed anywhere.
+  always_comb begin
+    way_vec_t left;
+    sole_ways = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      left = shadow_part_mask_q[p] & ~shadow_retired_q;
+      if (left != '0 && (left & (left - way_vec_t'(1))) == '0) begin
+        sole_ways |= left;
+      end
+    end
+  end
+
+  assign no_placement = (~shadow_retired_q & ~sole_ways) == '0;
+
   always_comb begin
     unique case (active_slices_q)
       SLICES_4: active_slice_mask = NUM_SLICES'(8'h0F);
@@ -149,6 +166,7 @@ module sol_csr_commit
       shadow_incl_q inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
       shadow_slices_q inside {SLICES_8, SLICES_4, SLICES_2} &&
       !(shadow_incl_q == POLICY_RELOCATING && retire_count > (WAY_W + 1)'(RELOC_RETIRE_LIMIT)) &&
+      !(shadow_incl_q == POLICY_RELOCATING && no_placement) &&
       part_retired == '0 && !marked_in_use;
 
   // The jobs of the full quiesce are chosen at the start. A shadow write during the commit

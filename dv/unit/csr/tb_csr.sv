@@ -43,6 +43,7 @@ module tb_csr;
   logic       [             2:0]                  pprot;
   logic                                           pready;
   data_t                                          prdata;
+  data_t                                          part_masks[NUM_PARTS];
   logic                                           pslverr;
   cfg_t                                           cfg;
   logic                                           quiesce;
@@ -928,8 +929,10 @@ module tb_csr;
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
 
     // refused commits: reserved encodings, eight retired ways in the relocating policy, a
-    // partition left without a way and a partition mask of zero
-    for (int refusal = 2; refusal < 7; refusal++) begin
+    // partition left without a way, a partition mask of zero, and one-way masks that leave a
+    // relocation no way to take in the relocating policy
+    for (int p = 0; p < NUM_PARTS; p++) reg_read(a_part(p), part_masks[p], "PART_MASK");
+    for (int refusal = 2; refusal < 8; refusal++) begin
       data_t bad;
       data_t bad_retire;
       data_t active_before;
@@ -944,6 +947,11 @@ module tb_csr;
         end
         4: bad_retire = 32'h0000_00F0;
         5: reg_write(a_part(9), '0, "PART_MASK[9] zero");
+        7: begin
+          bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING"));
+          bad_retire = '0;
+          for (int p = 0; p < NUM_PARTS; p++) reg_write(a_part(p), data_t'(1) << p, "PART_MASK");
+        end
         default: bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
             field("SOL_LLC_CFG_SLICES", 3);
       endcase
@@ -968,6 +976,23 @@ module tb_csr;
       reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
       reg_write(a_part(9), hdr("SOL_LLC_PART_MASK_RESET"), "PART_MASK[9]");
     end
+    for (int p = 0; p < NUM_PARTS; p++)
+      reg_write(a_part(p), part_masks[p], "PART_MASK");
+
+    // the same one-way masks leave a relocation a way once one way is in two masks
+    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
+    reg_write(a_retire, '0, "RETIRE");
+    for (int p = 0; p < NUM_PARTS; p++) reg_write(a_part(p), data_t'(1) << p, "PART_MASK");
+    reg_write(a_part(15), 32'h0000_C000, "PART_MASK[15]");
+    reg_write(a_part(14), 32'h0000_C000, "PART_MASK[14]");
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    @(negedge clk);
+    wait_commit_end(cycles);
+    check(cfg.incl == POLICY_RELOCATING && cfg.part_mask[14] == 16'hC000,
+          "one-way masks with a way of two masks accepted in the relocating policy");
+    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+    for (int p = 0; p < NUM_PARTS; p++)
+      reg_write(a_part(p), hdr("SOL_LLC_PART_MASK_RESET"), "PART_MASK");
 
     // seven retired ways are accepted in the relocating policy
     reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
