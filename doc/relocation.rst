@@ -367,3 +367,5 @@ A reference model keeps the bitmap and the search pointer and checks each placem
 Pointer operations find their entry lost now and then, and the clearing drop placement that follows is replayed at random. Directed phases cover an empty bitmap, a bitmap holding only the home set, single bits around the pointer, a few bits across groups, the search limit at 0, 1, 3 and 15 with a register change during a move, sixty replays in a row, returns to a full home set with clean and dirty lines, both slots busy while grants are withheld, lost entries of clean and dirty lines beside returns, and resets in the middle of moves followed by a check that an untouched bit reads as set. The testbench prints ``N passed, M failed`` and exits with an error on any failure. The plusarg ``+seed=N`` selects the seed, ``+trace`` prints every event at the ports, and ``+dump`` prints every valid output in each cycle, so that two runs can be compared line by line. The three runs pass.
 
 The slice unit test (``make unit-slice``) runs the relocating policy on seeds 5 to 8 against its own model of the line values. On seeds 5 to 7 it also loses the entry of a moved line twice. Partition 0 is limited to two ways of a set, both filled with lines that core 0 holds in E, and a read of a third line hands one of them to a slot. The testbench flips two bits of the handed entry through the RAM backdoor two cycles after the hand-over. In the first round the line is clean, the pointer operation finds the error, core 0 then writes the line silently and core 2 reads it. In the second round the line is dirty in the LLC and another read in the directory set finds the error first. The test checks the error records, that no relocation is counted, that the dirty copy reaches memory, and that each read returns the latest value with the former holder invalidated. The eight seeds pass.
+
+Every seed of the slice test ends with three move-on rounds, each after a reset of the slice. Partition 0 is limited to ways 0 and 1 of set 1, both held by core 0, and a read of a third line relocates one of them into set 0, which is the first set the search finds after a reset. Partition 1 is then narrowed to that way of set 0, and a read of partition 1 in set 0 must move the line out. The rounds run the seed's own policy, the same with the line's home entry damaged before the read, and the non-inclusive policy. The test checks that the read takes the freed way, the relocation, inclusion-victim and directory-error counts of each case, the holder's state, and the value and states after another core reads the moved line.

@@ -436,12 +436,14 @@ package sol_pkg;
     logic        snooped;
     walk_mode_e  walk;
     logic        evacuate;
+    logic        move_on;
   } tp_op_t;
 
   typedef enum logic [1:0] {
     RES_DONE = 2'd0,
     RES_REPLAY = 2'd1,
-    RES_DIR_VICTIM = 2'd2
+    RES_DIR_VICTIM = 2'd2,
+    RES_MOVE_ON = 2'd3
   } tp_status_e;
 
   typedef struct packed {
@@ -509,6 +511,7 @@ package sol_pkg;
     logic       dirty;
     dir_way_t   dir_way;
     logic       drop;
+    set_t       source;
   } reloc_take_t;
 
   // data array

@@ -68,6 +68,7 @@ module sol_reloc
 
   slot_vec_t                         search_valid;
   set_t            [RELOC_SLOTS-1:0] search_home;
+  set_t            [RELOC_SLOTS-1:0] search_source;
   slot_vec_t                         search_grant;
   slot_vec_t                         search_done;
   slot_id_t                          search_pick;
@@ -110,6 +111,7 @@ module sol_reloc
       .search_valid_i(|search_valid),
       .search_slot_i (search_pick),
       .search_home_i (search_home[search_pick]),
+      .search_source_i(search_source[search_pick]),
       .result_valid_o(result_valid),
       .result_slot_o (result_slot),
       .result_found_o(result_found),
@@ -143,6 +145,7 @@ module sol_reloc
         .free_o        (slot_free_o[slot]),
         .search_valid_o(search_valid[slot]),
         .search_home_o (search_home[slot]),
+        .search_source_o(search_source[slot]),
         .search_grant_i(search_grant[slot]),
         .search_done_i (search_done[slot]),
         .search_found_i(result_found),

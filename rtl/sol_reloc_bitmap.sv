@@ -15,6 +15,7 @@ module sol_reloc_bitmap
     input logic     search_valid_i,
     input slot_id_t search_slot_i,
     input set_t     search_home_i,
+    input set_t     search_source_i,
 
     // search result
     output logic     result_valid_o,
@@ -118,6 +119,7 @@ module sol_reloc_bitmap
   logic                    stage_valid_q;
   slot_id_t                stage_slot_q;
   set_t                    stage_home_q;
+  set_t                    stage_source_q;
   logic                    stage_hit_q;
   group_t                  stage_group_q;
   group_vec_t              stage_select_q;
@@ -127,6 +129,8 @@ module sol_reloc_bitmap
   row_t                    row_start;
   logic                    home_in_group;
   row_t                    row_home;
+  logic                    source_in_group;
+  row_t                    row_source;
   row_t                    row_avail;
   row_t                    row_upper;
   offset_t                 row_pick;
@@ -196,6 +200,7 @@ module sol_reloc_bitmap
       stage_valid_q <= 1'b0;
       stage_slot_q <= '0;
       stage_home_q <= '0;
+      stage_source_q <= '0;
       stage_hit_q <= 1'b0;
       stage_group_q <= '0;
       stage_select_q <= '0;
@@ -205,6 +210,7 @@ module sol_reloc_bitmap
       if (search_valid_i) begin
         stage_slot_q <= search_slot_i;
         stage_home_q <= search_home_i;
+        stage_source_q <= search_source_i;
         stage_hit_q <= |groups_q;
         stage_group_q <= pick_index;
         stage_select_q <= pick;
@@ -221,11 +227,13 @@ module sol_reloc_bitmap
     end
   end
 
-  // set at or after the pointer, wrapping, home set excluded
+  // set at or after the pointer, wrapping, home set and the set the line left excluded
   assign row_start = stage_group_q == pointer_group ? row_from(pointer_offset) : '1;
   assign home_in_group = set_group(stage_home_q) == stage_group_q;
   assign row_home = home_in_group ? row_t'(1) << stage_home_q[OFFSET_W-1:0] : '0;
-  assign row_avail = row & ~row_home;
+  assign source_in_group = set_group(stage_source_q) == stage_group_q;
+  assign row_source = source_in_group ? row_t'(1) << stage_source_q[OFFSET_W-1:0] : '0;
+  assign row_avail = row & ~row_home & ~row_source;
   assign row_upper = row_avail & row_start;
   assign row_pick = row_first(|row_upper ? row_upper : row_avail);
   assign found = stage_hit_q && |row_avail;
@@ -271,6 +279,8 @@ module sol_reloc_bitmap
   `SOL_ASSERT_KNOWN(bit_set_known, bit_valid_i ? bit_set_i : '0, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(search_valid_known, search_valid_i, clk_i, rst_ni)
   `SOL_ASSERT(found_not_home, stage_valid_q && found |-> found_set != stage_home_q, clk_i, rst_ni)
+  `SOL_ASSERT(found_not_source, stage_valid_q && found |-> found_set != stage_source_q, clk_i,
+              rst_ni)
   `SOL_ASSERT(found_bit_set, stage_valid_q && found |-> bits_q[stage_group_q][row_pick], clk_i,
               rst_ni)
   `SOL_ASSERT(pointer_past_choice,

@@ -20,6 +20,7 @@ module sol_reloc_slot
     // bitmap search
     output logic search_valid_o,
     output set_t search_home_o,
+    output set_t search_source_o,
     input  logic search_grant_i,
     input  logic search_done_i,
     input  logic search_found_i,
@@ -80,6 +81,7 @@ module sol_reloc_slot
   logic                            dirty_q;
   logic                            drop_q;
   dir_way_t                        dir_way_q;
+  set_t                            source_q;
   set_t                            target_set_q;
   way_t                            target_way_q;
   wb_id_t                          wb_entry_q;
@@ -204,6 +206,7 @@ module sol_reloc_slot
       drop_q       <= 1'b0;
       limit_q      <= '0;
       dir_way_q    <= '0;
+      source_q     <= '0;
       target_set_q <= '0;
       target_way_q <= '0;
       wb_entry_q   <= '0;
@@ -223,6 +226,7 @@ module sol_reloc_slot
         drop_q       <= take_i.drop;
         limit_q      <= reloc_limit_i == '0 ? RELOC_LIMIT_W'(1) : reloc_limit_i;
         dir_way_q    <= take_i.dir_way;
+        source_q     <= take_i.source;
         target_set_q <= line_set(take_i.line);
         target_way_q <= '0;
         failures_q   <= '0;
@@ -282,6 +286,7 @@ module sol_reloc_slot
   // bitmap search
   assign search_valid_o = state_q == SLOT_SEARCH;
   assign search_home_o = line_set(line_q);
+  assign search_source_o = source_q;
 
   // operations
   assign op_valid_o = state_q inside {SLOT_PLACE, SLOT_POINTER, SLOT_CLEAR};
@@ -380,6 +385,8 @@ module sol_reloc_slot
   `SOL_ASSERT(search_done_expected, search_done_i |-> state_q == SLOT_SEARCH_WAIT, clk_i, rst_ni)
   `SOL_ASSERT(search_not_home,
               search_done_i && search_found_i |-> search_set_i != line_set(line_q), clk_i, rst_ni)
+  `SOL_ASSERT(search_not_source, search_done_i && search_found_i |-> search_set_i != source_q,
+              clk_i, rst_ni)
   `SOL_ASSERT(write_held, wr_valid_o && !wr_done_i |=> wr_valid_o && $stable(wr_o), clk_i, rst_ni)
   `SOL_ASSERT(write_done_when_valid, wr_done_i |-> wr_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(wb_grant_when_valid, wb_grant_i |-> wb_valid_o, clk_i, rst_ni)

@@ -387,7 +387,8 @@ module sol_tagpipe
   logic lost_entry_quarantined;
   logic lost_q;
 
-  assign lost_set = commit && chk_q.op.op == TP_MOVE_POINTER && chk_q.decision.res.stale;
+  assign lost_set = commit && (chk_q.op.op == TP_MOVE_POINTER && chk_q.decision.res.stale ||
+                               chk_q.decision.move_lost);
   assign lost_entry_quarantined = chk_q.decision.dir_quarantine[chk_q.op.dir_way];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -678,8 +679,8 @@ module sol_tagpipe
   `SOL_ASSERT(one_claim_per_slot, $onehot0(slot_claim_chk_q) && (slot_claim_chk_q & slot_claim_res_q) == '0,
               clk_i, rst_ni)
   `SOL_ASSERT(init_done_stays, init_done_o |=> init_done_o, clk_i, rst_ni)
-  `SOL_ASSERT(lost_only_from_quarantined_pointer, lost_set |-> lost_entry_quarantined, clk_i,
-              rst_ni)
+  `SOL_ASSERT(lost_only_from_quarantined_pointer,
+              lost_set && chk_q.op.op == TP_MOVE_POINTER |-> lost_entry_quarantined, clk_i, rst_ni)
   `SOL_ASSERT(no_issue_during_init, !init_done_o |-> !grant_valid, clk_i, rst_ni)
   `SOL_ASSERT(forward_sources_exclusive,
               cmp_valid_q |-> !(wr_q.valid && hist_q.valid && line_dir_set(line_t'(wr_q.set)

@@ -246,7 +246,7 @@ module sol_tagpipe_decide
     endcase
 
     // the location of a line that leaves its entry, for the data write and the take
-    if (d.res.ret_valid) begin
+    if (d.res.ret_valid && !(op_i.op == TP_DIR_RELEASE && op_i.move_on)) begin
       d.res.way       = dir_entry.ptr_way;
       d.res.way_valid = 1'b1;
       d.res.data_set  = dir_entry.ptr_set;
@@ -266,6 +266,22 @@ module sol_tagpipe_decide
       d.err.kind  = ERR_DIR_UE;
       d.err.set   = set_t'(dir_set);
       d.err.way   = way_t'(op_i.dir_way);
+      d.err.line  = op_i.line;
+      d.err.core  = '0;
+    end
+
+    // a line moved out of a way whose entry was lost is reported like a lost pointer
+    if (op_i.op == TP_DIR_RELEASE && d.move_lost) begin
+      if (dir_i.err.valid && dir_i.err.uncorrectable) begin
+        d.err.way      = dir_i.err.way;
+        d.err.syndrome = dir_i.err.syndrome;
+      end else begin
+        d.err.way      = first_way(way_vec_t'(dir_i.quarantine));
+        d.err.syndrome = SYNDROME_W'(DIR_MARK);
+      end
+      d.err.valid = 1'b1;
+      d.err.kind  = ERR_DIR_UE;
+      d.err.set   = set_t'(dir_set);
       d.err.line  = op_i.line;
       d.err.core  = '0;
     end
@@ -290,7 +306,7 @@ module sol_tagpipe_decide
       valid_i && decision_o.res.status == RES_DIR_VICTIM |-> !dir_i.lock[decision_o.res.dvic_way],
       clk_i, rst_ni)
   `SOL_ASSERT(release_names_entry,
-              valid_i && op_i.op == TP_DIR_RELEASE && dir_i.hit |-> dir_i.hit_way == op_i.dir_way,
+              valid_i && op_i.op == TP_DIR_RELEASE && !op_i.move_on && dir_i.hit |-> dir_i.hit_way == op_i.dir_way,
               clk_i, rst_ni)
   `SOL_ASSERT(miss_has_no_entry,
               valid_i && op_i.op == TP_READ && !found && !tag_i.quarantine_any |-> !dir_i.hit || dir_entry.llc_absent,

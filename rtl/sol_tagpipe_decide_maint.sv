@@ -157,6 +157,7 @@ module sol_tagpipe_decide_maint
             d.take.part                  = hit_entry.part;
             d.take.dirty                 = hit_entry.dirty;
             d.take.dir_way               = dir_i.hit_way;
+            d.take.source                = set;
             d.reloc_read                 = 1'b1;
             d.res.rel_valid              = 1'b1;
             d.res.vic_line               = op_i.line;

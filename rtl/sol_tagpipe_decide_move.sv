@@ -133,9 +133,32 @@ module sol_tagpipe_decide_move
 
       // a relocated line whose last holder left is taken out of its way into a slot
       TP_MOVE_TAKE: begin
-        // A take of an evacuation moves the line to a slot that may relocate, keeping its entry.
-        // Any other take of an internal request drops the line.
-        if (op_i.maint != MAINT_NONE && op_i.evacuate) begin
+        // A take of a move-on relocates the line, or drops it after its entry went. A
+        // quarantined way gives the line the requester's partition, not the damaged field.
+        if (op_i.move_on) begin
+          if (op_i.place == PLACE_DROP ? slot_any : reloc_slot_any) begin
+            d.tag_entries[op_i.way] = '0;
+            d.take_valid            = 1'b1;
+            d.take.slot             = op_i.place == PLACE_DROP ? slot_pick : reloc_slot_pick;
+            d.take.kind             = op_i.place == PLACE_DROP ? MOVE_RETURN : MOVE_RELOCATE;
+            d.take.line             = op_i.line;
+            d.take.part             = tag_i.quarantine[op_i.way] ? op_i.part :
+                                      tag_i.entries[op_i.way].part;
+            d.take.dirty            = op_i.dirty;
+            d.take.dir_way          = op_i.dir_way;
+            d.take.drop             = op_i.place == PLACE_DROP;
+            d.take.source           = op_i.set;
+            d.reloc_read            = 1'b1;
+            d.res.way               = op_i.way;
+            d.res.rel_valid         = 1'b1;
+            d.res.vic_line          = op_i.line;
+          end else begin
+            d.res.status = RES_REPLAY;
+          end
+
+          // A take of an evacuation moves the line to a slot that may relocate, keeping its entry.
+          // Any other take of an internal request drops the line.
+        end else if (op_i.maint != MAINT_NONE && op_i.evacuate) begin
           if (reloc_slot_any) begin
             d.tag_entries[op_i.way] = '0;
             d.take_valid            = 1'b1;
@@ -145,6 +168,7 @@ module sol_tagpipe_decide_move
             d.take.part             = tag_i.entries[op_i.way].part;
             d.take.dirty            = op_i.dirty;
             d.take.dir_way          = op_i.dir_way;
+            d.take.source           = op_i.set;
             d.reloc_read            = 1'b1;
             d.res.way               = op_i.way;
             d.res.rel_valid         = 1'b1;
@@ -165,6 +189,7 @@ module sol_tagpipe_decide_move
           d.take.part             = tag_i.entries[op_i.way].part;
           d.take.dirty            = op_i.dirty;
           d.take.drop             = tag_i.quarantine[op_i.way];
+          d.take.source           = op_i.set;
           d.reloc_read            = 1'b1;
           d.res.way               = op_i.way;
           d.res.rel_valid         = 1'b1;

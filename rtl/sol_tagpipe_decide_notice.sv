@@ -43,6 +43,7 @@ module sol_tagpipe_decide_notice
   logic       sender_dirty;
   logic       drop_allowed;
   logic       last_holder;
+  logic       moved_here;
   dir_entry_t dir_new;
 
   assign set               = facts_i.set;
@@ -67,6 +68,10 @@ module sol_tagpipe_decide_notice
   assign owner_writeback   = dir_i.hit && dir_entry.state == DIR_EXCLUSIVE && dir_entry.sharers == requester;
   assign sender_dirty      = dir_i.marked && op_i.snooped && op_i.dirty;
   assign drop_allowed      = incl_i == POLICY_NON_INCLUSIVE;
+
+  // the entry of a line being moved out still points at the way the read wants
+  assign moved_here = dir_i.hit && dir_entry.ptr_valid && dir_entry.ptr_set == op_i.set &&
+      dir_entry.ptr_way == op_i.way && !tag_i.hit;
 
   always_comb begin
     dir_new = dir_entry;
@@ -187,8 +192,46 @@ module sol_tagpipe_decide_notice
         end
       end
 
-      // directory victim released after its snoops
-      TP_DIR_RELEASE: begin
+      // Home pass of a relocated line that a read moves out of (op.set, op.way). The location
+      // comes from the op, because the entry may be gone.
+      TP_DIR_RELEASE: if (op_i.move_on) begin
+        d.res.data_set = op_i.set;
+        d.res.way      = op_i.way;
+        if (moved_here) begin
+          d.res.dir_way   = dir_i.hit_way;
+          d.res.dir_valid = 1'b1;
+          unique case (incl_i)
+            POLICY_CLASSIC: begin
+              d.res.snp_targets   = dir_entry.sharers;
+              d.res.snp_op        = SNP_INVALIDATE;
+              d.count_incl_victim = 1'b1;
+            end
+            POLICY_NON_INCLUSIVE: begin
+              d.dir_entries[dir_i.hit_way] = dir_make_absent(dir_entry);
+              d.res.ret_valid              = 1'b1;
+              d.res.ret_dirty              = dir_entry.reloc_dirty;
+              d.res.way_valid              = 1'b1;
+            end
+            default: begin
+              d.dir_entries[dir_i.hit_way] = dir_clear_pointer(dir_entry);
+              d.res.ret_valid              = 1'b1;
+              d.res.ret_dirty              = dir_entry.reloc_dirty;
+              d.res.stale                  = 1'b1;
+              d.res.way_valid              = 1'b1;
+            end
+          endcase
+
+          // The entry was lost, so the line is dropped to memory. Beside a home copy or an entry
+          // elsewhere the relocated copy is the older one and is dropped without a write.
+        end else begin
+          d.res.ret_valid = 1'b1;
+          d.res.ret_dirty = !dir_i.hit && !tag_i.hit;
+          d.res.way_valid = 1'b1;
+          d.move_lost     = !dir_i.hit && !tag_i.hit;
+        end
+
+        // directory victim released after its snoops
+      end else begin
         if (dir_i.hit) begin
           d.dir_entries[dir_i.hit_way] = '0;
         end

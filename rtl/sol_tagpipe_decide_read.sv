@@ -202,6 +202,7 @@ module sol_tagpipe_decide_read
               d.take.part      = tag_i.entries[tag_i.victim_way].part;
               d.take.dirty     = victim_dirty;
               d.take.dir_way   = victim_dir_way;
+              d.take.source    = set;
               d.reloc_read     = 1'b1;
               d.res.rel_valid  = 1'b1;
               d.res.vic_line   = victim_line;
@@ -241,8 +242,16 @@ module sol_tagpipe_decide_read
             entry_needed = !absent_read;
           end
 
-          // No way can be taken. A set whose only candidates are relocated lines is where a
-          // relocated victim would become the secondary line of the tracker.
+          // The partition has only relocated ways left in this set, so one of them is moved out
+          // and the read comes again. The line goes on the compare like a directory victim.
+        end else if (allocating && tag_i.move_valid) begin
+          d.res.status    = RES_MOVE_ON;
+          d.res.dvic_line = {tag_i.entries[tag_i.move_way].tag, tag_i.entries[tag_i.move_way].home};
+          d.res.way       = tag_i.move_way;
+          d.res.way_valid = 1'b1;
+          d.cam_dir       = 1'b1;
+
+          // no way can be taken while ways are locked
         end else if (allocating) begin
           d.res.status = RES_REPLAY;
         end

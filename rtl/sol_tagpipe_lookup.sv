@@ -30,6 +30,7 @@ module sol_tagpipe_lookup
   way_vec_t                                   nonheld_candidates;
   way_vec_t                                   relocated;
   way_vec_t                                   guarded;
+  way_vec_t                                   move_candidates;
   way_vec_t                                   place_invalid;
   way_vec_t                                   place_candidates;
   repl_state_t                                repl;
@@ -80,6 +81,12 @@ module sol_tagpipe_lookup
       guarded |= single_way(usable) ? usable : '0;
     end
   end
+
+  // A read whose partition has no way left that is neither retired nor relocated moves a relocated
+  // line out. Locked and quarantined ways count as left, so a lock only makes it replay.
+  assign move_candidates = allowed & relocated;
+  assign look_o.move_valid = (alloc_mask_i & ~relocated) == '0 && |move_candidates;
+  assign look_o.move_way = first_way(move_candidates);
 
   assign place_invalid    = invalid_candidates & ~(guard_i ? guarded : '0);
   assign place_candidates = nonheld_candidates & ~(guard_i ? guarded : '0);

@@ -57,6 +57,8 @@ package sol_tagpipe_pkg;
     way_vec_t     aged_ways;
     logic [RRPV_W-1:0] age_step;
     logic         nonheld_valid;
+    logic         move_valid;
+    way_t         move_way;
     logic         quarantine_any;
     way_vec_t     lock;
     row_err_t     err;
@@ -105,6 +107,7 @@ package sol_tagpipe_pkg;
     logic         count_incl_victim;
     logic         count_dir_victim;
     logic         mark_set;
+    logic         move_lost;
     err_rec_t     err;
   } decision_t;
 

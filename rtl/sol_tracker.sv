@@ -238,10 +238,11 @@ module sol_tracker
   assign held_lines = {slot_lines_i, mem_lines_i};
 
   // decoded from the result itself, so that the victim check does not wait for the trackers
-  assign sec_bypass.valid = res_valid && (res_i.status == RES_DIR_VICTIM ||
+  assign sec_bypass.valid = res_valid && (res_i.status inside {RES_DIR_VICTIM, RES_MOVE_ON} ||
       (res_i.status == RES_DONE && res_i.vic_valid));
   assign sec_bypass.tracker = res_i.tracker;
-  assign sec_bypass.line = res_i.status == RES_DIR_VICTIM ? res_i.dvic_line : res_i.vic_line;
+  assign sec_bypass.line = res_i.status inside {RES_DIR_VICTIM, RES_MOVE_ON} ? res_i.dvic_line :
+      res_i.vic_line;
 
   assign wdata_wb = wdata_valid_i && wdata_i.kind == WDATA_WRITEBACK;
   assign wdata_snoop = wdata_valid_i && wdata_i.kind == WDATA_SNOOP;

@@ -122,6 +122,27 @@ module sol_tracker_entry_lookup
       end
     end
 
+    // A relocated line is moved out of the way the read needs. It is held like a directory
+    // victim, and the home pass on its own row comes first.
+    if (result && entry_i.op_kind == TP_READ && res_i.status == RES_MOVE_ON) begin
+      entry_d.state         = ENTRY_DIR_VICTIM;
+      entry_d.sec_valid     = 1'b1;
+      entry_d.sec_line      = res_i.dvic_line;
+      sec_set_o             = 1'b1;
+      entry_d.loc           = '0;
+      entry_d.loc.llc_valid = 1'b1;
+      entry_d.loc.set       = res_i.data_set;
+      entry_d.loc.way       = res_i.way;
+      entry_d.ret_set       = res_i.data_set;
+      entry_d.ret_way       = res_i.way;
+      entry_d.dvic_dirty    = 1'b0;
+      entry_d.dvic_absent   = 1'b0;
+      entry_d.move_on       = 1'b1;
+      entry_d.move_drop     = 1'b0;
+      entry_d.op_req        = 1'b1;
+      entry_d.op_kind       = TP_DIR_RELEASE;
+    end
+
     if (lookup_done) begin
       entry_d.state         = ENTRY_SERVE;
       entry_d.loc.llc_valid = res_i.way_valid;
@@ -239,7 +260,27 @@ module sol_tracker_entry_lookup
         entry_d.ret_set       = res_i.data_set;
         entry_d.ret_way       = res_i.way;
       end
-      if (entry_i.dvic_dirty && res_i.way_valid) begin
+      // The home pass of a move-on locks the entry on the line's own row. In the classic policy
+      // the holders are snooped and the line is released as a directory victim.
+      if (entry_i.move_on) begin
+        entry_d.loc.dir_valid = res_i.dir_valid;
+        entry_d.loc.dir_set   = line_dir_set(entry_i.sec_line);
+        entry_d.loc.dir_way   = res_i.dir_way;
+        entry_d.dvic_way      = res_i.dir_way;
+        entry_d.move_drop     = !res_i.stale;
+        entry_d.wr_sec        = 1'b1;
+        if (!res_i.ret_valid && res_i.dir_valid) begin
+          entry_d.move_on = 1'b0;
+          entry_d.wr_sec  = 1'b0;
+          if (|res_i.snp_targets) begin
+            entry_d.dvic_pend   = 1'b1;
+            entry_d.vic_targets = res_i.snp_targets;
+          end else begin
+            entry_d.op_req  = 1'b1;
+            entry_d.op_kind = TP_DIR_RELEASE;
+          end
+        end
+      end else if (entry_i.dvic_dirty && res_i.way_valid) begin
         entry_d.loc.llc_valid = 1'b1;
         entry_d.loc.set       = res_i.data_set;
         entry_d.loc.way       = res_i.way;
@@ -263,8 +304,10 @@ module sol_tracker_entry_lookup
       loc_drop_o            = 1'b1;
     end
 
-    // back to the lookup once the directory victim is gone
+    // back to the lookup once the directory victim or the moved line is gone
     if (dvic_finish) begin
+      entry_d.move_on     = 1'b0;
+      entry_d.move_drop   = 1'b0;
       entry_d.state       = ENTRY_LOOKUP;
       entry_d.sec_valid   = 1'b0;
       sec_drop_o          = 1'b1;
@@ -300,13 +343,16 @@ module sol_tracker_entry_lookup
                        entry_i.maint || entry_i.req.op == REQ_WRITEBACK ? entry_i.pass_dirty :
                        entry_i.dvic_dirty;
     op_o.set = entry_i.ret_set;
-    op_o.way = entry_i.op_kind == TP_MOVE_TAKE ? entry_i.ret_way : entry_i.way;
-    op_o.dir_way = entry_i.op_kind == TP_DIR_RELEASE ? entry_i.dvic_way : entry_i.dir_way;
+    op_o.way = entry_i.op_kind == TP_MOVE_TAKE || entry_i.move_on ? entry_i.ret_way : entry_i.way;
+    op_o.dir_way = entry_i.op_kind == TP_DIR_RELEASE || entry_i.move_on ? entry_i.dvic_way :
+                   entry_i.dir_way;
     op_o.way_valid = entry_i.way_valid;
     op_o.dir_created = entry_i.dir_created;
     op_o.maint = entry_i.maint ? entry_i.maint_op : MAINT_NONE;
     op_o.snooped = entry_i.pass_snooped;
     op_o.evacuate = entry_i.evacuate;
+    op_o.move_on = entry_i.move_on;
+    op_o.place = entry_i.move_on && entry_i.move_drop ? PLACE_DROP : PLACE_MASK;
   end
 
   // assertions
@@ -324,8 +370,15 @@ module sol_tracker_entry_lookup
   `SOL_ASSERT(return_only_once, result && res_i.ret_valid |-> !entry_i.ret_pend && !take_open,
               clk_i, rst_ni)
   `SOL_ASSERT(dir_victim_only_for_read,
-              result && entry_i.op_kind != TP_READ |-> res_i.status != RES_DIR_VICTIM, clk_i,
+              result && entry_i.op_kind != TP_READ |-> !(res_i.status inside {RES_DIR_VICTIM, RES_MOVE_ON}),
+              clk_i, rst_ni)
+  `SOL_ASSERT(move_on_only_in_lookup,
+              entry_i.move_on |-> entry_i.state == ENTRY_DIR_VICTIM && !entry_i.maint, clk_i,
               rst_ni)
+  `SOL_ASSERT(move_on_take_from_read_way,
+              result && entry_i.move_on && entry_i.op_kind == TP_DIR_RELEASE && res_i.ret_valid |->
+                  res_i.data_set == entry_i.ret_set && res_i.way == entry_i.ret_way,
+              clk_i, rst_ni)
   `SOL_ASSERT(read_result_kind,
               result && entry_i.op_kind == TP_READ && res_i.status == RES_DONE |-> $onehot
               ({res_i.poison_err, res_i.dataless, res_i.data_read, res_i.fill || res_i.absent}),

@@ -108,6 +108,9 @@ package sol_tracker_pkg;
     dir_way_t dvic_way;
     logic dvic_dirty;
     logic dvic_absent;
+    // relocated line that the read moves out of the way it needs, and whether it is dropped
+    logic move_on;
+    logic move_drop;
 
     // snoop jobs
     logic prim_pend;

@@ -44,6 +44,7 @@ module fv_reloc_bitmap
       .search_valid_i(search_valid_i),
       .search_slot_i (search_slot_i),
       .search_home_i (search_home_i),
+      .search_source_i(search_home_i),
       .result_valid_o(result_valid),
       .result_slot_o (result_slot),
       .result_found_o(result_found),

@@ -424,6 +424,7 @@ module tb_reloc;
     handed.dirty = take_q[0].dirty;
     handed.dir_way = dir_way_t'($urandom);
     handed.drop = handed.kind == MOVE_RETURN && chance(p_take_drop);
+    handed.source = line_set(handed.line);
     void'(take_q.pop_front());
     claimed[slot] = 1'b1;
     cal_take_v[at%CALENDAR] = 1'b1;

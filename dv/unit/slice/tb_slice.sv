@@ -232,6 +232,8 @@ module tb_slice;
   bit          unheld_allowed;
   bit          dir_ue_allowed;
   int unsigned n_lost_moves;
+  int unsigned n_move_ons;
+  part_t       issue_part;
   err_rec_t    dir_ue_seen     [$];
 
   // memory holds the line address in every word, a store adds the core and a version
@@ -317,7 +319,7 @@ module tb_slice;
     q.op   = op;
     q.line = lines[index];
     q.txn  = txn_t'(txn);
-    q.part = '0;
+    q.part = issue_part;
     q.evict_credit = 1'b0;
     unique case (op)
       REQ_READ_SHARED: pend[core][index] = P_READ_SHARED;
@@ -1112,6 +1114,172 @@ module tb_slice;
     release_all();
   endtask
 
+  // tag row of a set from the RAM, while the slice is quiet
+  function automatic logic [TAG_ROW_W-1:0] tag_row(set_t set);
+    unique case (set[BANK_W-1:0])
+      2'd0: return dut.u_tagpipe.gen_bank[0].u_tag_ram.backdoor_read(32'(set[LLC_SET_BITS-1:BANK_W]));
+      2'd1: return dut.u_tagpipe.gen_bank[1].u_tag_ram.backdoor_read(32'(set[LLC_SET_BITS-1:BANK_W]));
+      2'd2: return dut.u_tagpipe.gen_bank[2].u_tag_ram.backdoor_read(32'(set[LLC_SET_BITS-1:BANK_W]));
+      default: return dut.u_tagpipe.gen_bank[3].u_tag_ram.backdoor_read(32'(set[LLC_SET_BITS-1:BANK_W]));
+    endcase
+  endfunction
+
+  function automatic tag_entry_t tag_of(set_t set, int unsigned way);
+    logic [TAG_ROW_W-1:0] row;
+    row = tag_row(set);
+    return tag_entry_t'(row[way*TAG_CODE_W+:TAG_ENTRY_W]);
+  endfunction
+
+  // a line of a set that is neither in the LLC nor held
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int fresh_line(set_t set);
+    for (int unsigned i = 0; i < line_count; i++) begin
+      bit known;
+      known = 1'b0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) known |= state[c][i] != C_I;
+      for (int unsigned way = 0; way < LLC_WAYS; way++) begin
+        tag_entry_t entry;
+        entry = tag_of(set, way);
+        known |= entry.valid && !entry.relocated && {entry.tag, set} == lines[i];
+      end
+      if (line_set(lines[i]) == set && !known) return int'(i);
+    end
+    return -1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Right after a reset the first relocation of a held line of set 1 lands in set 0. Partition 1
+  // is then narrowed to that way, as a commit would, and its next miss in set 0 must move the
+  // line out under the given policy. With lose set, the line's home entry is damaged first, so
+  // the move-on drops it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic move_on_round(incl_policy_e policy, bit lose);
+    int          reader;
+    int          fresh;
+    int          moved;
+    int          way;
+    int unsigned relocations_before;
+    int unsigned victims_before;
+    bit          ok;
+    int unsigned errors_before;
+    incl_policy_e seed_policy;
+    logic [NUM_PARTS-1:0][LLC_WAYS-1:0] masks;
+
+    seed_policy = cfg.incl;
+    masks  = cfg.part_mask;
+    reset_all();
+    wait (init_done);
+    repeat (20) @(posedge clk);
+
+    cfg.incl = POLICY_RELOCATING;
+    cfg.part_mask[0] = LLC_WAYS'(3);
+    hold_ways(1'b0, ok);
+    reader = absent_line();
+    check(ok && reader >= 0, "move-on: set 1 could not be prepared");
+    if (!(ok && reader >= 0)) begin
+      cfg.incl = seed_policy;
+      cfg.part_mask = masks;
+      return;
+    end
+    read_line(core_id_t'(1), reader, REQ_READ_SHARED, "read that relocates a held line");
+    for (int unsigned wait_cycles = 0; wait_cycles < 2000 && !dut.u_reloc.idle_o; wait_cycles++) begin
+      @(posedge clk);
+    end
+
+    way = -1;
+    moved = -1;
+    for (int unsigned slot_way = 0; slot_way < LLC_WAYS; slot_way++) begin
+      tag_entry_t entry;
+      entry = tag_of(set_t'(0), slot_way);
+      if (entry.valid && entry.relocated && entry.home == set_t'(1)) begin
+        way   = int'(slot_way);
+        moved = int'(index_of({entry.tag, set_t'(1)}));
+      end
+    end
+    check(way >= 0, "move-on: no line of set 1 was relocated into set 0");
+    if (way < 0) begin
+      cfg.incl = seed_policy;
+      cfg.part_mask = masks;
+      return;
+    end
+
+    // the narrowed mask leaves partition 1 only the relocated way
+    cfg.incl = policy;
+    cfg.part_mask[1] = LLC_WAYS'(1) << way;
+    if (lose) begin
+      lose_entry(lines[moved]);
+    end
+    fresh = fresh_line(set_t'(0));
+    check(fresh >= 0, "move-on: no free line of set 0");
+    relocations_before = relocations;
+    victims_before = incl_victims;
+    errors_before = dir_ue_seen.size();
+    issue_part = part_t'(1);
+    read_line(core_id_t'(2), fresh, REQ_READ_SHARED, "read that moves a relocated line out");
+    issue_part = '0;
+    for (int unsigned wait_cycles = 0; wait_cycles < 2000 && !dut.u_reloc.idle_o; wait_cycles++) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+
+    check(tag_of(set_t'(0), way).valid && !tag_of(set_t'(0), way).relocated &&
+          {tag_of(set_t'(0), way).tag, set_t'(0)} == lines[fresh],
+          "move-on: the read did not take the freed way");
+    check(relocations == relocations_before + (!lose && policy == POLICY_RELOCATING ? 1 : 0),
+          $sformatf("move-on in the %s policy: %0d relocations counted", policy.name(),
+          relocations - relocations_before));
+    check(incl_victims == victims_before + (!lose && policy == POLICY_CLASSIC ? 1 : 0),
+          $sformatf("move-on in the %s policy: %0d inclusion victims counted", policy.name(),
+          incl_victims - victims_before));
+    check(dir_ue_seen.size() == errors_before + (lose ? 1 : 0) &&
+          (!lose || dir_ue_seen[dir_ue_seen.size()-1].line == lines[moved]), $sformatf(
+          "move-on: %0d directory errors, expected %0d with the moved line",
+          dir_ue_seen.size() - errors_before, lose));
+    if (!lose && policy == POLICY_CLASSIC) begin
+      check(state[0][moved] == C_I, "move-on: the holder of the moved line was not invalidated");
+    end else begin
+      check(state[0][moved] == C_E, "move-on: the moved line is no longer held in E");
+    end
+    n_move_ons++;
+
+    // the moved line is still served with its latest value
+    read_line(core_id_t'(3), moved, REQ_READ_SHARED, "read of the moved line");
+    if (lose || policy == POLICY_CLASSIC) begin
+      check(state[0][moved] == C_I && state[3][moved] == C_E, $sformatf(
+            "move-on: core 0 in %s and core 3 in %s after the read",
+            state[0][moved].name(), state[3][moved].name()));
+    end else begin
+      check(state[0][moved] == C_S && state[3][moved] == C_S, $sformatf(
+            "move-on: core 0 in %s and core 3 in %s after the read",
+            state[0][moved].name(), state[3][moved].name()));
+    end
+
+    release_all();
+    cfg.incl = seed_policy;
+    cfg.part_mask = masks;
+    dir_ue_allowed = 1'b0;
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // two bits of the home entry of a line of set 1 are flipped, so its next reader quarantines it
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic lose_entry(line_t line);
+    logic [DIR_ROW_W-1:0] row;
+    row = dut.u_tagpipe.u_dir.gen_bank[1].u_dir_ram.backdoor_read(0);
+    for (int unsigned e = 0; e < DIR_WAYS; e++) begin
+      dir_entry_t entry;
+      entry = dir_entry_t'(row[e*DIR_CODE_W+:DIR_ENTRY_W]);
+      if (entry.valid && entry.tag == line_dir_tag(line)) begin
+        row[e*DIR_CODE_W+3] = !row[e*DIR_CODE_W+3];
+        row[e*DIR_CODE_W+9] = !row[e*DIR_CODE_W+9];
+      end
+    end
+    dut.u_tagpipe.u_dir.gen_bank[1].u_dir_ram.backdoor_write(0, row);
+    dir_ue_allowed = 1'b1;
+    unheld_allowed = 1'b1;
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
   initial begin
     int unsigned store;
 
@@ -1181,6 +1349,8 @@ module tb_slice;
     unheld_allowed = 1'b0;
     dir_ue_allowed = 1'b0;
     n_lost_moves   = 0;
+    n_move_ons     = 0;
+    issue_part     = '0;
     rst_n          = 1'b0;
     req_valid      = 1'b0;
     wdata_valid    = 1'b0;
@@ -1257,6 +1427,19 @@ module tb_slice;
     traffic = 1'b0;
     wait_idle(20000, "traffic after reset");
     final_reads();
+
+    // a narrowed mask leaves a partition only a relocated way, in each policy
+    store = read_error_percent;
+    store_percent = 0;
+    read_error_percent = 0;
+    move_on_round(cfg.incl, 1'b0);
+    move_on_round(cfg.incl, 1'b1);
+    move_on_round(POLICY_NON_INCLUSIVE, 1'b0);
+    read_error_percent = store;
+    check(n_move_ons == 3, $sformatf("%0d of 3 move-ons ran", n_move_ons));
+    $display("relocated lines moved out of a narrowed mask: %0d", n_move_ons);
+    reset_all();
+    wait (init_done);
     repeat (10) @(posedge clk);
     check(idle, "tag pipeline busy at the end");
     for (int unsigned wait_cycles = 0; wait_cycles < 2000 && !empty; wait_cycles++) begin
