@@ -574,7 +574,7 @@ Findings
      - In a set whose ways outside a retirement hold relocated lines that cores keep, a partition keeps ways of its mask but none it can use, and its misses there replay until a holder evicts one. The W6 refusal does not see it, and a repartition does the same.
      - serious
      - A miss whose partition has no way of its mask in the set that is neither retired nor relocated moves one relocated line out of a way of its mask (chapter on relocation, section Move-on sequence): relocated elsewhere by the relocating slot in the relocating policy, back-invalidated and returned home in the classic policy, dropped to an LLC-absent entry in the non-inclusive policy. The commit still cannot see the rows and needs not. Rows I1 to I15 give the review of the change.
-     - top-level tests ``partition_relocated_ways``, ``partition_relocated_ways_classic`` and ``retire_relocated_ways``; slice unit test (move-on phase, every seed)
+     - top-level tests ``partition_relocated_ways`` and ``partition_relocated_ways_classic`` (seed 1, pass); ``retire_relocated_ways`` (seed 1, every read within B, a known failure on the test's check of kept lines beside the move-ons); slice unit test (move-on phase, every seed)
    * - F3
      - A whole-cache clean skips a quarantined tag that held a dirty line and ends with ERROR clear, so memory does not hold the line's value at DONE.
      - moderate
@@ -814,7 +814,7 @@ Findings
      - The bound of the proposal did not count the wait for the relocating slot, which exceeds 128 cycles in the fault's own case and has no stated limit.
      - moderate
      - The chapter on the interface states P, the longest job of the slot, and a bound of B + 47P for a read that moves a line out in the relocating policy, and B + S in the classic policy. That the slot goes to waiting trackers in turn, and a limit on placements past RELOC_LIMIT, are not built and are listed as known issues.
-     - top-level tests ``partition_relocated_ways`` and ``retire_relocated_ways`` (move-ons under the per-transaction watchdog)
+     - top-level tests ``partition_relocated_ways``, ``partition_relocated_ways_classic`` and ``retire_relocated_ways`` (128 reads each under the per-transaction watchdog, none late, the longest 445, 131 and 1,069 cycles against B = 50,176)
    * - I8
      - "Allowed" was defined with and without "not relocated".
      - minor

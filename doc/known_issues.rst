@@ -73,15 +73,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``err_marked_writeback_no_way_reloc.1``
      - ``core 6 REQ_READ_SHARED of line 0x0004500004a (pa 0x001140001280): word 5 expected 0x5c00000000000001, seen 0xa50000004500004a`` at cycle 1252. The relocated line's WriteBack was dropped for want of a way, the read returned memory's value without poison, and the relocated copy stays with no pointer (10 failed checks)
      - data loss, as above for a relocated line whose pointer was lost (design-review rows H2 and H4)
-   * - ``partition_relocated_ways.1``
-     - ``core 8: REQ_READ_SHARED of line 0x00035000011 (pa 0x000d40000440) not complete after 50178 cycles (bound 50176)`` at cycle 51464. All 64 relocated lines lie in way 0, and the reads of partition 1 in the eight sets of slice 0 whose way 0 holds one of them are not answered within B (8 failed checks). They complete only after the keepers evict their lines
-     - hang until a holder leaves, design-review row F2 after a repartition
    * - ``retire_relocated_ways.1``
-     - ``core 8: REQ_READ_SHARED of line 0x00035000011 (pa 0x000d40000440) not complete after 51714 cycles (bound 51712)`` at cycle 53000. Way 1 is retired and partition 0 keeps way 0, which holds all 64 relocated lines. The walk ends after 471 cycles with the retired way empty and every kept line still held, and the same eight reads of slice 0 miss B + 2M + S + 128 (8 failed checks)
-     - hang until a holder leaves, design-review row F2 after a retirement
-   * - ``partition_relocated_ways_classic.1``
-     - ``core 8: REQ_READ_SHARED of line 0x00035000011 (pa 0x000d40000440) not complete after 50189 cycles (bound 50176)`` at cycle 51496, the same eight reads as in the relocating policy (8 failed checks)
-     - hang until a holder leaves, design-review row F2 in the classic policy
+     - ``held line 0x0003400002c (pa 0x000d00000b00) not found outside the retired ways 1561 cycles after the walk`` at cycle 3579, and one more line of another slice (2 failed checks). Every read of the sweep is answered within B (the longest in 1,069 cycles) and the retired way is empty when the walk ends
+     - fails on the test's own expectation. The test waits at most T after the walk for every kept line to sit in a tag outside the retired ways, while the reads of its sweep, which run beside the walk, still move kept relocated lines out through each slice's relocating slot, where a moved line is in no tag (chapter on relocation, section Move-on sequence)
 
 Checks
 ------

@@ -491,7 +491,7 @@ The cases below are those that live reconfiguration and maintenance need at the 
    * - repartitioning under random traffic
      - ``repartition`` 1 and 2
    * - a repartition or a retirement that leaves a partition one way, which holds relocated lines that cores keep (design-review row F2)
-     - ``partition_relocated_ways`` (relocating), ``partition_relocated_ways_classic`` (classic) and ``retire_relocated_ways``, known failures
+     - ``partition_relocated_ways`` (relocating) and ``partition_relocated_ways_classic`` (classic), and ``retire_relocated_ways``, a known failure
    * - 8 to 4 to 8 and 8 to 2 to 8 active slices under random traffic
      - ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1
    * - use case 4 with a protected working set larger than its four ways, in tree-PLRU and SRRIP, classic and relocating
@@ -757,7 +757,7 @@ Lint
 Continuous integration
 ----------------------
 
-``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, and the known failures ``r10_dirty_stream.1``, ``partition_relocated_ways.1``, ``partition_relocated_ways_classic.1`` and ``retire_relocated_ways.1`` with them, which ``dv-known`` would otherwise start after every other run. The last three took 240 to 260 s each outside CI, three at a time on the shared machine.
+``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, and the known failures ``r10_dirty_stream.1`` and ``retire_relocated_ways.1`` with them, which ``dv-known`` would otherwise start after every other run. The last three took 240 to 260 s each outside CI, three at a time on the shared machine.
 
 ``make elab`` applies the checks of ``syn/elab.tcl`` (the hierarchy check, no latch after process lowering and ``check -assert`` for loops, undriven and multiply driven nets) in five Yosys runs that make can place beside each other. Yosys needs about 13 GB for the whole ``sol_llc`` at full size, so the slice, the ingress and the register block are each elaborated alone at full size, and ``sol_llc`` is elaborated with the three as black boxes. A black box part is read as its port list alone (``build/elab/<module>_ports.sv``, cut from its source), because slang elaborates the body of every instance even when the netlist leaves it out, and that alone took 292 s of processor time for ``sol_llc``. The whole design is then elaborated flat once more at the layout sizes (``PNR_SIZES``), where a loop through the ports of two parts is found. A loop across parts that exists only at the full sizes is not checked. The runs were measured with ``/usr/bin/time -v`` on the shared machine under load.
 
