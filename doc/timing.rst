@@ -472,14 +472,14 @@ The delays are taken from the clock pin of one flop of the unit (``-reference_pi
 
 ``rst_ni`` is timed like the other inputs, and its release is checked at the clear pin of every flop, for recovery against the maximum input delay and for removal against the minimum. The only exception is the path from ``rst_ni`` to the clear pins of the two flops of ``u_rst_sync`` in ``sol_llc``, because the second stage of the synchronizer resolves a release that misses recovery. A unit laid out alone receives the synchronized reset on its ``rst_ni`` port, so every flop of it is checked. Before placement the reset net is not buffered, and the recovery slack of ``make synth`` is that of one driver with the whole fanout. In ``make synth-unit-sol_csr`` on the current RTL, ``rst_ni`` drives 2,509 pins from the driving cell of the inputs, with a slew of 13.7 ns, so recovery fails by -7,094.5 ps and removal is met by +4,114.6 ps, while setup is met by +214.6 ps and hold by +15.3 ps.
 
-A small unit with wide ports can have more pins than its die edge holds at the flow's default spacing of two tracks. ``sol_tagpipe_issue`` has 1,391 pins for 2,549 instances and stopped in pin placement, so ``syn/config.mk`` lets pins sit on every track (``PLACE_PINS_ARGS``). ``sol_tracker_entry``, laid out before that change, has the default spacing. Even on every track the die of 40% utilization is too small for the three units of the decision stage other than ``sol_tagpipe_decide_maint`` and for the request crossbar of the ingress, which have 4,276 to 5,746 pins for 4,113 to 14,676 cells. ``sol_tagpipe_decide_move`` stopped in pin placement with 4,276 pins for 2,536 places. These units are laid out at a lower utilization (``SOL_UTILIZATION_<module>`` in ``syn/config.mk``: 12% for ``sol_tagpipe_decide_move``, 15% for ``sol_tagpipe_decide_notice`` and ``sol_ingress_reqxbar``, 16% for ``sol_tagpipe_decide_read``), chosen from the perimeter that the pin placer asked for and the pin counts of the units at the layout sizes.
+A small unit with wide ports can have more pins than its die edge holds at the flow's default spacing of two tracks. ``sol_tagpipe_issue`` has 1,391 pins for 2,549 instances and stopped in pin placement, so ``syn/config.mk`` lets pins sit on every track (``PLACE_PINS_ARGS``). Even on every track the die of 40% utilization is too small for the three units of the decision stage other than ``sol_tagpipe_decide_maint`` and for the request crossbar of the ingress, which have 4,276 to 5,746 pins for 4,113 to 14,676 cells. ``sol_tagpipe_decide_move`` stopped in pin placement with 4,276 pins for 2,536 places. These units are laid out at a lower utilization (``SOL_UTILIZATION_<module>`` in ``syn/config.mk``: 12% for ``sol_tagpipe_decide_move``, 15% for ``sol_tagpipe_decide_notice`` and ``sol_ingress_reqxbar``, 16% for ``sol_tagpipe_decide_read``), chosen from the perimeter that the pin placer asked for and the pin counts of the units at the layout sizes.
 
 ``make pnr-report`` reads the reports of every unit and prints the cell count after synthesis, the violation count of the detailed router's last iteration, the unrouted signal nets, the worst and total negative setup and hold slack of each corner, and the worst recovery and removal slack of each corner with the number of asynchronous set and clear pins that are not tied off. All but the first two come from ``6_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes after the flow's final report. A unit without such pins is reported as having none. The target fails when a report or a section is missing, when a line cannot be read, when a figure is not met, and when one of the pins has no recovery check.
 
 Results
 ~~~~~~~
 
-Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold figures are those after the flow's hold repair. The first four rows come from one copy of ``rtl/`` taken by ``make pnr-src`` from the current RTL and were laid out with the SDC above. The other rows were laid out with the earlier SDC, which set a false path from ``rst_ni`` and therefore had no recovery or removal check, and from older copies of ``rtl/``. ``sol_tracker_entry`` and ``sol_tagpipe_issue`` come from earlier RTL, ``sol_tagpipe_issue`` from before this release's issue-stage changes. ``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` come from an earlier copy of the RTL of this release, and ``sol_reloc`` from a copy taken before the changes of this release.
+Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold figures are those after the flow's hold repair. The first five rows were laid out with the SDC above from copies of ``rtl/`` taken by ``make pnr-src``, whose files of these units are those of the current RTL. The other four rows were laid out with the earlier SDC, which set a false path from ``rst_ni`` and therefore had no recovery or removal check, and from earlier RTL. Their units have changed since with the move-on of a relocated line (chapter on relocation, section Move-on sequence), and ``sol_tagpipe_issue`` also with the later issue-stage changes, so these rows do not describe the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -535,13 +535,13 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
    * - ``sol_tracker_entry``
-     - 1,737
-     - +226.1
+     - 1,987
+     - +196.2
+     - +47.8
+     - +471.1
      - +37.4
-     - +474.2
-     - +33.0
-     - not checked, earlier SDC
-     - not checked, earlier SDC
+     - +793.1 and +1,013.4 (221 pins)
+     - +28.5 and +28.5
      - 0
      - 0
    * - ``sol_tagpipe_issue``
@@ -585,7 +585,7 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
 
-The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. The four units of the current RTL meet every figure at 40% utilization with pins on every track. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine.
+The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. The five units of the current RTL meet every figure at 40% utilization with pins on every track. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine. ``sol_tracker_entry`` took 38 minutes with a peak of 2.0 GB with ``PNR_CORES=3`` beside a CI run.
 
 ``sol_tagpipe_lookup`` has no registers, so every path of the unit runs from an input to an output. The worst runs from the decoded row (``row_i``) through the compares, the classes and the victim choice to ``look_o.victim_way`` and takes 1,053.6 ps inside the unit against the 695.6 ps that the two port budgets leave. In the tag pipeline ``row_i`` comes from a 3-to-1 select of the decoded row registers and ``look_o`` is loaded into ``dec_q``, so the unit has nearly the whole period there, and the slice synthesis of this release met ``dec_q`` by +279.2 ps (section Slice on the RTL of this release). The layout run took 74 minutes with a peak of 1.4 GB. ``sol_tagpipe_decide_move`` meets every figure at 12% utilization, and its steps took 101 minutes with a peak of 1.7 GB. ``sol_reloc`` meets every figure at 40% utilization. It was laid out before its relocation slot gained the states that clear a way after a lost pointer, so the row is of the earlier slot.
 

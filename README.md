@@ -65,8 +65,8 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | whole-cache clean, every way of the reduced build dirty and without holders, 86-cycle memory | every transaction within a stated bound (the job bound J); design target 0.35 lines per cycle per slice in steady state | 732 job cycles on every slice against J = 35,132, 0.433 lines per cycle | `make test` (`whole_clean_rate`) |
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 98.9% of lines, 99.0% of branches, every cover bin hit or excluded with its reason | `make coverage` |
-| 575 MHz on ASAP7 | no negative slack | not met, -445.3 ps for the whole design (ingress -16.5 ps, registers +214.6 ps) on the RTL of this release before the split of the tracker modules, which changes no behaviour, from a write queue count of the tracker's second array write stage through its arbiter and the line buffer read (see `doc/timing.rst` and `doc/known_issues.rst`) | `make synth`, `make synth-slice` |
-| layout of one slice with its ingress and registers at the layout sizes, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not shown: of the 21 units nine have been laid out, `sol_quiesce`, `sol_tracker_entry`, `sol_tagpipe_lock`, `sol_tagpipe_decide_move`, `sol_snoop` and `sol_reloc` meet every figure, and `sol_tracker_out`, `sol_tagpipe_issue` and `sol_tagpipe_lookup` route with no violation and meet hold and BC but have -152.3, -198.6 and -358.0 ps setup at WC on input to output paths. The first five and `sol_reloc` were laid out from earlier RTL, `sol_tagpipe_lookup`, `sol_tagpipe_decide_move` and `sol_snoop` from RTL whose unit is unchanged since. The others were not run (see `doc/timing.rst`) | `make pnr`, `make pnr-report` |
+| 575 MHz on ASAP7 | no negative slack | not met, -445.3 ps for the whole design (ingress -16.5 ps, registers +214.6 ps) on the RTL of this release before the split of the tracker modules, which changes no behaviour, from a write queue count of the tracker's second array write stage through its arbiter and the line buffer read (see `doc/timing.rst` and `doc/known_issues.rst`). That run had the recovery and removal checks switched off, and `make synth` has not been run with them | `make synth`, `make synth-slice` |
+| layout of one slice with its ingress and registers at the layout sizes, unit by unit | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | not shown: of the 21 units nine have been laid out. `sol_quiesce`, `sol_snoop`, `sol_tracker_out`, `sol_tagpipe_lock` and `sol_tracker_entry` were laid out on the current RTL and SDC, with `rst_ni` timed as an input, and meet every figure. `sol_tagpipe_issue`, `sol_tagpipe_lookup`, `sol_tagpipe_decide_move` and `sol_reloc` were laid out from earlier RTL with an SDC that hid recovery and removal, and have not been laid out again since their RTL changed. The others were not run (see `doc/timing.rst`) | `make pnr`, `make pnr-report` |
 | synthesized layout netlist in Icarus from unknown values | every control output known after reset, one test passes | met for reset: every control output known, 1,486 checks passed, ready 6 cycles after reset; the test is the gate-level testbench's own read miss, eviction and read hit, not a test of `tb_top` | `make gate-reset` |
 
 The throughput, latency and streaming figures were measured on the RTL of this release with seed 1. The relocation, isolation, retirement and whole-clean figures come from runs on the RTL before this release. The throughput and relocation figures are from the reduced build (16 LLC sets per slice). The use case 1 tests give each group of four cores a partition of four ways, because at that size one directory set covers two LLC sets, so with full way masks a set never has every way held while its directory set has room, and no relocation would be needed.
