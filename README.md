@@ -56,20 +56,20 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | hit throughput of 15 cores while the 16th holds rsp ready low and keeps evicting | at least 0.45 lines per cycle per slice | 0.453, and 0.455 in a second test with up to 64 Evicts in flight (bound 0.422) | `make test` (`rsp_stall_evict`, `c1_fairness`) |
 | streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.418 | `make test` (`r12_stream`); phases in `make perf-stream` |
 | dirty streaming misses, 86-cycle memory | at least 0.4 lines per cycle per slice | 0.3815, missed, and 0.3803 in the non-inclusive policy, with each core keeping 32 sequential lines and writing the oldest back. With each line written back right after its grant, 0.326. The two tests fail below floors of 0.3815 and 0.3803. The tracker hold of a WriteBack is the next limit | `make test` (`r10_dirty_stream`, `r10_dirty_stream_noninc`, see the known issues); the order at grant and the phases in `make perf-stream` |
-| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 41 and 35 relocations | `make test` (`uc1_relocating`, seeds 1 and 2, 8,000 cycles of traffic) |
-| the same seeds in the classic policy | back-invalidations seen | 344 and 397 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2, 8,000 cycles of traffic) |
+| inclusion victims in the relocating policy, random traffic | zero while relocations occur | 0, with 48 and 40 relocations | `make test` (`uc1_relocating`, seeds 1 and 2, 8,000 cycles of traffic) |
+| the same seeds in the classic policy | back-invalidations seen | 362 and 351 inclusion victims | `make test` (`uc1_classic`, seeds 1 and 2, 8,000 cycles of traffic) |
 | inclusion victims in the non-inclusive policy | zero | 0 | `make test` (`uc1_noninclusive`, 24,000 cycles of traffic) |
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
 | the same with a protected working set of six lines per set, larger than its four ways | within one percentage point of its rate alone | 49.25%, 51.25%, 47.25% and 53.00% alone and the same beside the stream, change 0.0 points | `make test` (`uc4_isolation`, seeds 1 to 4) |
 | slice throughput during a way-retirement walk | at least 60% of steady | 97.4% (0.452 lines per cycle per slice before the walk and 0.440 during its 93,834 cycles, 1,024 sets per slice), on the RTL before this release's registered slice outputs | `make dv-retire-rate` (`r17_retire_rate`) |
 | whole-cache clean, every way of the reduced build dirty and without holders, 86-cycle memory | every transaction within a stated bound (the job bound J); design target 0.35 lines per cycle per slice in steady state | 732 job cycles on every slice against J = 35,132, 0.433 lines per cycle | `make test` (`whole_clean_rate`) |
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
-| line and branch coverage of the RTL | at least 90% | 98.9% of lines, 99.0% of branches, every cover bin hit or excluded with its reason | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 98.5% of lines, 98.5% of branches, every cover bin hit or excluded with its reason | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -445.3 ps for the whole design (ingress -16.5 ps, registers +214.6 ps) on the RTL of this release before the split of the tracker modules, which changes no behaviour, from a write queue count of the tracker's second array write stage through its arbiter and the line buffer read (see `doc/timing.rst` and `doc/known_issues.rst`). That run had the recovery and removal checks switched off, and `make synth` has not been run with them | `make synth`, `make synth-slice` |
 | layout of one slice with its ingress and registers at the layout sizes, unit by unit | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | not shown: of the 21 units nine have been laid out. `sol_quiesce`, `sol_snoop`, `sol_tracker_out`, `sol_tagpipe_lock` and `sol_tracker_entry` were laid out on the current RTL and SDC, with `rst_ni` timed as an input, and meet every figure. `sol_tagpipe_issue`, `sol_tagpipe_lookup`, `sol_tagpipe_decide_move` and `sol_reloc` were laid out from earlier RTL with an SDC that hid recovery and removal, and have not been laid out again since their RTL changed. The others were not run (see `doc/timing.rst`) | `make pnr`, `make pnr-report` |
 | synthesized layout netlist in Icarus from unknown values | every control output known after reset, one test passes | met for reset: every control output known, 1,486 checks passed, ready 6 cycles after reset; the test is the gate-level testbench's own read miss, eviction and read hit, not a test of `tb_top` | `make gate-reset` |
 
-The throughput, latency and streaming figures were measured on the RTL of this release with seed 1. The relocation, isolation, retirement and whole-clean figures come from runs on the RTL before this release. The throughput and relocation figures are from the reduced build (16 LLC sets per slice). The use case 1 tests give each group of four cores a partition of four ways, because at that size one directory set covers two LLC sets, so with full way masks a set never has every way held while its directory set has room, and no relocation would be needed.
+The throughput, latency, streaming, relocation, isolation, whole-clean, mutant and coverage figures come from one `bash .ci/run` on the RTL of this release, with seed 1 unless the row names others. The retirement-rate figure comes from an earlier RTL. The throughput and relocation figures are from the reduced build (16 LLC sets per slice). The use case 1 tests give each group of four cores a partition of four ways, because at that size one directory set covers two LLC sets, so with full way masks a set never has every way held while its directory set has room, and no relocation would be needed.
 
 ## Layout
 
