@@ -374,7 +374,7 @@ package sol_tests_pkg;
         measured(name, value, target, 1'b0);
         return;
       end
-      $display("MEASURED %s %0.4f target %0.3f, known miss, floor %0.4f", name, value, target, floor);
+      $display("MEASURED %s %0.5f target %0.3f, known miss, floor %0.4f", name, value, target, floor);
       check(value >= floor, $sformatf("%s %0.5f below floor %0.4f", name, value, floor));
     endfunction
 
@@ -4672,44 +4672,46 @@ package sol_tests_pkg;
     endtask
 
     // waits for the retirement walk and checks its evacuations while the keepers hold their lines
-    task walk_check(logic [15:0] retired, line_t held[$], int unsigned keepers[$]);
+    task walk_check(logic [15:0] retired);
       logic [31:0] status;
       longint unsigned start;
-      longint unsigned ended;
       int unsigned left;
-      int unsigned placed;
-      loc_t loc;
-      bit moved;
       start = cycle;
       status = '1;
       while (status[3] && cycle - start <= completion_bound()) reg_read(REG_STATUS, status);
       check(!status[3], $sformatf("retirement walk still busy after %0d cycles", cycle - start));
       if (status[3]) return;
       retire_walk_finish();
-      ended = cycle;
       $display("COVER retire_relocated_ways walk ended after %0d cycles, holders left before %0d", cycle - start,
                holders_released);
       snapshot(1'b0);
       left = lines_in_retired(retired);
       check(left == 0, $sformatf("%0d valid lines left in retired ways after the walk", left));
+      if (holders_released) begin
+        fail("the walk ended after the keepers evicted their lines, its evacuations of held lines are unchecked");
+      end
+    endtask
 
-      // the last evacuations may still be in a relocation slot when RETIRE_BUSY falls
+    // Once the sweep has ended no read moves a kept line any more, but the last evacuation or
+    // move-on may still hold one in a relocation slot, which is in no tag.
+    task kept_lines_placed(logic [15:0] retired, line_t held[$], int unsigned keepers[$]);
+      longint unsigned ended;
+      int unsigned placed;
+      loc_t loc;
+      bit moved;
+      ended = cycle;
       forever begin
+        snapshot(1'b0);
         placed = 0;
         foreach (held[i]) if (arrays.find_anywhere(held[i], loc, moved) && !retired[loc.way]) placed++;
         if (placed == held.size() || cycle - ended > request_bound()) break;
         wait_cycles(64);
-        snapshot(1'b0);
-      end
-      if (holders_released) begin
-        fail("the walk ended after the keepers evicted their lines, its evacuations of held lines are unchecked");
-        return;
       end
       foreach (held[i]) begin
         check(ref_state(keepers[i], held[i]) != MESI_I, $sformatf("%s taken from core %0d during the walk",
                                                                   hex_line(held[i]), keepers[i]));
         check(arrays.find_anywhere(held[i], loc, moved) && !retired[loc.way],
-              $sformatf("held %s not found outside the retired ways %0d cycles after the walk", hex_line(held[i]),
+              $sformatf("held %s not found outside the retired ways %0d cycles after the reads", hex_line(held[i]),
                         cycle - ended));
       end
     endtask
@@ -4788,8 +4790,9 @@ package sol_tests_pkg;
         for (int unsigned set = 0; set < LLC_SETS; set++) reads.push_back(make_line(s, set, 0, 53));
       fork
         read_sweep(F2_READER, reads, keepers, late, longest);
-        if (retire) walk_check(retired, held, keepers);
+        if (retire) walk_check(retired);
       join
+      if (retire) kept_lines_placed(retired, held, keepers);
       counter_sum(CNT_RELOCATIONS, moves);
       $display("COVER %s longest read %0d cycles, %0d of %0d reads late, B %0d, T %0d, relocations since the held sets %0d",
                name, longest, late, reads.size(), completion_bound(), request_bound(), moves - relocations);

@@ -62,7 +62,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | hit rate of a partition of four dedicated ways while another partition streams | within one percentage point of its rate alone | 100.0% alone and beside the stream, change 0.0 points (the working set fits its ways exactly, see the known issues) | `make test` (`uc4_partition`, seeds 1 and 2) |
 | the same with a protected working set of six lines per set, larger than its four ways | within one percentage point of its rate alone | 49.25%, 51.25%, 47.25% and 53.00% alone and the same beside the stream, change 0.0 points | `make test` (`uc4_isolation`, seeds 1 to 4) |
 | slice throughput during a way-retirement walk | at least 60% of steady | 97.4% (0.452 lines per cycle per slice before the walk and 0.440 during its 93,834 cycles, 1,024 sets per slice), on the RTL before this release's registered slice outputs | `make dv-retire-rate` (`r17_retire_rate`) |
-| whole-cache clean, every way of the reduced build dirty and without holders, 86-cycle memory | every transaction within a stated bound (the job bound J); design target 0.35 lines per cycle per slice in steady state | 732 job cycles on every slice against J = 35,132, 0.433 lines per cycle | `make test` (`whole_clean_rate`) |
+| whole-cache clean, every way of the reduced build dirty and without holders, 86-cycle memory | every transaction within a stated bound (the job bound J); design target 0.35 lines per cycle per slice in steady state | 733 job cycles on every slice against J = 35,132, 0.434 lines per cycle | `make test` (`whole_clean_rate`) |
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 98.5% of lines, 98.5% of branches, every cover bin hit or excluded with its reason | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -445.3 ps for the whole design (ingress -16.5 ps, registers +214.6 ps) on the RTL of this release before the split of the tracker modules, which changes no behaviour, from a write queue count of the tracker's second array write stage through its arbiter and the line buffer read (see `doc/timing.rst` and `doc/known_issues.rst`). That run had the recovery and removal checks switched off, and `make synth` has not been run with them | `make synth`, `make synth-slice` |
