@@ -574,7 +574,7 @@ Findings
      - In a set whose ways outside a retirement hold relocated lines that cores keep, a partition keeps ways of its mask but none it can use, and its misses there replay until a holder evicts one. The W6 refusal does not see it, and a repartition does the same.
      - serious
      - A miss whose partition has no way of its mask in the set that is neither retired nor relocated moves one relocated line out of a way of its mask (chapter on relocation, section Move-on sequence): relocated elsewhere by the relocating slot in the relocating policy, back-invalidated and returned home in the classic policy, dropped to an LLC-absent entry in the non-inclusive policy. The commit still cannot see the rows and needs not. Rows I1 to I15 give the review of the change.
-     - top-level tests ``partition_relocated_ways`` and ``partition_relocated_ways_classic`` (seed 1, pass); ``retire_relocated_ways`` (seed 1, every read within B, a known failure on the test's check of kept lines beside the move-ons); slice unit test (move-on phase, every seed)
+     - top-level tests ``partition_relocated_ways`` and ``partition_relocated_ways_classic`` (seed 1, pass); ``retire_relocated_ways`` (seed 1, pass); slice unit test (move-on phase, every seed)
    * - F3
      - A whole-cache clean skips a quarantined tag that held a dirty line and ends with ERROR clear, so memory does not hold the line's value at DONE.
      - moderate

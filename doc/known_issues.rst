@@ -67,9 +67,6 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``err_marked_writeback_no_way_reloc.1``
      - ``core 6 REQ_READ_SHARED of line 0x0004500004a (pa 0x001140001280): word 5 expected 0x5c00000000000001, seen 0xa50000004500004a`` at cycle 1252. The relocated line's WriteBack was dropped for want of a way, the read returned memory's value without poison, and the relocated copy stays with no pointer (10 failed checks)
      - data loss, as above for a relocated line whose pointer was lost (design-review rows H2 and H4)
-   * - ``retire_relocated_ways.1``
-     - ``held line 0x0003400002c (pa 0x000d00000b00) not found outside the retired ways 1561 cycles after the walk`` at cycle 3579, and one more line of another slice (2 failed checks). Every read of the sweep is answered within B (the longest in 1,069 cycles) and the retired way is empty when the walk ends
-     - fails on the test's own expectation. The test waits at most T after the walk for every kept line to sit in a tag outside the retired ways, while the reads of its sweep, which run beside the walk, still move kept relocated lines out through each slice's relocating slot, where a moved line is in no tag (chapter on relocation, section Move-on sequence)
 
 Checks
 ------

@@ -419,7 +419,7 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - design-review row F2, relocating policy: every partition takes ways 0 and 1, and cores 0 to 7 keep four lines of partition 0 in each of sets 0, 4, 8 and 12 of every slice. The first two lines of every set are read before the others, so the third and fourth misses of each set relocate their held victims, and RELOCATIONS must rise by exactly 64 with every moved line still held and no inclusion victim. A commit then leaves partition 1 way 0 alone, and core 8 reads a fresh line of partition 1 in each of the 16 sets of every slice, at most eight at a time, evicting each after its grant. Every read must be answered within B. When every open read has missed it, the keepers evict their lines so that the test ends. At the end no inclusion victim may be counted, and the keepers must still hold every line unless they had to evict them
    * - ``retire_relocated_ways``
      - 1
-     - as ``partition_relocated_ways``, but the commit retires whichever of ways 0 and 1 holds fewer relocated lines, and core 8 reads in partition 0, whose mask then keeps the other way. The reads meet the retirement walk and are given B + 2M + S + 128. When RETIRE_BUSY falls no valid line may be left in the retired way, and every kept line must still be held and lie outside the retired way once its relocation slot has placed it
+     - as ``partition_relocated_ways``, but the commit retires whichever of ways 0 and 1 holds fewer relocated lines, and core 8 reads in partition 0, whose mask then keeps the other way. The reads meet the retirement walk and are given B + 2M + S + 128. When RETIRE_BUSY falls no valid line may be left in the retired way. Once every read of the sweep has been answered, every kept line must still be held and lie, within T, in a tag outside the retired way, because the last move-on or evacuation can still hold it in a relocation slot
    * - ``partition_relocated_ways_classic``
      - 1
      - as ``partition_relocated_ways``, with a commit of the classic policy between the relocations and the repartition, because a relocated way is never a victim in any policy. Every read must be answered within B, and every back-invalidation must be a counted inclusion or directory victim
@@ -498,7 +498,7 @@ The cases below are those that live reconfiguration and maintenance need at the 
    * - repartitioning under random traffic
      - ``repartition`` 1 and 2
    * - a repartition or a retirement that leaves a partition one way, which holds relocated lines that cores keep (design-review row F2)
-     - ``partition_relocated_ways`` (relocating) and ``partition_relocated_ways_classic`` (classic), and ``retire_relocated_ways``, a known failure
+     - ``partition_relocated_ways`` (relocating) and ``partition_relocated_ways_classic`` (classic), and ``retire_relocated_ways``
    * - 8 to 4 to 8 and 8 to 2 to 8 active slices under random traffic
      - ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1
    * - use case 4 with a protected working set larger than its four ways, in tree-PLRU and SRRIP, classic and relocating
@@ -772,7 +772,7 @@ Lint
 Continuous integration
 ----------------------
 
-``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, both dirty stream runs, ``partition_relocated_ways.1``, ``partition_relocated_ways_classic.1`` and the known failure ``retire_relocated_ways.1``, which ``dv-known`` would otherwise start after every other run. The last three took 240 to 260 s each outside CI, three at a time on the shared machine.
+``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, both dirty stream runs, ``partition_relocated_ways.1``, ``partition_relocated_ways_classic.1`` and ``retire_relocated_ways.1``. The last three took 240 to 260 s each outside CI, three at a time on the shared machine.
 
 ``make elab`` applies the checks of ``syn/elab.tcl`` (the hierarchy check, no latch after process lowering and ``check -assert`` for loops, undriven and multiply driven nets) in five Yosys runs that make can place beside each other. Yosys needs about 13 GB for the whole ``sol_llc`` at full size, so the slice, the ingress and the register block are each elaborated alone at full size, and ``sol_llc`` is elaborated with the three as black boxes. A black box part is read as its port list alone (``build/elab/<module>_ports.sv``, cut from its source), because slang elaborates the body of every instance even when the netlist leaves it out, and that alone took 292 s of processor time for ``sol_llc``. The whole design is then elaborated flat once more at the layout sizes (``PNR_SIZES``), where a loop through the ports of two parts is found. A loop across parts that exists only at the full sizes is not checked. The runs were measured with ``/usr/bin/time -v`` on the shared machine under load.
 
