@@ -64,6 +64,12 @@ SOL_UTILIZATION_sol_ingress_reqxbar       = 15
 
 export CORE_UTILIZATION = $(or $(SOL_UTILIZATION_$(DESIGN_NAME)),$(SOL_UTILIZATION))
 
+# The lookup has no registers and sits between registers of the tag pipeline, so its
+# ports take the delays of that place (make pnr-budget) instead of the 30% budget.
+SOL_PORT_DELAYS_sol_tagpipe_lookup = $(SOL_SYN_DIR)/sol_tagpipe_lookup.sdc
+
+export SOL_PORT_DELAYS = $(SOL_PORT_DELAYS_$(DESIGN_NAME))
+
 # A small unit with wide ports has more pins than its die edge holds at the default
 # spacing of two tracks, so pins may sit on every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

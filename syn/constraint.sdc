@@ -27,6 +27,11 @@ set_input_delay -min $input_min -clock clk_i {*}$reference $inputs
 set_output_delay -max $output_max -clock clk_i {*}$reference $outputs
 set_output_delay -min $output_min -clock clk_i {*}$reference $outputs
 
+# unit delays in place of the budgets
+if {[info exists ::env(SOL_PORT_DELAYS)] && $::env(SOL_PORT_DELAYS) != ""} {
+  source $::env(SOL_PORT_DELAYS)
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
 

@@ -98,6 +98,22 @@ pnr-unit-%: FLOW_SRC = $(PNR_DIR)/src
 pnr-unit-%:
 	$(PNR_FLOW) DESIGN_NAME=$* finish || { $(PNR_FLOW) DESIGN_NAME=$* elapsed; exit 1; }
 
+# latest arrival at each input of u_lookup and earliest required time at look_o, in the
+# tag pipeline synthesized at the layout sizes, for the port delays of the lookup
+PNR_BUDGET_DIR = $(abspath $(PNR_DIR))/budget
+
+.PHONY: pnr-budget
+pnr-budget: FLOW_WORK = $(PNR_DIR)
+pnr-budget: FLOW_SRC = $(PNR_DIR)/src
+pnr-budget:
+	$(PNR_FLOW) DESIGN_NAME=sol_tagpipe synth
+	@mkdir -p $(PNR_BUDGET_DIR)
+	libs="$$($(PNR_FLOW) DESIGN_NAME=sol_tagpipe print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	SYN_TOP=sol_tagpipe SYN_LIBS="$$libs" SYN_NETLISTS=$(abspath $(PNR_DIR))/results/asap7/sol_tagpipe/base/1_2_yosys.v \
+	SYN_SDC=syn/constraint.sdc SYN_OUT=$(PNR_BUDGET_DIR) nice -n 10 $(STA) -no_init -no_splash \
+	-exit syn/budget.tcl > $(PNR_BUDGET_DIR)/sta.log
+	cat $(PNR_BUDGET_DIR)/budget.txt
+
 # figures of every unit, failing on a missing report, a line it cannot read or an unmet figure
 pnr-report:
 	@status=0; for unit in $(PNR_UNITS); do \
