@@ -467,8 +467,63 @@ The clock is 1,739 ps (575 MHz) in both corners of the flow (``CORNERS = WC BC``
    * - outputs
      - 521.7 ps (30% of the period)
      - -20 ps
+   * - inputs and outputs of ``sol_tagpipe_lookup``
+     - 160 to 790 ps by input and 80 ps at ``look_o`` (table below)
+     - 30 ps and -20 ps
 
 The delays are taken from the clock pin of one flop of the unit (``-reference_pin``), because a neighbour block sits on the same balanced clock tree. Taken from the ideal clock, every short path from an input to a flop of a unit alone misses hold by the insertion delay of its clock tree, and the first run of ``sol_tracker_out`` stopped in clock tree synthesis after 3,291 hold buffers for 1,522 such endpoints at -107 ps. Before clock tree synthesis, and in ``make synth``, the clock is ideal and the reference adds nothing.
+
+``sol_tagpipe_lookup`` has no registers. In the tag pipeline its row comes from the decoded row registers through the forwarding select and ``look_o`` is loaded into ``dec_q`` with no logic between, so the two 30% budgets would leave 695.6 ps of a stage that has nearly the whole period. Its maximum delays are therefore those of its place in the tag pipeline, set by ``syn/sol_tagpipe_lookup.sdc``, which ``syn/config.mk`` gives to this unit alone (``SOL_PORT_DELAYS_<module>``). ``make pnr-budget`` synthesizes ``sol_tagpipe`` at the layout sizes from the copy of ``make pnr-src``, with the budgets above on its own ports, and reads with OpenSTA the latest arrival at each input of ``u_lookup`` and the earliest required time at the loads of ``look_o`` (``build/pnr/budget/budget.txt``). Each input delay is that arrival plus 50 ps for the wires of the tag pipeline, which its synthesized netlist does not have, rounded up to 10 ps. The output delay is the period less the required time, plus the same 50 ps, rounded up to 10 ps. The figures below are from ``make pnr-budget`` on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - latest arrival in ``sol_tagpipe`` (ps)
+     - starts at
+     - maximum delay (ps)
+   * - ``row_i``
+     - 448.2
+     - ``wr_q`` (forwarding select)
+     - 500
+   * - ``line_i``
+     - 334.9
+     - ``cmp_op_q``
+     - 390
+   * - ``lock_i``
+     - 412.0
+     - ``wr_q``
+     - 470
+   * - ``alloc_mask_i``
+     - 731.7
+     - ``cfg_i``
+     - 790
+   * - ``nonheld_first_i``
+     - 640.8
+     - ``cfg_i``
+     - 700
+   * - ``nonheld_only_i``
+     - 195.0
+     - ``cmp_op_q``
+     - 250
+   * - ``guard_i``
+     - 258.1
+     - ``cmp_op_q``
+     - 310
+   * - ``part_mask_i``, ``retired_i``, ``repl_i``
+     - 521.7
+     - ``cfg_i``
+     - 580
+   * - ``valid_i``
+     - 100.3
+     - ``cmp_valid_q``
+     - 160
+   * - ``look_o``
+     - required 1,716.0 at ``dec_q``
+     -
+     - 80 (output)
+
+The inputs that start at ``cfg_i`` of the tag pipeline carry its own 30% input budget. ``valid_i`` is read only by the assertions and reaches no output. The minimum delays are those of every unit.
 
 ``rst_ni`` is timed like the other inputs, and its release is checked at the clear pin of every flop, for recovery against the maximum input delay and for removal against the minimum. The only exception is the path from ``rst_ni`` to the clear pins of the two flops of ``u_rst_sync`` in ``sol_llc``, because the second stage of the synchronizer resolves a release that misses recovery. A unit laid out alone receives the synchronized reset on its ``rst_ni`` port, so every flop of it is checked. Before placement the reset net is not buffered, and the recovery slack of ``make synth`` is that of one driver with the whole fanout. In ``make synth-unit-sol_csr`` on the current RTL, ``rst_ni`` drives 2,509 pins from the driving cell of the inputs, with a slew of 13.7 ns, so recovery fails by -7,094.5 ps and removal is met by +4,114.6 ps, while setup is met by +214.6 ps and hold by +15.3 ps.
 

@@ -36,22 +36,6 @@ proc far_pins {pin driver} {
   return $pins
 }
 
-# leaf pins of the unit on a port bit
-proc near_pins {pin driver} {
-  global unit
-  set pins {}
-  set iter [$pin connected_pin_iterator]
-  while {[$iter has_next]} {
-    set other [$iter next]
-    if {![$other is_hierarchical] && [string match $unit/* [get_full_name $other]] &&
-        ($driver ? [$other is_driver] : [$other is_load])} {
-      lappend pins $other
-    }
-  }
-  $iter finish
-  return $pins
-}
-
 proc ps {time} {
   return [format %.1f [expr {$time * 1e12}]]
 }
@@ -70,7 +54,10 @@ foreach group $inputs {
   set worst_pin -
   set worst_start -
   set constant 0
-  set bits [get_pins $unit/$group*]
+  set bits [get_pins -quiet $unit/$group*]
+  if {[llength $bits] == 0} {
+    error "$unit/$group: no such port"
+  }
   foreach bit $bits {
     set drivers [far_pins $bit 1]
     set arrival -1e30
@@ -108,7 +95,10 @@ set earliest_of {}
 foreach group $outputs {
   set earliest 1e30
   set earliest_pin -
-  set bits [get_pins $unit/$group*]
+  set bits [get_pins -quiet $unit/$group*]
+  if {[llength $bits] == 0} {
+    error "$unit/$group: no such port"
+  }
   foreach bit $bits {
     foreach load [far_pins $bit 0] {
       foreach vertex [$load vertices] {
@@ -132,7 +122,7 @@ puts $report ""
 puts $report "end"
 close $report
 
-# paths behind the figures
+# worst paths through the latest and earliest bits
 set paths [open $out/budget_paths.rpt w]
 close $paths
 foreach {group pin} [concat $latest_of $earliest_of] {

@@ -1,7 +1,4 @@
-# Each maximum is the latest arrival of make pnr-budget plus 50 ps for the wires
-# of the tag pipeline, rounded up to 10 ps. The arrivals of alloc_mask_i,
-# nonheld_first_i, part_mask_i, retired_i and repl_i start at cfg_i of the tag
-# pipeline, which has the 30% budget.
+# latest arrival of make pnr-budget plus 50 ps, rounded up to 10 ps
 set_input_delay -max 500 -clock clk_i [get_ports row_i*]
 set_input_delay -max 390 -clock clk_i [get_ports line_i*]
 set_input_delay -max 470 -clock clk_i [get_ports lock_i*]
