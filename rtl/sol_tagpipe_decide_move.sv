@@ -44,6 +44,17 @@ module sol_tagpipe_decide_move
   assign placed_here = !tag_i.quarantine[op_i.way] && tag_i.entries[op_i.way].valid &&
       tag_i.entries[op_i.way].relocated && placed_tag && placed_home;
 
+  // hand-over of a take to a slot
+  logic     evacuating;
+  logic     take_relocates;
+  logic     take_slot_any;
+  slot_id_t take_slot;
+
+  assign evacuating     = op_i.maint != MAINT_NONE && op_i.evacuate && !op_i.move_on;
+  assign take_relocates = op_i.move_on ? op_i.place != PLACE_DROP : evacuating;
+  assign take_slot_any  = take_relocates ? reloc_slot_any : slot_any;
+  assign take_slot      = take_relocates ? reloc_slot_pick : slot_pick;
+
   always_comb begin
     decision_t  d;
     tag_entry_t tag_new;
@@ -61,7 +72,7 @@ module sol_tagpipe_decide_move
 
       // placement of a slot's line into the set the slot found, or back into its home set
       TP_MOVE_PLACE: begin
-        if (tag_i.invalid_valid || tag_i.victim_valid) begin
+        if (op_i.place != PLACE_DROP && (tag_i.invalid_valid || tag_i.victim_valid)) begin
           way           = tag_i.invalid_valid ? tag_i.invalid_way : tag_i.victim_way;
           from_victim   = !tag_i.invalid_valid;
           tag_new.valid = 1'b1;
@@ -85,31 +96,18 @@ module sol_tagpipe_decide_move
           d.res.way_valid    = 1'b1;
           d.repl             = repl_insert(repl_i, tag_i, from_victim, way, RRPV_INSERT);
 
-          // no room at home, a dirty line goes to memory through an entry the slot fills
-        end else if (op_i.place == PLACE_HOME) begin
+          // A drop, or a home placement with no room, sends a dirty line to memory through an
+          // entry the slot fills. A drop never touches the row otherwise.
+        end else if (op_i.place inside {PLACE_HOME, PLACE_DROP}) begin
           d.wb_only     = op_i.dirty;
           d.victim_line = op_i.line;
-        end else begin
-          d.res.status = RES_REPLAY;
-        end
-
-        // a drop placement never touches the row
-        if (op_i.place == PLACE_DROP) begin
-          d.tag_entries    = tag_i.entries;
-          d.repl           = tag_i.repl;
-          d.res.status     = RES_DONE;
-          d.res.way        = '0;
-          d.res.way_valid  = 1'b0;
-          d.cam_llc        = 1'b0;
-          d.victim_read    = 1'b0;
-          d.victim_release = 1'b0;
-          d.wb_only        = op_i.dirty;
-          d.victim_line    = op_i.line;
 
           // the drop of a line whose entry was lost also clears the way the slot placed it in
-          if (op_i.way_valid && placed_here) begin
+          if (op_i.place == PLACE_DROP && op_i.way_valid && placed_here) begin
             d.tag_entries[op_i.way] = '0;
           end
+        end else begin
+          d.res.status = RES_REPLAY;
         end
       end
 
@@ -131,69 +129,33 @@ module sol_tagpipe_decide_move
         end
       end
 
-      // a relocated line whose last holder left is taken out of its way into a slot
+      // A relocated line is taken out of its way into a slot, which relocates the line of a
+      // move-on or an evacuation and otherwise returns or drops it. The take of any other
+      // internal request only clears the way.
       TP_MOVE_TAKE: begin
-        // A take of a move-on relocates the line, or drops it after its entry went. A
-        // quarantined way gives the line the requester's partition, not the damaged field.
-        if (op_i.move_on) begin
-          if (op_i.place == PLACE_DROP ? slot_any : reloc_slot_any) begin
-            d.tag_entries[op_i.way] = '0;
-            d.take_valid            = 1'b1;
-            d.take.slot             = op_i.place == PLACE_DROP ? slot_pick : reloc_slot_pick;
-            d.take.kind             = op_i.place == PLACE_DROP ? MOVE_RETURN : MOVE_RELOCATE;
-            d.take.line             = op_i.line;
-            d.take.part             = tag_i.quarantine[op_i.way] ? op_i.part :
-                                      tag_i.entries[op_i.way].part;
-            d.take.dirty            = op_i.dirty;
-            d.take.dir_way          = op_i.dir_way;
-            d.take.drop             = op_i.place == PLACE_DROP;
-            d.take.source           = op_i.set;
-            d.reloc_read            = 1'b1;
-            d.res.way               = op_i.way;
-            d.res.rel_valid         = 1'b1;
-            d.res.vic_line          = op_i.line;
-          end else begin
-            d.res.status = RES_REPLAY;
-          end
-
-          // A take of an evacuation moves the line to a slot that may relocate, keeping its entry.
-          // Any other take of an internal request drops the line.
-        end else if (op_i.maint != MAINT_NONE && op_i.evacuate) begin
-          if (reloc_slot_any) begin
-            d.tag_entries[op_i.way] = '0;
-            d.take_valid            = 1'b1;
-            d.take.slot             = reloc_slot_pick;
-            d.take.kind             = MOVE_RELOCATE;
-            d.take.line             = op_i.line;
-            d.take.part             = tag_i.entries[op_i.way].part;
-            d.take.dirty            = op_i.dirty;
-            d.take.dir_way          = op_i.dir_way;
-            d.take.source           = op_i.set;
-            d.reloc_read            = 1'b1;
-            d.res.way               = op_i.way;
-            d.res.rel_valid         = 1'b1;
-            d.res.vic_line          = op_i.line;
-          end else begin
-            d.res.status = RES_REPLAY;
-          end
-        end else if (op_i.maint != MAINT_NONE) begin
+        if (op_i.maint != MAINT_NONE && !op_i.evacuate && !op_i.move_on) begin
           d.tag_entries[op_i.way]    = '0;
           d.tag_quarantine[op_i.way] = 1'b0;
           d.res.way                  = op_i.way;
-        end else if (slot_any) begin
+        end else if (take_slot_any) begin
           d.tag_entries[op_i.way] = '0;
           d.take_valid            = 1'b1;
-          d.take.slot             = slot_pick;
-          d.take.kind             = MOVE_RETURN;
+          d.take.slot             = take_slot;
+          d.take.kind             = take_relocates ? MOVE_RELOCATE : MOVE_RETURN;
           d.take.line             = op_i.line;
-          d.take.part             = tag_i.entries[op_i.way].part;
           d.take.dirty            = op_i.dirty;
-          d.take.drop             = tag_i.quarantine[op_i.way];
+          d.take.drop             = !take_relocates && (op_i.move_on || tag_i.quarantine[op_i.way]);
           d.take.source           = op_i.set;
           d.reloc_read            = 1'b1;
           d.res.way               = op_i.way;
           d.res.rel_valid         = 1'b1;
           d.res.vic_line          = op_i.line;
+
+          // A move-on from a quarantined way gives the line the requester's partition, not the
+          // damaged field. The take of a return comes after its entry was freed and names none.
+          d.take.part    = op_i.move_on && tag_i.quarantine[op_i.way] ? op_i.part :
+                           tag_i.entries[op_i.way].part;
+          d.take.dir_way = op_i.move_on || evacuating ? op_i.dir_way : '0;
         end else begin
           d.res.status = RES_REPLAY;
         end
