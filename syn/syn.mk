@@ -98,9 +98,11 @@ pnr-unit-%: FLOW_SRC = $(PNR_DIR)/src
 pnr-unit-%:
 	$(PNR_FLOW) DESIGN_NAME=$* finish || { $(PNR_FLOW) DESIGN_NAME=$* elapsed; exit 1; }
 
-# latest arrival at each input of u_lookup and earliest required time at look_o, in the
-# tag pipeline synthesized at the layout sizes, for the port delays of the lookup
-PNR_BUDGET_DIR = $(abspath $(PNR_DIR))/budget
+# Latest arrival at each input and earliest required time at each output of the units
+# without registers in the tag pipeline, synthesized at the layout sizes, for the port
+# delays of those units (one SDC fragment per module in the budget folder).
+PNR_BUDGET_DIR   = $(abspath $(PNR_DIR))/budget
+PNR_BUDGET_UNITS ?= u_lookup u_decide/u_move
 
 .PHONY: pnr-budget
 pnr-budget: FLOW_WORK = $(PNR_DIR)
@@ -110,8 +112,9 @@ pnr-budget:
 	@mkdir -p $(PNR_BUDGET_DIR)
 	libs="$$($(PNR_FLOW) DESIGN_NAME=sol_tagpipe print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
 	SYN_TOP=sol_tagpipe SYN_LIBS="$$libs" SYN_NETLISTS=$(abspath $(PNR_DIR))/results/asap7/sol_tagpipe/base/1_2_yosys.v \
-	SYN_SDC=syn/constraint.sdc SYN_OUT=$(PNR_BUDGET_DIR) nice -n 10 $(STA) -no_init -no_splash \
-	-exit syn/budget.tcl > $(PNR_BUDGET_DIR)/sta.log
+	SYN_SDC=syn/constraint.sdc SYN_OUT=$(PNR_BUDGET_DIR) SYN_BUDGET_UNITS="$(PNR_BUDGET_UNITS)" \
+	nice -n 10 $(STA) -no_init -no_splash -exit syn/budget.tcl > $(PNR_BUDGET_DIR)/sta.log
+	@tail -1 $(PNR_BUDGET_DIR)/budget.txt | grep -qx end || { echo "budget report incomplete"; exit 1; }
 	cat $(PNR_BUDGET_DIR)/budget.txt
 
 # figures of every unit, failing on a missing report, a line it cannot read or an unmet figure
