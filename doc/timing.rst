@@ -468,17 +468,22 @@ The clock is 1,739 ps (575 MHz) in both corners of the flow (``CORNERS = WC BC``
      - 521.7 ps (30% of the period)
      - -20 ps
    * - inputs and outputs of ``sol_tagpipe_lookup``
-     - 160 to 790 ps by input and 80 ps at ``look_o`` (table below)
+     - 160 to 790 ps by input and 80 ps at ``look_o`` (tables below)
+     - 30 ps and -20 ps
+   * - inputs and outputs of ``sol_tagpipe_decide_move``
+     - 170 to 690 ps by input and 340 ps at ``decision_o``
      - 30 ps and -20 ps
 
 The delays are taken from the clock pin of one flop of the unit (``-reference_pin``), because a neighbour block sits on the same balanced clock tree. Taken from the ideal clock, every short path from an input to a flop of a unit alone misses hold by the insertion delay of its clock tree, and the first run of ``sol_tracker_out`` stopped in clock tree synthesis after 3,291 hold buffers for 1,522 such endpoints at -107 ps. Before clock tree synthesis, and in ``make synth``, the clock is ideal and the reference adds nothing.
 
-``sol_tagpipe_lookup`` has no registers. In the tag pipeline its row comes from the decoded row registers through the forwarding select and ``look_o`` is loaded into ``dec_q`` with no logic between, so the two 30% budgets would leave 695.6 ps of a stage that has nearly the whole period. Its maximum delays are therefore those of its place in the tag pipeline, set by ``syn/sol_tagpipe_lookup.sdc``, which ``syn/config.mk`` gives to this unit alone (``SOL_PORT_DELAYS_<module>``). ``make pnr-budget`` synthesizes ``sol_tagpipe`` at the layout sizes from the copy of ``make pnr-src``, with the budgets above on its own ports, and reads with OpenSTA the latest arrival at each input of ``u_lookup`` and the earliest required time at the loads of ``look_o`` (``build/pnr/budget/budget.txt``). Each input delay is that arrival plus 50 ps for the wires of the tag pipeline, which its synthesized netlist does not have, rounded up to 10 ps. The output delay is the period less the required time, plus the same 50 ps, rounded up to 10 ps. The figures below are from ``make pnr-budget`` on the current RTL.
+``sol_tagpipe_lookup`` has no registers. In the tag pipeline its row comes from the decoded row registers through the forwarding select and ``look_o`` is loaded into ``dec_q`` with no logic between, so the two 30% budgets would leave 695.6 ps of a stage that has nearly the whole period. ``sol_tagpipe_decide_move`` has no registers either. It reads the operation and the tag and directory lookups from ``dec_q`` and the facts that ``sol_tagpipe_decide`` forms from them, and its decision passes the merge of the decision units into ``chk_q``. The maximum delays of the two units are therefore those of their place in the tag pipeline, set by ``syn/sol_tagpipe_lookup.sdc`` and ``syn/sol_tagpipe_decide_move.sdc``, which ``syn/config.mk`` gives to each unit alone (``SOL_PORT_DELAYS_<module>``).
+
+``make pnr-budget`` synthesizes ``sol_tagpipe`` at the layout sizes from the copy of ``make pnr-src``, with the budgets above on its own ports. For each instance in ``PNR_BUDGET_UNITS`` (``syn/syn.mk``) it reads with OpenSTA the latest arrival at every input port and the earliest required time at the loads of every output port, and writes them to ``build/pnr/budget/budget.txt`` and the delays to one SDC fragment per module (``build/pnr/budget/<module>.sdc``), of which the files in ``syn/`` are copies. The target stops on an instance that contains registers. Each input delay is the arrival plus 50 ps for the wires of the tag pipeline, which its synthesized netlist does not have, rounded up to 10 ps. The output delay is the period less the required time, plus the same 50 ps, rounded up to 10 ps. A port is taken as a whole, because the fields of a packed struct port have no names in the netlist. Bits that no cell of the unit reads are left out, because the unit laid out alone has no path from them, and an input none of whose bits is read keeps the 30% budget. The figures below are from ``make pnr-budget`` on the current RTL.
 
 .. list-table::
    :header-rows: 1
 
-   * - port
+   * - port of ``sol_tagpipe_lookup``
      - latest arrival in ``sol_tagpipe`` (ps)
      - starts at
      - maximum delay (ps)
@@ -487,9 +492,9 @@ The delays are taken from the clock pin of one flop of the unit (``-reference_pi
      - ``wr_q`` (forwarding select)
      - 500
    * - ``line_i``
-     - 334.9
+     - 106.3
      - ``cmp_op_q``
-     - 390
+     - 160
    * - ``lock_i``
      - 412.0
      - ``wr_q``
@@ -499,9 +504,9 @@ The delays are taken from the clock pin of one flop of the unit (``-reference_pi
      - ``cfg_i``
      - 790
    * - ``nonheld_first_i``
-     - 640.8
+     - 634.4
      - ``cfg_i``
-     - 700
+     - 690
    * - ``nonheld_only_i``
      - 195.0
      - ``cmp_op_q``
@@ -514,16 +519,44 @@ The delays are taken from the clock pin of one flop of the unit (``-reference_pi
      - 521.7
      - ``cfg_i``
      - 580
-   * - ``valid_i``
-     - 100.3
-     - ``cmp_valid_q``
-     - 160
    * - ``look_o``
      - required 1,716.0 at ``dec_q``
      -
      - 80 (output)
 
-The inputs that start at ``cfg_i`` of the tag pipeline carry its own 30% input budget. ``valid_i`` is read only by the assertions and reaches no output. The minimum delays are those of every unit.
+.. list-table::
+   :header-rows: 1
+
+   * - port of ``sol_tagpipe_decide_move``
+     - latest arrival in ``sol_tagpipe`` (ps)
+     - starts at
+     - maximum delay (ps)
+   * - ``op_i``
+     - 120.3
+     - ``dec_q``
+     - 180
+   * - ``tag_i``
+     - 115.9
+     - ``dec_q``
+     - 170
+   * - ``dir_i``
+     - 120.3
+     - ``dec_q``
+     - 180
+   * - ``facts_i``
+     - 631.7
+     - ``slot_free_i`` (slot pick)
+     - 690
+   * - ``repl_i``
+     - 521.7
+     - ``cfg_i``
+     - 580
+   * - ``decision_o``
+     - required 1,454.2 at the merge in ``sol_tagpipe_decide``
+     -
+     - 340 (output)
+
+The inputs that start at ``cfg_i`` or ``slot_free_i`` of the tag pipeline carry its own 30% input budget. ``valid_i`` of both units is read only by the assertions, so it keeps the 30% budget. The lookup compares only the tag bits of ``line_i`` (38 of 42), and ``sol_tagpipe_decide_move`` reads 54 of the 207 bits of ``facts_i``. The minimum delays are those of every unit.
 
 ``rst_ni`` is timed like the other inputs, and its release is checked at the clear pin of every flop, for recovery against the maximum input delay and for removal against the minimum. The only exception is the path from ``rst_ni`` to the clear pins of the two flops of ``u_rst_sync`` in ``sol_llc``, because the second stage of the synchronizer resolves a release that misses recovery. A unit laid out alone receives the synchronized reset on its ``rst_ni`` port, so every flop of it is checked. Before placement the reset net is not buffered, and the recovery slack of ``make synth`` is that of one driver with the whole fanout. In ``make synth-unit-sol_csr`` on the current RTL, ``rst_ni`` drives 2,509 pins from the driving cell of the inputs, with a slew of 13.7 ns, so recovery fails by -7,094.5 ps and removal is met by +4,114.6 ps, while setup is met by +214.6 ps and hold by +15.3 ps.
 

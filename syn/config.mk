@@ -64,9 +64,11 @@ SOL_UTILIZATION_sol_ingress_reqxbar       = 15
 
 export CORE_UTILIZATION = $(or $(SOL_UTILIZATION_$(DESIGN_NAME)),$(SOL_UTILIZATION))
 
-# The lookup has no registers and sits between registers of the tag pipeline, so its
-# ports take the delays of that place (make pnr-budget) instead of the 30% budget.
-SOL_PORT_DELAYS_sol_tagpipe_lookup = $(SOL_SYN_DIR)/sol_tagpipe_lookup.sdc
+# The lookup and the move decision have no registers and sit between registers of the
+# tag pipeline, so their ports take the delays of that place (make pnr-budget) instead
+# of the 30% budget.
+SOL_PORT_DELAYS_sol_tagpipe_lookup      = $(SOL_SYN_DIR)/sol_tagpipe_lookup.sdc
+SOL_PORT_DELAYS_sol_tagpipe_decide_move = $(SOL_SYN_DIR)/sol_tagpipe_decide_move.sdc
 
 export SOL_PORT_DELAYS = $(SOL_PORT_DELAYS_$(DESIGN_NAME))
 
