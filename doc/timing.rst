@@ -567,7 +567,7 @@ A small unit with wide ports can have more pins than its die edge holds at the f
 Results
 ~~~~~~~
 
-Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold figures are those after the flow's hold repair. The first six rows were laid out with the SDC above from copies of ``rtl/`` taken by ``make pnr-src``, whose files of these units are those of the current RTL. The other three rows were laid out with the earlier SDC, which set a false path from ``rst_ni`` and therefore had no recovery or removal check, and from earlier RTL. Their units have changed since with the move-on of a relocated line (chapter on relocation, section Move-on sequence), so these rows do not describe the current RTL.
+Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold figures are those after the flow's hold repair. Every row was laid out with the SDC above from a copy of ``rtl/`` taken by ``make pnr-src``, whose files of these units are those of the current RTL. ``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` have no registers and were laid out with the port delays of their place in the tag pipeline (section Constraints).
 
 .. list-table::
    :header-rows: 1
@@ -642,40 +642,40 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - +37.0 and +29.4
      - 0
      - 0
-   * - ``sol_tagpipe_lookup``
-     - 4,061
-     - -358.0 (total -5,813.1)
+   * - ``sol_tagpipe_lookup``, port delays of its place
+     - 4,171
+     - +14.9
      - +22.5
-     - +209.8
+     - +486.8
      - +16.0
-     - not checked, earlier SDC
-     - not checked, earlier SDC
+     - no asynchronous pins
+     - no asynchronous pins
      - 0
      - 0
-   * - ``sol_tagpipe_decide_move``
-     - 4,063
-     - +20.2
+   * - ``sol_tagpipe_decide_move``, port delays of its place
+     - 6,340
+     - +82.2
      - +22.6
-     - +358.9
+     - +417.7
      - +16.1
-     - not checked, earlier SDC
-     - not checked, earlier SDC
+     - no asynchronous pins
+     - no asynchronous pins
      - 0
      - 0
    * - ``sol_reloc``
-     - 7,676
-     - +432.3
-     - +51.9
-     - +811.0
-     - +36.6
-     - not checked, earlier SDC
-     - not checked, earlier SDC
+     - 7,923
+     - +479.1
+     - +60.0
+     - +854.5
+     - +38.3
+     - +932.5 and +1,082.5 (229 pins)
+     - +28.1 and +29.3
      - 0
      - 0
 
-The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. Five units of the current RTL meet every figure at 40% utilization with pins on every track. ``sol_tagpipe_issue`` routes with no violation and meets hold, recovery, removal and the BC corner, but fails setup at WC by 124.0 ps (total -8,935.6 ps, -198.6 ps before the issue-stage changes) on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. Its steps took 12 minutes with a peak of 2.6 GB. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine. ``sol_tracker_entry`` took 38 minutes with a peak of 2.0 GB with ``PNR_CORES=3`` beside a CI run.
+The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. Six units meet every figure at 40% utilization with pins on every track (``sol_quiesce``, ``sol_snoop``, ``sol_tracker_out``, ``sol_tagpipe_lock``, ``sol_tracker_entry`` and ``sol_reloc``). ``sol_tagpipe_issue`` routes with no violation and meets hold, recovery, removal and the BC corner, but fails setup at WC by 124.0 ps (total -8,935.6 ps, -198.6 ps before the issue-stage changes) on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. Its steps took 12 minutes with a peak of 2.6 GB. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine. ``sol_tracker_entry`` took 38 minutes with a peak of 2.0 GB with ``PNR_CORES=3`` beside a CI run.
 
-``sol_tagpipe_lookup`` has no registers, so every path of the unit runs from an input to an output. The worst runs from the decoded row (``row_i``) through the compares, the classes and the victim choice to ``look_o.victim_way`` and takes 1,053.6 ps inside the unit against the 695.6 ps that the two port budgets leave. In the tag pipeline ``row_i`` comes from a 3-to-1 select of the decoded row registers and ``look_o`` is loaded into ``dec_q``, so the unit has nearly the whole period there, and the slice synthesis of this release met ``dec_q`` by +279.2 ps (section Slice on the RTL of this release). The layout run took 74 minutes with a peak of 1.4 GB. ``sol_tagpipe_decide_move`` meets every figure at 12% utilization, and its steps took 101 minutes with a peak of 1.7 GB. ``sol_reloc`` meets every figure at 40% utilization. It was laid out before its relocation slot gained the states that clear a way after a lost pointer, so the row is of the earlier slot.
+``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` have no registers, so every path of them runs from an input to an output. With the 30% budgets they failed setup at WC by 324.1 ps and 203.9 ps (``sol_tagpipe_lookup`` from ``row_i`` through the victim choice to ``look_o``, and ``sol_tagpipe_decide_move`` from ``op_i`` to ``decision_o``), because the two budgets leave 695.6 ps of a stage that has nearly the whole period in the tag pipeline. With the port delays of their place both meet every figure. The worst path of ``sol_tagpipe_lookup`` then runs from ``retired_i`` through the classes and the victim choice to ``look_o``, and that of ``sol_tagpipe_decide_move`` from ``facts_i`` to ``decision_o``. Their steps took 14 and 21 minutes with peaks of 1.8 and 2.8 GB. ``sol_reloc`` meets every figure at 40% utilization, and its steps took 10 minutes with a peak of 3.6 GB.
 
 The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. Of the units not yet laid out, ``sol_tagpipe_decide_notice``, ``sol_tagpipe_decide_read``, ``sol_maint``, ``sol_tracker_cam``, ``sol_ingress_reqxbar``, ``sol_csr``, ``sol_ingress_port``, ``sol_dir``, ``sol_tagpipe_decide_maint``, ``sol_data`` and ``sol_mem`` are to run next, in that order, on one copy of ``rtl/``. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
