@@ -113,7 +113,7 @@ package sol_axi_mem_pkg;
     // The check rests while a full quiesce is open, because the testbench learns the cycle of the
     // load only from a later status read.
     function void check_home(string channel, line_t line);
-      if (full_quiesce_open) return;
+      if (full_quiesce.open) return;
       check(home_slice(line) == slice, $sformatf("slice %0d: %s of %s, whose home is slice %0d of %0d", slice, channel,
                                                  hex_line(line), home_slice(line), active_slice_count()));
     endfunction

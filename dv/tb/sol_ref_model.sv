@@ -703,7 +703,7 @@ package sol_ref_pkg;
     // the walks of a full quiesce invalidate without a request, and no counter counts them
     function void victim_snoop(int unsigned core, line_t line, snp_op_e op);
       if (op == SNP_INVALIDATE) counts.victim_seen(line);
-      if (op != SNP_INVALIDATE || victim_open.exists(line) || full_quiesce_open) return;
+      if (op != SNP_INVALIDATE || victim_open.exists(line) || full_quiesce.open) return;
       victim_open[line] = 1'b1;
       victim_episodes[home_slice(line)]++;
       if (victim_log.size() < 32)

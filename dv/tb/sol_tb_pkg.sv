@@ -300,26 +300,27 @@ package sol_tb_pkg;
   sol_mem_ctl mem_ctl = new();
   sol_core_ctl core_ctl[NUM_CORES] = make_core_ctls();
 
-  // completion bound of the interface specification
-  function automatic longint unsigned completion_bound();
-    longint unsigned worst_s;
-    longint unsigned worst_r;
-    worst_s = 0;
-    worst_r = 0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
-      if (64'(core_ctl[c].worst_accept()) > worst_r) worst_r = 64'(core_ctl[c].worst_accept());
-    end
-    return 32 * (2 * 64'(mem_ctl.worst_time()) + worst_s + worst_r + 128);
-  endfunction
-
-  // T = 2M + S + 128, the bound of one internal request
-  function automatic longint unsigned request_bound();
+  // S, the worst snoop time of any core
+  function automatic longint unsigned worst_snoop_time();
     longint unsigned worst_s;
     worst_s = 0;
     for (int c = 0; c < NUM_CORES; c++)
       if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
-    return 2 * 64'(mem_ctl.worst_time()) + worst_s + 128;
+    return worst_s;
+  endfunction
+
+  // completion bound of the interface specification
+  function automatic longint unsigned completion_bound();
+    longint unsigned worst_r;
+    worst_r = 0;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (64'(core_ctl[c].worst_accept()) > worst_r) worst_r = 64'(core_ctl[c].worst_accept());
+    return 32 * (2 * 64'(mem_ctl.worst_time()) + worst_snoop_time() + worst_r + 128);
+  endfunction
+
+  // T = 2M + S + 128, the bound of one internal request
+  function automatic longint unsigned request_bound();
+    return 2 * 64'(mem_ctl.worst_time()) + worst_snoop_time() + 128;
   endfunction
 
   // set/way command, from the write of MAINT_CMD to DONE
@@ -336,11 +337,6 @@ package sol_tb_pkg;
     return bound;
   endfunction
 
-  // full quiesce windows, from the write that starts one to the status read that shows its end
-  bit full_quiesce_open;
-  bit full_quiesce_seen;
-  longint unsigned full_quiesce_end;
-
   // 2B + 2M + J + 64, with J the duration of one walker job at one request in flight per slice
   function automatic longint unsigned full_quiesce_bound();
     longint unsigned rows;
@@ -350,46 +346,39 @@ package sol_tb_pkg;
     return 2 * completion_bound() + 2 * 64'(mem_ctl.worst_time()) + job + 64;
   endfunction
 
-  function automatic void full_quiesce_begin();
-    full_quiesce_open = 1'b1;
-  endfunction
+  // A window gives the transactions that meet it a longer bound. It closes at the status read
+  // that shows its end, and a transaction sent up to that read has met it.
+  class sol_window;
+    bit open;
+    bit seen;
+    longint unsigned end_cycle;
 
-  function automatic void full_quiesce_finish();
-    if (!full_quiesce_open) return;
-    full_quiesce_open = 1'b0;
-    full_quiesce_seen = 1'b1;
-    full_quiesce_end = cycle;
-  endfunction
+    function void start();
+      open = 1'b1;
+    endfunction
 
-  // a transaction alive during a full quiesce gets the longer bound of that case
-  function automatic bit met_full_quiesce(longint unsigned start);
-    return full_quiesce_open || (full_quiesce_seen && full_quiesce_end >= start);
-  endfunction
+    function void finish();
+      if (!open) return;
+      open = 1'b0;
+      seen = 1'b1;
+      end_cycle = cycle;
+    endfunction
 
-  // retirement walk windows, from the write of COMMIT to the status read that shows RETIRE_BUSY clear
-  bit retire_walk_open;
-  bit retire_walk_seen;
-  longint unsigned retire_walk_end;
+    function bit met(longint unsigned sent);
+      return open || (seen && end_cycle >= sent);
+    endfunction
+  endclass
 
-  function automatic void retire_walk_begin();
-    retire_walk_open = 1'b1;
-  endfunction
+  // from the write that starts a full quiesce to the status read that shows its end
+  sol_window full_quiesce = new();
 
-  function automatic void retire_walk_finish();
-    if (!retire_walk_open) return;
-    retire_walk_open = 1'b0;
-    retire_walk_seen = 1'b1;
-    retire_walk_end = cycle;
-  endfunction
-
-  function automatic bit met_retire_walk(longint unsigned start);
-    return retire_walk_open || (retire_walk_seen && retire_walk_end >= start);
-  endfunction
+  // from the write of COMMIT to the status read that shows RETIRE_BUSY clear
+  sol_window retire_walk = new();
 
   // the bound of a transaction sent at start, B + T while a retirement walk runs
   function automatic longint unsigned transaction_bound(longint unsigned start);
-    if (met_full_quiesce(start)) return full_quiesce_bound();
-    if (met_retire_walk(start)) return completion_bound() + request_bound();
+    if (full_quiesce.met(start)) return full_quiesce_bound();
+    if (retire_walk.met(start)) return completion_bound() + request_bound();
     return completion_bound();
   endfunction
 

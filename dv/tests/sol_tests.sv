@@ -170,8 +170,8 @@ package sol_tests_pkg;
       @(negedge vif.clk);
       vif.rst_n = 1'b0;
       ref_model.reset();
-      full_quiesce_finish();
-      retire_walk_finish();
+      full_quiesce.finish();
+      retire_walk.finish();
       active_slices = SLICES_8;
       arrays.inclusive = 1'b1;
       repeat (cycles) @(negedge vif.clk);
@@ -428,7 +428,7 @@ package sol_tests_pkg;
       reg_read(REG_ACTIVE_CFG, active);
       full = active[5:4] != cfg[5:4] || (active[1:0] == 2'(INCL_NON_INCLUSIVE) && cfg[1:0] != 2'(INCL_NON_INCLUSIVE));
       reg_write(REG_CFG, cfg);
-      if (full) full_quiesce_begin();
+      if (full) full_quiesce.start();
       reg_write(REG_COMMIT, 32'h1);
       start = cycle;
     endtask
@@ -445,7 +445,7 @@ package sol_tests_pkg;
         active_slices = slice_count_e'(cfg[5:4]);
         arrays.inclusive = cfg[1:0] != 2'(INCL_NON_INCLUSIVE);
       end
-      full_quiesce_finish();
+      full_quiesce.finish();
     endtask
 
     task commit_cfg(logic [31:0] cfg, output bit refused);
@@ -3509,14 +3509,14 @@ package sol_tests_pkg;
       reg_write(REG_RETIRE, 32'(ways));
       reg_read(REG_ACTIVE_CFG, cfg);
       start = cycle;
-      retire_walk_begin();
+      retire_walk.start();
       commit_cfg(cfg, refused);
       check(!refused, "retirement commit refused");
       status = '1;
       while (status[3] && cycle - start < limit) reg_read(REG_STATUS, status);
       took = cycle - start;
       ended = !status[3];
-      if (ended) retire_walk_finish();
+      if (ended) retire_walk.finish();
       check(ended, $sformatf("retirement walk still busy after %0d cycles", took));
     endtask
 
@@ -4681,7 +4681,7 @@ package sol_tests_pkg;
       while (status[3] && cycle - start <= completion_bound()) reg_read(REG_STATUS, status);
       check(!status[3], $sformatf("retirement walk still busy after %0d cycles", cycle - start));
       if (status[3]) return;
-      retire_walk_finish();
+      retire_walk.finish();
       $display("COVER retire_relocated_ways walk ended after %0d cycles, holders left before %0d", cycle - start,
                holders_released);
       snapshot(1'b0);
@@ -4771,7 +4771,7 @@ package sol_tests_pkg;
       if (retire) begin
         retired = 16'h0003 & ~(16'h0001 << kept_way);
         reg_write(REG_RETIRE, 32'(retired));
-        retire_walk_begin();
+        retire_walk.start();
         commit_now(ok);
         reg_expect(REG_ACTIVE_RETIRE, 32'(retired), '1, "after the retirement");
         core_ctl[F2_READER].part = part_t'(0);
@@ -4782,7 +4782,7 @@ package sol_tests_pkg;
         core_ctl[F2_READER].part = part_t'(1);
       end
       if (!ok) begin
-        retire_walk_finish();
+        retire_walk.finish();
         return;
       end
 
@@ -6011,13 +6011,13 @@ package sol_tests_pkg;
       logic [31:0] status;
       longint unsigned start;
       logic err;
-      full_quiesce_begin();
+      full_quiesce.start();
       apb.write(REG_MAINT_CMD, 32'h20 | 32'(op), err);
       start = cycle;
       check(!err, $sformatf("whole-cache %s refused with PSLVERR", op.name()));
       ok = !err;
       if (err) begin
-        full_quiesce_finish();
+        full_quiesce.finish();
         return;
       end
       // A line still unsettled after an earlier invalidate is outside every cache, so the command
@@ -6031,7 +6031,7 @@ package sol_tests_pkg;
       reg_read(REG_MAINT_STATUS, status);
       check(status[1:0] == 2'b01, $sformatf("whole-cache %s: MAINT_STATUS 0x%0h after the write", op.name(), status));
       while (status[0] && cycle - start <= full_quiesce_bound()) reg_read(REG_MAINT_STATUS, status);
-      full_quiesce_finish();
+      full_quiesce.finish();
       ok = status[1:0] == 2'b10;
       check(status[2:0] == {error_expected, 2'b10},
             $sformatf("whole-cache %s ends with MAINT_STATUS 0x%0h after %0d cycles (bound %0d), ERROR expected %0b",
@@ -6436,7 +6436,7 @@ package sol_tests_pkg;
         last_write[s] = 0;
         writes_seen[s] = 0;
       end
-      full_quiesce_begin();
+      full_quiesce.start();
       apb.write(REG_MAINT_CMD, 32'h20 | 32'(MAINT_CLEAN), err);
       start = cycle;
       check(!err, "whole-cache clean refused with PSLVERR");
@@ -6456,7 +6456,7 @@ package sol_tests_pkg;
       end
       took = cycle - start;
       reg_read(REG_MAINT_STATUS, status);
-      full_quiesce_finish();
+      full_quiesce.finish();
       check(status[2:0] == 3'b010, $sformatf("whole-cache clean ends with MAINT_STATUS 0x%0h after %0d cycles", status,
                                             took));
       foreach (lines[i]) ref_model.maint_done(lines[i], MAINT_CLEAN, mem_image.read_data(lines[i]));
@@ -6628,7 +6628,7 @@ package sol_tests_pkg;
         check(!refused, "retirement commit refused");
         counter_sum(CNT_RELOCATIONS, moves_before);
         wait_cycles($urandom_range(0, 300 + 300 * round));
-        full_quiesce_begin();
+        full_quiesce.start();
         apb.write(REG_MAINT_CMD, 32'h20 | 32'(MAINT_CLEAN), err);
         start = cycle;
         check(!err, "whole-cache clean refused with PSLVERR");
@@ -6643,7 +6643,7 @@ package sol_tests_pkg;
         foreach (found[i]) if (!relocated_at_write.exists(found[i])) moved++;
         moved_total += moved;
         reg_read(REG_MAINT_STATUS, status);
-        full_quiesce_finish();
+        full_quiesce.finish();
         check(status[2:0] == 3'b010, $sformatf("whole-cache clean during the walk ends with MAINT_STATUS 0x%0h", status));
         foreach (ref_model.lines[l])
           if (!ref_model.unsettled(l)) ref_model.maint_done(l, MAINT_CLEAN, mem_image.read_data(l));
