@@ -745,7 +745,7 @@ A row whose statement moves to another file or line when a module is split names
 Lint
 ----
 
-``make dv-lint`` runs ``verilator --lint-only -Wall`` on the testbench together with the reduced build and the design's own waivers, and is clean with these testbench waivers.
+``make dv-lint`` runs ``verilator --lint-only -Wall`` on the testbench together with the reduced build and the design's own waivers, and stops on the warnings of the tests that the chapter on known issues lists.
 
 .. list-table::
    :header-rows: 1
