@@ -188,10 +188,10 @@ The buffer holds ``WB_ENTRIES`` (16) lines in flops. ``wb_free_o`` is a register
      - allocation
      - the entry and its line are listed on ``lines_o``
    * - beat present (per beat)
-     - array beat (``DEST_WB``), tracker beat (``wbdata_*``) or slot beat (``slot_wbdata_*``)
+     - array beat (``DEST_WB``), tracker beat (``wbdata_*``), line buffer beat (``lbuf_wbdata_*``) or slot beat (``slot_wbdata_*``)
      - both beats are needed before the write
    * - from tracker (per beat)
-     - tracker or slot beat
+     - tracker, line buffer or slot beat
      - a later array beat of that beat is ignored
    * - released
      - ``wb_release_*`` or ``slot_release_*`` with ``drop`` clear
@@ -278,7 +278,7 @@ Two self-checking Verilator testbenches are kept in ``dv/unit/mem``. Both print 
      - what is checked
    * - ``tb_sol_mem``
      - full size
-     - AXI slave model with random ready, random latency, out-of-order B, interleaved R and SLVERR or DECERR on either beat, against random fills, allocations, array and tracker beats in either order, slot beats and releases on their own port, releases and drops on a pool of 20 lines, and a phase with a tracker beat in most cycles while slots send theirs beside them. It checks every AXI field, the W data and poison against the allocation order of each line, fill beats, victim-before-fill and one write per line at the slave, ``lines_o`` every cycle, error records, drain, a reset in mid-traffic with a request in the first cycle after it, and a streaming phase of 0.4 victims a cycle at a fixed write latency of 100 cycles.
+     - AXI slave model with random ready, random latency, out-of-order B, interleaved R and SLVERR or DECERR on either beat, against random fills, allocations, array and tracker beats in either order, slot beats and releases on their own port, line buffer beats on theirs, releases and drops on a pool of 20 lines, and a phase with a tracker beat in most cycles while slots and line buffer beats arrive beside them. It checks every AXI field, the W data and poison against the allocation order of each line, fill beats, victim-before-fill and one write per line at the slave, ``lines_o`` every cycle, error records, drain, a reset in mid-traffic with a request in the first cycle after it, and a streaming phase of 0.4 victims a cycle at a fixed write latency of 100 cycles.
    * - ``tb_sol_data``
      - reduced (``SOL_LLC_SET_BITS`` = 4)
      - random reads in any cycle while the queue has room and held writes with poison on 48 beats, one writer per port, single- and double-bit errors injected through the backdoor and judged against the stored code in the cycle in which each read is on the macro pins. A reference scheduler written from the read and write rules above predicts the start of every read and the ready of every port. It checks response timing and destination, ``rsp_next_valid_o``, ``rd_free_o``, ``wb_pend_o``, data, poison, error records, ``wr_ready_o``, ``wr_wait_o``, that every macro write is a port write or a scrub of a beat read with an error, that repeated sweeps leave no error stored, that other ports take writes while one waits for a queued read of its line, the wait on sub-banks 1 and 2, and a reset in mid-traffic with a read and writes on two ports presented in the first cycle after it, where the read is served and the writes are accepted one cycle later. A streaming phase offers about 0.4 write beats per port and 0.4 reads per cycle and prints the waits.

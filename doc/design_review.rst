@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. The move-on of a relocated line that mends row F2 (rows I1 to I15) was reviewed as a proposal before its RTL. Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. The move-on of a relocated line that mends row F2 (rows I1 to I15) was reviewed as a proposal before its RTL, and so was the memory write of a WriteBack that finds no way for its line, which mends row I6 (rows Y1 to Y9). Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -698,8 +698,8 @@ Findings
    * - H2
      - In the relocating and classic policies the second pass replayed while every way it could take held a line that cores keep, so a WriteBack in a set of held lines could wait for ever.
      - serious
-     - When the chosen way holds a line that cores keep, the second pass returns ``stale`` and the data is dropped, as every WriteBack in that case was before this change. A later read of the line returns poison while the set holds the quarantined tag. For a relocated line whose pointer was lost it returns memory's value, which the chapter on known issues lists. Ways without holders are chosen first in every policy.
-     - top-level test ``err_dir_marked_writeback_held_set`` (passes)
+     - When no way can be taken and no way outside the retired ones is locked, the second pass writes the data to memory through the writeback entry reserved at issue (row Y2). A later read of the line returns poison while the set holds the quarantined tag, and the written data after it. Ways without holders are chosen first in every policy.
+     - top-level tests ``err_dir_marked_writeback_held_set`` and ``err_marked_writeback_no_way``, and ``err_marked_writeback_no_way_reloc``, which fails only on row H4
    * - H3
      - In the non-inclusive policy a WriteBack in a marked set with neither tag nor entry was kept without a snoop. A stale WriteBack that waited in its eviction queue while a ReadUnique took its data and the new owner wrote the line back would overwrite the newer value.
      - serious
@@ -808,8 +808,8 @@ Findings
    * - I6
      - A WriteBack of an LLC-absent line, or the snooped second pass in a marked set, that finds every way relocated still replays without bound.
      - serious
-     - Open. Writing such a WriteBack to memory needs a path from the line buffer to a writeback entry, which was not built in this change. Listed as a known issue.
-     - none
+     - Such a WriteBack writes its line to memory through the writeback entry reserved at issue, and the relocated lines stay where they are (rows Y1 to Y9).
+     - top-level tests ``noninc_writeback_relocated_ways`` and ``err_marked_writeback_relocated_ways``
    * - I7
      - The bound of the proposal did not count the wait for the relocating slot, which exceeds 128 cycles in the fault's own case and has no stated limit.
      - moderate
@@ -855,3 +855,48 @@ Findings
      - minor
      - ``dir_valid`` is clear, so the record locks no entry. The chapter on relocation gives every outcome in a table.
      - none needed (text)
+   * - Y1
+     - The chapter on the interface still said that a WriteBack of an LLC-absent line leaves memory unchanged, that a kept WriteBack with no way is dropped, and that a WriteBack releases its line once its data is in the LLC. ``mem_write`` was defined for maintenance only.
+     - moderate
+     - The chapter on the interface gives the memory write in the non-inclusive table and the text after it, in the marked-set paragraph, in rule 2 for the LLC and in the completion bound. The chapters on slice interfaces, the tag pipeline and the tracker add the case to their tables, and the chapter on slice interfaces gives both meanings of ``mem_write``.
+     - none needed (text)
+   * - Y2
+     - A WriteBack whose ways outside the retired ones are relocated lines and a quarantined way, or whose only way holds a line whose entry is lost, still replayed until software or an unknown holder freed a way, and the second pass of row H2 still dropped its data.
+     - moderate
+     - A WriteBack that must take a way and finds none writes its line to memory, and replays only while a way outside the retired ones is locked. This covers relocated, quarantined and held ways alike and replaces the drop of row H2.
+     - top-level tests ``err_dir_marked_writeback_held_set`` (held ways, relocating and classic policies) and ``err_marked_writeback_no_way``, and ``err_marked_writeback_no_way_reloc``, which fails only on row H4. The quarantined and lost-entry cases have no directed test
+   * - Y3
+     - The proposal put a room term and a queue on the even write stage, whose path from a queue count through the arbiter and the line buffer read fails by 445.3 ps, and a multiplexer on ``wbdata_o``, whose path into ``sol_mem`` fails inside the slice.
+     - moderate
+     - A memory beat is given set 0, so it takes the room of sub-bank 0 like any write of that sub-bank and the requests of the stage are unchanged. A granted beat goes into a plain register beside the queue of sub-bank 0 and leaves it in the next cycle on a port of ``sol_mem`` of its own (``lbuf_wbdata_*``), so ``wbdata_o`` is unchanged. Only the queue of sub-bank 0 takes the memory flag into its push. ``make synth-slice`` was not run, because it takes more than an hour on the shared machine.
+     - ``make synth-unit-sol_tracker_write`` before and after: register paths -27.0 and -2.9 ps, input to register -358.4 ps in both (chapter on timing)
+   * - Y4
+     - The message model let a WriteBack of an LLC-absent line wait while no way qualified, which the change alters.
+     - moderate
+     - The model writes the line to memory through the write table when every way outside the retired ones holds a relocated line that no agent locks, and keeps the line held until the write completes. No run reaches that state, because a move into a set with home lines keeps a way of the fixed mask free.
+     - ``make model`` (chapter on protocol models)
+   * - Y5
+     - A relocated copy whose pointer was lost can overwrite the memory write of a kept WriteBack's second pass when a later move-on drops it to memory.
+     - minor
+     - Listed with rows I4 and H4 in the chapter on known issues.
+     - none (no test loses an entry beside a relocated copy)
+   * - Y6
+     - Memory beats that wait for ``wbdata_o`` behind snoop beats for writeback entries had no stated bound.
+     - minor
+     - Memory beats have their own port of ``sol_mem`` (row Y3), which is taken in every cycle, so a beat never waits after its grant.
+     - memory unit test (line buffer beats beside tracker and slot beats)
+   * - Y7
+     - A memory beat with set 0 looks like an array write of set 0 to the checks keyed by set and way, and the stage should be chosen by the memory flag.
+     - minor
+     - Set 0 is kept, because a stage chosen by the flag would add a term to the request path of row Y3. No check keyed by set and way sees a memory beat. It never enters a sub-bank queue or reaches the data array, its target is fixed while it is pending like that of any write, and the tracker's record names no way for it. ``sol_tracker_write`` asserts that the odd stage never grants one.
+     - assertions in every simulation
+   * - Y8
+     - The proposed text left out conditions, said that the second pass frees the entry, and used the relocated way class, which is defined within the partition mask.
+     - minor
+     - The chapters give the condition of row Y2 once, the entry is freed only when its last holder leaves, and a WriteBack does not use the relocated way class. Row I6 and the chapter on known issues are updated.
+     - none needed (text)
+   * - Y9
+     - The proposal had no test.
+     - minor
+     - Two top-level tests cover the non-inclusive case and the second pass in the classic policy, with the write, its data and WUSER, the freed entry and absent tag, the acknowledgement, a read sent right after it, SLVERR and a reset during the WriteBack. The relocating policy is covered through row Y2.
+     - top-level tests ``noninc_writeback_relocated_ways`` and ``err_marked_writeback_relocated_ways``, ``r10_dirty_stream_noninc``

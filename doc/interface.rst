@@ -292,7 +292,7 @@ Snoops
 
 SnpDowngrade is sent only to a core recorded as exclusive owner. After an uncorrectable directory error, a request in the affected directory set snoops every other core, because the holders are unknown. Only then can a snoop reach a core that does not hold the line, which answers not held (a SnpDowngrade that reaches a core in S leaves it in S and is answered held). In every other case such a snoop is a design fault, and the testbench flags it.
 
-In such a marked directory set a WriteBack that the slice cannot match to a recorded owner is answered by a SnpInvalidate to its own sender before its acknowledgement. The sender answers as for any WriteBack in flight. A dirty answer means the WriteBack was current, and its data is kept in the LLC. An answer of not held means a snoop already took the data, and the WriteBack is stale. When every way that could take the kept line holds a line that cores keep, the data is dropped as for a stale WriteBack in the relocating and classic policies (chapter on known issues).
+In such a marked directory set a WriteBack that the slice cannot match to a recorded owner is answered by a SnpInvalidate to its own sender before its acknowledgement. The sender answers as for any WriteBack in flight. A dirty answer means the WriteBack was current, and its data is kept in the LLC. An answer of not held means a snoop already took the data, and the WriteBack is stale. When no way outside the retired ones can take the kept line, because each holds a relocated line, a line that cores keep or a quarantined tag, the data is written to memory instead, and a later read of the line is served from memory.
 
 An uncorrectable error can also hit the directory entry of a line while a relocation slot moves it. The line is then dropped from the LLC, and a dirty LLC copy is written to memory first. The loss is logged as DIR_UE with the line's address in ERR_ADDR. Its holders keep the line, so a read of it snoops every other core as above and returns a dirty answer, or memory after clean answers. Until the next reset the slice keeps its marked sets and quarantined directory entries: every whole-cache command ends with MAINT_STATUS.ERROR set and clears no marks in any slice, and a commit that changes the slice count or leaves the non-inclusive policy is refused.
 
@@ -310,7 +310,7 @@ Rules for the LLC
 ~~~~~~~~~~~~~~~~~
 
 1. After initialization, snprsp and wdata are never held back except by arbitration with other cores for a few cycles. A read or upgrade for a slice waits in a two-entry queue per core and slice, so requests to other slices pass it, and an Evict or WriteBack waits in a two-entry eviction queue per core, so it never waits behind a read. Each slice offers 47 of its 48 general trackers to core requests and keeps one for maintenance. It has 12 more trackers that serve only Evict and WriteBack. An eviction takes one of those while any is free and one of the 47 otherwise, so evictions keep moving while reads fill a slice. An eviction can therefore reach its slice ahead of an earlier read of the same core to a different line. A port holds at most two WriteBacks that have not been sent on to their slices (for example because a slice has no free tracker of either kind), with their four data beats buffered, and accepts no further WriteBack while two are unsent. Write data therefore always has a place and never blocks snoop data behind it.
-2. A line is held by its request until the core has accepted the response. No snoop for the line is sent to any core in between, so a snoop never overtakes a grant. An Evict or WriteBack is the exception: it releases the line once the directory no longer lists the core and, for a WriteBack, the data is in the LLC, and its acknowledgement follows later.
+2. A line is held by its request until the core has accepted the response. No snoop for the line is sent to any core in between, so a snoop never overtakes a grant. An Evict or WriteBack is the exception: it releases the line once the directory no longer lists the core and, for a WriteBack, the data is in the LLC or in the writeback buffer on its way to memory, and its acknowledgement follows later.
 3. An Upgrade from a core that is no longer a sharer is served as ReadUnique, with data and state E.
 4. A WriteBack from a core that is not the recorded owner is stale. Its data was already taken by the snoop that removed the ownership, so it is discarded and acknowledged. In a marked directory set the sender is snooped first, as described above. An Evict from a core that holds nothing is acknowledged with no change.
 5. A port accepts a request for a slice only while fewer than 16 of its requests to that slice are open. A request is open from its transfer on req until the core takes its response, which is the last rdata beat of a data response or the rsp transfer of a grant or acknowledgement. The slice is the one given by the slice hash when the request is accepted. A refused request waits at the port as for a full queue. A core that holds ready low on rdata or rsp therefore has at most 16 requests of each slice whose response it has not taken, so the other cores keep at least 31 of the 47 general trackers of every slice, and at least 15 while two cores hold ready low. Trackers that still finish their array writes after the core has taken the response free without the core. The limit also caps one core at 16 open requests per active slice (128 with eight slices, 32 with two). Two cases are not covered. A core that holds ready low can still stop other cores' requests to a slice through their requests that wait for lines on which it has an open request, because those hold trackers. The snp channel is not covered, because rule 3 for the core requires every snoop to be accepted.
@@ -374,7 +374,7 @@ The inclusion policy is chosen by a commit (chapter on registers, section Config
    * - WriteBack from the owner
      - none
      - none (``RSP_WB_ACK``)
-     - the line is placed in the LLC, dirty and without holders
+     - the line is placed in the LLC, dirty and without holders, or written to memory when its set has no way to take it
    * - Evict
      - none
      - none (``RSP_EVICT_ACK``)
@@ -382,7 +382,7 @@ The inclusion policy is chosen by a commit (chapter on registers, section Config
 
 A read of an LLC-absent line places the line in the LLC again, so a later read hits. Such a read counts as a miss. A read whose data comes from memory behaves as a miss for latency, and one that snoops an owner first takes the snoop's time as well. An answer not held from the recorded owner counts as a clean answer, and the state granted to a ReadShared then follows the rule of the section Requests and grants. A read that fails with an AXI read error leaves the other holders as they were.
 
-A WriteBack of an LLC-absent line leaves memory unchanged until the LLC writes the line back. A dirty LLC line that is dropped while cores hold it is written to memory, and when that write fails (logged as an AXI write error) memory keeps an older value that a later read of the line from memory returns, while the holders keep the newer one.
+A WriteBack of an LLC-absent line that is placed in the LLC leaves memory unchanged until the LLC writes the line back. When each way of its set outside the retired ones holds a relocated line or a quarantined tag, the WriteBack writes the line to memory instead. The line is then neither in the LLC nor held, and a read that follows waits for the write response and is served from memory. A dirty LLC line that is dropped while cores hold it is written to memory, and when that write fails (logged as an AXI write error) memory keeps an older value that a later read of the line from memory returns, while the holders keep the newer one.
 
 .. list-table::
    :header-rows: 1
@@ -466,6 +466,8 @@ A miss whose partition has no usable way in its set, which a commit of partition
      - B, and B + 64 when it also meets the commit
 
 The slot is not claimed in turn by design, and placements past RELOC_LIMIT have no bound of their own (chapter on known issues).
+
+A WriteBack that finds no way for its line in a set whose ways outside the retired ones hold relocated lines writes the line to memory in that pass, so B covers it without a term of its own.
 
 .. list-table::
    :header-rows: 1

@@ -61,12 +61,9 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
    * - ``err_marked_reloc_read.1``
      - ``relocated line 0x00043000036 (pa 0x0010c0000d80) at slice 2 set 0 way 0 not reached through exactly one pointer`` at cycle 667, with the line present at home and relocated, then ``core 10 REQ_READ_SHARED of line 0x00043000007 (pa 0x0010c00001c0): word 3 expected 0x5c00000000000002, seen 0xa300000043000007`` at cycle 1061 (22 failed checks). The read of the line whose pointer was lost fills from memory at home beside the relocated copy
      - data loss, the weakness below on a relocated line whose pointer was lost (design-review row H4)
-   * - ``err_marked_writeback_no_way.1``
-     - ``core 15 REQ_READ_SHARED of line 0x0004400007a (pa 0x001100001e80): word 1 expected 0x5c00000000000001, seen 0xa10000004400007a`` at cycle 1128, after the quarantined way was released by set and way. The owner's WriteBack had been dropped, and the read returned memory's older value without poison (2 failed checks)
-     - data loss, the weakness below on a WriteBack kept after the snoop of its sender when every way holds a line that cores keep (design-review row H2)
    * - ``err_marked_writeback_no_way_reloc.1``
-     - ``core 6 REQ_READ_SHARED of line 0x0004500004a (pa 0x001140001280): word 5 expected 0x5c00000000000001, seen 0xa50000004500004a`` at cycle 1252. The relocated line's WriteBack was dropped for want of a way, the read returned memory's value without poison, and the relocated copy stays with no pointer (10 failed checks)
-     - data loss, as above for a relocated line whose pointer was lost (design-review rows H2 and H4)
+     - ``relocated line 0x0004500004a (pa 0x001140001280) at slice 6 set 0 way 0 not reached through exactly one pointer`` at cycle 2651, with the line present at home and relocated (8 failed checks). The WriteBack of the line whose pointer was lost reaches memory and every read returns its data, but the older relocated copy stays in its way with no pointer
+     - the weakness of a relocated line whose pointer was lost (design-review row H4)
 
 Checks
 ------
@@ -75,7 +72,7 @@ Checks
 * ``make elab`` can find a combinational loop that runs through the ports of the slice, the ingress and the register block only at the layout sizes, where the whole design is elaborated flat. At full size each part and the top are checked alone, so such a loop that exists only at the full sizes would not be found.
 * ``make coverage`` gives 98.5% of the line points and 98.5% of the branch points of the RTL (4,102 of 4,165 and 1,354 of 1,374) in that run. Every cover bin is hit except the six request bins excluded with their reasons in the chapter on verification.
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Row 35 replaces row 12, whose line went with the port that holds two unsent WriteBacks, and is killed. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.
-* ``make pnr`` has not completed. The layout top is laid out unit by unit (chapter on timing, section Layout unit by unit), and of the 21 units in ``PNR_UNITS`` only the nine in the results table of that section have been laid out, and a layout of the whole top does not exist. Six of them were laid out on the current RTL and SDC. ``sol_quiesce``, ``sol_snoop``, ``sol_tracker_out``, ``sol_tagpipe_lock`` and ``sol_tracker_entry`` meet every figure, recovery and removal included. ``sol_tagpipe_issue`` routes with no violation but fails setup at WC by 124.0 ps (total -8,935.6 ps), on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. ``sol_tagpipe_lookup``, ``sol_tagpipe_decide_move`` and ``sol_reloc`` were laid out from earlier RTL with the earlier SDC, whose false path from ``rst_ni`` hid their recovery and removal checks. Their RTL has changed since, with the move-on of a relocated line, and they have not been laid out again. The other units were not laid out, because the shared machine seldom had the 8 GB free that a unit is started with and gave each run little processor time (74 minutes for the 4,061 cells of ``sol_tagpipe_lookup``), so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes, because it is one flat array of flops, and was not started.
+* ``make pnr`` has not completed. The layout top is laid out unit by unit (chapter on timing, section Layout unit by unit), and of the 21 units in ``PNR_UNITS`` only the nine in the results table of that section have been laid out, and a layout of the whole top does not exist. Six of them were laid out with the current SDC. ``sol_quiesce``, ``sol_snoop``, ``sol_tracker_out`` and ``sol_tagpipe_lock`` meet every figure on the current RTL, recovery and removal included, and so does ``sol_tracker_entry`` on the RTL before the WriteBack to memory, which has changed it since. ``sol_tagpipe_issue`` routes with no violation but fails setup at WC by 124.0 ps (total -8,935.6 ps), on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. ``sol_tagpipe_lookup``, ``sol_tagpipe_decide_move`` and ``sol_reloc`` were laid out from earlier RTL with the earlier SDC, whose false path from ``rst_ni`` hid their recovery and removal checks. Their RTL has changed since, with the move-on of a relocated line, and they have not been laid out again. The other units were not laid out, because the shared machine seldom had the 8 GB free that a unit is started with and gave each run little processor time (74 minutes for the 4,061 cells of ``sol_tagpipe_lookup``), so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes, because it is one flat array of flops, and was not started.
 * The layout of ``sol_tagpipe_lookup`` fails setup at WC by 358.0 ps (total -5,813.1 ps) on the path from the decoded row (``row_i``) through the victim choice to ``look_o.victim_way``, which takes 1,053.6 ps inside the unit against the 695.6 ps that the port budgets leave. The unit has no registers, and in the tag pipeline it sits alone between the decoded row registers and ``dec_q``, so the budgets of a unit alone do not describe it. It needs to be laid out together with those registers, as a layout unit that holds the row select, the lookup and ``dec_q``, and no timing exception has been added for it. Routing, hold and the BC corner are met.
 * Before placement the reset net of a unit is not buffered, so the recovery slack of ``make synth`` and ``make synth-unit-*`` is that of one driving cell with the whole fanout (-7,094.5 ps for the 2,509 clear pins of ``sol_csr`` in ``make synth-unit-sol_csr``). Only a layout shows whether recovery is met. ``make synth`` has not been run with the recovery and removal checks, and its figures in the chapter on timing are of earlier RTL.
 * The logic of the ingress, the tracker, the tag pipeline and the slice outside the sub-units that ``make pnr`` lays out is not laid out, among it the return crossbars of the ingress and the arbiters and queues of the tracker. The paths between units are timed only in synthesis.
@@ -107,17 +104,15 @@ Weaknesses
 * The formal proof of the directory decision checks the grant of a read only in sets that are not marked. In a marked set it checks only that no exclusive entry lists two cores.
 * The cycle bound proved for ``sol_quiesce`` is the sequencer's own share of a full quiesce, with a cache that drains at once and jobs of at most four cycles. The drain, the jobs and the write responses of a real cache are bounded only by the completion bound of the chapter on maintenance, which no proof covers.
 * Walker jobs skip quarantined tag and directory entries and set the job error for them. A relocated line whose home entry was lost cannot be reached by address, so a whole-cache command or a flush leaves it in its way. The job error is set for it only while the home row still holds the quarantined entry (design-review case S3).
-* The replay of a WriteBack whose only way is held by a line with a lost entry has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which passes.
-* In the relocating and classic policies a WriteBack kept after the snoop of its sender in a marked set is dropped as stale when the way chosen for it holds a line that cores keep (design-review row H2). A later read of the line returns poison while its set holds the quarantined tag, and memory's older value once that tag has been released or when the line was relocated. ``err_dir_marked_writeback_held_set`` tests the drop and the poisoned read, and passes.
+* A WriteBack that goes to memory because its only way is held by a line with a lost entry, or holds a quarantined tag, has no directed test. The rules of the non-inclusive policy for marked directory sets (rows N1 and N2) are tested by ``noninc_marked_writeback``, which passes.
 * After an uncorrectable error in the directory entry of a line on the move, the slice drops the line and keeps its marked sets and quarantined directory entries until reset (design-review rows G3 and G10). Every later whole-cache command ends with MAINT_STATUS.ERROR set and clears no marks in any slice, a commit that changes the slice count or leaves the non-inclusive policy is refused, and every quarantined directory entry of that slice keeps its row one entry short until reset. Software can tell the loss from other errors only by the address in ERR_ADDR of its DIR_UE record, which reads as zero for a line at address 0. No test runs a whole-cache command or a slice count change after the loss (row G12), and the case is tested by the slice and relocation unit tests only, not by a top-level test of this branch.
 * In every policy a read in a marked directory set that finds neither an entry nor a tag snoops every other core and waits for the answers before its fill (design-review row G3), so misses in a marked set are slower until reset or a cache walk clears the mark.
-* A WriteBack from the owner of a line whose home tag is quarantined, while its entry is at home without a tag, is dropped as stale in every policy (chapter on the tag pipeline, section ECC and quarantine), so memory keeps the older value. A command by address or a set/way release that reaches the line first writes the owner's data to memory, but an eviction ahead of them loses it. The fix is for ``TP_WRITEBACK`` to place such a line in another way of the set, or to write it to memory through a writeback entry, as for an LLC-absent line. It was found by reading the design and has no test.
+* A WriteBack from the owner of a line whose home tag is quarantined, while its entry is at home without a tag, is dropped as stale in every policy (chapter on the tag pipeline, section ECC and quarantine), so memory keeps the older value. A command by address or a set/way release that reaches the line first writes the owner's data to memory, but an eviction ahead of them loses it. The fix is for ``TP_WRITEBACK`` to place such a line in another way of the set, or to write it to memory through a writeback entry as a WriteBack that finds no way does, which needs an entry reserved at issue for every WriteBack in the relocating and classic policies as well. It was found by reading the design and has no test.
 * An entry at home without a tag that is chosen as directory victim by a miss of the other LLC set of its directory row loses a dirty answer of its holders, because ``TP_DIR_RELEASE`` finds no way for it and only an LLC-absent victim takes a writeback entry. The fix needs the release of the victim to take a writeback entry for such an entry. It was found by reading the design and has no test.
 * A set/way release is refused with the error flag when a tag of the set became quarantined, with its line held, after the walker's pointer read of the home row. The command can then be repeated.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * A move-on waits for the relocating slot in the relocating policy, and the slot goes to whichever waiting operation finds it free first, not to the waiting trackers in turn, so the wait of 47P in the completion bound of a read that moves a line out (chapter on the interface) is not enforced. P itself is bounded only for placements within RELOC_LIMIT. A relocation past it keeps trying until a placement succeeds, which the refusal of a commit that leaves no placeable way makes possible but does not bound in time. Relocating misses share both limits.
-* A WriteBack of an LLC-absent line, or the second pass of a WriteBack kept after a snoop of its sender in a marked set, that finds every way outside the retired ones holding a relocated line still replays until a holder evicts one (design-review row I6). It chooses its way without the partition mask, so it needs every way that is not retired to hold a relocated line, which a commit of retired ways can leave behind. The fix needs a path from the line buffer to a writeback entry, so that such a WriteBack goes to memory.
-* A move-on whose home pass finds neither an entry nor a home tag of the moved line writes the relocated copy to memory. After a lost entry, a WriteBack kept after a snoop of its sender can have placed a newer copy at home that was then evicted to memory, and the older relocated copy then overwrites it (design-review rows I4 and H4). Beside a home tag or an entry the relocated copy is dropped without a write. No test loses an entry beside a home copy.
+* A move-on whose home pass finds neither an entry nor a home tag of the moved line writes the relocated copy to memory. After a lost entry, a WriteBack kept after a snoop of its sender can have placed a newer copy at home that was then evicted to memory, and the older relocated copy then overwrites it (design-review rows I4 and H4). The second pass of such a WriteBack can also write the newer copy to memory itself when it finds no way to take, with the same outcome (design-review row Y5). Beside a home tag or an entry the relocated copy is dropped without a write. No test loses an entry beside a home copy.
 * In the relocating policy a move-on relocates the moved line, which needs a placement. A commit is refused when no way outside RETIRE can be placed into (design-review row I2), but a set whose every candidate is locked or held still delays the move.
 * ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. The issue stage has since been shortened without a new stage, and whether that closes these paths has not been shown (design-review row U3). If it does not, the spacing compares of operations that were already valid in the cycle before can be taken from registers, leaving only a rising operation on the same-cycle path.

@@ -60,7 +60,8 @@ The model contains:
 - the WriteBack of an LLC-absent line by its owner, which frees the entry
   and writes the line dirty and without holders into a way of its home set,
   whose line leaves as a victim (written back when dirty, and dropped to an
-  LLC-absent entry when held)
+  LLC-absent entry when held), or writes the line to memory when every way
+  outside the retired ones holds a relocated line
 - relocation of a victim that cores hold through the slot, which takes the
   victim at the decision and holds its line and way locked until the move
   lands in another set and sets the pointer on the home entry. A move into a
@@ -549,8 +550,11 @@ The models were written to these rules, which the design follows.
    way is chosen as for a non-inclusive miss, outside the partition mask if
    need be, but never retired, locked, relocated or holding a line that an
    agent works on. Its line leaves as a victim, written back when dirty and
-   dropped to an LLC-absent entry when held. The WriteBack waits while no
-   way qualifies.
+   dropped to an LLC-absent entry when held. When every way outside the
+   retired ones holds a relocated line and none of them is locked, the
+   WriteBack frees the entry and writes the line to memory through the write
+   table instead, where the line stays held until the write completes. In
+   any other case the WriteBack waits while no way qualifies.
 #. A relocated way is never chosen as a victim, and a miss that finds no
    other way replays. A move into a set with home lines must leave a way of
    the partition mask there that is neither relocated nor retired, so such a
@@ -777,6 +781,8 @@ in which a miss took a relocated victim. Every other run kept its state
 count, because no line is homed in its relocation set, and the two runs
 with an expected counterexample still stop with it. The pipeline model
 was not run again.
+
+The memory write of a WriteBack whose set holds relocated lines in every way outside the retired ones is in the model, but no run reaches it. A move into a set with home lines keeps a way of the fixed partition mask free of relocated lines, and the two-way runs retire the way outside the mask, so a set with a home line is never left with relocated lines only. ``make model`` with that step gives every run the states of the table, and the three runs with a counterexample still stop with it. With the step replaced by an error, ``sol_msg_two_ways_noninclusive`` and ``sol_msg_three_lines_noninclusive`` still end without error, in the same 609,995 and 916,227 states.
 
 The pipeline model takes the RAM row in the output stage, where the
 design now decodes and registers it, instead of at the read edge. Nothing

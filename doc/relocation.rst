@@ -26,7 +26,7 @@ The inclusion policy is a field of the active configuration (``cfg_t.incl``). It
      - as relocating
      - dropped from the LLC without a snoop, written back when dirty, its directory entry kept with ``llc_absent`` set and its pointer cleared
 
-A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. Placements keep at least one way of every partition's mask free of relocated lines in every set (see the relocation sequence), but only under the masks and the retired ways in force when they place. A later commit can leave a partition a set in which every way of its mask that is not retired holds a relocated line, and a miss there moves one of these lines out (see the move-on sequence). Any other miss whose set has no allowed way replays, which lasts only while ways are locked.
+A way is allowed when it is in the requester's partition mask, not retired, not quarantined, not locked and not relocated. A relocated way is never chosen as a victim in any policy. Placements keep at least one way of every partition's mask free of relocated lines in every set (see the relocation sequence), but only under the masks and the retired ways in force when they place. A later commit can leave a partition a set in which every way of its mask that is not retired holds a relocated line, and a miss there moves one of these lines out (see the move-on sequence). Any other miss whose set has no allowed way replays, which lasts only while ways are locked. A WriteBack that takes a way for its line chooses among all ways outside the retired ones. When none of them can be taken, for example because each holds a relocated line, and none of them is locked, it writes its line to memory and moves nothing (chapter on the tag pipeline, section LLC-absent entries).
 
 In the relocating policy a victim with holders is chosen only when every allowed way is held, so replacement never takes a held line while another way qualifies. A victim whose directory entry is quarantined is never chosen, because its holders are unknown. The tag pipeline checks this with a concurrent assertion. The new line needs a directory entry of its own, because the victim keeps its entry. It takes a free entry or, when the directory set is full, returns a directory victim as usual, and the miss replays after the directory victim has been released. When the directory set is full and no slot is free, the result is ``RES_DIR_VICTIM``. A directory victim whose line is the chosen LLC victim is therefore back-invalidated first, and the replayed miss then finds the line without holders (design-review finding R3).
 

@@ -124,6 +124,10 @@ Every operation reads the LLC row of its line's set and the directory row of tha
      - requester is not the owner
      - none
      - acknowledgement, stale (data discarded)
+   * - TP_WRITEBACK
+     - owner of an LLC-absent line, or the kept second pass in a marked set, with no way to take and no way outside the retired ones locked
+     - requester removed (entry freed when it was the last holder), no tag
+     - acknowledgement, ``mem_write`` and the entry in ``vic_wb``, no way
    * - TP_DIR_RELEASE
      - directory victim after its snoops
      - entry freed, LLC private cleared, LLC dirty set when ``op.dirty``
@@ -148,6 +152,8 @@ Every operation reads the LLC row of its line's set and the directory row of tha
      - the line
      - clean: entry shared, LLC dirty cleared. Otherwise entry freed and LLC way invalidated
      - ``mem_write`` when the line (LLC dirty or ``op.dirty``) was read into a writeback entry with ``auto_release``, except for invalidate
+
+``mem_write`` thus has two meanings. After ``TP_MAINT`` the pipeline has read the line into an entry that writes itself out, and the tracker waits for the write response. After ``TP_WRITEBACK`` the pipeline has allocated an entry without a read (``auto_release`` clear), and the tracker writes its line buffer into it and releases it.
 
 Victims of a miss (classic policy). The way is chosen among ways that are not held, not retired, not quarantined, not relocated and in the requester's partition mask: an invalid way first, otherwise the replacement policy's choice. A relocated way is never chosen, and when no other way is left the miss moves a relocated line on. The relocating policy with its hand-over of a held victim to a slot, and the move-on, are described in the relocation chapter.
 
@@ -178,6 +184,7 @@ Memory interface
 * The data read into an entry comes on the data array response with destination ``DEST_WB``. Beats written through ``wbdata_*`` take precedence over array data for the same beat.
 * ``wb_release_*``: the tracker releases an entry allocated without ``auto_release``. With ``drop`` set the entry is freed without a write.
 * ``slot_wbdata_*`` and ``slot_release_*``: the same beats and releases from the relocation slots, on a port of their own that is taken in every cycle beside the tracker's. The two ports never name the same entry.
+* ``lbuf_wbdata_*``: beats that the tracker reads from its line buffers for a WriteBack that goes to memory, on a third port taken in every cycle. It never names an entry of the other two ports.
 * ``lines_o``: every line held in the writeback buffer or in the write table. A request for one of these lines waits until it leaves.
 * ``wr_resp_*``: one cycle after each B handshake, the line of that write and whether the response was an error. A maintenance tracker waits for it.
 

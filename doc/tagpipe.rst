@@ -158,7 +158,7 @@ Every operation works on the row of its line's set, except ``TP_MOVE_PLACE`` and
 
 Operations that may read data issue in consecutive cycles. The data array starts one line read every two cycles at most and queues the others (see the data array chapter). An operation granted in u sends its read in u+5, and until then only the reads of the operations granted in u-5 to u-1 can enter the queue, one per cycle. ``data_rd_free_i`` counts the free entries at the start of the cycle, so the rule above leaves room for every one of these reads and for the new one, even when the queue does not drain at all. The queue has eight entries (``DATA_QUEUE``). Six of them let a run of operations that read nothing (a miss with a clean or invalid victim) issue in every cycle, and the other two absorb a burst of about ten hits before the rate of one read every two cycles stalls the issue.
 
-These operations reserve a writeback entry at issue, because they may need one for a victim. A ``TP_WRITEBACK`` needs one only when its line is LLC-absent, which the issue stage cannot tell, so every WriteBack is treated so in the non-inclusive policy, the only one in which absent lines exist. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
+These operations reserve a writeback entry at issue, because they may need one for a victim. A ``TP_WRITEBACK`` needs one only when it takes a way for its line, for a dirty victim or for the line itself when no way can be taken. That happens for an LLC-absent line, which the issue stage cannot tell, so every WriteBack is treated so in the non-inclusive policy, the only one in which absent lines exist, and for the second pass of a WriteBack kept in a marked set. The reservation ends at the check stage, where the entry is allocated or not. ``wb_free_i`` must count the entries that are free at the start of the cycle, so an allocation shows in it from the next cycle on.
 
 The arbiter registers the inclusion policy and opens one cycle after ``quiesce_i`` falls or initialization ends. A commit loads the active policy at the edge at which ``quiesce_i`` falls, so the held cycle is the only one in which the registered policy is old, and every grant sees the committed policy. The row, bank, data-read and reservation facts and the walk charge of every candidate are decoded beside the arbitration, and the grant selects those of the granted operation for the issue history and ``walk_spend_o``. Both rows a candidate may name (from ``op.line`` and from ``op.set``) are compared with the history, and the kind of operation chooses the result.
 
@@ -237,6 +237,9 @@ An entry with ``llc_absent`` set has holders but no tag in its home set, and its
    * - ``TP_WRITEBACK`` from the owner
      - the entry is freed, a way is taken as for a miss and gets the line's tag, dirty and not private
      - ``way`` for the data write
+   * - ``TP_WRITEBACK`` from the owner, no way to take
+     - the entry is freed, no tag is written, and a writeback entry is allocated without a read (``auto_release`` clear)
+     - ``mem_write`` and the entry in ``vic_wb``, no way
    * - ``TP_EVICT``, stale ``TP_WRITEBACK``
      - as for any entry, the last holder frees it
      - as for any entry
@@ -256,7 +259,9 @@ An entry with ``llc_absent`` set has holders but no tag in its home set, and its
      - clean: entry shared, still absent. Otherwise the entry is freed
      - no ``mem_write``, the tracker waits for the write itself
 
-A read for an absent line that finds no way moves a relocated line on or replays as a miss does. A WriteBack for an absent line that finds no way returns ``RES_REPLAY``, and so does a WriteBack whose only way is held by a line whose entry is lost. The way of a WriteBack is chosen without the partition mask, because the line has no holders afterwards. A set holding a quarantined tag does not stop such a read, because the entry shows that the line is not in the LLC. An absent read counts as a miss.
+A read for an absent line that finds no way moves a relocated line on or replays as a miss does. A set holding a quarantined tag does not stop such a read, because the entry shows that the line is not in the LLC. An absent read counts as a miss.
+
+A WriteBack for an absent line chooses its way among all ways outside the retired ones, without the partition mask, because the line has no holders afterwards. A way cannot be taken while it is locked, or when it holds a relocated line, a quarantined tag or a held line whose entry is lost. When no way can be taken, the WriteBack returns ``RES_REPLAY`` while a way outside the retired ones is locked, and otherwise writes the line to memory as the table gives. It leaves the relocated lines and their holders as they are, because those lines stay for as long as cores hold them.
 
 Line compare
 ~~~~~~~~~~~~
@@ -292,6 +297,9 @@ Data reads and writeback allocations leave the check stage in u+5, after the lin
    * - directory victim whose entry is absent
      - none
      - ``auto_release`` clear, index in ``res_o.vic_wb``
+   * - WriteBack that finds no way to take (``mem_write``)
+     - none
+     - ``auto_release`` clear, index in ``res_o.vic_wb``, the line of the WriteBack
 
 A relocating miss reads its held victim for the slot (``DEST_RELOC``, slot index), and a take reads the relocated way the same way. A placement reads a dirty occupant into an entry with ``auto_release`` set. A home or drop placement of a dirty line that finds no way allocates an entry without a read, with ``auto_release`` clear and its index in ``vic_wb``.
 
@@ -358,7 +366,7 @@ A quarantined directory entry marks its directory set. The row itself counts as 
 
 * ``TP_READ`` of any kind sends SnpInvalidate to all other cores, grants E, allocates the entry with the requester as exclusive owner and sets the LLC dirty bit. The entry is rebuilt by invalidation instead of from SnpDowngrade answers, so a ReadShared in this case costs the other sharers their copies.
 * ``TP_WRITEBACK`` is accepted as from the owner. The data goes into the LLC, the dirty bit is set and the private bit cleared. A stale WriteBack cannot reach this case, because the operation that took ownership away also allocated an entry or cleared the private bit.
-* Any other ``TP_WRITEBACK`` in a marked set that is not from the recorded owner writes nothing in its first pass and returns ``snp_targets`` with the sender alone and SnpInvalidate. The tracker snoops the sender once the WriteBack data has landed and issues the operation again with ``op.snooped`` set and ``op.dirty`` set for a dirty answer. That second pass removes the sender from a matching entry and keeps the data as the owner's: at the pointer (``ret_valid``, ``ret_dirty``), in the hit way, or in a way taken as for an LLC-absent line. In the relocating and classic policies a held victim is not dropped, so when the chosen way holds a line that cores keep the second pass returns ``stale`` and the data is lost (chapter on known issues). Without a dirty answer the second pass is stale. The issue stage counts the second pass as an operation that reads data and reserves a writeback entry in every policy.
+* Any other ``TP_WRITEBACK`` in a marked set that is not from the recorded owner writes nothing in its first pass and returns ``snp_targets`` with the sender alone and SnpInvalidate. The tracker snoops the sender once the WriteBack data has landed and issues the operation again with ``op.snooped`` set and ``op.dirty`` set for a dirty answer. That second pass removes the sender from a matching entry and keeps the data as the owner's: at the pointer (``ret_valid``, ``ret_dirty``), in the hit way, or in a way taken as for an LLC-absent line. When no way can be taken, it writes the data to memory as an absent WriteBack does. In the relocating and classic policies a way that holds a line cores keep cannot be taken, because these policies never drop a held line. Without a dirty answer the second pass is stale. The issue stage counts the second pass as an operation that reads data and reserves a writeback entry in every policy.
 * ``TP_EVICT`` returns ``stale`` and leaves the private bit set.
 * An inclusion victim whose entry is lost is sent to all cores (``vic_targets`` all ones).
 

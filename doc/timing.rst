@@ -397,6 +397,35 @@ The baseline is the ``make synth-slice`` run of the section on the slice above, 
      - both changes
      - stopped after 25 minutes in the coarse passes, before any mapping, to leave the shared machine to the build of the top-level testbench, so no figure
 
+Write stages with the lane to the writeback buffer
+--------------------------------------------------
+
+The beats of a WriteBack that goes to memory pass the even write stage of the tracker unit and leave it from a register (chapter on the tracker and snoop unit, section Requests to other units). ``make synth-unit-sol_tracker_write SYN_THREADS=2`` was run at full size on the RTL before and after that change. The unit alone has the line buffer read outside it, so its worst register path is a queue count through the room, the arbiter and the grant index into a queue, and the line buffer data enters at an input. The slice was not synthesized on this RTL, because ``make synth-slice`` takes more than an hour on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (ps, slow corner)
+     - before
+     - after
+   * - cells
+     - 16,655
+     - 18,663
+   * - register to register
+     - -27.0
+     - -2.9
+   * - input to register
+     - -358.4
+     - -358.4
+   * - register to output
+     - -516.9
+     - -466.3
+   * - input to output
+     - -848.3
+     - -821.9
+
+Only the queue of sub-bank 0 takes the memory flag of the granted beat into its push, because a beat for memory has set 0. The port paths of the unit alone are judged against the 30% budget of ``syn/constraint.sdc``.
+
 Layout unit by unit
 -------------------
 
@@ -479,7 +508,7 @@ A small unit with wide ports can have more pins than its die edge holds at the f
 Results
 ~~~~~~~
 
-Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold figures are those after the flow's hold repair. The first six rows were laid out with the SDC above from copies of ``rtl/`` taken by ``make pnr-src``, whose files of these units are those of the current RTL. The other three rows were laid out with the earlier SDC, which set a false path from ``rst_ni`` and therefore had no recovery or removal check, and from earlier RTL. Their units have changed since with the move-on of a relocated line (chapter on relocation, section Move-on sequence), so these rows do not describe the current RTL.
+Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make pnr-unit-<module>``. Slack is in ps, and the hold figures are those after the flow's hold repair. The first six rows were laid out with the SDC above from copies of ``rtl/`` taken by ``make pnr-src``. Their files are those of the current RTL, except that ``sol_tracker_entry`` has since gained the beats and the release of a WriteBack that goes to memory, so its row describes the RTL before that change. The other three rows were laid out with the earlier SDC, which set a false path from ``rst_ni`` and therefore had no recovery or removal check, and from earlier RTL. Their units have changed since with the move-on of a relocated line (chapter on relocation, section Move-on sequence), so these rows do not describe the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -585,7 +614,7 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
 
-The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. Five units of the current RTL meet every figure at 40% utilization with pins on every track. ``sol_tagpipe_issue`` routes with no violation and meets hold, recovery, removal and the BC corner, but fails setup at WC by 124.0 ps (total -8,935.6 ps, -198.6 ps before the issue-stage changes) on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. Its steps took 12 minutes with a peak of 2.6 GB. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine. ``sol_tracker_entry`` took 38 minutes with a peak of 2.0 GB with ``PNR_CORES=3`` beside a CI run.
+The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. Four units of the current RTL, and ``sol_tracker_entry`` before the WriteBack to memory, meet every figure at 40% utilization with pins on every track. ``sol_tagpipe_issue`` routes with no violation and meets hold, recovery, removal and the BC corner, but fails setup at WC by 124.0 ps (total -8,935.6 ps, -198.6 ps before the issue-stage changes) on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. Its steps took 12 minutes with a peak of 2.6 GB. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine. ``sol_tracker_entry`` took 38 minutes with a peak of 2.0 GB with ``PNR_CORES=3`` beside a CI run.
 
 ``sol_tagpipe_lookup`` has no registers, so every path of the unit runs from an input to an output. The worst runs from the decoded row (``row_i``) through the compares, the classes and the victim choice to ``look_o.victim_way`` and takes 1,053.6 ps inside the unit against the 695.6 ps that the two port budgets leave. In the tag pipeline ``row_i`` comes from a 3-to-1 select of the decoded row registers and ``look_o`` is loaded into ``dec_q``, so the unit has nearly the whole period there, and the slice synthesis of this release met ``dec_q`` by +279.2 ps (section Slice on the RTL of this release). The layout run took 74 minutes with a peak of 1.4 GB. ``sol_tagpipe_decide_move`` meets every figure at 12% utilization, and its steps took 101 minutes with a peak of 1.7 GB. ``sol_reloc`` meets every figure at 40% utilization. It was laid out before its relocation slot gained the states that clear a way after a lost pointer, so the row is of the earlier slot.
 

@@ -20,7 +20,7 @@ Files
    * - ``sol_tracker_request.sv``
      - arbiters, queue and registers for fills, snoop requests and writeback releases
    * - ``sol_tracker_write.sv``
-     - the two array write stages and the write queue of each sub-bank
+     - the two array write stages, the write queue of each sub-bank and the register of the lane to the writeback buffer
    * - ``sol_tracker_entry.sv``
      - one tracker: state register, snoop jobs, fill, array writes, memory writes, response state, release and allocation
    * - ``sol_tracker_entry_lookup.sv``
@@ -90,6 +90,8 @@ The acknowledgement of an Evict or WriteBack (channel ``CHAN_ACK``) is not offer
      - at the push after the ``RES_DONE`` of its ``TP_MOVE_TAKE``
    * - WriteBack from the owner
      - at the push after both beats are accepted by ``sol_data`` (and after ``TP_MOVE_TAKE`` with ``ret_valid``)
+   * - WriteBack written to memory (``mem_write``)
+     - at the push after the release of its writeback entry
    * - stale WriteBack
      - at the push after both beats have arrived and been dropped
 
@@ -172,7 +174,7 @@ Each tracker has a line buffer of two 256-bit beats with four poison bits each, 
      - tracker named in the beat, snooped bit set
      - none
 
-A snoop beat for an inclusion victim goes to the victim's writeback entry on ``wbdata_o`` instead, one cycle after it arrives. The present and snooped bits are cleared at allocation and when a ``TP_READ`` is granted, and a write in the same cycle wins over the clear. Two read ports feed the response path and two the array writes, one for each write stage.
+A snoop beat for an inclusion victim goes to the victim's writeback entry on ``wbdata_o`` instead, one cycle after it arrives. The present and snooped bits are cleared at allocation and when a ``TP_READ`` is granted, and a write in the same cycle wins over the clear. Two read ports feed the response path and two the array writes, one for each write stage. The port of the even stage also feeds the lane to the writeback buffer.
 
 Sequences
 ---------
@@ -244,7 +246,8 @@ Return of a relocated line
 WriteBack
    1. ``TP_WRITEBACK`` is issued without waiting for the data. The beats are collected whenever they come.
    2. When the requester was the owner (not ``stale``, ``way_valid``), both beats are written at (``data_set``, ``way``) once present. For an LLC-absent line that way was taken by the WriteBack itself, and the sequence is the same. A stale WriteBack's beats are dropped.
-   3. Once both beats have arrived and, for the owner, are accepted by ``sol_data``, the tracker pushes ``RSP_WB_ACK`` into the acknowledgement queue and frees.
+   3. With ``mem_write`` both beats go to entry ``vic_wb`` once present, and the entry is then released with ``drop`` clear.
+   4. Once both beats have arrived and, for the owner, are accepted by ``sol_data`` or sent to the entry and the entry released, the tracker pushes ``RSP_WB_ACK`` into the acknowledgement queue and frees.
 
 AXI read error
    1. A fill beat carries ``err``. Nothing is written into the array.
@@ -356,6 +359,8 @@ Round-robin arbiters over the trackers load the output stages. The AR stage is a
 
 Array writes have two stages, one for the even sub-banks (set[0] = 0) and one for the odd ones. Each has its own arbiter and its own line buffer read port, and each cycle it moves one beat into the two-entry queue of the beat's sub-bank. The four queues feed the four write ports of ``sol_data``, so ``data_wr_ready_i[b]`` only moves queue b. A tracker takes part in the arbiter of its write's stage only while the queue of its sub-bank has room, so a sub-bank held back by reads or by a queued read of the same line stops only the writes queued for it. Both beats of a write share the set and thus the stage and the queue, and beat 0 is granted before beat 1. A tracker keeps an array write pending after its grant until the write leaves the queue, because the line must stay held until the array has the data, and the target of a pending write never changes.
 
+The beats of a WriteBack that goes to memory are given set 0, so they pass the even stage like array writes of sub-bank 0. A granted beat goes into a register instead of a queue and leaves it in the next cycle on ``lbuf_wbdata_o``, a port of ``sol_mem`` that is taken in every cycle. Such a beat adds no term to the requests of the stage, and only waits for room in the queue of sub-bank 0.
+
 .. list-table::
    :header-rows: 1
 
@@ -374,6 +379,9 @@ Array writes have two stages, one for the even sub-banks (set[0] = 0) and one fo
    * - ``wb_release_valid_o``, ``wb_release_o``
      - valid only, one per cycle
      - writeback entry and drop
+   * - ``lbuf_wbdata_valid_o``, ``lbuf_wbdata_o``
+     - valid only, one beat per cycle
+     - one line buffer beat of a WriteBack that goes to memory, with its writeback entry
 
 Snoop unit
 ----------

@@ -155,7 +155,7 @@ The top level carries concurrent assertions at every core, AXI and APB port. Val
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 
-The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy. A transaction outstanding while a retirement walk runs (from the write of COMMIT to the status read that shows STATUS.RETIRE_BUSY clear) is given B + 2M + S + 128, the bound of that case. Only the tests that wait for the end of the walk open this window (``retire_walk``, ``reset_mid_walk``, ``err_marked_writeback_no_way_reloc`` and ``retire_relocated_ways``).
+The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy. A transaction outstanding while a retirement walk runs (from the write of COMMIT to the status read that shows STATUS.RETIRE_BUSY clear) is given B + 2M + S + 128, the bound of that case. Only the tests that wait for the end of the walk open this window (``retire_walk``, ``reset_mid_walk``, ``err_marked_writeback_no_way_reloc``, ``retire_relocated_ways``, ``noninc_writeback_relocated_ways`` and ``err_marked_writeback_relocated_ways``).
 
 A set/way command must show DONE within 2B + 40 cycles of the write of MAINT_CMD (chapter on maintenance, section Completion bounds). The cycles are counted from the edge that completes the APB write to the edge that completes the status read that shows DONE, which can only overstate them. An invalidate or clean-and-invalidate of a quarantined way is given 33 cycles more per directory row of the slice and 33 + T more per pointer to the way and per entry of its set without a tag that the test leaves, with T = 2M + S + 128. No test releases a way while a directory victim or a relocation slot could lock an entry of its set, so no replays of the pointer read are charged. A command still busy at twice its bound fails and ends the wait. Every command prints its cycles and bound, and each test that runs one prints its largest ratio of cycles to bound as ``set_way_cycles_to_bound``.
 
@@ -293,7 +293,7 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - review case S3, decision part: core 3 to 6 each hold a line in M, and its directory entry and its home tag each take a double-bit error through the backdoor before the owner writes the line back, with snoop answers delayed by 0 to 24 cycles. The tag error must be logged, the owner must end in I, and a ReadShared of another core must then return the owner's value without poison or error (four lines)
    * - ``err_dir_marked_writeback_held_set``
      - 1
-     - design-review row H2, in the relocating and then the classic policy: core 0 holds a line in M and cores 1 to 15 each hold one of the other 15 lines of its LLC set, so every way holds a line that a core keeps and the directory set is full. The line's entry and tag then take double-bit errors, and core 0 writes it back. The tag error must be logged, the sender snooped exactly once and left in I, no relocation, inclusion victim or memory write may follow, the line must be in no way and every holder must keep its line in E. A ReadShared of core 15 must then return poison
+     - design-review row H2, in the relocating and then the classic policy: core 0 holds a line in M and cores 1 to 15 each hold one of the other 15 lines of its LLC set, so every way holds a line that a core keeps and the directory set is full. The line's entry and tag then take double-bit errors, and core 0 writes it back. The tag error must be logged, the sender snooped exactly once and left in I, no relocation or inclusion victim may follow, exactly one memory write must put the owner's value in memory, the line must be in no way and every holder must keep its line in E. A ReadShared of core 15 must then return poison, because the set still holds the quarantined tag
    * - ``err_dir_marked_writeback_stale``
      - 1
      - design-review row H6, relocating policy: the directory set of a line owned in M by one core is marked through the lost entry of another line, which a third core holds in M. The owner's WriteBack waits at its port while another core's ReadUnique takes the data from it and stores, and the WriteBack is let go after that ReadUnique (rounds 0 and 1) or 12 and 16 cycles after the ReadUnique was queued, while it holds the line (rounds 2 and 3). The sender must take exactly two snoops, end in I with its WriteBack acknowledged as stale, and the writer's value must reach a fresh reader from the writer and then from the LLC (four slices)
@@ -323,7 +323,7 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - design-review row H2, relocating policy: as ``err_dir_marked_writeback_held_set``, then the quarantined way is released by a set/way invalidate, which must end without ERROR, and a ReadShared of core 15 must return the owner's value or poison, as must a read after every holder left
    * - ``err_marked_writeback_no_way_reloc``
      - 1
-     - design-review rows H2 and H4, relocating policy with way 15 retired: a relocated line whose owner wrote it silently loses its pointer entry to a double-bit error while every usable way of its home set holds a line that a core keeps (15 lines, with the pointer entry a full directory row). The owner writes it back, must be snooped once and end in I, the error must be logged, and a ReadShared of another core must return the owner's value or poison, as must a read after every holder left
+     - design-review rows H2 and H4, relocating policy with way 15 retired (known failure, row H4): a relocated line whose owner wrote it silently loses its pointer entry to a double-bit error while every usable way of its home set holds a line that a core keeps (15 lines, with the pointer entry a full directory row). The owner writes it back, must be snooped once and end in I, the error must be logged, and a ReadShared of another core must return the owner's value or poison, as must a read after every holder left
    * - ``race_writeback_second_snoop``
      - 1
      - protocol-model counterexample: a core holds its WriteBack back at the request channel while another core's ReadShared snoops it and takes the data. An Upgrade or a third core's ReadUnique then snoops it again, and the WriteBack is let go 0 to 44 cycles later (in the last twelve cases already during the first snoop). The second snoop is answered not held, the owner ends in I, and a fresh reader gets the stored value
@@ -417,6 +417,12 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``partition_relocated_ways``
      - 1
      - design-review row F2, relocating policy: every partition takes ways 0 and 1, and cores 0 to 7 keep four lines of partition 0 in each of sets 0, 4, 8 and 12 of every slice. The first two lines of every set are read before the others, so the third and fourth misses of each set relocate their held victims, and RELOCATIONS must rise by exactly 64 with every moved line still held and no inclusion victim. A commit then leaves partition 1 way 0 alone, and core 8 reads a fresh line of partition 1 in each of the 16 sets of every slice, at most eight at a time, evicting each after its grant. Every read must be answered within B. When every open read has missed it, the keepers evict their lines so that the test ends. At the end no inclusion victim may be counted, and the keepers must still hold every line unless they had to evict them
+   * - ``noninc_writeback_relocated_ways``
+     - 1
+     - design-review rows I6 and Y9, non-inclusive policy: in each of slices 3, 5 and 7 a held line is relocated into way 0 of set 0, core 6 owns a line of that set in M whose entry a miss of core 7 makes LLC-absent, and RETIRE then keeps only way 0. Core 6 writes each line back. The WriteBack must be acknowledged with the line in no way and without an entry, the relocated line in place and still held, no relocation or inclusion victim counted, exactly one memory write outstanding after the acknowledgement, and memory then holding the owner's value without poison. Core 9 reads the line right after the acknowledgement, which the memory model fails if its address comes before the write response. The write of the second line answers SLVERR, which must be logged as AXI_WRITE with the line. The third WriteBack is interrupted by a reset once its write has been sent, and two requests are then presented in the first cycle after it
+   * - ``err_marked_writeback_relocated_ways``
+     - 1
+     - design-review rows I6 and Y9, classic policy in slice 3 only: a held line is relocated into way 0 of set 0, core 6 owns a line of that set in M, and the line's entry and tag take double-bit errors before RETIRE keeps only way 0. The WriteBack's sender must be snooped once, and the second pass must write the owner's value to memory with the checks of ``noninc_writeback_relocated_ways``. The read right after it must return the latest value or poison
    * - ``retire_relocated_ways``
      - 1
      - as ``partition_relocated_ways``, but the commit retires whichever of ways 0 and 1 holds fewer relocated lines, and core 8 reads in partition 0, whose mask then keeps the other way. The reads meet the retirement walk and are given B + 2M + S + 128. When RETIRE_BUSY falls no valid line may be left in the retired way. Once every read of the sweep has been answered, every kept line must still be held and lie, within T, in a tag outside the retired way, because the last move-on or evacuation can still hold it in a relocation slot
@@ -1378,7 +1384,7 @@ The testbench takes the reading given here wherever the interface specification 
 * A counter that wraps and ERR_COUNT at its saturation value 0xFFFFFFFF need 2^32 events, which the ports cannot produce within a simulation, and an event in the exact cycle of COUNTER_CTRL.CLEAR or of the log clear cannot be placed from the ports. None of the three is tested.
 * A move whose pointer entry is found lost is counted as a relocation by the counter table of the relocation chapter ("every ``TP_MOVE_POINTER`` result"), and is not counted by design-review row G5. ``err_reloc_double_fault`` takes the row, read together with "one per completed relocation", and fails a count.
 * A clean by address whose line's home tag is quarantined leaves the owner in S by the table of the maintenance chapter, which would leave a private copy with no LLC copy. ``maint_clean_quarantined_owner`` accepts S or I and requires only that the owner is no longer exclusive.
-* After a WriteBack dropped for want of a way (design-review row H2), and for a relocated line whose pointer was lost (row H4), the design review and the known issues accept memory's older value once the quarantined tag is released or when the line was relocated. The requirements allow a double-bit error on a dirty line to end only in poison with a log entry. The tests of these cases take the requirements and accept the latest value or poison while the error log holds an entry, never older data without poison.
+* For a relocated line whose pointer was lost (design-review row H4), the design review and the known issues accept memory's older value when the line was relocated. The requirements allow a double-bit error on a dirty line to end only in poison with a log entry. The tests of these cases take the requirements and accept the latest value or poison while the error log holds an entry, never older data without poison.
 * The maintenance chapter says that misses in a marked set should not be served from memory before the walk that restores pointers, but not what such a read returns meanwhile. The tests accept the latest value or poison.
 * At power-up a synchronized reset that starts low has no falling edge in simulation, so the port outputs are checked from the third cycle of the first reset on, and the design's assertions are switched off for the first clock edge. A reset in mid-traffic is checked from its first cycle.
 

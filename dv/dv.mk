@@ -36,10 +36,11 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             err_dir_marked_writeback_stale.1 noninc_maint_whole_marks.1 noninc_marked_writeback.1 \
             counters_hit_miss.1 counters_reloc.1 counters_dir_victims.1 counters_ecc.1 \
             err_reloc_double_fault.1 err_reloc_double_fault_dirty.1 r10_dirty_stream.1 r10_dirty_stream_noninc.1 \
-            partition_relocated_ways.1 partition_relocated_ways_classic.1 retire_relocated_ways.1
+            partition_relocated_ways.1 partition_relocated_ways_classic.1 retire_relocated_ways.1 \
+            noninc_writeback_relocated_ways.1 err_marked_writeback_relocated_ways.1 err_marked_writeback_no_way.1
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
-DV_KNOWN := err_marked_reloc_read.1 err_marked_writeback_no_way.1 err_marked_writeback_no_way_reloc.1
+DV_KNOWN := err_marked_reloc_read.1 err_marked_writeback_no_way_reloc.1
 
 # test.seed of either list that took 80 s or more in a CI run, longest first, so that the
 # last runs to start are short ones. Known failures are listed too, because dv-known

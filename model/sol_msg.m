@@ -367,6 +367,15 @@ begin
            endforall;
 end;
 
+-- Every way outside the retired ones holds a relocated line that no agent locks, so the
+-- written-back line goes to memory instead, because those lines stay while they are held.
+function ToMemory(s: SetId): boolean;
+begin
+  return forall w: WayId do
+           Retired(w) | (llc[s][w].valid & llc[s][w].relocated & !Locked(s, w))
+         endforall;
+end;
+
 function Reallocates(t: TrackerId): boolean;
 var e: EntryId;
 begin
@@ -455,7 +464,7 @@ var l: LineId;
 begin
   l := tracker[t].line;
   if Reallocates(t) then
-    return ReallocLegal(home[l], w);
+    return ReallocLegal(home[l], w) | (w = 0 & ToMemory(home[l]) & WriteFree());
   endif;
   if !Reads(t) then
     return true;
@@ -696,6 +705,12 @@ begin
   e := EntryOf(line);
   owner := directory[e].exclusive & tracker[t].kind = WriteBack;
   last := forall o: CoreId do o = core | !directory[e].sharers[o] endforall;
+  if owner & directory[e].absent & ToMemory(home[line]) then
+    Write(line, tracker[t].data);
+    FreeRow(e);
+    Acknowledge(t);
+    return;
+  endif;
   if owner & directory[e].absent then
     if llc[home[line]][way].valid & llc[home[line]][way].dirty & !WriteFree() then
       return;

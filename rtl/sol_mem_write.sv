@@ -24,6 +24,8 @@ module sol_mem_write
     input  wb_mask_t                        array_pend_i,
     input  logic                            wbdata_valid_i,
     input  mem_wbdata_t                     wbdata_i,
+    input  logic                            lbuf_wbdata_valid_i,
+    input  mem_wbdata_t                     lbuf_wbdata_i,
     input  logic                            wb_release_valid_i,
     input  mem_wb_release_t                 wb_release_i,
     input  logic                            slot_wbdata_valid_i,
@@ -70,6 +72,7 @@ module sol_mem_write
   wb_vec_t                                 sent_out;
   wb_vec_t                                 freed;
   logic       [ WB_ENTRIES-1:0][BEATS-1:0] tracker_write;
+  logic       [ WB_ENTRIES-1:0][BEATS-1:0] lbuf_write;
   logic       [ WB_ENTRIES-1:0][BEATS-1:0] slot_write;
   logic       [ WB_ENTRIES-1:0][BEATS-1:0] array_write;
   logic                                    array_valid;
@@ -151,11 +154,13 @@ module sol_mem_write
       for (int unsigned beat = 0; beat < BEATS; beat++) begin
         tracker_write[entry][beat] = wbdata_valid_i && wbdata_i.entry == wb_id_t'(entry) &&
             wbdata_i.beat == 1'(beat);
+        lbuf_write[entry][beat] = lbuf_wbdata_valid_i && lbuf_wbdata_i.entry == wb_id_t'(entry) &&
+            lbuf_wbdata_i.beat == 1'(beat);
         slot_write[entry][beat] = slot_wbdata_valid_i && slot_wbdata_i.entry == wb_id_t'(entry) &&
             slot_wbdata_i.beat == 1'(beat);
         array_write[entry][beat] = array_valid && array_entry == wb_id_t'(entry) &&
             data_rsp_i.beat == 1'(beat) && !tracker_write[entry][beat] &&
-            !slot_write[entry][beat] && !wb_tracker_q[entry][beat];
+            !lbuf_write[entry][beat] && !slot_write[entry][beat] && !wb_tracker_q[entry][beat];
       end
     end
   end
@@ -209,9 +214,10 @@ module sol_mem_write
             wb_released_q[entry] <= 1'b1;
           end
           wb_drop_q[entry] <= (wb_drop_q[entry] || release_drop[entry]) && array_pend_i[entry];
-          wb_have_q[entry] <= wb_have_q[entry] | tracker_write[entry] | slot_write[entry] |
-              array_write[entry];
-          wb_tracker_q[entry] <= wb_tracker_q[entry] | tracker_write[entry] | slot_write[entry];
+          wb_have_q[entry] <= wb_have_q[entry] | tracker_write[entry] | lbuf_write[entry] |
+              slot_write[entry] | array_write[entry];
+          wb_tracker_q[entry] <= wb_tracker_q[entry] | tracker_write[entry] | lbuf_write[entry] |
+              slot_write[entry];
           if (issue && staged_q[entry]) begin
             wb_sent_q[entry] <= 1'b1;
           end
@@ -227,6 +233,9 @@ module sol_mem_write
         if (tracker_write[entry][beat]) begin
           wb_data_q[entry][beat]   <= wbdata_i.data;
           wb_poison_q[entry][beat] <= wbdata_i.poison;
+        end else if (lbuf_write[entry][beat]) begin
+          wb_data_q[entry][beat]   <= lbuf_wbdata_i.data;
+          wb_poison_q[entry][beat] <= lbuf_wbdata_i.poison;
         end else if (slot_write[entry][beat]) begin
           wb_data_q[entry][beat]   <= slot_wbdata_i.data;
           wb_poison_q[entry][beat] <= slot_wbdata_i.poison;
@@ -483,7 +492,13 @@ module sol_mem_write
               clk_i, rst_ni)
   `SOL_ASSERT(slot_release_only_held, slot_release_valid_i |-> !wb_auto_q[slot_release_i.entry],
               clk_i, rst_ni)
+  `SOL_ASSERT_KNOWN(lbuf_wbdata_valid_known, lbuf_wbdata_valid_i, clk_i, rst_ni)
+  `SOL_ASSERT(lbuf_beat_to_entry, lbuf_wbdata_valid_i |-> wb_valid_q[lbuf_wbdata_i.entry], clk_i,
+              rst_ni)
+  `SOL_ASSERT(lbuf_beat_before_send, lbuf_wbdata_valid_i |-> !wb_sent_q[lbuf_wbdata_i.entry],
+              clk_i, rst_ni)
   `SOL_ASSERT(writers_apart, (tracker_write & slot_write) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(lbuf_writer_apart, ((tracker_write | slot_write) & lbuf_write) == '0, clk_i, rst_ni)
   `SOL_ASSERT(
       releases_apart,
       wb_release_valid_i && slot_release_valid_i |-> wb_release_i.entry != slot_release_i.entry,

@@ -155,6 +155,8 @@ module sol_slice
   logic            [    BANKS-1:0] trk_wr_ready;
   logic                            trk_wbdata_valid;
   mem_wbdata_t                     trk_wbdata;
+  logic                            lbuf_wbdata_valid;
+  mem_wbdata_t                     lbuf_wbdata;
   logic                            trk_release_valid;
   mem_wb_release_t                 trk_release;
 
@@ -226,6 +228,8 @@ module sol_slice
       .fill_i            (fill),
       .wbdata_valid_o    (trk_wbdata_valid),
       .wbdata_o          (trk_wbdata),
+      .lbuf_wbdata_valid_o(lbuf_wbdata_valid),
+      .lbuf_wbdata_o     (lbuf_wbdata),
       .wb_release_valid_o(trk_release_valid),
       .wb_release_o      (trk_release),
       .mem_lines_i       (mem_lines),
@@ -439,6 +443,8 @@ module sol_slice
       .wb_pend_i           (data_wb_pend),
       .wbdata_valid_i      (trk_wbdata_valid),
       .wbdata_i            (trk_wbdata),
+      .lbuf_wbdata_valid_i (lbuf_wbdata_valid),
+      .lbuf_wbdata_i       (lbuf_wbdata),
       .wb_release_valid_i  (trk_release_valid),
       .wb_release_i        (trk_release),
       .slot_wbdata_valid_i (slot_wbdata_valid),

@@ -171,6 +171,7 @@ module sol_tagpipe_decide
   assign facts.alloc_valid       = alloc_valid;
   assign facts.alloc_way         = alloc_way;
   assign facts.alloc_from_victim = alloc_from_victim;
+  assign facts.way_locked        = |(tag_i.lock & ~retired_i);
 
   // one decision per operation family
   decision_t read_decision;

@@ -44,6 +44,7 @@ module sol_tagpipe_decide_notice
   logic       drop_allowed;
   logic       last_holder;
   logic       moved_here;
+  logic       way_locked;
   dir_entry_t dir_new;
 
   assign set               = facts_i.set;
@@ -61,6 +62,7 @@ module sol_tagpipe_decide_notice
   assign alloc_valid       = facts_i.alloc_valid;
   assign alloc_way         = facts_i.alloc_way;
   assign alloc_from_victim = facts_i.alloc_from_victim;
+  assign way_locked        = facts_i.way_locked;
 
   // a listed sender of an Evict or of a stale WriteBack leaves, the last one frees the entry
   assign listed            = dir_i.hit && dir_entry.sharers[op_i.core];
@@ -131,10 +133,10 @@ module sol_tagpipe_decide_notice
             d.res.way_valid                    = 1'b1;
           end else if (absent || sender_dirty) begin
             // An absent line is placed in the LLC again, dirty and without holders. A held
-            // victim is dropped to an absent entry, one whose entry is lost makes it replay.
-            // Only the non-inclusive policy keeps holders without an LLC copy, so in the other
-            // policies a kept WriteBack whose only victims are held is dropped as stale rather
-            // than wait for a holder to leave.
+            // victim is dropped to an absent entry, which only the non-inclusive policy keeps
+            // and only while its entry is there. With no way to take, the line goes to memory
+            // through the entry reserved at issue, because relocated, quarantined and held ways
+            // can stay so indefinitely. Only a lock outside the retired ways makes it replay.
             if (alloc_valid && !(alloc_from_victim && victim_priv && (!victim_dir_found || !drop_allowed))) begin
               way           = alloc_way;
               from_victim   = alloc_from_victim;
@@ -156,11 +158,13 @@ module sol_tagpipe_decide_notice
               d.res.way          = way;
               d.res.way_valid    = 1'b1;
               d.repl             = repl_insert(repl_i, tag_i, from_victim, way, RRPV_INSERT);
-            end else if (alloc_valid && !drop_allowed) begin
-              d.res.stale = 1'b1;
-            end else begin
+            end else if (way_locked) begin
               d.dir_entries = dir_i.entries;
               d.res.status  = RES_REPLAY;
+            end else begin
+              d.wb_only       = 1'b1;
+              d.victim_line   = op_i.line;
+              d.res.mem_write = 1'b1;
             end
           end else begin
             // the tag was quarantined, so the data has no place left
@@ -270,6 +274,11 @@ module sol_tagpipe_decide_notice
     decision_o = d;
   end
 
+  // the issue stage reserves an entry for exactly these WriteBacks
+  `SOL_ASSERT(writeback_to_memory_reserved,
+              valid_i && op_i.op == TP_WRITEBACK && decision_o.wb_only |->
+                  incl_i == POLICY_NON_INCLUSIVE || op_i.snooped,
+              clk_i, rst_ni)
   `SOL_ASSERT(notice_takes_no_slot,
               valid_i |-> !decision_o.take_valid && !decision_o.reloc_read && !decision_o.ptr_read,
               clk_i, rst_ni)

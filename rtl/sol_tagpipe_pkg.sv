@@ -146,6 +146,7 @@ package sol_tagpipe_pkg;
     logic                 alloc_valid;
     way_t                 alloc_way;
     logic                 alloc_from_victim;
+    logic                 way_locked;
   } decide_facts_t;
 
   // what a written row still claims while its tracker has not loaded the record

@@ -71,6 +71,8 @@ module sol_tracker
     input  mem_fill_t                       fill_i,
     output logic                            wbdata_valid_o,
     output mem_wbdata_t                     wbdata_o,
+    output logic                            lbuf_wbdata_valid_o,
+    output mem_wbdata_t                     lbuf_wbdata_o,
     output logic                            wb_release_valid_o,
     output mem_wb_release_t                 wb_release_o,
     input  mem_line_t       [MEM_LINES-1:0] mem_lines_i,
@@ -553,7 +555,9 @@ module sol_tracker
       .lbuf_poison_i  (write_lbuf_poison),
       .data_wr_valid_o(data_wr_valid_o),
       .data_wr_o      (data_wr_o),
-      .data_wr_ready_i(data_wr_ready_i)
+      .data_wr_ready_i(data_wr_ready_i),
+      .mem_valid_o    (lbuf_wbdata_valid_o),
+      .mem_o          (lbuf_wbdata_o)
   );
 
   for (genvar stage = 0; stage < WRITE_STAGES; stage++) begin : gen_write_port

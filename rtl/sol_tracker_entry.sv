@@ -293,12 +293,14 @@ module sol_tracker_entry
       entry_d.err      = entry_q.err || wr_resp_err_i;
     end
 
-    // array writes
+    // array writes, or the beats of a WriteBack that goes to memory
+    // Beats for memory take set 0, which sends them through the even write stage, the only one
+    // with a lane to the writeback buffer.
     if (entry_q.wr_need && data_final && !fill_failed) begin
       entry_d.wr_need = 1'b0;
       entry_d.wr_pend = '1;
       entry_d.wr_sec  = 1'b0;
-      entry_d.wr_set  = entry_q.data_set;
+      entry_d.wr_set  = entry_q.wr_mem ? '0 : entry_q.data_set;
       entry_d.wr_way  = entry_q.way;
     end
     if (wr_grant_i) begin
@@ -307,6 +309,13 @@ module sol_tracker_entry
     if (wr_done_i) begin
       entry_d.wr_pend[wr_done_beat_i]   = 1'b0;
       entry_d.wr_queued[wr_done_beat_i] = 1'b0;
+    end
+
+    // writeback entry released after its last beat
+    if (wr_done_i && entry_q.wr_mem && entry_d.wr_pend == '0) begin
+      entry_d.wr_mem   = 1'b0;
+      entry_d.rel_req  = 1'b1;
+      entry_d.rel_drop = 1'b0;
     end
 
     // response
@@ -380,6 +389,8 @@ module sol_tracker_entry
   assign wr_req_o = entry_q.wr_pend & ~entry_q.wr_queued;
   assign wr_o.set = entry_q.wr_set;
   assign wr_o.way = entry_q.wr_way;
+  assign wr_o.mem = entry_q.wr_mem;
+  assign wr_o.wb_entry = entry_q.vic_wb;
 
   // snoop request
   assign snp_targets = entry_q.snp_job == SNP_JOB_PRIMARY ? entry_q.prim_targets :
@@ -435,6 +446,8 @@ module sol_tracker_entry
       write_target_kept,
       entry_q.wr_pend != '0 |-> entry_d.wr_set == entry_q.wr_set && entry_d.wr_way == entry_q.wr_way,
       clk_i, rst_ni)
+  `SOL_ASSERT(memory_beats_of_writeback, entry_q.wr_mem |-> entry_q.req.op == REQ_WRITEBACK && !entry_q.rel_req,
+              clk_i, rst_ni)
   `SOL_ASSERT(sent_when_offered, sent_i |-> entry_q.out == OUT_OFFER, clk_i, rst_ni)
   `SOL_ASSERT(ack_grant_when_requested, ack_grant_i |-> ack_req_o, clk_i, rst_ni)
   `SOL_ASSERT(ack_only_for_evictions,

@@ -175,6 +175,11 @@ module sol_tracker_entry_lookup
           if (!res_i.stale && res_i.way_valid) begin
             entry_d.wr_need = 1'b1;
           end
+          if (res_i.mem_write) begin
+            entry_d.wr_need = 1'b1;
+            entry_d.wr_mem  = 1'b1;
+            entry_d.vic_wb  = res_i.vic_wb;
+          end
           if (|res_i.snp_targets) begin
             entry_d.prim_pend    = 1'b1;
             entry_d.prim_targets = res_i.snp_targets;

@@ -141,6 +141,7 @@ package sol_tracker_pkg;
     logic [BEATS-1:0] wr_pend;
     logic [BEATS-1:0] wr_queued;
     logic             wr_sec;
+    logic             wr_mem;
     set_t             wr_set;
     way_t             wr_way;
 
@@ -188,11 +189,19 @@ package sol_tracker_pkg;
     core_vec_t targets;
   } trk_snp_t;
 
-  // array write of one line buffer beat
+  // array write of one line buffer beat, or a beat for a writeback entry when mem is set
   typedef struct packed {
-    set_t set;
-    way_t way;
+    set_t   set;
+    way_t   way;
+    logic   mem;
+    wb_id_t wb_entry;
   } trk_wr_t;
+
+  // beat for a writeback entry on its way to the memory unit
+  typedef struct packed {
+    trk_id_t     tracker;
+    mem_wbdata_t beat;
+  } trk_mem_out_t;
 
   // array write on its way to the data unit
   typedef struct packed {

@@ -24,7 +24,11 @@ module sol_tracker_write
     // data array
     output logic     [BANKS-1:0] data_wr_valid_o,
     output data_wr_t [BANKS-1:0] data_wr_o,
-    input  logic     [BANKS-1:0] data_wr_ready_i
+    input  logic     [BANKS-1:0] data_wr_ready_i,
+
+    // writeback entries, taken in every cycle
+    output logic        mem_valid_o,
+    output mem_wbdata_t mem_o
 );
 
   logic        [       BANKS-1:0]      wr_room;
@@ -37,6 +41,9 @@ module sol_tracker_write
   trk_wr_out_t [       BANKS-1:0]      wr_out;
   logic        [       BANKS-1:0]      wr_done;
   logic        [       BANKS-1:0][1:0] wr_count;
+  logic                                mem_push;
+  logic                                mem_valid_q;
+  trk_mem_out_t                        mem_q;
 
   // array writes, beat 0 of a line first
   // Stage s takes the trackers whose write goes to an odd (s = 1) or even sub-bank and loads
@@ -85,8 +92,9 @@ module sol_tracker_write
     end
   end
 
+  // a beat for memory has set 0, so only the queue of sub-bank 0 has to skip it
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_write_queue
-    assign wr_push[bank] = wr_any[bank%WRITE_STAGES] &&
+    assign wr_push[bank] = wr_any[bank%WRITE_STAGES] && !(bank == 0 && mem_push) &&
         wr_in[bank%WRITE_STAGES].wr.set[BANK_W-1:0] == BANK_W'(bank);
 
     sol_fifo #(
@@ -108,6 +116,32 @@ module sol_tracker_write
     assign data_wr_o[bank] = wr_out[bank].wr;
   end
 
+  // Beats for writeback entries come with set 0 through the even stage and compete there as
+  // writes to sub-bank 0. They leave from a register in the next cycle on a lane of their own,
+  // which takes a beat in every cycle, so the requests of the stage gain no term.
+  assign mem_push = wr_any[0] && wr_i[wr_index[0]].mem;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_valid_q <= 1'b0;
+    end else begin
+      mem_valid_q <= mem_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_push) begin
+      mem_q.tracker     <= wr_index[0];
+      mem_q.beat.entry  <= wr_i[wr_index[0]].wb_entry;
+      mem_q.beat.beat   <= wr_beat_o[0];
+      mem_q.beat.data   <= lbuf_data_i[0];
+      mem_q.beat.poison <= lbuf_poison_i[0];
+    end
+  end
+
+  assign mem_valid_o = mem_valid_q;
+  assign mem_o = mem_q.beat;
+
   // accepted writes back to their trackers, at most one per tracker
   always_comb begin
     wr_done_o = '0;
@@ -117,6 +151,10 @@ module sol_tracker_write
         wr_done_o[wr_out[bank].tracker] = 1'b1;
         wr_done_beat_o[wr_out[bank].tracker] = wr_out[bank].wr.beat;
       end
+    end
+    if (mem_valid_q) begin
+      wr_done_o[mem_q.tracker] = 1'b1;
+      wr_done_beat_o[mem_q.tracker] = mem_q.beat.beat;
     end
   end
 
@@ -140,6 +178,11 @@ module sol_tracker_write
     end
   end
   `SOL_ASSERT(write_stages_apart, (wr_gnt[0] & wr_gnt[1]) == '0, clk_i, rst_ni)
+  `SOL_ASSERT(memory_beats_even, wr_any[1] |-> !wr_i[wr_index[1]].mem, clk_i, rst_ni)
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_memory_check
+    `SOL_ASSERT(one_done_with_memory,
+                !(wr_done[bank] && mem_valid_q && wr_out[bank].tracker == mem_q.tracker), clk_i, rst_ni)
+  end
   `SOL_COVER(two_write_stages, wr_any == '1, clk_i, rst_ni)
 
 endmodule

@@ -1506,7 +1506,8 @@ package sol_tests_pkg;
 
     // Every way of a marked set holds a line that a core keeps when the owner of a line with a
     // quarantined tag writes it back. The second pass of the WriteBack has no way to take, so the
-    // data is dropped without a victim, and a later read returns poison.
+    // data goes to memory without a victim, and a later read still returns poison while the set
+    // holds the quarantined tag.
     task test_err_dir_marked_writeback_held_set();
       line_t l;
       line_t held[LLC_WAYS-1];
@@ -1569,19 +1570,20 @@ package sol_tests_pkg;
         check(relocations[1] == relocations[0] && victims[1] == victims[0],
               $sformatf("round %0d: the second pass took a held way (%0d relocations, %0d inclusion victims)", round,
                         relocations[1] - relocations[0], victims[1] - victims[0]));
-        check(mem_ctl.writes == writes, $sformatf("round %0d: %0d memory writes for a dropped WriteBack", round,
-                                                  mem_ctl.writes - writes));
+        check(mem_ctl.writes == writes + 1 && mem_image.read_data(l) == ref_model.latest(l),
+              $sformatf("round %0d: %0d memory writes for the WriteBack, memory current %0d", round,
+                        mem_ctl.writes - writes, mem_image.read_data(l) == ref_model.latest(l)));
         snapshot(1'b0);
-        check(arrays.find_way(l) < 0, $sformatf("round %0d: dropped %s found at way %0d", round, hex_line(l),
-                                                arrays.find_way(l)));
+        check(arrays.find_way(l) < 0, $sformatf("round %0d: %s written to memory found at way %0d", round,
+                                                hex_line(l), arrays.find_way(l)));
         for (int unsigned i = 0; i < LLC_WAYS - 1; i++)
-          expect_state(1 + i, held[i], MESI_E, "holder after the dropped WriteBack");
+          expect_state(1 + i, held[i], MESI_E, "holder after the WriteBack to memory");
 
         // the set still holds the quarantined tag, so the read is poisoned
         seen = core_ctl[reader].poison_seen + core_ctl[reader].errors_seen;
         do_cmd(reader, CMD_READ_SHARED, l);
         check(core_ctl[reader].poison_seen + core_ctl[reader].errors_seen > seen,
-              $sformatf("round %0d: read of %s after its WriteBack was dropped returned without poison", round,
+              $sformatf("round %0d: read of %s beside the quarantined tag returned without poison", round,
                         hex_line(l)));
         if (ref_state(reader, l) != MESI_I) do_cmd(reader, CMD_EVICT, l);
         for (int unsigned i = 0; i < LLC_WAYS - 1; i++) do_cmd(1 + i, CMD_EVICT, held[i]);
@@ -4824,6 +4826,202 @@ package sol_tests_pkg;
       relocated_ways(INCL_CLASSIC, 1'b0);
     endtask
 
+    // Lines V are relocated into way t of sets R of three slices, and RETIRE then keeps only way
+    // t, so every way a WriteBack may take in each R holds a relocated line that its core keeps.
+    // Core 6 owns a line L of each R, which is LLC-absent (non-inclusive policy) or has lost its
+    // tag and entry in a marked set (classic policy), so its WriteBack must take a way. The data
+    // goes to memory, V stays in place with its holder, and a read issued right after the
+    // acknowledgement waits for the write response. The non-inclusive case also answers a write
+    // with SLVERR and resets the DUT while a WriteBack is under way.
+    localparam int unsigned WB_OWNER = 6;
+
+    task writeback_relocated_ways(bit marked);
+      line_t pair[2];
+      line_t third;
+      line_t moved[3];
+      line_t kept;
+      line_t owned[3];
+      line_t other;
+      int unsigned slices[3];
+      int unsigned keeper[3];
+      int unsigned sets[3];
+      int unsigned rounds;
+      int unsigned kept_way;
+      loc_t loc;
+      bit is_moved;
+      int way;
+      int dir_way;
+      logic [15:0] retired;
+      tag_entry_t entry;
+      longint unsigned relocations[2];
+      longint unsigned victims[2];
+      longint unsigned writes;
+      longint unsigned snoops;
+      longint unsigned took;
+      longint unsigned waited;
+      logic [31:0] info;
+      logic [31:0] logged_set;
+      line_t logged;
+      string name;
+      bit pending;
+      bit ok;
+      name = marked ? "err_marked_writeback_relocated_ways" : "noninc_writeback_relocated_ways";
+      rounds = marked ? 1 : 3;
+      slices = '{3, 5, 7};
+      quiet_settings();
+
+      // V relocated into way t of R
+      reloc_setup(ok);
+      if (!ok) return;
+      for (int unsigned r = 0; r < rounds; r++) begin
+        reloc_prepare(slices[r], 6, 72, 0, 1'b0, 1'b0, pair, third);
+        reloc_trigger(pair, third, 0, moved[r], kept, ok);
+        if (!ok) return;
+        keeper[r] = moved[r] == pair[0] ? 0 : 2;
+        snapshot(1'b0);
+        require(arrays.find_anywhere(moved[r], loc, is_moved) && is_moved,
+                $sformatf("relocated %s found by backdoor", hex_line(moved[r])));
+        if (r == 0) kept_way = loc.way;
+        require(loc.way == kept_way, $sformatf("%s relocated into way %0d, the others into way %0d", hex_line(moved[r]),
+                                               loc.way, kept_way));
+        sets[r] = loc.set;
+        $display("%s: %s relocated to set %0d way %0d of slice %0d", name, hex_line(moved[r]), loc.set, loc.way,
+                 slices[r]);
+      end
+
+      // L owned by core 6 in the other way of the partition in R
+      for (int unsigned c = WB_OWNER; c <= WB_OWNER + 1; c++) core_ctl[c].part = part_t'(RELOC_PART);
+      if (marked) begin
+        owned[0] = make_line(slices[0], sets[0], 0, 73);
+        do_cmd(WB_OWNER, CMD_STORE, owned[0]);
+        set_policy(INCL_CLASSIC, ok);
+        if (!ok) return;
+        flip_dir(owned[0], dir_field_bit(0), dir_field_bit(0) + 1, dir_way);
+        arrays.skip_dir[loc_key(slices[0], int'(line_dir_set(owned[0])), dir_way)] = 1'b1;
+        flip_tag(owned[0], tag_field_bit(0), tag_field_bit(0) + 1, way);
+        arrays.skip_tag[loc_key(slices[0], sets[0], way)] = 1'b1;
+        ref_model.mark_bad(owned[0], '1, 1'b1);
+        for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].allow_unheld_snoop = 1'b1;
+      end else begin
+        noninc_setup(ok);
+        if (!ok) return;
+        for (int unsigned r = 0; r < rounds; r++) begin
+          owned[r] = make_line(slices[r], sets[r], 0, 73);
+          other = make_line(slices[r], sets[r], 1, 73);
+          do_cmd(WB_OWNER, CMD_STORE, owned[r]);
+          do_cmd(WB_OWNER + 1, CMD_READ_SHARED, other);
+          expect_absent(owned[r], 1'b1, "owner's line after the miss of another line of the partition");
+        end
+      end
+
+      // only way t left
+      retired = 16'hffff & ~(16'h0001 << kept_way);
+      retire_ways(retired, 200000, took, ok);
+      if (!ok) return;
+      snapshot(1'b0);
+      for (int unsigned r = 0; r < rounds; r++) begin
+        expect_state(WB_OWNER, owned[r], MESI_M, "owner after the retirement");
+        entry = arrays.tag_entry(slices[r], sets[r], kept_way);
+        require(entry.valid && entry.relocated && arrays.find_anywhere(moved[r], loc, is_moved) && is_moved &&
+                loc.way == kept_way, $sformatf("%s still relocated in the way left", hex_line(moved[r])));
+        require(ref_state(keeper[r], moved[r]) != MESI_I, $sformatf("%s still kept by core %0d", hex_line(moved[r]),
+                                                                    keeper[r]));
+      end
+
+      for (int unsigned r = 0; r < rounds; r++) begin
+        // the third round resets the DUT once the WriteBack's write has been sent
+        if (r == 2) begin
+          writes = mem_ctl.writes;
+          core_ctl[WB_OWNER].push(CMD_EVICT, owned[r]);
+          waited = 0;
+          while (mem_ctl.writes == writes && waited < 4 * request_bound()) begin
+            @(posedge vif.clk);
+            waited++;
+          end
+          require(mem_ctl.writes > writes, "the WriteBack's write sent before the reset");
+          for (int unsigned c = 0; c < NUM_CORES; c++) core_ctl[c].req_valid_pct = 100;
+          reset_dut(3);
+          core_ctl[9].push(CMD_READ_SHARED, owned[r]);
+          core_ctl[10].push(CMD_STORE, moved[r]);
+          wait_init();
+          wait_idle();
+          for (int unsigned c = 9; c <= 10; c++)
+            check(core_ctl[c].req_ready_first_cycle == first_ready[c],
+                  $sformatf("core %0d: first request after the reset taken in cycle %0d, port ready in cycle %0d", c,
+                            core_ctl[c].req_ready_first_cycle, first_ready[c]));
+          quiesce_check($sformatf("%s, reset during the WriteBack", name), 1'b1);
+          break;
+        end
+
+        mem_ctl.wr_lat_min = 400;
+        mem_ctl.wr_lat_max = 400;
+        if (r == 1) begin
+          mem_ctl.wr_err[owned[r]] = AXI_RESP_SLVERR;
+          clear_error_log();
+        end
+        slice_counter(slices[r], CNT_RELOCATIONS, relocations[0]);
+        slice_counter(slices[r], CNT_INCL_VICTIMS, victims[0]);
+        writes = mem_ctl.writes;
+        snoops = core_ctl[WB_OWNER].snoops;
+        do_cmd(WB_OWNER, CMD_EVICT, owned[r]);
+        expect_state(WB_OWNER, owned[r], MESI_I, "owner after its WriteBack");
+        check(core_ctl[WB_OWNER].snoops == snoops + (marked ? 1 : 0),
+              $sformatf("round %0d: the WriteBack's sender took %0d snoops", r, core_ctl[WB_OWNER].snoops - snoops));
+        snapshot(1'b0);
+        check(arrays.find_way(owned[r]) < 0 && arrays.find_dir_way(owned[r]) < 0,
+              $sformatf("round %0d: %s left at way %0d, entry %0d after its WriteBack", r, hex_line(owned[r]),
+                        arrays.find_way(owned[r]), arrays.find_dir_way(owned[r])));
+        check(arrays.find_anywhere(moved[r], loc, is_moved) && is_moved && loc.way == kept_way,
+              $sformatf("round %0d: %s moved by the WriteBack", r, hex_line(moved[r])));
+        check(ref_state(keeper[r], moved[r]) != MESI_I, $sformatf("round %0d: %s taken from core %0d", r,
+                                                                  hex_line(moved[r]), keeper[r]));
+        waited = 0;
+        while (mem_ctl.writes == writes && waited < 64) begin
+          @(posedge vif.clk);
+          waited++;
+        end
+        pending = write_pending(owned[r]);
+        check(pending && mem_ctl.writes == writes + 1,
+              $sformatf("round %0d: %0d memory writes for the WriteBack, outstanding %0d after the acknowledgement", r,
+                        mem_ctl.writes - writes, pending));
+        slice_counter(slices[r], CNT_RELOCATIONS, relocations[1]);
+        slice_counter(slices[r], CNT_INCL_VICTIMS, victims[1]);
+        check(relocations[1] == relocations[0] && victims[1] == victims[0],
+              $sformatf("round %0d: the WriteBack moved lines (%0d relocations, %0d inclusion victims)", r,
+                        relocations[1] - relocations[0], victims[1] - victims[0]));
+
+        // a read right after the acknowledgement waits for the write response, which the memory
+        // model checks, and in the non-inclusive policy it then moves V on
+        if (marked) read_latest_or_poison(9, owned[r], "read right after the WriteBack");
+        else do_cmd(9, CMD_READ_SHARED, owned[r]);
+        wait_idle();
+        mem_ctl.wr_lat_min = 20;
+        mem_ctl.wr_lat_max = 40;
+        if (r == 1) begin
+          log_expect(ERR_AXI_WRITE, slices[r], "SLVERR on the WriteBack's write", info, logged_set, logged);
+          check(logged == owned[r], $sformatf("AXI write error logged for %s, expected %s", hex_line(logged),
+                                              hex_line(owned[r])));
+          mem_ctl.wr_err.delete(owned[r]);
+        end else begin
+          check(mem_image.read_data(owned[r]) == ref_model.latest(owned[r]) && mem_image.read_poison(owned[r]) == '0,
+                $sformatf("round %0d: memory lacks the WriteBack's data of %s, or holds it poisoned", r,
+                          hex_line(owned[r])));
+        end
+        evict_all_holders(owned[r]);
+        quiesce_check($sformatf("%s, round %0d", name, r), 1'b1);
+      end
+      flush_all();
+      quiesce_check($sformatf("%s, flushed", name), 1'b1);
+    endtask
+
+    task test_noninc_writeback_relocated_ways();
+      writeback_relocated_ways(1'b0);
+    endtask
+
+    task test_err_marked_writeback_relocated_ways();
+      writeback_relocated_ways(1'b1);
+    endtask
+
     // Relocating, classic, non-inclusive and relocating again, twice. Each switch has relocated
     // lines in place, and each switch out of the non-inclusive policy also LLC-absent entries.
     task test_policy_cycle();
@@ -6907,6 +7105,8 @@ package sol_tests_pkg;
         "partition_relocated_ways": test_partition_relocated_ways();
         "retire_relocated_ways": test_retire_relocated_ways();
         "partition_relocated_ways_classic": test_partition_relocated_ways_classic();
+        "noninc_writeback_relocated_ways": test_noninc_writeback_relocated_ways();
+        "err_marked_writeback_relocated_ways": test_err_marked_writeback_relocated_ways();
         "policy_cycle": test_policy_cycle();
         "reset_mid_commit": test_reset_mid_commit();
         "reset_mid_walk": test_reset_mid_walk();

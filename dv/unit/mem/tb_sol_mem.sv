@@ -33,6 +33,7 @@ module tb_sol_mem;
     bit         from_array[BEATS];
     bit         from_tracker[BEATS];
     bit         by_slot;
+    bit         by_lbuf;
     bit         array_sent[BEATS];
     bit         tracker_sent[BEATS];
     beat_data_t array_data[BEATS];
@@ -116,10 +117,13 @@ module tb_sol_mem;
   mem_wb_release_t                 wb_release;
   logic                            slot_wbdata_valid;
   mem_wbdata_t                     slot_wbdata;
+  logic                            lbuf_wbdata_valid;
+  mem_wbdata_t                     lbuf_wbdata;
   logic                            slot_release_valid;
   mem_wb_release_t                 slot_release;
   int unsigned                     tracker_beat_percent = 30;
   int unsigned                     slot_beats_beside = 0;
+  int unsigned                     lbuf_beats_beside = 0;
   mem_line_t       [MEM_LINES-1:0] lines;
   err_rec_t                        err;
   logic                            wr_resp_valid;
@@ -158,6 +162,8 @@ module tb_sol_mem;
       .wb_pend_i           ('0),
       .wbdata_valid_i      (wbdata_valid),
       .wbdata_i            (wbdata),
+      .lbuf_wbdata_valid_i (lbuf_wbdata_valid),
+      .lbuf_wbdata_i       (lbuf_wbdata),
       .wb_release_valid_i  (wb_release_valid),
       .wb_release_i        (wb_release),
       .slot_wbdata_valid_i (slot_wbdata_valid),
@@ -523,12 +529,15 @@ module tb_sol_mem;
         entries[entry].tracker_poison[beat] = random_poison();
       end
       entries[entry].by_slot = 1'b0;
+      entries[entry].by_lbuf = 1'b0;
       if (!wb_alloc.auto_release && chance(20)) begin
         entries[entry].from_array   = '{1'b0, 1'b0};
         entries[entry].from_tracker = '{1'b1, 1'b1};
-        // a slot's return to memory brings both beats on its own port and is never dropped
+        // A slot's return to memory brings both beats on its own port, and so does the
+        // line buffer lane a WriteBack that goes to memory. Neither is dropped.
         entries[entry].by_slot      = chance(50);
-        if (entries[entry].by_slot) entries[entry].drop = 1'b0;
+        entries[entry].by_lbuf      = !entries[entry].by_slot && chance(50);
+        if (entries[entry].by_slot || entries[entry].by_lbuf) entries[entry].drop = 1'b0;
       end
       inflight[wb_alloc.line] = open_writes(wb_alloc.line) + 1;
       if (!entries[entry].drop) begin
@@ -554,6 +563,10 @@ module tb_sol_mem;
     if (slot_wbdata_valid) begin
       entries[slot_wbdata.entry].tracker_sent[slot_wbdata.beat] = 1'b1;
       if (wbdata_valid) slot_beats_beside++;
+    end
+    if (lbuf_wbdata_valid) begin
+      entries[lbuf_wbdata.entry].tracker_sent[lbuf_wbdata.beat] = 1'b1;
+      if (wbdata_valid || slot_wbdata_valid) lbuf_beats_beside++;
     end
     if (slot_release_valid) begin
       entries[slot_release.entry].released = 1'b1;
@@ -699,7 +712,7 @@ module tb_sol_mem;
     wbdata_valid <= 1'b0;
     pick = -1;
     for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
-      if (pick < 0 && entries[entry].busy && !entries[entry].by_slot && chance(
+      if (pick < 0 && entries[entry].busy && !entries[entry].by_slot && !entries[entry].by_lbuf && chance(
               tracker_beat_percent
           ) && ((entries[entry].from_tracker[0] && !entries[entry].tracker_sent[0]) ||
                 (entries[entry].from_tracker[1] && !entries[entry].tracker_sent[1]))) begin
@@ -743,6 +756,26 @@ module tb_sol_mem;
         slot_release_valid <= 1'b1;
         slot_release <= '{entry: wb_id_t'(pick), drop: 1'b0};
       end
+    end
+
+    // line buffer beats in order, whatever the other ports do
+    lbuf_wbdata_valid <= 1'b0;
+    pick = -1;
+    for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
+      if (pick < 0 && entries[entry].busy && entries[entry].by_lbuf &&
+          (!entries[entry].tracker_sent[0] || !entries[entry].tracker_sent[1]) && chance(50)) begin
+        pick = entry;
+      end
+    end
+    if (pick >= 0) begin
+      bit beat = entries[pick].tracker_sent[0];
+      lbuf_wbdata_valid <= 1'b1;
+      lbuf_wbdata <= '{
+          entry: wb_id_t'(pick),
+          beat: beat,
+          data: entries[pick].tracker_data[beat],
+          poison: entries[pick].tracker_poison[beat]
+      };
     end
 
     // release once every beat is in, as a tracker releases only after its snoops
@@ -806,6 +839,8 @@ module tb_sol_mem;
     slot_wbdata        = '0;
     slot_release_valid = 1'b0;
     slot_release       = '0;
+    lbuf_wbdata_valid  = 1'b0;
+    lbuf_wbdata        = '0;
   endtask
 
   task automatic observe_and_drive(bit traffic);
@@ -923,10 +958,13 @@ module tb_sol_mem;
     error_rate = 0;
     tracker_beat_percent = 100;
     slot_beats_beside = 0;
+    lbuf_beats_beside = 0;
     run_traffic(TRAFFIC_CYCLES);
     tracker_beat_percent = 30;
     check(CHECK_BUFFER, slot_beats_beside > 0, "no slot beat beside a tracker beat");
-    $display("slot beats beside tracker beats: %0d", slot_beats_beside);
+    check(CHECK_BUFFER, lbuf_beats_beside > 0, "no line buffer beat beside a tracker or slot beat");
+    $display("slot beats beside tracker beats: %0d, line buffer beats beside either: %0d", slot_beats_beside,
+             lbuf_beats_beside);
 
     // dirty victims at 0.4 a cycle against a fixed write latency
     streaming  = 1'b1;

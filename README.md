@@ -35,7 +35,7 @@ What is built and tested today:
 - Per slice: 48 trackers and 12 eviction trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with a write port each, SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
 - Read lookups issue every cycle, and the data array queues the line reads they cause (eight entries) and starts one every two cycles. Evict and WriteBack trackers free as soon as their work is done and leave their acknowledgement in a per-slice queue with a pick per core. The allocation line compare runs over two stages, and credits return from a register.
 - The relocating inclusion policy: a victim that cores hold is moved by a relocation slot to a set found in a two-level bitmap, its directory entry points to the new place, and it returns home or is written back when its last holder leaves. Lines reached through a pointer are read at the latency of any hit. A read miss whose partition is left, after a repartition or a retirement, only ways of its mask that hold relocated lines moves one of them out of the way it needs: to another set in the relocating policy, back home with its holders invalidated in the classic policy, and out of the LLC with its entry marked LLC-absent in the non-inclusive policy. A relocating commit that leaves no way a relocation could be placed in is refused. Relocating is the reset policy, and the classic back-invalidating policy is selected by a commit.
-- The non-inclusive policy: a victim that cores hold leaves the LLC without a snoop and its directory entry is marked LLC-absent. A read of such a line snoops an owner first and fills from its dirty answer or from memory, and a WriteBack places it in the LLC again.
+- The non-inclusive policy: a victim that cores hold leaves the LLC without a snoop and its directory entry is marked LLC-absent. A read of such a line snoops an owner first and fills from its dirty answer or from memory, and a WriteBack places it in the LLC again, or writes it to memory when no way of its set outside the retired ways can take it.
 - Maintenance by physical address, relocated lines included, and by slice, set and way: clean, invalidate and clean-and-invalidate, with busy, done and error status and an interrupt. A clean completes after the write response of its dirty data. Invalidation by set and way releases a quarantined tag entry, after the command by address has run on every entry of that set left without a tag. A command by address on such a line treats it as LLC-absent, so its holders are snooped and a dirty answer is written to memory.
 - A maintenance walker per slice, which serves set/way commands and, after a commit that retires ways, evacuates every line of the retired ways under traffic with at most a quarter of the tag pipeline's issue slots. Its jobs at the full quiesce point scan with four cursors and keep up to 48 internal requests in flight.
 - SECDED on tag and directory entries with correction and quarantine of uncorrectable entries. In a directory set marked by such an error, a WriteBack that no entry names snoops its sender and keeps a dirty answer, and a whole-cache invalidation clears the marks in the relocating and classic policies. A read there that finds neither entry nor tag snoops every other core before its fill in every policy. A directory entry lost while its line is being relocated is written back quarantined without a pointer, and the relocation slot clears the way it placed the line in and writes a dirty line to memory. After such a loss the slice keeps its marks and quarantined directory entries until reset.
@@ -66,7 +66,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 98.5% of lines, 98.5% of branches, every cover bin hit or excluded with its reason | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -445.3 ps for the whole design (ingress -16.5 ps, registers +214.6 ps) on the RTL of this release before the split of the tracker modules, which changes no behaviour, from a write queue count of the tracker's second array write stage through its arbiter and the line buffer read (see `doc/timing.rst` and `doc/known_issues.rst`). That run had the recovery and removal checks switched off, and `make synth` has not been run with them | `make synth`, `make synth-slice` |
-| layout of one slice with its ingress and registers at the layout sizes, unit by unit | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | not shown: of the 21 units nine have been laid out. `sol_quiesce`, `sol_snoop`, `sol_tracker_out`, `sol_tagpipe_lock` and `sol_tracker_entry` were laid out on the current RTL and SDC, with `rst_ni` timed as an input, and meet every figure. `sol_tagpipe_issue`, laid out the same way, meets every figure but setup at WC, -124.0 ps from `move_i` to `grant_op_o`. `sol_tagpipe_lookup`, `sol_tagpipe_decide_move` and `sol_reloc` were laid out from earlier RTL with an SDC that hid recovery and removal, and have not been laid out again since their RTL changed. The others were not run (see `doc/timing.rst`) | `make pnr`, `make pnr-report` |
+| layout of one slice with its ingress and registers at the layout sizes, unit by unit | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | not shown: of the 21 units nine have been laid out. `sol_quiesce`, `sol_snoop`, `sol_tracker_out` and `sol_tagpipe_lock` were laid out on the current RTL and SDC, with `rst_ni` timed as an input, and meet every figure, as does `sol_tracker_entry` on the RTL before the WriteBack to memory. `sol_tagpipe_issue`, laid out the same way, meets every figure but setup at WC, -124.0 ps from `move_i` to `grant_op_o`. `sol_tagpipe_lookup`, `sol_tagpipe_decide_move` and `sol_reloc` were laid out from earlier RTL with an SDC that hid recovery and removal, and have not been laid out again since their RTL changed. The others were not run (see `doc/timing.rst`) | `make pnr`, `make pnr-report` |
 | synthesized layout netlist in Icarus from unknown values | every control output known after reset, one test passes | met for reset: every control output known, 1,486 checks passed, ready 6 cycles after reset; the test is the gate-level testbench's own read miss, eviction and read hit, not a test of `tb_top` | `make gate-reset` |
 
 The throughput, latency, streaming, relocation, isolation, whole-clean, mutant and coverage figures come from one `bash .ci/run` on the RTL of this release, with seed 1 unless the row names others. The retirement-rate figure comes from an earlier RTL. The throughput and relocation figures are from the reduced build (16 LLC sets per slice). The use case 1 tests give each group of four cores a partition of four ways, because at that size one directory set covers two LLC sets, so with full way masks a set never has every way held while its directory set has room, and no relocation would be needed.
