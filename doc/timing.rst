@@ -397,6 +397,35 @@ The baseline is the ``make synth-slice`` run of the section on the slice above, 
      - both changes
      - stopped after 25 minutes in the coarse passes, before any mapping, to leave the shared machine to the build of the top-level testbench, so no figure
 
+Write stages with the lane to the writeback buffer
+--------------------------------------------------
+
+The beats of a WriteBack that goes to memory pass the even write stage of the tracker unit and leave it from a register (chapter on the tracker and snoop unit, section Requests to other units). ``make synth-unit-sol_tracker_write SYN_THREADS=2`` was run at full size on the RTL before and after that change. The unit alone has the line buffer read outside it, so its worst register path is a queue count through the room, the arbiter and the grant index into a queue, and the line buffer data enters at an input. The slice was not synthesized on this RTL, because ``make synth-slice`` takes more than an hour on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (ps, slow corner)
+     - before
+     - after
+   * - cells
+     - 16,655
+     - 18,663
+   * - register to register
+     - -27.0
+     - -2.9
+   * - input to register
+     - -358.4
+     - -358.4
+   * - register to output
+     - -516.9
+     - -466.3
+   * - input to output
+     - -848.3
+     - -821.9
+
+Only the queue of sub-bank 0 takes the memory flag of the granted beat into its push, because a beat for memory has set 0. The port paths of the unit alone are judged against the 30% budget of ``syn/constraint.sdc``.
+
 Layout unit by unit
 -------------------
 
