@@ -92,6 +92,8 @@ Each core model holds a fully associative private cache of 32 lines, a quarter o
      - partition id sent with every request, 0 unless a test sets it
    * - ``rsp_hold``
      - rsp ready held low for as long as it is set, while rdata and snp keep their own settings
+   * - ``keep_pct``, ``keep_max``, ``keep_min_cycles``, ``keep_max_cycles``, ``keep_until``
+     - a fill is kept out of the random evictions with chance ``keep_pct`` while the core keeps fewer than ``keep_max`` such lines, for ``keep_min_cycles`` to ``keep_max_cycles`` cycles. A test can keep any line until a cycle of its choice, and a flush evicts kept lines too
 
 A load of a line held in S, E or M is served locally and compared with the latest value. A load of a line in I sends ReadShared. A store to E or M is local and turns E into M. A store to S sends Upgrade and a store to I sends ReadUnique, and the store is made when the grant arrives. An eviction sends Evict from S or E and WriteBack from M, and the line leaves the cache when the request is created. A store writes one 64-bit word with the value 0x5C, the core number and the core's store count. A line that holds poisoned words is never stored to.
 
@@ -155,7 +157,9 @@ The top level carries concurrent assertions at every core, AXI and APB port. Val
 
 Through reset and initialization no core port may show ready or valid and no AXI master may be active, until the first cycle in which a ``core_req_ready_o`` bit rises. PREADY and PRDATA must be low in reset.
 
-The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy. A transaction outstanding while a retirement walk runs (from the write of COMMIT to the status read that shows STATUS.RETIRE_BUSY clear) is given B + 2M + S + 128, the bound of that case. Only the tests that wait for the end of the walk open this window (``retire_walk``, ``reset_mid_walk``, ``err_marked_writeback_no_way_reloc`` and ``retire_relocated_ways``).
+The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy. A transaction outstanding while a retirement walk runs (from the write of COMMIT to the status read that shows STATUS.RETIRE_BUSY clear) is given B + 2M + S + 128, the bound of that case. Only the tests that wait for the end of the walk open this window (``retire_walk``, ``reset_mid_walk``, ``err_marked_writeback_no_way_reloc``, ``retire_relocated_ways`` and ``moveon_random``).
+
+A transaction outstanding while a commit runs (from the write of COMMIT to the status read that shows COMMIT_BUSY clear) is given 64 cycles more, and a read is given the move-on term of the active policy: 47P in the relocating policy with P = 30 + 9 · max(RELOC_LIMIT, 1), S in the classic policy and nothing in the non-inclusive policy. Only ``moveon_random`` opens the commit window and sets the move-on term. A transaction that meets several of these cases is given the sum of their terms. The watchdog looks at each transaction every 16 cycles, so each transaction is also checked against its bound when its answer arrives, and the longest one of the run is kept with its bound.
 
 A set/way command must show DONE within 2B + 40 cycles of the write of MAINT_CMD (chapter on maintenance, section Completion bounds). The cycles are counted from the edge that completes the APB write to the edge that completes the status read that shows DONE, which can only overstate them. An invalidate or clean-and-invalidate of a quarantined way is given 33 cycles more per directory row of the slice and 33 + T more per pointer to the way and per entry of its set without a tag that the test leaves, with T = 2M + S + 128. No test releases a way while a directory victim or a relocation slot could lock an entry of its set, so no replays of the pointer read are charged. A command still busy at twice its bound fails and ends the wait. Every command prints its cycles and bound, and each test that runs one prints its largest ratio of cycles to bound as ``set_way_cycles_to_bound``.
 
@@ -423,6 +427,9 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``partition_relocated_ways_classic``
      - 1
      - as ``partition_relocated_ways``, with a commit of the classic policy between the relocations and the repartition, because a relocated way is never a victim in any policy. Every read must be answered within B, and every back-invalidation must be a counted inclusion or directory victim
+   * - ``moveon_random``
+     - 1, 2, 3
+     - random commits of partition masks and retired ways under traffic with backpressure, in the relocating (seed 1), classic (seed 2) and non-inclusive (seed 3) policy, chosen by the seed modulo 3 or by ``+MOVEON_POLICY``. Cores c use partition 1 + c mod 4 over the footprint of ``uc1_relocating``, the four partitions start with two or three random ways, and every core keeps a quarter of its fills, up to eight lines, for 1,000 to 4,000 cycles. Each of six rounds (``+MOVEON_ROUNDS``) runs 1,200 cycles of traffic, lets the holders of every relocated line found by backdoor keep it for 2,000 to 5,000 cycles, and commits a change planned from those lines: a partition narrowed, mostly to one way and often to the way that holds the most relocated lines, the other ways of a partition retired, a mask widened, or retired ways given back. Before that commit, round 1 and a fifth of the other rounds (``+MOVEON_REFUSE_PCT``) commit a change that breaks a refusal rule: a mask of zero or inside RETIRE, which every policy refuses, or eight retired ways, or masks that make every way left the only way left of some mask, which only the relocating policy refuses. Round 1 always takes one of the first two. Every commit must be refused exactly when the rules of the chapter on registers say so, set COMMIT_DONE and leave the active copies at the new or the old values. The classic and non-inclusive runs spend round 3 in the relocating policy to gather relocated lines. After 16 to 400 more cycles the traffic stops. In the relocating and classic policies every held line must then have an LLC copy within T, and once RETIRE_BUSY has fallen no line may be left in a retired way. In up to eight sets that leave a partition no usable way, a core of that partition reads a fresh line, and in a quarter of those sets a second core of the partition reads another. A read alone in its set must take the lowest of those ways, and the line that was there must be relocated to a set other than both home sets with the same holders (relocating), invalidated at its holders and no longer relocated (classic), or dropped with its holders kept and its directory entry LLC-absent (non-inclusive). RELOCATIONS in the relocating policy and INCL_VICTIMS in the classic policy must rise by exactly the number of such reads when no walk, second read or directory victim could add to them, and by at least that number otherwise. The arrays are checked with data at every quiet point. At the end the cores evict every line, no relocated line may be left and STATUS must show no busy bit. The test prints the transactions, the commits, the move-ons confirmed by the reads and the longest transaction with its bound, and at least one move-on must be confirmed and one commit refused. Move-ons under traffic are not counted, because RELOCATIONS and INCL_VICTIMS count them together with ordinary relocations and back-invalidations, and no port tells them apart
    * - ``policy_cycle``
      - 1, 2
      - relocating, classic, non-inclusive, relocating, twice, under traffic in the partitions of ``uc1_relocating``. Before each switch core 15 leaves the random traffic and reads up to eight relocated lines found by backdoor, and every footprint loses the lines of their home directory sets, because a directory victim would send such a line home in any policy. Out of relocating, the test waits until core 15 holds four such lines, and before every switch out of relocating or classic the backdoor must show at least one. Before each switch out of non-inclusive it must show an LLC-absent entry (relocated lines are counted there but not required). After a switch to classic or non-inclusive at most one relocation per slice may complete, and after a switch to classic inclusion victims must occur. In classic the relocated lines are then read through their pointers, and once every holder of half of them has left, those must be back home or gone. After a switch to relocating the footprints are restored, relocations must occur again and the quiesce check finds no LLC-absent entry
@@ -499,6 +506,8 @@ The cases below are those that live reconfiguration and maintenance need at the 
      - ``repartition`` 1 and 2
    * - a repartition or a retirement that leaves a partition one way, which holds relocated lines that cores keep (design-review row F2)
      - ``partition_relocated_ways`` (relocating) and ``partition_relocated_ways_classic`` (classic), and ``retire_relocated_ways``
+   * - random commits of partition masks and retired ways under traffic, refused commits among them, with move-ons in every policy
+     - ``moveon_random`` 1 (relocating), 2 (classic) and 3 (non-inclusive)
    * - 8 to 4 to 8 and 8 to 2 to 8 active slices under random traffic
      - ``slices_8_4_8`` 1 and ``slices_8_2_8`` 1
    * - use case 4 with a protected working set larger than its four ways, in tree-PLRU and SRRIP, classic and relocating
@@ -772,7 +781,7 @@ Lint
 Continuous integration
 ----------------------
 
-``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, both dirty stream runs, ``partition_relocated_ways.1``, ``partition_relocated_ways_classic.1`` and ``retire_relocated_ways.1``. The last three took 240 to 260 s each outside CI, three at a time on the shared machine.
+``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, both dirty stream runs, ``partition_relocated_ways.1``, ``partition_relocated_ways_classic.1``, ``retire_relocated_ways.1`` and the three seeds of ``moveon_random``. The three tests of partitions left one way took 240 to 260 s each outside CI, three at a time on the shared machine, and the seeds of ``moveon_random`` took 101 to 112 s each, three at a time (``make build/dv/run/moveon_random.<seed>.pass``), and up to 186 s with the machine under a heavier load.
 
 ``make elab`` applies the checks of ``syn/elab.tcl`` (the hierarchy check, no latch after process lowering and ``check -assert`` for loops, undriven and multiply driven nets) in five Yosys runs that make can place beside each other. Yosys needs about 13 GB for the whole ``sol_llc`` at full size, so the slice, the ingress and the register block are each elaborated alone at full size, and ``sol_llc`` is elaborated with the three as black boxes. A black box part is read as its port list alone (``build/elab/<module>_ports.sv``, cut from its source), because slang elaborates the body of every instance even when the netlist leaves it out, and that alone took 292 s of processor time for ``sol_llc``. The whole design is then elaborated flat once more at the layout sizes (``PNR_SIZES``), where a loop through the ports of two parts is found. A loop across parts that exists only at the full sizes is not checked. The runs were measured with ``/usr/bin/time -v`` on the shared machine under load.
 
@@ -1358,6 +1367,24 @@ The counter tests that compare with the reference model were run with one build 
      - 137
      - pass
 
+``moveon_random`` was run on each seed with ``make build/dv/run/moveon_random.<seed>.pass``, three seeds at a time on the shared machine, on the RTL of this release. With the same build ``random`` 1 (415,229 checks, the count of the testbench before the kept lines and the commit window), ``retire_relocated_ways`` 1, ``partition_relocated_ways_classic`` 1, ``retire_walk`` 2, ``repartition`` 1 and ``smoke`` 1 pass. The sets without a usable way are counted right after each commit and again at the quiet point that follows it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test and seed
+     - checks passed
+     - result
+   * - ``moveon_random`` 1 (relocating)
+     - 654,894
+     - pass. 32,373 transactions in 19,200 cycles, 9 commits of which 2 refused, 2 retirement walks, 1,466 relocations and no inclusion victim. 101 sets without a usable way after the commits and 57 at the quiet points, 11 reads alone in such a set and 11 move-ons confirmed. Longest transaction 1,011 cycles against its bound of 57,310 (B = 54,144). 111 s of wall time
+   * - ``moveon_random`` 2 (classic)
+     - 657,922
+     - pass. 30,640 transactions in 17,300 cycles, 9 commits of which 2 refused, 1 retirement walk, 511 relocations in the relocating rounds and 2,449 inclusion victims. 16 and 10 sets without a usable way, 4 reads alone and 4 move-ons confirmed. Longest transaction 654 cycles against 54,584. 102 s
+   * - ``moveon_random`` 3 (non-inclusive)
+     - 639,276
+     - pass. 31,833 transactions in 18,200 cycles, 10 commits of which 3 refused, 2 retirement walks, 567 relocations in the relocating rounds and no inclusion victim. 23 and 10 sets without a usable way, 5 reads alone and 5 move-ons confirmed. Longest transaction 1,094 cycles against 54,208. 108 s
+
 Questions on the specification
 ------------------------------
 
@@ -1376,6 +1403,7 @@ The testbench takes the reading given here wherever the interface specification 
 * The chapter on relocation says both that a victim whose directory entry is quarantined is never chosen and that a relocating miss whose held victim has no valid entry back-invalidates it as an inclusion victim. When every held line of a full set has lost its entry, the reference model follows the second rule (``counters_reloc``). With lost and intact entries mixed it leaves the count undecided.
 * The register chapter does not give the SECDED codes, so the tests check only that the logged syndrome of an array error is not 0. Whether errors in both beats of one line give one record or two is not stated either, so the tests inject one word per line.
 * A counter that wraps and ERR_COUNT at its saturation value 0xFFFFFFFF need 2^32 events, which the ports cannot produce within a simulation, and an event in the exact cycle of COUNTER_CTRL.CLEAR or of the log clear cannot be placed from the ports. None of the three is tested.
+* A transaction that meets several cases of the completion bound, such as a commit, a retirement walk and a move-on. The testbench gives it the sum of their terms. It also gives the move-on term of the active policy to every read while ``moveon_random`` runs, because the ports do not show which read moved a line on.
 * A move whose pointer entry is found lost is counted as a relocation by the counter table of the relocation chapter ("every ``TP_MOVE_POINTER`` result"), and is not counted by design-review row G5. ``err_reloc_double_fault`` takes the row, read together with "one per completed relocation", and fails a count.
 * A clean by address whose line's home tag is quarantined leaves the owner in S by the table of the maintenance chapter, which would leave a private copy with no LLC copy. ``maint_clean_quarantined_owner`` accepts S or I and requires only that the owner is no longer exclusive.
 * After a WriteBack dropped for want of a way (design-review row H2), and for a relocated line whose pointer was lost (row H4), the design review and the known issues accept memory's older value once the quarantined tag is released or when the line was relocated. The requirements allow a double-bit error on a dirty line to end only in poison with a log entry. The tests of these cases take the requirements and accept the latest value or poison while the error log holds an entry, never older data without poison.

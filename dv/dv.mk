@@ -36,7 +36,8 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             err_dir_marked_writeback_stale.1 noninc_maint_whole_marks.1 noninc_marked_writeback.1 \
             counters_hit_miss.1 counters_reloc.1 counters_dir_victims.1 counters_ecc.1 \
             err_reloc_double_fault.1 err_reloc_double_fault_dirty.1 r10_dirty_stream.1 r10_dirty_stream_noninc.1 \
-            partition_relocated_ways.1 partition_relocated_ways_classic.1 retire_relocated_ways.1
+            partition_relocated_ways.1 partition_relocated_ways_classic.1 retire_relocated_ways.1 \
+            moveon_random.1 moveon_random.2 moveon_random.3
 
 # test.seed that fail today or have not yet passed, each listed in the known issues; they run and report but do not fail make test
 DV_KNOWN := err_marked_reloc_read.1 err_marked_writeback_no_way.1 err_marked_writeback_no_way_reloc.1
@@ -44,9 +45,11 @@ DV_KNOWN := err_marked_reloc_read.1 err_marked_writeback_no_way.1 err_marked_wri
 # test.seed of either list that took 80 s or more in a CI run, longest first, so that the
 # last runs to start are short ones. Known failures are listed too, because dv-known
 # would otherwise start them after every other run. The three tests of partitions left one
-# way took 240 to 260 s each outside CI.
-DV_FIRST := reset_mid_commit.2 reset_mid_commit.1 retire_relocated_ways.1 partition_relocated_ways_classic.1 \
-            partition_relocated_ways.1 policy_cycle.2 policy_cycle.1 \
+# way took 240 to 260 s each outside CI, and the three seeds of moveon_random 101 to 112 s,
+# three at a time.
+DV_FIRST := moveon_random.1 moveon_random.3 moveon_random.2 reset_mid_commit.2 reset_mid_commit.1 \
+            retire_relocated_ways.1 partition_relocated_ways_classic.1 partition_relocated_ways.1 \
+            policy_cycle.2 policy_cycle.1 \
             pipe_cancel_forward.2 pipe_cancel_forward.1 uc1_noninclusive.1 reset_mid_quiesce.1 \
             r2_victim_race.2 r2_victim_race.1 uc4_partition.2 uc4_partition.1 maint_whole_cache.1 \
             s5_reloc_behind_walker.1 repartition.2 repartition.1 slices_8_2_8.1 k2_walker_clean.1 \

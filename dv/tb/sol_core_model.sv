@@ -182,6 +182,7 @@ package sol_core_pkg;
       snp_ready = 1'b0;
       if (ctl != null) begin
         ctl.cmd_q.delete();
+        ctl.keep_until.delete();
         ctl.outstanding = 0;
         ctl.busy = 1'b0;
         ctl.req_ready_first_cycle = 0;
@@ -275,20 +276,39 @@ package sol_core_pkg;
       start_request(cache[line].state == MESI_M ? REQ_WRITEBACK : REQ_EVICT, line, 1'b0);
     endfunction
 
-    // pick a cached line with no request in flight, the oldest one in stream mode
-    function bit pick_victim(output line_t victim, input bit oldest);
+    function bit kept(line_t line);
+      return ctl.keep_until.exists(line) && ctl.keep_until[line] > cycle;
+    endfunction
+
+    // drop stale keeps
+    function void prune_keep();
+      line_t gone[$];
+      foreach (ctl.keep_until[line]) if (!kept(line) || !cache.exists(line)) gone.push_back(line);
+      foreach (gone[i]) ctl.keep_until.delete(gone[i]);
+    endfunction
+
+    function void keep_fill(line_t line);
+      if (ctl.keep_pct == 0 || $urandom_range(99) >= ctl.keep_pct) return;
+      prune_keep();
+      if (ctl.keep_until.size() >= ctl.keep_max) return;
+      ctl.keep_until[line] = cycle + 64'($urandom_range(ctl.keep_max_cycles, ctl.keep_min_cycles));
+    endfunction
+
+    // pick a cached line with no request in flight, the oldest one in stream mode, and a kept
+    // line only for a flush
+    function bit pick_victim(output line_t victim, input bit oldest, input bit any = 1'b0);
       int unsigned count;
       int unsigned skip;
       longint unsigned best;
       bit found;
       found = 1'b0;
       count = 0;
-      foreach (cache[line]) if (!line_busy(line)) count++;
+      foreach (cache[line]) if (!line_busy(line) && (any || !kept(line))) count++;
       if (count == 0) return 1'b0;
       skip = $urandom_range(count - 1);
       best = '1;
       foreach (cache[line]) begin
-        if (line_busy(line)) continue;
+        if (line_busy(line) || (!any && kept(line))) continue;
         if (oldest) begin
           if (cache[line].order < best) begin
             best = cache[line].order;
@@ -349,7 +369,7 @@ package sol_core_pkg;
         end
         CMD_FLUSH: begin
           if (cache.size() == 0) return 1'b1;
-          if (ctl.outstanding < ctl.max_outstanding && pick_victim(victim, 1'b0)) evict_line(victim);
+          if (ctl.outstanding < ctl.max_outstanding && pick_victim(victim, 1'b0, 1'b1)) evict_line(victim);
           return 1'b0;
         end
         CMD_LOAD: return access(cmd.line, 1'b0, 1'b0);
@@ -419,9 +439,26 @@ package sol_core_pkg;
     // responses
 
     function void complete(int unsigned t);
+      longint unsigned took;
+      longint unsigned bound;
       if (tracing(pend[t].line))
         note($sformatf("%s: %s of %s complete, state %s", who(), pend[t].op.name(), hex_line(pend[t].line),
                        state_of(pend[t].line).name()));
+
+      // the watchdog looks every 16 cycles, so the answer is checked as well
+      took = cycle - pend[t].start;
+      if (took > longest_took || took > completion_bound()) begin
+        bound = transaction_bound(pend[t].start, pend[t].op != REQ_EVICT && pend[t].op != REQ_WRITEBACK);
+        if (took > longest_took) begin
+          longest_took = took;
+          longest_bound = bound;
+          longest_what = $sformatf("%s %s of %s at cycle %0d", who(), pend[t].op.name(), hex_line(pend[t].line),
+                                   pend[t].start);
+        end
+        if (took > bound && !pend[t].overdue)
+          fail($sformatf("%s: %s of %s answered after %0d cycles (bound %0d)", who(), pend[t].op.name(),
+                         hex_line(pend[t].line), took, bound));
+      end
       pend[t].valid = 1'b0;
       line_txn.delete(pend[t].line);
       ctl.outstanding--;
@@ -550,6 +587,7 @@ package sol_core_pkg;
       ref_model.grant(core, line, pend[t].op, state, data, poison, 1'b0, 1'b0);
       ctl.lines_received++;
       ctl.read_latency_sum += cycle - pend[t].start;
+      keep_fill(line);
       if (pend[t].store_after && state == GRANT_E) local_store(line);
       complete(t);
 
@@ -668,7 +706,7 @@ package sol_core_pkg;
       normal = completion_bound();
       for (int t = 0; t < MAX_TXN; t++) begin
         if (!pend[t].valid || !pend[t].sent || pend[t].overdue || cycle - pend[t].start <= normal) continue;
-        bound = transaction_bound(pend[t].start);
+        bound = transaction_bound(pend[t].start, pend[t].op != REQ_EVICT && pend[t].op != REQ_WRITEBACK);
         if (cycle - pend[t].start > bound) begin
           pend[t].overdue = 1'b1;
           fail($sformatf("%s: %s of %s not complete after %0d cycles (bound %0d)", who(), pend[t].op.name(),

@@ -235,6 +235,13 @@ package sol_tb_pkg;
     bit req_gate;
     part_t part;
 
+    // kept lines and their release cycles
+    int unsigned keep_pct;
+    int unsigned keep_max = 8;
+    int unsigned keep_min_cycles = 1000;
+    int unsigned keep_max_cycles = 4000;
+    longint unsigned keep_until[line_t];
+
     core_cmd_t cmd_q[$];
 
     int unsigned outstanding;
@@ -386,11 +393,49 @@ package sol_tb_pkg;
     return retire_walk_open || (retire_walk_seen && retire_walk_end >= start);
   endfunction
 
-  // the bound of a transaction sent at start, B + T while a retirement walk runs
-  function automatic longint unsigned transaction_bound(longint unsigned start);
+  // commit windows, from the write of COMMIT to the status read that shows COMMIT_BUSY clear
+  bit commit_open;
+  bit commit_seen;
+  longint unsigned commit_end;
+
+  function automatic void commit_begin();
+    commit_open = 1'b1;
+  endfunction
+
+  function automatic void commit_finish();
+    if (!commit_open) return;
+    commit_open = 1'b0;
+    commit_seen = 1'b1;
+    commit_end = cycle;
+  endfunction
+
+  function automatic bit met_commit(longint unsigned start);
+    return commit_open || (commit_seen && commit_end >= start);
+  endfunction
+
+  // move-on term of a read, 47P or S by policy
+  longint unsigned move_on_term;
+
+  // longest transaction
+  longint unsigned longest_took;
+  longint unsigned longest_bound;
+  string longest_what;
+
+  // P, one job of a relocating slot
+  function automatic longint unsigned slot_job(int unsigned reloc_limit);
+    return 30 + 9 * 64'(reloc_limit == 0 ? 1 : reloc_limit);
+  endfunction
+
+  // The bound of a transaction sent at start, B + T while a retirement walk runs. The terms of
+  // a retirement walk, a commit and a move-on add up when a transaction meets several.
+  function automatic longint unsigned transaction_bound(longint unsigned start, bit read = 1'b1);
+    longint unsigned bound;
     if (met_full_quiesce(start)) return full_quiesce_bound();
-    if (met_retire_walk(start)) return completion_bound() + request_bound();
-    return completion_bound();
+    bound = completion_bound();
+    if (met_retire_walk(start)) bound += request_bound();
+    if (met_commit(start)) bound += 64;
+    if (read) bound += move_on_term;
+    return bound;
   endfunction
 
 endpackage

@@ -4824,6 +4824,696 @@ package sol_tests_pkg;
       relocated_ways(INCL_CLASSIC, 1'b0);
     endtask
 
+    // move-ons under random commits
+
+    localparam int unsigned MOVEON_PARTS = 4;
+    localparam int unsigned MOVEON_PROBES = 8;
+    localparam int unsigned MOVEON_REGION = 61;
+
+    typedef enum int {
+      PLAN_NARROW,
+      PLAN_RETIRE,
+      PLAN_WIDEN,
+      PLAN_UNRETIRE
+    } plan_e;
+
+    typedef struct {
+      int unsigned slice;
+      int unsigned set;
+      int unsigned part;
+      int unsigned way;
+      line_t       moved;
+      core_vec_t   holders;
+    } starved_t;
+
+    typedef struct {
+      starved_t    where;
+      line_t       line;
+      int unsigned core;
+      bit          paired;
+    } probe_t;
+
+    logic [15:0] moveon_mask[NUM_PARTS];
+    logic [15:0] moveon_retire;
+    int unsigned moveon_incl;
+    logic [15:0] shadow_mask[NUM_PARTS];
+    logic [15:0] shadow_retire;
+    int unsigned moveon_reloc_limit;
+    int unsigned moveon_refuse_pct;
+    int unsigned moveon_lines;
+    int unsigned moveon_commits;
+    int unsigned moveon_refused;
+    int unsigned moveon_walks;
+    int unsigned moveon_starved;
+    int unsigned moveon_left;
+    int unsigned moveon_probed;
+    int unsigned moveon_confirmed;
+
+    function longint unsigned move_on_cycles(int unsigned incl);
+      longint unsigned worst_s;
+      if (incl == INCL_RELOCATING) return 64'(GENERAL_TRACKERS - 1) * slot_job(moveon_reloc_limit);
+      if (incl == INCL_NON_INCLUSIVE) return 0;
+      worst_s = 0;
+      for (int c = 0; c < NUM_CORES; c++)
+        if (64'(core_ctl[c].worst_snoop()) > worst_s) worst_s = 64'(core_ctl[c].worst_snoop());
+      return worst_s;
+    endfunction
+
+    // refusal rules of a commit
+    function bit moveon_refusal(int unsigned incl, logic [15:0] masks[NUM_PARTS], logic [15:0] retire);
+      logic [15:0] only;
+      if (incl == INCL_RELOCATING && $countones(retire) > 7) return 1'b1;
+      for (int unsigned p = 0; p < NUM_PARTS; p++) if ((masks[p] & ~retire) == '0) return 1'b1;
+      if (incl != INCL_RELOCATING) return 1'b0;
+      only = '0;
+      for (int unsigned p = 0; p < NUM_PARTS; p++) if ($countones(masks[p] & ~retire) == 1) only |= masks[p] & ~retire;
+      return (~retire & ~only) == '0;
+    endfunction
+
+    function logic [15:0] random_ways(int unsigned count);
+      logic [15:0] ways;
+      ways = '0;
+      while ($countones(ways) < count) ways[$urandom_range(LLC_WAYS - 1)] = 1'b1;
+      return ways;
+    endfunction
+
+    // one of ways at random
+    function logic [15:0] pick_way(logic [15:0] ways);
+      int unsigned skip;
+      if (ways == '0) return '0;
+      skip = $urandom_range($countones(ways) - 1);
+      for (int unsigned w = 0; w < LLC_WAYS; w++)
+        if (ways[w]) begin
+          if (skip == 0) return 16'h1 << w;
+          skip--;
+        end
+      return '0;
+    endfunction
+
+    // way with most relocated lines
+    function logic [15:0] busiest_way(logic [15:0] ways, int unsigned count[LLC_WAYS]);
+      logic [15:0] best;
+      int unsigned most;
+      most = 0;
+      for (int unsigned w = 0; w < LLC_WAYS; w++) if (ways[w] && count[w] > most) most = count[w];
+      best = '0;
+      for (int unsigned w = 0; w < LLC_WAYS; w++) if (ways[w] && count[w] == most) best[w] = 1'b1;
+      return pick_way(best);
+    endfunction
+
+    function void relocated_per_way(output int unsigned count[LLC_WAYS]);
+      tag_entry_t entry;
+      foreach (count[w]) count[w] = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned w = 0; w < LLC_WAYS; w++) begin
+            entry = arrays.tag_entry(s, set, w);
+            if (entry.valid && entry.relocated) count[w]++;
+          end
+    endfunction
+
+    function bit used_part(int unsigned part);
+      return part >= 1 && part <= MOVEON_PARTS;
+    endfunction
+
+    // sets without a usable way
+    function void starved_sets(output starved_t found[$]);
+      tag_entry_t entry;
+      logic [15:0] usable;
+      starved_t item;
+      bit starved;
+      found.delete();
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned p = 1; p <= MOVEON_PARTS; p++) begin
+            usable = moveon_mask[p] & ~moveon_retire;
+            if (usable == '0) continue;
+            starved = 1'b1;
+            item.way = LLC_WAYS;
+            for (int unsigned w = 0; w < LLC_WAYS && starved; w++) begin
+              if (!usable[w]) continue;
+              entry = arrays.tag_entry(s, set, w);
+              if (!entry.valid || !entry.relocated) starved = 1'b0;
+              else if (item.way == LLC_WAYS) begin
+                item.way = w;
+                item.moved = {entry.tag, entry.home};
+              end
+            end
+            if (!starved) continue;
+            item.slice = s;
+            item.set = set;
+            item.part = p;
+            item.holders = arrays.holders(item.moved);
+            found.push_back(item);
+          end
+    endfunction
+
+    // commit and outcome checks
+    task moveon_commit(int unsigned incl, logic [15:0] masks[NUM_PARTS], logic [15:0] retire, string what,
+                       output bit accepted);
+      logic [31:0] cfg;
+      longint unsigned start;
+      bit expected;
+      bit refused;
+      bit full;
+      for (int unsigned p = 0; p < NUM_PARTS; p++)
+        if (masks[p] != shadow_mask[p]) begin
+          set_part_mask(p, masks[p]);
+          shadow_mask[p] = masks[p];
+        end
+      if (retire != shadow_retire) begin
+        reg_write(REG_RETIRE, 32'(retire));
+        shadow_retire = retire;
+      end
+      expected = moveon_refusal(incl, masks, retire);
+      if (!expected && (retire & ~moveon_retire) != '0) retire_walk_begin();
+      if (move_on_cycles(incl) > move_on_term) move_on_term = move_on_cycles(incl);
+      reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT);
+
+      cfg = 32'(incl);
+      commit_begin();
+      commit_start(cfg, full, start);
+      commit_wait(cfg, full, start, refused);
+      commit_finish();
+      irq_expect(IRQ_COMMIT, what);
+      check(refused == expected, $sformatf("%s: commit of policy %0d, RETIRE 0x%04h %s, expected %s", what, incl,
+                                           retire, refused ? "refused" : "accepted",
+                                           expected ? "refused" : "accepted"));
+      moveon_commits++;
+      accepted = !refused;
+      if (refused) begin
+        moveon_refused++;
+      end else begin
+        moveon_mask = masks;
+        moveon_retire = retire;
+        moveon_incl = incl;
+      end
+      move_on_term = move_on_cycles(moveon_incl);
+      if (verbose)
+        note($sformatf("%s: policy %0d RETIRE 0x%04h masks 0x%04h 0x%04h 0x%04h 0x%04h %s", what, incl, retire,
+                       masks[1], masks[2], masks[3], masks[4], refused ? "refused" : "accepted"));
+
+      reg_expect(REG_ACTIVE_CFG, 32'(moveon_incl), 32'h37, what);
+      reg_expect(REG_ACTIVE_RETIRE, 32'(moveon_retire), '1, what);
+      for (int unsigned p = 0; p < NUM_PARTS; p++)
+        reg_expect(REG_ACTIVE_PART_MASK + 12'(4 * p), 32'(moveon_mask[p]), '1, $sformatf("%s, partition %0d", what, p));
+    endtask
+
+    task moveon_walk_poll();
+      logic [31:0] status;
+      if (!retire_walk_open) return;
+      reg_read(REG_STATUS, status);
+      if (status[3]) return;
+      retire_walk_finish();
+      moveon_walks++;
+    endtask
+
+    // undo the refusals of a plan
+    function void make_legal(int unsigned incl, inout logic [15:0] masks[NUM_PARTS], inout logic [15:0] retire);
+      while (moveon_refusal(incl, masks, retire) && (retire & ~moveon_retire) != '0)
+        retire &= ~pick_way(retire & ~moveon_retire);
+      if (!moveon_refusal(incl, masks, retire)) return;
+      for (int unsigned p = 0; p < NUM_PARTS; p++) if (!used_part(p)) masks[p] = 16'hFFFF;
+      while (incl == INCL_RELOCATING && $countones(retire) > 7) retire &= ~pick_way(retire);
+      for (int unsigned p = 1; p <= MOVEON_PARTS; p++) if ((masks[p] & ~retire) == '0) retire &= ~masks[p];
+      if (moveon_refusal(incl, masks, retire)) retire = '0;
+    endfunction
+
+    // A change that breaks one refusal rule. The classic and non-inclusive policies accept the
+    // last two kinds.
+    function void refusal_plan(bit every_policy, output logic [15:0] masks[NUM_PARTS], output logic [15:0] retire);
+      int unsigned part;
+      int unsigned next;
+      masks = moveon_mask;
+      retire = moveon_retire;
+      part = $urandom_range(1) == 0 ? 0 : MOVEON_PARTS + 1 + $urandom_range(NUM_PARTS - MOVEON_PARTS - 2);
+      case ($urandom_range(every_policy ? 1 : 3))
+        0: masks[part] = '0;
+        1: masks[part] = retire != '0 ? pick_way(retire) : '0;
+        2: while ($countones(retire) < 8) retire |= pick_way(~retire);
+        default: begin
+          // only ways left
+          next = 0;
+          for (int unsigned w = 0; w < LLC_WAYS; w++)
+            if (!retire[w]) begin
+              masks[next] = 16'h1 << w;
+              next++;
+            end
+        end
+      endcase
+    endfunction
+
+    task moveon_plan(plan_e kind, int unsigned incl, int unsigned count[LLC_WAYS], output logic [15:0] masks[NUM_PARTS],
+                     output logic [15:0] retire);
+      int unsigned part;
+      logic [15:0] usable;
+      logic [15:0] way;
+      masks = moveon_mask;
+      retire = moveon_retire;
+      part = 1 + $urandom_range(MOVEON_PARTS - 1);
+      usable = masks[part] & ~retire;
+      way = busiest_way(usable, count);
+      case (kind)
+        PLAN_NARROW: begin
+          if ($urandom_range(99) < 60) way = busiest_way(~retire, count);
+          if ($urandom_range(99) < 70) masks[part] = way;
+          else masks[part] = (masks[part] & 16'($urandom())) | way;
+        end
+        PLAN_RETIRE: begin
+          if ((usable & ~way) != '0) retire |= usable & ~way;
+          else retire |= pick_way(~retire & ~way);
+        end
+        PLAN_WIDEN: masks[part] |= random_ways(1 + $urandom_range(2));
+        default: begin
+          if (retire != '0) retire &= ~pick_way(retire) & ~pick_way(retire);
+          else masks[part] |= random_ways(1 + $urandom_range(2));
+        end
+      endcase
+      make_legal(incl, masks, retire);
+    endtask
+
+    // keep the relocated lines
+    task keep_relocated_lines();
+      tag_entry_t entry;
+      line_t line;
+      core_vec_t held;
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        for (int unsigned set = 0; set < LLC_SETS; set++)
+          for (int unsigned w = 0; w < LLC_WAYS; w++) begin
+            entry = arrays.tag_entry(s, set, w);
+            if (!entry.valid || !entry.relocated) continue;
+            line = {entry.tag, entry.home};
+            held = arrays.holders(line);
+            for (int unsigned c = 0; c < NUM_CORES; c++)
+              if (held[c] && agents[c].cache.exists(line) && core_ctl[c].keep_until.size() < 2 * core_ctl[c].keep_max)
+                core_ctl[c].keep_until[line] = cycle + 64'($urandom_range(5000, 2000));
+          end
+    endtask
+
+    // free core of a partition
+    function int free_core(int unsigned part, bit taken[int unsigned]);
+      int unsigned first;
+      first = $urandom_range(NUM_CORES / MOVEON_PARTS - 1);
+      for (int unsigned k = 0; k < NUM_CORES / MOVEON_PARTS; k++) begin
+        int unsigned core;
+        core = part - 1 + MOVEON_PARTS * ((first + k) % (NUM_CORES / MOVEON_PARTS));
+        if (!taken.exists(core)) return int'(core);
+      end
+      return -1;
+    endfunction
+
+    // ways open to a relocation
+    function int unsigned placeable_ways(int unsigned slice);
+      tag_entry_t entry;
+      tag_entry_t other;
+      logic [15:0] usable;
+      int unsigned count;
+      bit refused;
+      bit left;
+      count = 0;
+      for (int unsigned set = 0; set < LLC_SETS; set++)
+        for (int unsigned t = 0; t < LLC_WAYS; t++) begin
+          if (moveon_retire[t]) continue;
+          entry = arrays.tag_entry(slice, set, t);
+          if (entry.valid && (entry.relocated || arrays.holders({entry.tag, set_t'(set)}) != '0)) continue;
+          refused = 1'b0;
+          for (int unsigned p = 0; p < NUM_PARTS && !refused; p++) begin
+            usable = moveon_mask[p] & ~moveon_retire;
+            if (!usable[t]) continue;
+            left = 1'b0;
+            for (int unsigned w = 0; w < LLC_WAYS; w++) begin
+              if (w == t || !usable[w]) continue;
+              other = arrays.tag_entry(slice, set, w);
+              if (!other.valid || !other.relocated) left = 1'b1;
+            end
+            if (!left) refused = 1'b1;
+          end
+          if (!refused) count++;
+        end
+      return count;
+    endfunction
+
+    // held lines without a tag
+    function void lines_without_copy(output line_t missing[$]);
+      loc_t loc;
+      bit moved;
+      missing.delete();
+      foreach (ref_model.lines[l])
+        if (arrays.holders(l) != '0 && !arrays.find_anywhere(l, loc, moved)) missing.push_back(l);
+    endfunction
+
+    // A relocation slot may still hold a line when the ports go quiet, so the check allows T.
+    task copies_settle(string where);
+      line_t missing[$];
+      longint unsigned start;
+      if (moveon_incl == INCL_NON_INCLUSIVE) return;
+      start = cycle;
+      forever begin
+        snapshot(1'b0);
+        lines_without_copy(missing);
+        if (missing.size() == 0 || cycle - start > request_bound()) break;
+        wait_cycles(64);
+      end
+      foreach (missing[i])
+        fail($sformatf("%s: %s held by cores 0x%04h has no LLC copy %0d cycles after the ports went quiet, %0d ways of slice %0d could take a relocation",
+                       where, hex_line(missing[i]), arrays.holders(missing[i]), cycle - start,
+                       placeable_ways(home_slice(missing[i])), home_slice(missing[i])));
+    endtask
+
+    // probes of the sets without a usable way
+    task moveon_probe(string where);
+      starved_t starved[$];
+      probe_t probes[$];
+      probe_t probe;
+      bit set_taken[int unsigned];
+      bit core_taken[int unsigned];
+      longint unsigned relocations[2];
+      longint unsigned incl[2];
+      longint unsigned dir[2];
+      longint unsigned waited;
+      int unsigned singles;
+      int unsigned paired;
+      int unsigned confirmed;
+      int unsigned key;
+      int core;
+      loc_t loc;
+      bit walk_before;
+      bit moved;
+      bit settled;
+      bit found;
+
+      set_random(1'b0);
+      wait_idle();
+      copies_settle(where);
+      moveon_walk_poll();
+      snapshot(1'b0);
+      if (!retire_walk_open)
+        check(lines_in_retired(moveon_retire) == 0, $sformatf("%s: %0d valid lines in the retired ways 0x%04h after the walk",
+                                                              where, lines_in_retired(moveon_retire), moveon_retire));
+      starved_sets(starved);
+      for (int i = starved.size() - 1; i > 0; i--) begin
+        int j;
+        starved_t swap;
+        j = $urandom_range(i);
+        swap = starved[i];
+        starved[i] = starved[j];
+        starved[j] = swap;
+      end
+
+      foreach (starved[i]) begin
+        if (probes.size() >= MOVEON_PROBES) break;
+        key = starved[i].slice * LLC_SETS + starved[i].set;
+        if (set_taken.exists(key)) continue;
+        core = free_core(starved[i].part, core_taken);
+        if (core < 0) continue;
+        set_taken[key] = 1'b1;
+        core_taken[core] = 1'b1;
+        probe.where = starved[i];
+        probe.core = core;
+        probe.line = make_line(starved[i].slice, starved[i].set, moveon_lines, MOVEON_REGION);
+        probe.paired = 1'b0;
+        moveon_lines++;
+        probes.push_back(probe);
+
+        // Now and then a second reader. Either read may move the line on, so only their
+        // answers are checked.
+        core = free_core(starved[i].part, core_taken);
+        if (core < 0 || $urandom_range(99) >= 25) continue;
+        core_taken[core] = 1'b1;
+        probes[probes.size()-1].paired = 1'b1;
+        probe.core = core;
+        probe.line = make_line(starved[i].slice, starved[i].set, moveon_lines, MOVEON_REGION);
+        probe.paired = 1'b1;
+        moveon_lines++;
+        probes.push_back(probe);
+      end
+      moveon_starved += starved.size();
+
+      // pin the lines to move
+      foreach (probes[i])
+        for (int unsigned c = 0; c < NUM_CORES; c++)
+          if (probes[i].where.holders[c]) core_ctl[c].keep_until[probes[i].where.moved] = '1;
+      counter_sum(CNT_RELOCATIONS, relocations[0]);
+      counter_sum(CNT_INCL_VICTIMS, incl[0]);
+      counter_sum(CNT_DIR_VICTIMS, dir[0]);
+      walk_before = retire_walk_open;
+      foreach (probes[i])
+        core_ctl[probes[i].core].push($urandom_range(1) == 0 ? CMD_READ_SHARED : CMD_READ_UNIQUE, probes[i].line,
+                                      $urandom_range(1) == 0);
+      wait_idle();
+
+      // slot may still be placing
+      waited = cycle;
+      do begin
+        snapshot(1'b0);
+        settled = 1'b1;
+        foreach (probes[i]) begin
+          if (probes[i].paired || moveon_incl != INCL_RELOCATING) continue;
+          found = arrays.find_anywhere(probes[i].where.moved, loc, moved);
+          if (!found || !moved || loc.set == probes[i].where.set) settled = 1'b0;
+        end
+        if (!settled) wait_cycles(32);
+      end while (!settled && cycle - waited < request_bound());
+
+      counter_sum(CNT_RELOCATIONS, relocations[1]);
+      counter_sum(CNT_INCL_VICTIMS, incl[1]);
+      counter_sum(CNT_DIR_VICTIMS, dir[1]);
+      moveon_walk_poll();
+      singles = 0;
+      paired = 0;
+      confirmed = 0;
+      foreach (probes[i]) begin
+        starved_t at;
+        longint unsigned failed_before;
+        at = probes[i].where;
+        if (probes[i].paired) begin
+          paired++;
+          continue;
+        end
+        singles++;
+
+        // a directory victim may have taken the moved line from its holders
+        if (dir[1] != dir[0]) continue;
+        failed_before = checks_failed;
+        check(arrays.find_way(probes[i].line) == int'(at.way),
+              $sformatf("%s: %s read by core %0d for partition %0d in slice %0d set %0d is in way %0d, expected way %0d",
+                        where, hex_line(probes[i].line), probes[i].core, at.part, at.slice, at.set,
+                        arrays.find_way(probes[i].line), at.way));
+        found = arrays.find_anywhere(at.moved, loc, moved);
+        case (moveon_incl)
+          INCL_RELOCATING: begin
+            check(arrays.holders(at.moved) == at.holders,
+                  $sformatf("%s: relocated %s held by cores 0x%04h before the move-on, 0x%04h after", where,
+                            hex_line(at.moved), at.holders, arrays.holders(at.moved)));
+            check(found && moved && loc.set != at.set && loc.set != int'(line_set(at.moved)),
+                  $sformatf("%s: %s moved out of slice %0d set %0d way %0d is not relocated to another set (found %0d, relocated %0d, set %0d)",
+                            where, hex_line(at.moved), at.slice, at.set, at.way, found, moved, loc.set));
+          end
+          INCL_CLASSIC: begin
+            check(arrays.holders(at.moved) == '0,
+                  $sformatf("%s: %s moved out of slice %0d set %0d way %0d still held by cores 0x%04h in the classic policy",
+                            where, hex_line(at.moved), at.slice, at.set, at.way, arrays.holders(at.moved)));
+            check(!found || !moved, $sformatf("%s: %s still relocated after its move-on in the classic policy", where,
+                                              hex_line(at.moved)));
+          end
+          default: begin
+            int dir_way;
+            dir_entry_t entry;
+            check(arrays.holders(at.moved) == at.holders,
+                  $sformatf("%s: %s held by cores 0x%04h before the move-on, 0x%04h after", where, hex_line(at.moved),
+                            at.holders, arrays.holders(at.moved)));
+            check(!found, $sformatf("%s: %s moved out of slice %0d set %0d way %0d still has a tag in set %0d way %0d",
+                                    where, hex_line(at.moved), at.slice, at.set, at.way, loc.set, loc.way));
+            dir_way = arrays.find_dir_way(at.moved);
+            if (dir_way >= 0) entry = arrays.dir_entry(at.slice, int'(line_dir_set(at.moved)), dir_way);
+            check(dir_way >= 0 && entry.llc_absent && !entry.ptr_valid,
+                  $sformatf("%s: directory entry of %s not LLC-absent after its move-on", where, hex_line(at.moved)));
+          end
+        endcase
+        if (checks_failed == failed_before) confirmed++;
+      end
+
+      // counters, exact on a quiet slice
+      case (moveon_incl)
+        INCL_RELOCATING: begin
+          check(incl[1] == incl[0], $sformatf("%s: %0d inclusion victims in the relocating policy", where, incl[1] - incl[0]));
+          if (paired == 0 && !walk_before && !retire_walk_open && dir[1] == dir[0])
+            check(relocations[1] - relocations[0] == 64'(singles),
+                  $sformatf("%s: RELOCATIONS rose by %0d over %0d move-ons", where, relocations[1] - relocations[0], singles));
+          else
+            check(relocations[1] - relocations[0] >= 64'(singles),
+                  $sformatf("%s: RELOCATIONS rose by %0d over %0d move-ons and %0d paired reads", where,
+                            relocations[1] - relocations[0], singles, paired));
+        end
+        INCL_CLASSIC: begin
+          check(relocations[1] == relocations[0],
+                $sformatf("%s: %0d relocations in the classic policy", where, relocations[1] - relocations[0]));
+          if (paired == 0 && dir[1] == dir[0])
+            check(incl[1] - incl[0] == 64'(singles),
+                  $sformatf("%s: INCL_VICTIMS rose by %0d over %0d move-ons", where, incl[1] - incl[0], singles));
+          else
+            check(incl[1] - incl[0] >= 64'(singles),
+                  $sformatf("%s: INCL_VICTIMS rose by %0d over %0d move-ons and %0d paired reads", where,
+                            incl[1] - incl[0], singles, paired));
+        end
+        default:
+          check(relocations[1] == relocations[0] && incl[1] == incl[0],
+                $sformatf("%s: %0d relocations and %0d inclusion victims in the non-inclusive policy", where,
+                          relocations[1] - relocations[0], incl[1] - incl[0]));
+      endcase
+      $display("COVER moveon_random %s: policy %0d, %0d sets without a usable way, %0d reads alone and %0d paired, %0d move-ons confirmed",
+               where, moveon_incl, starved.size(), singles, paired, confirmed);
+      moveon_probed += singles;
+      moveon_confirmed += confirmed;
+
+      // release the probes
+      foreach (probes[i]) begin
+        for (int unsigned c = 0; c < NUM_CORES; c++)
+          if (core_ctl[c].keep_until.exists(probes[i].where.moved))
+            core_ctl[c].keep_until.delete(probes[i].where.moved);
+        if (agents[probes[i].core].cache.exists(probes[i].line))
+          core_ctl[probes[i].core].push(CMD_EVICT, probes[i].line);
+      end
+      quiesce_check(where, 1'b1);
+    endtask
+
+    // traffic, commit and probes
+    task moveon_round(int unsigned round, int unsigned incl, longint unsigned cycles);
+      starved_t starved[$];
+      logic [15:0] masks[NUM_PARTS];
+      logic [15:0] retire;
+      int unsigned count[LLC_WAYS];
+      int unsigned relocated;
+      int unsigned pick;
+      plan_e kind;
+      bit accepted;
+      string what;
+      what = $sformatf("round %0d", round);
+      set_random(1'b1);
+      wait_cycles(int'(cycles * 3 / 4));
+      moveon_walk_poll();
+
+      snapshot(1'b0);
+      keep_relocated_lines();
+      relocated_per_way(count);
+      relocated = 0;
+      foreach (count[w]) relocated += count[w];
+      if (round == 1 || $urandom_range(99) < moveon_refuse_pct) begin
+        refusal_plan(round == 1, masks, retire);
+        moveon_commit(moveon_incl, masks, retire, {what, ", rule broken"}, accepted);
+      end
+      // leaving the relocating policy narrows more, because no relocated lines follow
+      pick = $urandom_range(99);
+      if (incl != moveon_incl && moveon_incl == INCL_RELOCATING) pick = pick * 35 / 50;
+      kind = pick < 35 ? PLAN_NARROW : pick < 60 ? PLAN_RETIRE : pick < 80 ? PLAN_WIDEN : PLAN_UNRETIRE;
+      moveon_plan(kind, incl, count, masks, retire);
+      moveon_commit(incl, masks, retire, $sformatf("%s, %s", what, kind.name()), accepted);
+      check(accepted, $sformatf("%s: planned commit refused", what));
+
+      snapshot(1'b0);
+      starved_sets(starved);
+      $display("COVER moveon_random %s: %0d relocated lines, %s commit to policy %0d, RETIRE 0x%04h, masks 0x%04h 0x%04h 0x%04h 0x%04h, %0d sets left without a usable way",
+               what, relocated, kind.name(), moveon_incl, moveon_retire, moveon_mask[1], moveon_mask[2], moveon_mask[3],
+               moveon_mask[4], starved.size());
+      moveon_left += starved.size();
+      wait_cycles($urandom_range(int'(cycles / 4), 16));
+      moveon_probe(what);
+    endtask
+
+    task test_moveon_random();
+      logic [15:0] masks[NUM_PARTS];
+      logic [31:0] value;
+      line_t found[$];
+      longint unsigned cycles;
+      longint unsigned start;
+      longint unsigned transactions;
+      longint unsigned relocations;
+      longint unsigned incl;
+      int unsigned policy;
+      int unsigned rounds;
+      int unsigned round_policy;
+      bit accepted;
+      if (!$value$plusargs("MOVEON_POLICY=%d", policy)) policy = (seed + 2) % 3;
+      if (!$value$plusargs("MOVEON_ROUNDS=%d", rounds)) rounds = 6;
+      if (!$value$plusargs("MOVEON_CYCLES=%d", cycles)) cycles = 1600;
+      if (!$value$plusargs("MOVEON_REFUSE_PCT=%d", moveon_refuse_pct)) moveon_refuse_pct = 20;
+      quiet_settings();
+      busy_settings();
+      set_mix(45, 30, 25, 60, 8);
+      reg_read(REG_RELOC_LIMIT, value);
+      moveon_reloc_limit = 32'(value[3:0]);
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        moveon_mask[p] = 16'hFFFF;
+        shadow_mask[p] = 16'hFFFF;
+      end
+      moveon_retire = '0;
+      shadow_retire = '0;
+      moveon_incl = INCL_RELOCATING;
+      move_on_term = move_on_cycles(INCL_RELOCATING);
+
+      // initial masks and traffic
+      masks = moveon_mask;
+      for (int unsigned p = 1; p <= MOVEON_PARTS; p++) masks[p] = random_ways(2 + $urandom_range(1));
+      moveon_commit(INCL_RELOCATING, masks, '0, "initial masks", accepted);
+      if (!accepted) return;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].part = part_t'(1 + c % MOVEON_PARTS);
+        core_ctl[c].keep_pct = 25;
+        set_footprint(c, line_t'(42'h7_0000_0000), 3072, 64, 8);
+      end
+      set_random(1'b1);
+      wait_cycles(int'(cycles));
+
+      // other policies gather relocated lines in a middle round
+      for (int unsigned round = 0; round < rounds; round++) begin
+        round_policy = policy;
+        if (round == rounds / 2) round_policy = INCL_RELOCATING;
+        moveon_round(round, round_policy, cycles);
+      end
+
+      // flush and idle check
+      set_random(1'b0);
+      wait_idle();
+      copies_settle("end of traffic");
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        core_ctl[c].keep_pct = 0;
+        core_ctl[c].keep_until.delete();
+      end
+      flush_all();
+      start = cycle;
+      while (retire_walk_open && cycle - start <= completion_bound()) begin
+        wait_cycles(64);
+        moveon_walk_poll();
+      end
+      check(!retire_walk_open, $sformatf("retirement walk still busy %0d cycles after the traffic", cycle - start));
+      quiesce_check("moveon_random, flushed", 1'b1);
+      start = cycle;
+      do begin
+        relocated_lines(found);
+        if (found.size() > 0) wait_cycles(64);
+      end while (found.size() > 0 && cycle - start <= request_bound());
+      check(found.size() == 0, $sformatf("%0d relocated lines left after every holder evicted", found.size()));
+      for (int unsigned c = 0; c < NUM_CORES; c++)
+        check(agents[c].cache.size() == 0, $sformatf("core %0d keeps %0d lines after the flush", c, agents[c].cache.size()));
+      reg_expect(REG_STATUS, 32'h1, 32'hB, "at the end");
+
+      transactions = 0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) transactions += core_ctl[c].requests;
+      counter_sum(CNT_RELOCATIONS, relocations);
+      counter_sum(CNT_INCL_VICTIMS, incl);
+      $display("COVER moveon_random policy %0d: %0d transactions, %0d commits of which %0d refused, %0d walks, relocations %0d, inclusion victims %0d",
+               policy, transactions, moveon_commits, moveon_refused, moveon_walks, relocations, incl);
+      $display("COVER moveon_random move-ons: %0d sets left without a usable way by the commits, %0d at the probes, %0d reads alone, %0d move-ons confirmed",
+               moveon_left, moveon_starved, moveon_probed, moveon_confirmed);
+      $display("COVER moveon_random longest transaction %0d cycles (%s), its bound %0d, B %0d", longest_took, longest_what,
+               longest_bound, completion_bound());
+      require(moveon_confirmed > 0, "move-ons confirmed by the probes");
+      require(moveon_refused > 0, "refused commits");
+      require(moveon_commits - moveon_refused > rounds, "accepted commits");
+      require(ref_model.grants_checked > 1000, "random traffic produced grants");
+      if (policy == INCL_RELOCATING) victims_explained(1'b1);
+    endtask
+
     // Relocating, classic, non-inclusive and relocating again, twice. Each switch has relocated
     // lines in place, and each switch out of the non-inclusive policy also LLC-absent entries.
     task test_policy_cycle();
@@ -6908,6 +7598,7 @@ package sol_tests_pkg;
         "retire_relocated_ways": test_retire_relocated_ways();
         "partition_relocated_ways_classic": test_partition_relocated_ways_classic();
         "policy_cycle": test_policy_cycle();
+        "moveon_random": test_moveon_random();
         "reset_mid_commit": test_reset_mid_commit();
         "reset_mid_walk": test_reset_mid_walk();
         "counters": test_counters();
