@@ -781,7 +781,7 @@ Lint
 Continuous integration
 ----------------------
 
-``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, both dirty stream runs, ``partition_relocated_ways.1``, ``partition_relocated_ways_classic.1``, ``retire_relocated_ways.1`` and the three seeds of ``moveon_random``. The three tests of partitions left one way took 240 to 260 s each outside CI, three at a time on the shared machine, and the seeds of ``moveon_random`` took 101 to 112 s each, three at a time (``make build/dv/run/moveon_random.<seed>.pass``), and up to 186 s with the machine under a heavier load.
+``bash .ci/run`` installs the Debian packages that are missing and runs one ``make -k -j$(nproc)`` of ``dv-build elab lint test coverage formal mutants``. One top-level build (``build/dv/obj/tb``) serves every top-level run and the coverage merge. A mutant copies the tree and builds and runs only its own unit testbench, and the compiler cache holds every file that the mutant leaves alone. Make starts the runs of ``DV_FIRST`` in ``dv/dv.mk`` ahead of the other runs of ``DV_TESTS`` and ``DV_KNOWN``, because a parallel make starts prerequisites in list order. ``DV_FIRST`` holds every run that took 80 s or more in the CI run timed below, longest first, both dirty stream runs, ``partition_relocated_ways.1``, ``partition_relocated_ways_classic.1``, ``retire_relocated_ways.1`` and the three seeds of ``moveon_random``. The three tests of partitions left one way took 240 to 260 s each outside CI, three at a time on the shared machine, and the seeds of ``moveon_random`` took 69 to 76 s each, three at a time (``make build/dv/run/moveon_random.<seed>.pass``), and up to 186 s with the machine under a heavier load.
 
 ``make elab`` applies the checks of ``syn/elab.tcl`` (the hierarchy check, no latch after process lowering and ``check -assert`` for loops, undriven and multiply driven nets) in five Yosys runs that make can place beside each other. Yosys needs about 13 GB for the whole ``sol_llc`` at full size, so the slice, the ingress and the register block are each elaborated alone at full size, and ``sol_llc`` is elaborated with the three as black boxes. A black box part is read as its port list alone (``build/elab/<module>_ports.sv``, cut from its source), because slang elaborates the body of every instance even when the netlist leaves it out, and that alone took 292 s of processor time for ``sol_llc``. The whole design is then elaborated flat once more at the layout sizes (``PNR_SIZES``), where a loop through the ports of two parts is found. A loop across parts that exists only at the full sizes is not checked. The runs were measured with ``/usr/bin/time -v`` on the shared machine under load.
 
@@ -1377,13 +1377,13 @@ The counter tests that compare with the reference model were run with one build 
      - result
    * - ``moveon_random`` 1 (relocating)
      - 654,894
-     - pass. 32,373 transactions in 19,200 cycles, 9 commits of which 2 refused, 2 retirement walks, 1,466 relocations and no inclusion victim. 101 sets without a usable way after the commits and 57 at the quiet points, 11 reads alone in such a set and 11 move-ons confirmed. Longest transaction 1,011 cycles against its bound of 57,310 (B = 54,144). 111 s of wall time
+     - pass. 32,373 transactions in 19,200 cycles, 9 commits of which 2 refused, 2 retirement walks, 1,466 relocations and no inclusion victim. 101 sets without a usable way after the commits and 57 at the quiet points, 11 reads alone in such a set and 11 move-ons confirmed. Longest transaction 1,011 cycles against its bound of 57,310 (B = 54,144). 76 s of wall time
    * - ``moveon_random`` 2 (classic)
      - 657,922
-     - pass. 30,640 transactions in 17,300 cycles, 9 commits of which 2 refused, 1 retirement walk, 511 relocations in the relocating rounds and 2,449 inclusion victims. 16 and 10 sets without a usable way, 4 reads alone and 4 move-ons confirmed. Longest transaction 654 cycles against 54,584. 102 s
+     - pass. 30,640 transactions in 17,300 cycles, 9 commits of which 2 refused, 1 retirement walk, 511 relocations in the relocating rounds and 2,449 inclusion victims. 16 and 10 sets without a usable way, 4 reads alone and 4 move-ons confirmed. Longest transaction 654 cycles against 54,584. 72 s
    * - ``moveon_random`` 3 (non-inclusive)
      - 639,276
-     - pass. 31,833 transactions in 18,200 cycles, 10 commits of which 3 refused, 2 retirement walks, 567 relocations in the relocating rounds and no inclusion victim. 23 and 10 sets without a usable way, 5 reads alone and 5 move-ons confirmed. Longest transaction 1,094 cycles against 54,208. 108 s
+     - pass. 31,833 transactions in 18,200 cycles, 10 commits of which 3 refused, 2 retirement walks, 567 relocations in the relocating rounds and no inclusion victim. 23 and 10 sets without a usable way, 5 reads alone and 5 move-ons confirmed. Longest transaction 1,094 cycles against 54,208. 69 s
 
 Questions on the specification
 ------------------------------

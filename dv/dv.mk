@@ -45,8 +45,8 @@ DV_KNOWN := err_marked_reloc_read.1 err_marked_writeback_no_way.1 err_marked_wri
 # test.seed of either list that took 80 s or more in a CI run, longest first, so that the
 # last runs to start are short ones. Known failures are listed too, because dv-known
 # would otherwise start them after every other run. The three tests of partitions left one
-# way took 240 to 260 s each outside CI, and the three seeds of moveon_random 101 to 112 s,
-# three at a time.
+# way took 240 to 260 s each outside CI, and the three seeds of moveon_random 69 to 76 s,
+# three at a time, and up to 186 s on a busier machine.
 DV_FIRST := moveon_random.1 moveon_random.3 moveon_random.2 reset_mid_commit.2 reset_mid_commit.1 \
             retire_relocated_ways.1 partition_relocated_ways_classic.1 partition_relocated_ways.1 \
             policy_cycle.2 policy_cycle.1 \
