@@ -235,6 +235,13 @@ package sol_tb_pkg;
     bit req_gate;
     part_t part;
 
+    // kept lines and their release cycles
+    int unsigned keep_pct;
+    int unsigned keep_max = 8;
+    int unsigned keep_min_cycles = 1000;
+    int unsigned keep_max_cycles = 4000;
+    longint unsigned keep_until[line_t];
+
     core_cmd_t cmd_q[$];
 
     int unsigned outstanding;
@@ -375,11 +382,32 @@ package sol_tb_pkg;
   // from the write of COMMIT to the status read that shows RETIRE_BUSY clear
   sol_window retire_walk = new();
 
-  // the bound of a transaction sent at start, B + T while a retirement walk runs
-  function automatic longint unsigned transaction_bound(longint unsigned start);
+  // from the write of COMMIT to the status read that shows COMMIT_BUSY clear
+  sol_window commit = new();
+
+  // move-on term of a read, 47P or S by policy
+  longint unsigned move_on_term;
+
+  // longest transaction
+  longint unsigned longest_took;
+  longint unsigned longest_bound;
+  string longest_what;
+
+  // P, one job of a relocating slot
+  function automatic longint unsigned slot_job(int unsigned reloc_limit);
+    return 30 + 9 * 64'(reloc_limit == 0 ? 1 : reloc_limit);
+  endfunction
+
+  // The bound of a transaction sent at start, B + T while a retirement walk runs. The terms of
+  // a retirement walk, a commit and a move-on add up when a transaction meets several.
+  function automatic longint unsigned transaction_bound(longint unsigned start, bit read = 1'b1);
+    longint unsigned bound;
     if (full_quiesce.met(start)) return full_quiesce_bound();
-    if (retire_walk.met(start)) return completion_bound() + request_bound();
-    return completion_bound();
+    bound = completion_bound();
+    if (retire_walk.met(start)) bound += request_bound();
+    if (commit.met(start)) bound += 64;
+    if (read) bound += move_on_term;
+    return bound;
   endfunction
 
 endpackage
