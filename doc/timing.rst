@@ -652,13 +652,13 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
    * - ``sol_tracker_entry``
-     - 1,987
-     - +196.2
-     - +47.8
-     - +471.1
-     - +37.4
-     - +793.1 and +1,013.4 (221 pins)
-     - +28.5 and +28.5
+     - 2,009
+     - +199.4
+     - +48.2
+     - +472.2
+     - +37.0
+     - +883.5 and +1,050.7 (222 pins)
+     - +29.1 and +26.8
      - 0
      - 0
    * - ``sol_tagpipe_issue``
@@ -683,9 +683,9 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
    * - ``sol_tagpipe_decide_move``, port delays of its place
      - 6,340
-     - +82.2
+     - +99.9
      - +22.6
-     - +417.7
+     - +418.0
      - +16.1
      - no asynchronous pins
      - no asynchronous pins
@@ -702,9 +702,9 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
 
-The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. Six units meet every figure at 40% utilization with pins on every track (``sol_quiesce``, ``sol_snoop``, ``sol_tracker_out``, ``sol_tagpipe_lock``, ``sol_tracker_entry`` and ``sol_reloc``). ``sol_tagpipe_issue`` routes with no violation and meets hold, recovery, removal and the BC corner, but fails setup at WC by 124.0 ps (total -8,935.6 ps, -198.6 ps before the issue-stage changes) on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. Its steps took 12 minutes with a peak of 2.6 GB. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine. ``sol_tracker_entry`` took 38 minutes with a peak of 2.0 GB with ``PNR_CORES=3`` beside a CI run.
+The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. Six units meet every figure at 40% utilization with pins on every track (``sol_quiesce``, ``sol_snoop``, ``sol_tracker_out``, ``sol_tagpipe_lock``, ``sol_tracker_entry`` and ``sol_reloc``). ``sol_tagpipe_issue`` routes with no violation and meets hold, recovery, removal and the BC corner, but fails setup at WC by 124.0 ps (total -8,935.6 ps, -198.6 ps before the issue-stage changes) on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. Its steps took 12 minutes with a peak of 2.6 GB. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine. ``sol_tracker_entry`` took 4 minutes with a peak of 3.4 GB.
 
-``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` have no registers, so every path of them runs from an input to an output. With the 30% budgets they failed setup at WC by 324.1 ps and 203.9 ps (``sol_tagpipe_lookup`` from ``row_i`` through the victim choice to ``look_o``, and ``sol_tagpipe_decide_move`` from ``op_i`` to ``decision_o``), because the two budgets leave 695.6 ps of a stage that has nearly the whole period in the tag pipeline. With the port delays of their place both meet every figure. The worst path of ``sol_tagpipe_lookup`` then runs from ``retired_i`` through the classes and the victim choice to ``look_o``, and that of ``sol_tagpipe_decide_move`` from ``facts_i`` to ``decision_o``. Their steps took 14 and 21 minutes with peaks of 1.8 and 2.8 GB. ``sol_reloc`` meets every figure at 40% utilization, and its steps took 10 minutes with a peak of 3.6 GB.
+``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` have no registers, so every path of them runs from an input to an output. With the 30% budgets they failed setup at WC by 324.1 ps and 203.9 ps (``sol_tagpipe_lookup`` from ``row_i`` through the victim choice to ``look_o``, and ``sol_tagpipe_decide_move`` from ``op_i`` to ``decision_o``), because the two budgets leave 695.6 ps of a stage that has nearly the whole period in the tag pipeline. With the port delays of their place both meet every figure. The worst path of ``sol_tagpipe_lookup`` then runs from ``retired_i`` through the classes and the victim choice to ``look_o``, and that of ``sol_tagpipe_decide_move`` from ``facts_i`` to ``decision_o``. Their steps took 14 and 8 minutes with peaks of 1.8 and 2.8 GB. ``sol_reloc`` meets every figure at 40% utilization, and its steps took 10 minutes with a peak of 3.6 GB.
 
 The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. Of the units not yet laid out, ``sol_tagpipe_decide_notice``, ``sol_tagpipe_decide_read``, ``sol_maint``, ``sol_tracker_cam``, ``sol_ingress_reqxbar``, ``sol_csr``, ``sol_ingress_port``, ``sol_dir``, ``sol_tagpipe_decide_maint``, ``sol_data`` and ``sol_mem`` are to run next, in that order, on one copy of ``rtl/``. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
