@@ -112,9 +112,9 @@ Weaknesses
 * An entry at home without a tag that is chosen as directory victim by a miss of the other LLC set of its directory row loses a dirty answer of its holders, because ``TP_DIR_RELEASE`` finds no way for it and only an LLC-absent victim takes a writeback entry. The fix needs the release of the victim to take a writeback entry for such an entry. It was found by reading the design and has no test.
 * A set/way release is refused with the error flag when a tag of the set became quarantined, with its line held, after the walker's pointer read of the home row. The command can then be repeated.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
-* Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
-* A move-on waits for the relocating slot in the relocating policy, and the slot goes to whichever waiting operation finds it free first, not to the waiting trackers in turn, so the wait of 47P in the completion bound of a read that moves a line out (chapter on the interface) is not enforced. P itself is bounded only for placements within RELOC_LIMIT. A relocation past it keeps trying until a placement succeeds, which the refusal of a commit that leaves no placeable way makes possible but does not bound in time. Relocating misses share both limits.
-* The refusal of a relocating commit that leaves no placeable way checks the masks, not the lines in the ways. A commit can leave exactly one way of every set that a relocation may take, and the cores of that way's partition can keep lines in it in every set of a slice. A held victim handed to the relocating slot then finds no target for as long as they keep them, and a request for it, or a relocating miss behind it, waits without bound. An earlier revision of ``moveon_random`` (seed 2, 8 rounds) reached this after a commit in the classic policy, which accepts such masks, followed by a commit that entered the relocating policy and widened one mask: three held lines, one in each of three slices, had no LLC copy at the quiet point of cycle 16,845 (for example line 0x00700000387, held by core 7), and their data returned when traffic resumed. The slot was not observed, and no directed test reproduces the case. The committed revision of the test waits T at every quiet point for such lines and fails when one is missing.
+* Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition, its last usable way in the set included, and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate and make its misses move lines on. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
+* A move-on waits for the relocating slot in the relocating policy, and the slot goes to whichever waiting operation finds it free first, not to the waiting trackers in turn, so the wait of 47P in the completion bound of a read that moves a line out (chapter on the interface) is not enforced. Relocating misses share this limit.
+* The bound P of a relocation (chapter on the interface) allows one failed placement past RELOC_LIMIT for each tracker and slot of the slice, which holds in normal operation but is not enforced. Traffic that keeps filling the last takeable ways of the sets just ahead of the search pointer, while ways behind it are freed, can make a relocation fail more often, and nothing then bounds it.
+* A commit that leaves the relocating policy is held to the limit K of retired ways, but a second commit can retire more ways while the relocating slot still places a line of the relocating policy, which would then have no bound. No test makes two commits within one relocation.
 * A move-on whose home pass finds neither an entry nor a home tag of the moved line writes the relocated copy to memory. After a lost entry, a WriteBack kept after a snoop of its sender can have placed a newer copy at home that was then evicted to memory, and the older relocated copy then overwrites it (design-review rows I4 and H4). The second pass of such a WriteBack can also write the newer copy to memory itself when it finds no way to take, with the same outcome (design-review row Y5). Beside a home tag or an entry the relocated copy is dropped without a write. No test loses an entry beside a home copy.
-* In the relocating policy a move-on relocates the moved line, which needs a placement. A commit is refused when no way outside RETIRE can be placed into (design-review row I2), but a set whose every candidate is locked or held still delays the move.
 * ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. The issue stage has since been shortened without a new stage, and whether that closes these paths has not been shown (design-review row U3). If it does not, the spacing compares of operations that were already valid in the cycle before can be taken from registers, leaving only a rising operation on the same-cycle path.

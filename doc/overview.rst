@@ -257,7 +257,7 @@ Inclusion policies
    * - non-inclusive
      - chosen only when no way of the set in the requester's mask is invalid or free of holders, then dropped without a snoop, and its directory entry kept with LLC-absent set
 
-All three policies are built, and relocating is the reset policy. A commit that leaves the non-inclusive policy runs the full quiesce, which removes every LLC-absent entry before the new policy takes effect. In relocating mode at most seven of the sixteen ways may be retired, because otherwise a move can find no target, and a commit that retires more is refused.
+All three policies are built, and relocating is the reset policy. A commit that leaves the non-inclusive policy runs the full quiesce, which removes every LLC-absent entry before the new policy takes effect. In relocating mode at most seven of the sixteen ways may be retired at full size, because otherwise the lines that cores hold could fill every way a move can take, and a commit that retires more is refused.
 
 Errors
 ------

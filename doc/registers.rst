@@ -409,12 +409,19 @@ A commit whose shadow CFG.SLICES differs from ACTIVE_CFG.SLICES, or whose shadow
 The reset policy is relocating. A commit is refused in these cases:
 
 * CFG.INCL or CFG.SLICES holds the reserved encoding 3,
-* the shadow policy is relocating and RETIRE has more than seven ways set, because a relocation could then find no target,
+* the shadow or the active policy is relocating and RETIRE has more than K ways set (below), because a relocation could then find no target,
 * RETIRE covers every way of some PART_MASK, a mask of zero included, because that partition could never allocate,
-* the shadow policy is relocating and every way outside RETIRE is the only way outside RETIRE of some PART_MASK, because a relocation could then never be placed,
 * the commit leaves the non-inclusive policy, or changes the slice count while the policy is non-inclusive, and a directory set of an active slice is marked, because a line whose LLC-absent entry was lost is then protected only by the mark,
 * the commit needs a walker job that its full quiesce did not run, because a shadow was written after COMMIT,
 * the flush of a slice count change reported an error, for example a line in a quarantined tag entry that it could not move, because that line would be read from memory at its new home.
+
+The limit K of retired ways keeps, in every slice at every time, a way that a relocation past RELOC_LIMIT can take: a way outside RETIRE that is neither quarantined, locked, relocated nor held, in a set other than the two that the relocation's search excludes. A slice holds at most 16 x DIR_SETS lines with holders, relocated lines included, because each has a directory entry, and its T trackers and 2 relocation slots lock at most T + 2 other ways. With L the LLC sets and D the directory sets of a slice,
+
+.. math::
+
+   K = 16 - \left\lceil \frac{16 D + T + 3}{L - 2} \right\rceil
+
+which is 7 at full size (L = 4,096, D = 2,048, T = 60), 2 in the reduced build (L = 16, D = 8, T = 60) and 5 at the layout sizes (L = 16, D = 8, T = 12). The limit also holds for a commit that leaves the relocating policy, because the relocating slot can still be placing a line of the relocating policy under the new configuration.
 
 A commit can leave a partition, in some set, only ways that hold relocated lines, because the check does not read the rows. It is accepted, and the partition's misses in that set move such a line out (chapter on relocation, section Move-on sequence).
 

@@ -37,7 +37,7 @@ Relocation bitmap
 
 ``sol_reloc`` keeps one bit per LLC set (``LLC_SETS`` bits in flops). The bit is set when the set has a way that is not retired and not quarantined and that is either invalid or valid without holders and not relocated. A second level keeps one bit per group of 64 sets, the OR of its group (one group in the reduced build).
 
-The tag pipeline recomputes the bit of a set from the row it writes, in the cycle of every row write, and sends it to ``sol_reloc`` (``bit_valid``, ``bit_set``, ``bit_value``). Since every tag change passes through that write, the bitmap is exact for the active retired mask. After reset every bit is one, which matches the invalid rows written by initialization. A change of the retired mask at a commit can leave bits set that no longer hold. This is safe, because the bitmap is only a hint and the placement operation decides on the row itself.
+The tag pipeline recomputes the bit of a set from the row it writes, in the cycle of every row write, and sends it to ``sol_reloc`` (``bit_valid``, ``bit_set``, ``bit_value``). Since every tag change passes through that write, the bitmap is exact for the active retired mask. After reset every bit is one, which matches the invalid rows written by initialization. A commit that adds retired ways can leave bits set that no longer hold. This is safe, because the bitmap is only a hint and the placement operation decides on the row itself, and such a bit is rewritten by the next operation on its set, which is at the latest the retirement walk's read or the failed placement. A commit that removes ways from the retired mask could leave bits clear although the ways it frees are invalid, so every bit is set in the cycle after such a load, whatever else the commit changes.
 
 A search takes two cycles. The first finds the first group at or after a rotating pointer whose bit is set, wrapping around, and the second finds the first set of that group at or after the pointer whose bit is set, wrapping within the group, the victim's home set and the set it left excluded. The pointer then moves to the set after the one found, or after the searched group when nothing was found, so a failed search never repeats itself. One search starts per cycle in the slice, and the slots take turns.
 
@@ -72,7 +72,7 @@ Victim V lives in home set H, way v, and is held by cores. Its directory entry i
 
 1. The read miss writes its own tag into (H, v), reads V's beats into the slot and hands the slot V's line, H, V's partition, V's dirty bit from its tag, and e. The slot holds V's line and a lock on entry e from this cycle on.
 2. The slot searches the bitmap for a set R other than H and issues ``TP_MOVE_PLACE`` on R.
-3. The placement chooses way t of R: an invalid way first, else a valid way without holders by the replacement policy, among the ways of R that are not retired, not quarantined, not locked, not relocated, and in V's partition mask. A way is also refused when taking it would leave some partition with no way of its mask in R that is neither relocated nor retired (partitions whose mask is wholly retired excepted), so every partition keeps a victim in every set. If R has no candidate, the placement returns ``RES_REPLAY`` and the slot searches again. After ``reloc_limit`` failed placements within the mask (a value of zero counts as one), the placement accepts any way of R that meets every other condition (design-review case S4), and the slot keeps searching in this way until a placement succeeds. Every ``RES_REPLAY`` counts as a failure, whether for lack of a way, for locks or for a cancel. ``reloc_limit`` is sampled when the slot takes the line. A failed search, an empty bitmap or a set whose candidates are all locked only delays the move.
+3. The placement chooses way t of R: an invalid way first, else a valid way without holders by the replacement policy, among the ways of R that are not retired, not quarantined, not locked, not relocated, and in V's partition mask. A way is also refused when taking it would leave some partition with no way of its mask in R that is neither relocated nor retired (partitions whose mask is wholly retired excepted), so every partition keeps a victim in every set. If R has no candidate, the placement returns ``RES_REPLAY`` and the slot searches again. After ``reloc_limit`` failed placements within the mask (a value of zero counts as one), the placement (``PLACE_ANY``) accepts any way of R that is not retired, not quarantined, not locked, not relocated and not held, in any partition's mask and without the partition rule (design-review case S4 and rows PL1 to PL3), and the slot keeps searching in this way until a placement succeeds. Such a placement may take the last usable way of a partition in R, and a miss of that partition in R then moves the line on (section Move-on sequence). Every ``RES_REPLAY`` counts as a failure, whether for lack of a way, for locks or for a cancel. ``reloc_limit`` is sampled when the slot takes the line. A failed search, an empty bitmap or a set whose candidates are all locked only delays the move. The refusal of a commit that retires too many ways (chapter on registers, section Configuration and commit) keeps ways that a placement past the limit can take in every slice, so such a placement always finds a set in time (chapter on the interface, section Completion bound).
 4. The placement writes V's tag into (R, t) with ``relocated`` and ``priv`` set, ``dirty`` clear and ``home`` = H. The line that was in (R, t) leaves the LLC as an ordinary victim without holders: dropped when clean, read into a writeback entry when dirty, after the line compare. The slot holds a lock on (R, t) from this result on.
 5. The slot writes both beats into (R, t) and waits until the data array has accepted them.
 6. The slot issues ``TP_MOVE_POINTER`` on H, which sets ``ptr_valid``, ``ptr_set`` = R, ``ptr_way`` = t and ``reloc_dirty`` = V's dirty bit in entry e. The relocation counter counts at this result. Entry e is locked and V's line is held by the slot, so the pointer operation finds e valid for V unless an uncorrectable error has hit it since step 1 (section Errors during a move).
@@ -128,7 +128,7 @@ The placement rule keeps a usable way of every partition's mask only under the m
 
 The loss report of the fourth row is an ``ERR_DIR_UE`` record with the directory set of H', the entry of the row's uncorrectable error or else its lowest quarantined entry (zero when it has none), V's line in ``line``, and the syndrome found or the quarantine mark. It takes the place of any other error of the pass. V then keeps its holders without an entry or a tag, which the rules of marked sets cover as for a line dropped after its entry was lost on the move.
 
-Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). A read moves lines on at most once between two commits. After the take, r is the only usable way of the partition in H, which the placement rule keeps free of relocated lines, and a line that another miss puts in r is a candidate of the read's replacement choice. A move-on that ends in a drop or a back-invalidation counts no relocation.
+Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). After the take, r is the only usable way of the partition in H, and a line that another miss puts in r is a candidate of the read's replacement choice. Placements within the mask keep r free of relocated lines, and the relocating slot cannot place another line before it has finished V's job, which takes longer than the tracker's return to its ``TP_READ`` on an unloaded slice. A read therefore moves lines on once between two commits, unless a placement past ``reloc_limit`` took r before the read returned, in which case it moves that line on as well (row PL2). A move-on that ends in a drop or a back-invalidation counts no relocation.
 
 These events can meet a move-on.
 
@@ -234,7 +234,7 @@ Pipeline and tracker rules
 The tag pipeline and the tracker unit implement the chapter with these rules.
 
 * A relocating miss whose held victim has no valid directory entry, which happens only in a set marked after an uncorrectable directory error, back-invalidates that victim as in the classic policy. Its holders are unknown, so every core is snooped with SnpInvalidate, and the inclusion-victim counter counts the victim. Such a victim is never handed to a slot, because no entry could take its pointer. The miss is therefore held to the bound of the Interface specification (section Completion bound).
-* The partition rule of a placement refuses a way only when it is the last way of some partition's mask in the row that is neither relocated nor retired. A partition that already has no such way refuses nothing, and quarantined ways count as usable for the rule. Home and drop placements are not subject to it.
+* The partition rule of a placement refuses a way only when it is the last way of some partition's mask in the row that is neither relocated nor retired. A partition that already has no such way refuses nothing, and quarantined ways count as usable for the rule. Only placements within the mask (``PLACE_MASK``) are subject to it, not those past ``reloc_limit``, home placements or drops.
 * A slot loads its location record one cycle after the result that gives it the entry or the way. For that cycle the registered result stands in as a record, and a relocating miss also claims its victim's entry in the write register, so the entry and the placed way are locked without a gap.
 * A pointer hit changes the replacement state of neither its home row nor the row of the relocated way.
 * A take returns ``RES_DONE`` with ``way_valid`` clear, ``rel_valid`` set and the line in ``vic_line``. The tracker clears its way from its location record at that result. It issues the take only once every array write it started has been accepted.

@@ -30,6 +30,7 @@ module sol_csr
     input logic full_ready_i,
     input logic full_err_i,
     input logic [NUM_SLICES-1:0] slice_marked_i,
+    input logic [NUM_SLICES-1:0] slice_relocating_i,
     input logic [NUM_SLICES-1:0] slice_init_done_i,
 
     // maintenance
@@ -531,6 +532,7 @@ module sol_csr
       .full_ready_i         (full_ready_i),
       .full_err_i           (full_err_i),
       .slice_marked_i       (slice_marked_i),
+      .slice_relocating_i   (slice_relocating_i),
       .slice_init_done_i    (slice_init_done_i),
       .retire_start_o       (retire_start_o)
   );

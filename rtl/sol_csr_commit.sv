@@ -43,12 +43,17 @@ module sol_csr_commit
     input  logic                           full_ready_i,
     input  logic                           full_err_i,
     input  logic          [NUM_SLICES-1:0] slice_marked_i,
+    input  logic          [NUM_SLICES-1:0] slice_relocating_i,
     input  logic          [NUM_SLICES-1:0] slice_init_done_i,
     output logic                           retire_start_o
 );
 
-  // more retired ways leave a relocation without a target
-  localparam int unsigned RELOC_RETIRE_LIMIT = 7;
+  // With more retired ways the lines that cores hold, the locks of the trackers and slots and
+  // the two sets a search skips could cover every way a relocation may take.
+  localparam int unsigned HELD_LINES = DIR_SETS * DIR_WAYS;
+  localparam int unsigned BLOCKED_WAYS = HELD_LINES + TRACKERS + RELOC_SLOTS + 1;
+  localparam int unsigned KEEP_WAYS = (BLOCKED_WAYS + LLC_SETS - 3) / (LLC_SETS - 2);
+  localparam int unsigned RELOC_RETIRE_LIMIT = KEEP_WAYS < LLC_WAYS ? LLC_WAYS - KEEP_WAYS : 0;
 
   localparam logic [RELOC_LIMIT_W-1:0] RELOC_LIMIT_RESET = 4'd4;
   localparam logic [SNOOP_TIMEOUT_W-1:0] SNOOP_TIMEOUT_RESET = 24'h00_4000;
@@ -101,8 +106,7 @@ module sol_csr_commit
   logic commit_legal;
   logic [WAY_W:0] retire_count;
   logic [NUM_PARTS-1:0] part_retired;
-  way_vec_t             sole_ways;
-  logic                 no_placement;
+  logic                 reloc_retire;
   logic need_flush;
   logic need_absent;
   logic [NUM_SLICES-1:0] active_slice_mask;
@@ -131,20 +135,10 @@ module sol_csr_commit
     end
   end
 
-  // A relocation may never take the last way of a partition that is not retired. When every way
-  // left is some partition's last one, no relocation can be placed anywhere.
-  always_comb begin
-    way_vec_t left;
-    sole_ways = '0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      left = shadow_part_mask_q[p] & ~shadow_retired_q;
-      if (left != '0 && (left & (left - way_vec_t'(1))) == '0) begin
-        sole_ways |= left;
-      end
-    end
-  end
-
-  assign no_placement = (~shadow_retired_q & ~sole_ways) == '0;
+  // A slot may still place a line of the relocating policy under the configuration after it.
+  // The pipelines are empty at the load, so no slot starts a relocation in that cycle.
+  assign reloc_retire = shadow_incl_q == POLICY_RELOCATING || active_incl_q == POLICY_RELOCATING ||
+      |slice_relocating_i;
 
   always_comb begin
     unique case (active_slices_q)
@@ -165,8 +159,7 @@ module sol_csr_commit
   assign commit_legal =
       shadow_incl_q inside {POLICY_RELOCATING, POLICY_CLASSIC, POLICY_NON_INCLUSIVE} &&
       shadow_slices_q inside {SLICES_8, SLICES_4, SLICES_2} &&
-      !(shadow_incl_q == POLICY_RELOCATING && retire_count > (WAY_W + 1)'(RELOC_RETIRE_LIMIT)) &&
-      !(shadow_incl_q == POLICY_RELOCATING && no_placement) &&
+      !(reloc_retire && retire_count > (WAY_W + 1)'(RELOC_RETIRE_LIMIT)) &&
       part_retired == '0 && !marked_in_use;
 
   // The jobs of the full quiesce are chosen at the start. A shadow write during the commit

@@ -122,6 +122,7 @@ module sol_llc
   logic                                          ingress_idle;
   logic        [NUM_SLICES-1:0]                  slice_empty;
   logic        [NUM_SLICES-1:0]                  slice_marked;
+  logic        [NUM_SLICES-1:0]                  slice_relocating;
   logic                                          job_start;
   walk_job_e                                     job;
   maint_op_e                                     job_op;
@@ -200,6 +201,7 @@ module sol_llc
         .idle_o         (slice_idle[s]),
         .empty_o        (slice_empty[s]),
         .marked_o       (slice_marked[s]),
+        .relocating_o   (slice_relocating[s]),
         .job_cache_i    (job_cache),
         .marks_clear_i  (marks_clear),
         .init_done_o    (slice_init_done[s]),
@@ -338,6 +340,7 @@ module sol_llc
       .full_ready_i     (full_ready),
       .full_err_i       (full_err),
       .slice_marked_i   (slice_marked),
+      .slice_relocating_i(slice_relocating),
       .slice_init_done_i(slice_init_done),
       .maint_cmd_valid_o(maint_cmd_valid),
       .maint_cmd_o      (maint_cmd),

@@ -6,7 +6,7 @@ module sol_reloc
     input logic clk_i,
     input logic rst_ni,
 
-    // only the search limit is read
+    // only the search limit and the retired ways are read
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,7 +43,8 @@ module sol_reloc
 
     output loc_rec_t  [RELOC_SLOTS-1:0] loc_o,
     output mem_line_t [RELOC_SLOTS-1:0] lines_o,
-    output logic                        idle_o
+    output logic                        idle_o,
+    output logic                        relocating_o
 );
 
   typedef logic [RELOC_SLOTS-1:0] slot_vec_t;
@@ -94,6 +95,21 @@ module sol_reloc
   slot_id_t                          wb_last_q;
   slot_id_t                          wb_owner;
 
+  // Ways that leave the retired mask were emptied by the walk, but the bits of their sets
+  // were written under the old mask, so every bit is set again.
+  way_vec_t retired_q;
+  logic     bitmap_fill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q <= '0;
+    end else begin
+      retired_q <= cfg_i.retired;
+    end
+  end
+
+  assign bitmap_fill = |(retired_q & ~cfg_i.retired);
+
   // bitmap and search
   assign search_pick = next_slot(search_valid, search_last_q);
 
@@ -105,6 +121,7 @@ module sol_reloc
   sol_reloc_bitmap u_bitmap (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .fill_i        (bitmap_fill),
       .bit_valid_i   (bit_valid_i),
       .bit_set_i     (bit_set_i),
       .bit_value_i   (bit_value_i),
@@ -215,6 +232,14 @@ module sol_reloc
   end
 
   assign idle_o = &slot_free_o;
+
+  // a slot holds the entry of a line it relocates until its pointer is written
+  always_comb begin
+    relocating_o = 1'b0;
+    for (int slot = 0; slot < RELOC_SLOTS; slot++) begin
+      relocating_o |= loc_o[slot].dir_valid;
+    end
+  end
 
   `SOL_ASSERT_INIT(slots_power_of_two, RELOC_SLOTS >= 2 && (1 << SLOT_W) == RELOC_SLOTS)
 

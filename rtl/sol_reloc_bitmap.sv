@@ -6,6 +6,9 @@ module sol_reloc_bitmap
     input logic clk_i,
     input logic rst_ni,
 
+    // every bit set, after a commit that leaves ways unretired
+    input logic fill_i,
+
     // update from the tag row write
     input logic bit_valid_i,
     input set_t bit_set_i,
@@ -148,7 +151,7 @@ module sol_reloc_bitmap
 
   // bitmap and group level
   always_comb begin
-    bits_d = bits_q;
+    bits_d = fill_i ? '1 : bits_q;
     if (bit_valid_i) begin
       bits_d[set_group(bit_set_i)][bit_set_i[OFFSET_W-1:0]] = bit_value_i;
     end

@@ -13,6 +13,7 @@ module sol_slice
     output logic idle_o,
     output logic empty_o,
     output logic marked_o,
+    output logic relocating_o,
     input  logic job_cache_i,
     input  logic marks_clear_i,
     output logic init_done_o,
@@ -326,7 +327,8 @@ module sol_slice
       .wb_release_o      (slot_release),
       .loc_o             (slot_loc),
       .lines_o           (slot_lines),
-      .idle_o            (reloc_idle)
+      .idle_o            (reloc_idle),
+      .relocating_o      (relocating_o)
   );
 
   // a slot that frees or drops a location lets replayed operations try again

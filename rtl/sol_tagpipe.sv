@@ -348,8 +348,9 @@ module sol_tagpipe
     end
   end
 
-  // A placement past its search limit may take any way of the set. So may a WriteBack of an
-  // LLC-absent line, which has no holders afterwards and must not wait on a retired mask.
+  // A placement past its search limit may take any way of the set, the last usable way of a
+  // partition included. So may a WriteBack of an LLC-absent line, which has no holders
+  // afterwards and must not wait on a retired mask.
   always_comb begin
     if (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place == PLACE_ANY ||
         cmp_op_q.op == TP_WRITEBACK) begin
@@ -369,7 +370,7 @@ module sol_tagpipe
       .alloc_mask_i(alloc_mask),
       .nonheld_first_i(cmp_op_q.op == TP_WRITEBACK || cmp_op_q.op == TP_READ && cfg_i.incl != POLICY_CLASSIC),
       .nonheld_only_i(cmp_op_q.op == TP_MOVE_PLACE),
-      .guard_i     (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place inside {PLACE_MASK, PLACE_ANY}),
+      .guard_i     (cmp_op_q.op == TP_MOVE_PLACE && cmp_op_q.place == PLACE_MASK),
       .part_mask_i (cfg_i.part_mask),
       .retired_i   (cfg_i.retired),
       .repl_i      (cfg_i.repl),

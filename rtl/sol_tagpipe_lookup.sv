@@ -68,8 +68,8 @@ module sol_tagpipe_lookup
     end
   end
 
-  // A relocation never takes the last way of a partition's mask that is neither relocated nor
-  // retired, so every partition keeps a victim in every set.
+  // A placement within the mask never takes the last way of a partition's mask that is neither
+  // relocated nor retired, so every partition keeps a victim in every set while it can.
   always_comb begin
     way_vec_t usable;
     for (int w = 0; w < LLC_WAYS; w++) begin

@@ -120,6 +120,7 @@ module sol_pnr_slice
   logic                                            ingress_idle;
   logic          [NUM_SLICES-1:0]                  slice_empty;
   logic          [NUM_SLICES-1:0]                  slice_marked;
+  logic          [NUM_SLICES-1:0]                  slice_relocating;
   logic                                            job_start;
   walk_job_e                                       job;
   maint_op_e                                       job_op;
@@ -197,6 +198,7 @@ module sol_pnr_slice
       .idle_o          (slice_idle[0]),
       .empty_o         (slice_empty[0]),
       .marked_o        (slice_marked[0]),
+      .relocating_o    (slice_relocating[0]),
       .job_cache_i     (job_cache),
       .marks_clear_i   (marks_clear),
       .init_done_o     (slice_init_done[0]),
@@ -260,6 +262,7 @@ module sol_pnr_slice
     assign slice_idle[s]         = 1'b1;
     assign slice_empty[s]        = 1'b1;
     assign slice_marked[s]       = 1'b0;
+    assign slice_relocating[s]   = 1'b0;
     assign slice_init_done[s]    = 1'b1;
     assign slice_event[s]        = '0;
     assign slice_err[s]          = '0;
@@ -364,6 +367,7 @@ module sol_pnr_slice
       .full_ready_i     (full_ready),
       .full_err_i       (full_err),
       .slice_marked_i   (slice_marked),
+      .slice_relocating_i(slice_relocating),
       .slice_init_done_i(slice_init_done),
       .maint_cmd_valid_o(maint_cmd_valid),
       .maint_cmd_o      (maint_cmd),

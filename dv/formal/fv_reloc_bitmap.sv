@@ -7,6 +7,7 @@ module fv_reloc_bitmap
 (
     input logic     clk_i,
     input logic     rst_ni,
+    input logic     fill_i,
     input logic     bit_valid_i,
     input set_t     bit_set_i,
     input logic     bit_value_i,
@@ -38,6 +39,7 @@ module fv_reloc_bitmap
   sol_reloc_bitmap u_bitmap (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .fill_i        (fill_i),
       .bit_valid_i   (bit_valid_i),
       .bit_set_i     (bit_set_i),
       .bit_value_i   (bit_value_i),
@@ -65,12 +67,16 @@ module fv_reloc_bitmap
       quiet_q1     <= 1'b0;
       quiet_q2     <= 1'b0;
     end else begin
-      if (bit_valid_i && bit_set_i == watch_q) watch_bit_q <= bit_value_i;
+      if (bit_valid_i && bit_set_i == watch_q) begin
+        watch_bit_q <= bit_value_i;
+      end else if (fill_i) begin
+        watch_bit_q <= 1'b1;
+      end
       watch_bit_q1 <= watch_bit_q;
       home_q1      <= search_home_i;
       home_q2      <= home_q1;
-      quiet_q1     <= !bit_valid_i;
-      quiet_q2     <= quiet_q1 && !bit_valid_i;
+      quiet_q1     <= !bit_valid_i && !fill_i;
+      quiet_q2     <= quiet_q1 && !bit_valid_i && !fill_i;
     end
   end
 
@@ -85,8 +91,8 @@ module fv_reloc_bitmap
       if (result_valid) begin
         failed_q       <= !result_found;
         failed_home_q  <= home_q2;
-        failed_quiet_q <= quiet_q2 && !bit_valid_i;
-      end else if (bit_valid_i) begin
+        failed_quiet_q <= quiet_q2 && !bit_valid_i && !fill_i;
+      end else if (bit_valid_i || fill_i) begin
         failed_quiet_q <= 1'b0;
       end
     end

@@ -165,6 +165,7 @@ endmodule
 module fv_reloc_bitmap_sets (
     input logic clk_i,
     input logic rst_ni,
+    input logic fill_i,
     input logic bit_valid_i,
     input sol_pkg::set_t bit_set_i,
     input logic bit_value_i,

@@ -54,6 +54,7 @@ module tb_formal;
   trk_id_t                                       cam_first;
   trk_id_t                                       cam_second;
 
+  logic                                          bitmap_fill;
   logic                                          bit_valid;
   set_t                                          bit_set;
   logic                                          bit_value;
@@ -195,6 +196,7 @@ module tb_formal;
   fv_reloc_bitmap_sets u_reloc_bitmap (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .fill_i        (bitmap_fill),
       .bit_valid_i   (bit_valid),
       .bit_set_i     (bit_set),
       .bit_value_i   (bit_value),
@@ -334,6 +336,7 @@ module tb_formal;
       bit_set = set_t'($urandom_range(3)) | (set_t'($urandom()) << 6);
       bit_value = $urandom_range(3) == 0;
     end
+    bitmap_fill = cycle >= LLC_SETS && !quiet && $urandom_range(99) == 0;
     search_valid = $urandom_range(2) == 0;
     search_slot = slot_id_t'($urandom());
     search_home = set_t'($urandom_range(3)) | (set_t'($urandom_range(1)) << 6);
