@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. The move-on of a relocated line that mends row F2 (rows I1 to I15) was reviewed as a proposal before its RTL, and so was the memory write of a WriteBack that finds no way for its line, which mends row I6 (rows Y1 to Y9). Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. The move-on of a relocated line that mends row F2 (rows I1 to I15) was reviewed as a proposal before its RTL, and so was the memory write of a WriteBack that finds no way for its line, which mends row I6 (rows Y1 to Y9). Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. The placement past the search limit without the partition rule, with the limit of retired ways that keeps room for it (rows PL1 to PL8), was reviewed as a proposal before its RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -900,3 +900,43 @@ Findings
      - minor
      - Two top-level tests cover the non-inclusive case and the second pass in the classic policy, with the write, its data and WUSER, the freed entry and absent tag, the acknowledgement, a read sent right after it, SLVERR and a reset during the WriteBack. The relocating policy is covered through row Y2.
      - top-level tests ``noninc_writeback_relocated_ways`` and ``err_marked_writeback_relocated_ways``, ``r10_dirty_stream_noninc``
+   * - PL1
+     - Masks PART_MASK[p] = 1 << p for p = 0 to 14 and 0xC000 for partition 15 make ways 0 to 14 the last usable way of a partition in every set. Core 0 keeps lines in ways 14 and 15 of every set of a slice. A held victim of partition 0 then finds no placement within its mask and, since placements past ``reloc_limit`` kept the partition rule, none at all, and a read of it waits for as long as core 0 keeps its lines.
+     - serious
+     - A placement past ``reloc_limit`` (``PLACE_ANY``) no longer applies the partition rule. It may take the last usable way of a partition, whose next miss in that set moves the line on.
+     - top-level test ``reloc_guarded_ways``
+   * - PL2
+     - A read that moved a line out of way r replays, returns ``RES_DIR_VICTIM`` and snoops the directory victim. Meanwhile the slot finishes the moved line, takes another held victim, fails its placements within the mask and places it past the limit into r, which is the lowest invalid way of the set, so the read moves that line on too. With the entry it freed taken by another miss each time, this repeats.
+     - moderate
+     - Not mended. Keeping r reserved against placements from the take until the read's result needs a second location record per tracker in the lock merge. The chapters on relocation and the interface state the repeat and its term, and the chapter on known issues lists it.
+     - none (no test reaches it)
+   * - PL3
+     - With many ways retired, cores can hold every way that a relocation may take in a slice, so no placement exists. Held lines are at most 16 x DIR_SETS per slice, relocated lines included, and the trackers and slots lock at most T + 2 more ways.
+     - serious
+     - A commit is refused when more than K = 16 - ceil((16 D + T + 3) / (L - 2)) ways are retired and a relocation may run. K is computed from the build's sizes (7 at full size, 2 in the reduced build, 5 at the layout sizes). The rule that refused masks under which every way outside RETIRE is some partition's last one is removed, because placements past the limit no longer keep that rule. Quarantined tags are not counted, so the figure holds without them.
+     - CSR unit test (K and K + 1 ways, shadow and active policy)
+   * - PL4
+     - The chapter on the tag pipeline still applied the partition rule to ``PLACE_ANY``, and the simulation-only reference of the lookup keeps the rule in front of the classes, so its assertions would fire on the first placement into a guarded way.
+     - moderate
+     - The chapters on the tag pipeline and on timing state the rule for ``PLACE_MASK`` only. The reference takes the same ``guard_i`` input as the classes, which the tag pipeline now raises for ``PLACE_MASK`` only, so it follows without change.
+     - assertions ``classes_match_reference`` and ``aging_matches_reference`` in ``reloc_guarded_ways`` and every relocating test
+   * - PL5
+     - A commit that leaves the relocating policy is checked against K, but a second commit outside it can retire more ways while the slot still places a line of the relocating policy, which then finds no way.
+     - serious
+     - Each slice reports to the register block whether a slot holds a line it relocates (``relocating_o``), and K also applies to a commit that loads while any slice reports it. A take of a move-on or an evacuation that waits across two commits can still reach the slot afterwards, which the chapter on known issues lists.
+     - CSR unit test (refusal while a slice relocates); relocation unit test (``relocating_o`` against its model)
+   * - PL6
+     - P counted one failed placement per tracker and slot. A placement past the limit tries one way per set, and reads that wait on directory victims for the lines of the chosen ways cancel it on every visit, about S/9 times in the reduced build. A placement also waits for a writeback entry under dirty streaming.
+     - moderate
+     - Not mended. The chapter on the interface states P as the design's figure for normal operation with cancels named among the causes, and the chapter on known issues gives the case.
+     - none (no test reaches it)
+   * - PL7
+     - Two commits of RETIRE within one relocation can leave bits set that no longer hold twice, and a refill can set bits of sets that are still full, so P + 9L for a relocation that meets a walk is too narrow.
+     - minor
+     - The chapter on the interface charges 9L for each commit of RETIRE that a relocation meets.
+     - none needed (text)
+   * - PL8
+     - The CSR unit test, the refusal model of ``moveon_random``, the tests that retire all but one way and the message model still followed the limit of seven and the rule of one-way masks.
+     - moderate
+     - The CSR unit test and ``moveon_random`` follow the new rule, the tests that keep one way commit outside a relocation, and the message model drops the partition rule for placements outside the mask. Rows I2 and I14 and the limit of seven of row W5 are superseded by rows PL1, PL2 and PL3.
+     - CSR unit test, ``moveon_random`` (seeds 1 to 3), ``make model``

@@ -451,13 +451,13 @@ Let M be the memory's worst time from an address transfer to the last data beat 
 
 cycles in normal operation. The factor covers up to 16 requests queued on one line, each of which may wait for its line's write to memory before its fill, and a tracker that replays while the ways it needs are held. The testbench's per-transaction watchdog enforces B.
 
-A line that a relocation slot holds is reached neither at home nor through a pointer, so a request for it waits on the line compare until the slot has set its new pointer or written it home. Let P be the longest job of the relocating slot, from the hand-over of a line to its pointer operation. It takes about 30 cycles on an unloaded slice and about 9 more for each failed placement. At most RELOC_LIMIT failures (one when it is zero) fall within the line's partition mask. A placement past them may take any way of its set that is neither retired, quarantined, locked, relocated nor held. It fails only on a set whose bit a commit left set, or whose every such way is locked or was taken by another operation between the search and the placement. The limit on retired ways of the chapter on registers (section Configuration and commit) keeps such a way unlocked in every slice at every time, and in normal operation each of the T = 60 trackers and 2 slots of a slice fails at most one placement of a relocation by its lock or its fill. A bit left set by a commit is rewritten when the retirement walk reads its set, so it fails at most one placement, and only while the walk runs. Hence
+A line that a relocation slot holds is reached neither at home nor through a pointer, so a request for it waits on the line compare until the slot has set its new pointer or written it home. Let P be the longest job of the relocating slot, from the hand-over of a line to its pointer operation. It takes about 30 cycles on an unloaded slice and about 9 more for each failed placement. At most RELOC_LIMIT failures (one when it is zero) fall within the line's partition mask. A placement past them may take any way of its set that is neither retired, quarantined, locked, relocated nor held. It fails only on a set whose bit a commit left set, whose every such way is locked or was taken by another operation between the search and the placement, or whose chosen way holds a line that a tracker works on, which cancels it. The limit on retired ways of the chapter on registers (section Configuration and commit) keeps such a way unlocked in every slice at every time, without quarantined tags, and in normal operation each of the T = 60 trackers and 2 slots of a slice fails at most one placement of a relocation by its lock, its fill or its line. A bit left set by a commit that retires ways is rewritten when the retirement walk reads its set or by the placement that fails on it, so it fails at most one placement for each such commit that the relocation meets. Each placement also needs a free writeback entry, which the 9 cycles count as available. Hence
 
 .. math::
 
    P = 30 + 9 \cdot (\max(\mathrm{RELOC\_LIMIT}, 1) + T + 2)
 
-and P + 9L for a relocation that meets a retirement walk, with L the LLC sets of a slice. A request that waits for a line in a slot completes within B + P.
+and P + 9L for each commit of RETIRE that a relocation meets, with L the LLC sets of a slice. A request that waits for a line in a slot completes within B + P. P is the design's figure for normal operation, not a proven bound (chapter on known issues).
 
 A miss whose partition has no usable way in its set, which a commit of partition masks or retired ways can leave behind, first moves a relocated line out of a way of its mask (chapter on relocation, section Move-on sequence). This adds three tag pipeline operations of the miss's tracker, about 25 cycles on an unloaded slice, which the 128 cycles of its term of B cover. In the classic policy it adds the snoop of the moved line's holders as well. In the relocating policy the take waits for the relocating slot, and it can wait behind one job for each of the other 47 general trackers when the waiting trackers get the slot in turn. A miss that meets a move-on therefore completes within
 
@@ -473,7 +473,7 @@ A miss whose partition has no usable way in its set, which a commit of partition
    * - non-inclusive
      - B, and B + 64 when it also meets the commit
 
-A miss moves lines on once between two commits, or once more when a placement past RELOC_LIMIT took the way it freed before it returned (chapter on relocation), and it then adds its term once for each. A relocating miss whose held victim finds the relocating slot busy replays until the slot is free, so it meets the same wait of 47P. The slot is not claimed in turn by design (chapter on known issues).
+A miss moves lines on once between two commits, unless a placement past RELOC_LIMIT took the way it freed before it returned (chapter on relocation), and it adds its term once for each move-on. A relocating miss whose held victim finds the relocating slot busy replays until the slot is free, so it meets the same wait of 47P. The slot is not claimed in turn by design (chapter on known issues).
 
 A WriteBack that finds no way for its line in a set whose ways outside the retired ones hold relocated lines writes the line to memory in that pass, so B covers it without a term of its own.
 

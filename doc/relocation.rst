@@ -128,7 +128,7 @@ The placement rule keeps a usable way of every partition's mask only under the m
 
 The loss report of the fourth row is an ``ERR_DIR_UE`` record with the directory set of H', the entry of the row's uncorrectable error or else its lowest quarantined entry (zero when it has none), V's line in ``line``, and the syndrome found or the quarantine mark. It takes the place of any other error of the pass. V then keeps its holders without an entry or a tag, which the rules of marked sets cover as for a line dropped after its entry was lost on the move.
 
-Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). After the take, r is the only usable way of the partition in H, and a line that another miss puts in r is a candidate of the read's replacement choice. Placements within the mask keep r free of relocated lines, and the relocating slot cannot place another line before it has finished V's job, which takes longer than the tracker's return to its ``TP_READ`` on an unloaded slice. A read therefore moves lines on once between two commits, unless a placement past ``reloc_limit`` took r before the read returned, in which case it moves that line on as well (row PL2). A move-on that ends in a drop or a back-invalidation counts no relocation.
+Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). After the take, r is the only usable way of the partition in H, and a line that another miss puts in r is a candidate of the read's replacement choice. Placements within the mask keep r free of relocated lines, and the relocating slot cannot place another line before it has finished V's job, which takes longer than the tracker's return to its ``TP_READ`` on an unloaded slice. A read therefore moves lines on once between two commits, unless a placement past ``reloc_limit`` took r before the read returned, in which case it moves that line on as well (design-review row PL2). That needs a return delayed past a whole job of the slot and the failed placements of the next relocation, which only the directory victim that the replayed read can meet gives it. A move-on that ends in a drop or a back-invalidation counts no relocation.
 
 These events can meet a move-on.
 

@@ -209,7 +209,7 @@ The lookup stage forms these classes.
      - valid, not quarantined, not locked, chosen by the directory tree-PLRU
      - directory victim
 
-A way is allowed when it is in ``cfg_i.part_mask[op.part]``, not in ``cfg_i.retired``, not locked and not quarantined. A placement past its search limit (``PLACE_ANY``) ignores the partition mask. A relocating placement (``PLACE_MASK``, ``PLACE_ANY``) also refuses a way that is the only one of some partition's mask in the row that is neither relocated nor retired. The masks apply to allocation only, and lookups match all ways.
+A way is allowed when it is in ``cfg_i.part_mask[op.part]``, not in ``cfg_i.retired``, not locked and not quarantined. A placement past its search limit (``PLACE_ANY``) ignores the partition mask. A placement within the mask (``PLACE_MASK``) also refuses a way that is the only one of some partition's mask in the row that is neither relocated nor retired, and ``PLACE_ANY`` does not. The masks apply to allocation only, and lookups match all ways.
 
 The classes of a placement are formed beside those of the other operations from the same allowed ways, the same locks and the same forwarded row. Only the placement classes pass through the partition rule, so the rule is never on the path of a miss. The replacement choice is made for the valid ways, for the ways without holders and for the placement's ways side by side, and the operation and the presence of a way without holders then select one of them. Under SRRIP each choice takes the first way of the highest RRPV present among its candidates, which is the way the ageing would bring to 3 first. The lookup hands the decision the candidate vector of the selected class and its ageing step (3 minus that highest RRPV), and the decision ages those ways when it writes a victim's way, so only the class the way came from is aged.
 

@@ -253,7 +253,7 @@ The run before the relocation unit measured -30.6 ps into ``dec_q``, so the move
 Row decode in the output stage
 ------------------------------
 
-The tag and directory rows are decoded in the output stage (u+2) instead of the lookup stage. Their banks are built without the RAM wrapper's output register. The read stage registers the bank of the row one-hot, the output stage selects the bank's read data with it, decodes the 16 tag and 16 directory entries and registers them decoded, with the quarantine vectors, the replacement state and the error records. The write register and its copy keep the written rows decoded as well, so a forwarded row needs no decode. The lookup stage therefore starts from registered entries and performs only the row select among the RAM row and the two forwarded rows, the compares, the classes, the partition rule of a placement and the replacement choices. No stage is added, so the hit latency and the issue rules are unchanged. The relocated way class of a move-on (chapter on relocation) is formed beside the other classes from the same allowed ways, with one lowest-way pick and an empty test of the partition's ways that are neither retired nor relocated, so it is not on the path of the victim choice. No synthesis has been run with it.
+The tag and directory rows are decoded in the output stage (u+2) instead of the lookup stage. Their banks are built without the RAM wrapper's output register. The read stage registers the bank of the row one-hot, the output stage selects the bank's read data with it, decodes the 16 tag and 16 directory entries and registers them decoded, with the quarantine vectors, the replacement state and the error records. The write register and its copy keep the written rows decoded as well, so a forwarded row needs no decode. The lookup stage therefore starts from registered entries and performs only the row select among the RAM row and the two forwarded rows, the compares, the classes, the partition rule of a placement within the mask and the replacement choices. No stage is added, so the hit latency and the issue rules are unchanged. The relocated way class of a move-on (chapter on relocation) is formed beside the other classes from the same allowed ways, with one lowest-way pick and an empty test of the partition's ways that are neither retired nor relocated, so it is not on the path of the victim choice. No synthesis has been run with it.
 
 ``make synth-unit-sol_tagpipe`` on this RTL (table above) meets the clock between registers with +140.0 ps, and the decision stage into ``chk_q`` is now the worst register path. The estimate below, made before that run, uses the figures of the earlier runs in this chapter and a clock-to-output of about 220 ps for the fakeram7 macros. A tag row is 944 bits (16 entries of 57 bits and 32 bits of replacement state) and a directory row 1,231 bits.
 
