@@ -322,7 +322,7 @@ Ports
      - meaning
    * - ``cfg_i``
      - in
-     - active configuration (``reloc_limit``)
+     - active configuration (``reloc_limit``, and ``retired`` for the refill of the bitmap)
    * - ``bit_valid_i``, ``bit_set_i``, ``bit_value_i``
      - in
      - bitmap update from the tag row write
@@ -356,6 +356,9 @@ Ports
    * - ``idle_o``
      - out
      - no slot is busy
+   * - ``relocating_o``
+     - out
+     - a slot holds a line it relocates, from the hand-over until the slot is free (the directory half of its location record is valid)
 
 Verification
 ------------
