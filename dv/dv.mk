@@ -22,6 +22,7 @@ DV_TESTS := smoke.1 dir_states.1 race_evict.1 race_writeback.1 stale_writeback.1
             maint_random.3 \
             uc1_relocating.1 uc1_relocating.2 uc1_classic.1 uc1_classic.2 reloc_pointer_hit.1 reloc_return.1 \
             reloc_race_evict.1 reloc_dir_victim.1 reloc_data_error.1 reloc_partition_full.1 reloc_target_in_flight.1 \
+            reloc_guarded_ways.1 \
             noninc_drop.1 noninc_read_absent.1 noninc_writeback.1 noninc_dir_victim.1 noninc_axi_read_error.1 \
             noninc_maint.1 uc1_noninclusive.1 \
             maint_reloc.1 maint_set_way.1 maint_quarantine.1 maint_clean_quarantined_owner.1 \

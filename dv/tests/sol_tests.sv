@@ -3321,6 +3321,147 @@ package sol_tests_pkg;
       victims_explained(1'b1);
     endtask
 
+    // one ReadShared, waited for until B has passed, so the watchdog reports a late one first
+    task timed_read(int unsigned core, line_t line, output longint unsigned took, output bit answered);
+      longint unsigned start;
+      core_ctl[core].push(CMD_READ_SHARED, line);
+      start = cycle;
+      @(posedge vif.clk);
+      while (!core_ctl[core].idle() && cycle - start <= completion_bound() + 32) @(posedge vif.clk);
+      took = cycle - start;
+      answered = core_ctl[core].idle();
+    endtask
+
+    // Partitions 0 to 14 own one way each and partition 15 ways 14 and 15, which core 0 keeps
+    // full in every set of one slice. A held line of partition 0 then finds no way within its
+    // mask in any set and is placed only past RELOC_LIMIT, in a way of another partition.
+    task test_reloc_guarded_ways();
+      line_t kept[$];
+      line_t x;
+      line_t y;
+      loc_t loc;
+      logic [31:0] cfg;
+      logic [31:0] limit;
+      longint unsigned relocations[3];
+      longint unsigned victims[2];
+      longint unsigned snoops[3];
+      longint unsigned took;
+      int unsigned slice;
+      int unsigned home;
+      int way;
+      bit answered;
+      bit found;
+      bit moved;
+      bit refused;
+      quiet_settings();
+      slice = 4;
+      home = 9;
+      reg_expect(REG_ACTIVE_CFG, CFG_RESET, 32'h3, "after reset");
+      reg_read(REG_RELOC_LIMIT, limit);
+
+      // one way per partition, two for partition 15
+      for (int unsigned p = 0; p < NUM_PARTS - 1; p++) set_part_mask(p, 16'h1 << p);
+      set_part_mask(NUM_PARTS - 1, 16'hC000);
+      reg_write(REG_RETIRE, 32'h0);
+      reg_read(REG_ACTIVE_CFG, cfg);
+      commit_cfg(cfg, refused);
+      check(!refused, "commit of one way per partition and two for partition 15 refused");
+      reg_expect(REG_ACTIVE_CFG, CFG_RESET, 32'h3, "after the commit");
+      reg_expect(REG_ACTIVE_RETIRE, 32'h0, '1, "after the commit");
+      for (int unsigned p = 0; p < NUM_PARTS; p++)
+        reg_expect(REG_ACTIVE_PART_MASK + 12'(4 * p), p == NUM_PARTS - 1 ? 32'hC000 : 32'h1 << p, '1,
+                   $sformatf("of partition %0d", p));
+      if (refused) return;
+
+      // core 0 fills ways 14 and 15 of every set of the slice
+      core_ctl[0].part = part_t'(NUM_PARTS - 1);
+      for (int unsigned c = 1; c <= 3; c++) core_ctl[c].part = part_t'(0);
+      for (int unsigned set = 0; set < LLC_SETS; set++)
+        for (int unsigned i = 0; i < 2; i++) begin
+          kept.push_back(make_line(slice, set, i, 74));
+          do_cmd(0, CMD_READ_SHARED, kept[kept.size()-1]);
+        end
+      snapshot(1'b0);
+      foreach (kept[i]) begin
+        way = arrays.find_way(kept[i]);
+        check(way == 14 || way == 15, $sformatf("%s of partition 15 in way %0d of its home set, expected 14 or 15",
+                                                hex_line(kept[i]), way));
+      end
+
+      // X held by core 1 in way 0
+      x = make_line(slice, home, 2, 74);
+      y = make_line(slice, home, 3, 74);
+      do_cmd(1, CMD_READ_SHARED, x);
+      expect_state(1, x, MESI_E, "ReadShared of a line no other core holds");
+      snapshot(1'b0);
+      check(arrays.find_way(x) == 0, $sformatf("%s of partition 0 in way %0d, expected way 0", hex_line(x),
+                                               arrays.find_way(x)));
+      slice_counter(slice, CNT_RELOCATIONS, relocations[0]);
+      slice_counter(slice, CNT_INCL_VICTIMS, victims[0]);
+      foreach (snoops[c]) snoops[c] = core_ctl[c].snoops;
+
+      // Y takes way 0 and hands X to the relocating slot, and core 2 reads X right after
+      timed_read(1, y, took, answered);
+      measured("reloc_guarded_ways_victim_read_cycles", real'(took), real'(completion_bound()), 1'b1);
+      if (!answered) return;
+      timed_read(2, x, took, answered);
+      measured("reloc_guarded_ways_relocated_read_cycles", real'(took), real'(completion_bound()), 1'b1);
+      if (!answered) return;
+      wait_idle();
+
+      // one relocation, no back-invalidation, and only the downgrade of core 1
+      slice_counter(slice, CNT_RELOCATIONS, relocations[1]);
+      slice_counter(slice, CNT_INCL_VICTIMS, victims[1]);
+      check(relocations[1] == relocations[0] + 1, $sformatf("RELOCATIONS of slice %0d rose by %0d, expected 1", slice,
+                                                            relocations[1] - relocations[0]));
+      check(victims[1] == victims[0], $sformatf("INCL_VICTIMS of slice %0d rose by %0d", slice,
+                                                victims[1] - victims[0]));
+      check(core_ctl[0].snoops == snoops[0] && core_ctl[2].snoops == snoops[2],
+            $sformatf("cores 0 and 2 received %0d and %0d snoops", core_ctl[0].snoops - snoops[0],
+                      core_ctl[2].snoops - snoops[2]));
+      check(core_ctl[1].snoops == snoops[1] + 1,
+            $sformatf("core 1 received %0d snoops, expected the SnpDowngrade of its exclusive %s",
+                      core_ctl[1].snoops - snoops[1], hex_line(x)));
+      expect_state(1, x, MESI_S, "exclusive holder after a ReadShared of another core");
+      expect_state(2, x, MESI_S, "ReadShared of a line another core holds");
+      expect_state(1, y, MESI_E, "ReadShared of a line no other core holds");
+      check(agents[2].cache.exists(x) && agents[2].cache[x].data == ref_model.latest(x),
+            $sformatf("core 2 read %s with a value other than the reference", hex_line(x)));
+      foreach (kept[i]) expect_state(0, kept[i], MESI_E, "line kept in ways 14 and 15");
+
+      snapshot(1'b0);
+      found = arrays.find_anywhere(x, loc, moved);
+      $display("COVER reloc_guarded_ways %s relocated to set %0d way %0d of slice %0d, RELOC_LIMIT %0d, P %0d",
+               hex_line(x), loc.set, loc.way, slice, limit[3:0], slot_job(limit[3:0]));
+      check(found && moved && loc.set != home && loc.way < 14,
+            $sformatf("%s not relocated outside its home set and ways 14 and 15 (found %0d, relocated %0d, set %0d way %0d)",
+                      hex_line(x), found, moved, loc.set, loc.way));
+      check(arrays.find_way(y) == 0, $sformatf("%s in way %0d, expected way 0", hex_line(y), arrays.find_way(y)));
+      foreach (kept[i]) begin
+        way = arrays.find_way(kept[i]);
+        check(way == 14 || way == 15, $sformatf("kept %s in way %0d after the relocation, expected 14 or 15",
+                                                hex_line(kept[i]), way));
+      end
+
+      // a later reader through the pointer, with no snoop
+      timed_read(3, x, took, answered);
+      measured("reloc_guarded_ways_pointer_read_cycles", real'(took), real'(completion_bound()), 1'b1);
+      if (!answered) return;
+      slice_counter(slice, CNT_RELOCATIONS, relocations[2]);
+      check(relocations[2] == relocations[1], $sformatf("RELOCATIONS rose by %0d on a read of the relocated line",
+                                                        relocations[2] - relocations[1]));
+      check(core_ctl[0].snoops == snoops[0] && core_ctl[1].snoops == snoops[1] + 1 && core_ctl[2].snoops == snoops[2],
+            $sformatf("core 3's ReadShared of %s held shared by cores 1 and 2 snooped a core", hex_line(x)));
+      expect_state(3, x, MESI_S, "ReadShared of a relocated line held by two cores");
+      check(agents[3].cache.exists(x) && agents[3].cache[x].data == ref_model.latest(x),
+            $sformatf("core 3 read %s with a value other than the reference", hex_line(x)));
+
+      quiesce_check("partition ways held, line relocated past the limit", 1'b1);
+      flush_all();
+      quiesce_check("partition ways held, flushed", 1'b1);
+      victims_explained(1'b1);
+    endtask
+
     // commands by set and way
 
     // worst set/way command of the test against its bound
@@ -7784,6 +7925,7 @@ package sol_tests_pkg;
         "reloc_data_error": test_reloc_data_error();
         "reloc_partition_full": test_reloc_partition_full();
         "reloc_target_in_flight": test_reloc_target_in_flight();
+        "reloc_guarded_ways": test_reloc_guarded_ways();
         "maint_reloc": test_maint_reloc();
         "maint_set_way": test_maint_set_way();
         "maint_quarantine": test_maint_quarantine();
