@@ -393,9 +393,11 @@ package sol_tb_pkg;
   longint unsigned longest_bound;
   string longest_what;
 
-  // P, one job of a relocating slot
-  function automatic longint unsigned slot_job(int unsigned reloc_limit);
-    return 30 + 9 * 64'(reloc_limit == 0 ? 1 : reloc_limit);
+  // P, one job of a relocating slot, and P + 9L when it meets a retirement walk
+  function automatic longint unsigned slot_job(int unsigned reloc_limit, bit walk = 1'b0);
+    longint unsigned job;
+    job = 30 + 9 * (64'(reloc_limit == 0 ? 1 : reloc_limit) + 64'(TRACKERS) + 2);
+    return walk ? job + 9 * 64'(LLC_SETS) : job;
   endfunction
 
   // The bound of a transaction sent at start, B + T while a retirement walk runs. The terms of

@@ -5169,6 +5169,10 @@ package sol_tests_pkg;
     localparam int unsigned MOVEON_PROBES = 8;
     localparam int unsigned MOVEON_REGION = 61;
 
+    // K, the most ways a commit may retire while the shadow or the active policy relocates
+    localparam int unsigned RELOC_RETIRE_LIMIT =
+        LLC_WAYS - (DIR_WAYS * DIR_SETS + TRACKERS + 3 + LLC_SETS - 3) / (LLC_SETS - 2);
+
     typedef enum int {
       PLAN_NARROW,
       PLAN_RETIRE,
@@ -5210,7 +5214,7 @@ package sol_tests_pkg;
 
     function longint unsigned move_on_cycles(int unsigned incl);
       longint unsigned worst_s;
-      if (incl == INCL_RELOCATING) return 64'(GENERAL_TRACKERS - 1) * slot_job(moveon_reloc_limit);
+      if (incl == INCL_RELOCATING) return 64'(GENERAL_TRACKERS - 1) * slot_job(moveon_reloc_limit, retire_walk.open);
       if (incl == INCL_NON_INCLUSIVE) return 0;
       worst_s = 0;
       for (int c = 0; c < NUM_CORES; c++)
@@ -5218,15 +5222,12 @@ package sol_tests_pkg;
       return worst_s;
     endfunction
 
-    // refusal rules of a commit
-    function bit moveon_refusal(int unsigned incl, logic [15:0] masks[NUM_PARTS], logic [15:0] retire);
-      logic [15:0] only;
-      if (incl == INCL_RELOCATING && $countones(retire) > 7) return 1'b1;
+    // refusal rules of a commit from the active policy
+    function bit moveon_refusal(int unsigned incl, int unsigned active, logic [15:0] masks[NUM_PARTS],
+                                logic [15:0] retire);
+      if ((incl == INCL_RELOCATING || active == INCL_RELOCATING) && $countones(retire) > RELOC_RETIRE_LIMIT) return 1'b1;
       for (int unsigned p = 0; p < NUM_PARTS; p++) if ((masks[p] & ~retire) == '0) return 1'b1;
-      if (incl != INCL_RELOCATING) return 1'b0;
-      only = '0;
-      for (int unsigned p = 0; p < NUM_PARTS; p++) if ($countones(masks[p] & ~retire) == 1) only |= masks[p] & ~retire;
-      return (~retire & ~only) == '0;
+      return 1'b0;
     endfunction
 
     function logic [15:0] random_ways(int unsigned count);
@@ -5324,7 +5325,7 @@ package sol_tests_pkg;
         reg_write(REG_RETIRE, 32'(retire));
         shadow_retire = retire;
       end
-      expected = moveon_refusal(incl, masks, retire);
+      expected = moveon_refusal(incl, moveon_incl, masks, retire);
       if (!expected && (retire & ~moveon_retire) != '0) retire_walk.start();
       if (move_on_cycles(incl) > move_on_term) move_on_term = move_on_cycles(incl);
       reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT);
@@ -5369,36 +5370,27 @@ package sol_tests_pkg;
 
     // undo the refusals of a plan
     function void make_legal(int unsigned incl, inout logic [15:0] masks[NUM_PARTS], inout logic [15:0] retire);
-      while (moveon_refusal(incl, masks, retire) && (retire & ~moveon_retire) != '0)
+      while (moveon_refusal(incl, moveon_incl, masks, retire) && (retire & ~moveon_retire) != '0)
         retire &= ~pick_way(retire & ~moveon_retire);
-      if (!moveon_refusal(incl, masks, retire)) return;
+      if (!moveon_refusal(incl, moveon_incl, masks, retire)) return;
       for (int unsigned p = 0; p < NUM_PARTS; p++) if (!used_part(p)) masks[p] = 16'hFFFF;
-      while (incl == INCL_RELOCATING && $countones(retire) > 7) retire &= ~pick_way(retire);
+      while ((incl == INCL_RELOCATING || moveon_incl == INCL_RELOCATING) && $countones(retire) > RELOC_RETIRE_LIMIT)
+        retire &= ~pick_way(retire);
       for (int unsigned p = 1; p <= MOVEON_PARTS; p++) if ((masks[p] & ~retire) == '0) retire &= ~masks[p];
-      if (moveon_refusal(incl, masks, retire)) retire = '0;
+      if (moveon_refusal(incl, moveon_incl, masks, retire)) retire = '0;
     endfunction
 
     // A change that breaks one refusal rule. The classic and non-inclusive policies accept the
-    // last two kinds.
+    // last kind.
     function void refusal_plan(bit every_policy, output logic [15:0] masks[NUM_PARTS], output logic [15:0] retire);
       int unsigned part;
-      int unsigned next;
       masks = moveon_mask;
       retire = moveon_retire;
       part = $urandom_range(1) == 0 ? 0 : MOVEON_PARTS + 1 + $urandom_range(NUM_PARTS - MOVEON_PARTS - 2);
-      case ($urandom_range(every_policy ? 1 : 3))
+      case ($urandom_range(every_policy ? 1 : 2))
         0: masks[part] = '0;
         1: masks[part] = retire != '0 ? pick_way(retire) : '0;
-        2: while ($countones(retire) < 8) retire |= pick_way(~retire);
-        default: begin
-          // only ways left
-          next = 0;
-          for (int unsigned w = 0; w < LLC_WAYS; w++)
-            if (!retire[w]) begin
-              masks[next] = 16'h1 << w;
-              next++;
-            end
-        end
+        default: while ($countones(retire) <= RELOC_RETIRE_LIMIT) retire |= pick_way(~retire);
       endcase
     endfunction
 
@@ -5461,33 +5453,16 @@ package sol_tests_pkg;
       return -1;
     endfunction
 
-    // ways open to a relocation
+    // ways open to a relocation past RELOC_LIMIT
     function int unsigned placeable_ways(int unsigned slice);
       tag_entry_t entry;
-      tag_entry_t other;
-      logic [15:0] usable;
       int unsigned count;
-      bit refused;
-      bit left;
       count = 0;
       for (int unsigned set = 0; set < LLC_SETS; set++)
         for (int unsigned t = 0; t < LLC_WAYS; t++) begin
           if (moveon_retire[t]) continue;
           entry = arrays.tag_entry(slice, set, t);
-          if (entry.valid && (entry.relocated || arrays.holders({entry.tag, set_t'(set)}) != '0)) continue;
-          refused = 1'b0;
-          for (int unsigned p = 0; p < NUM_PARTS && !refused; p++) begin
-            usable = moveon_mask[p] & ~moveon_retire;
-            if (!usable[t]) continue;
-            left = 1'b0;
-            for (int unsigned w = 0; w < LLC_WAYS; w++) begin
-              if (w == t || !usable[w]) continue;
-              other = arrays.tag_entry(slice, set, w);
-              if (!other.valid || !other.relocated) left = 1'b1;
-            end
-            if (!left) refused = 1'b1;
-          end
-          if (!refused) count++;
+          if (!entry.valid || (!entry.relocated && arrays.holders({entry.tag, set_t'(set)}) == '0)) count++;
         end
       return count;
     endfunction
