@@ -159,7 +159,7 @@ Through reset and initialization no core port may show ready or valid and no AXI
 
 The completion bound of the interface specification, B = 32 (2M + S + R + 128), is computed from the settings in use: M is the memory's longest latency plus 392 cycles for 48 queued reads with stall runs, S is the longest snoop delay plus the longest ready stall plus 352 cycles for the write data queued ahead, and R is the longest ready stall plus 32. Each core model enforces B per transaction. A transaction that is outstanding at any time while a full quiesce is open (from the write of COMMIT or MAINT_CMD to the status read that shows its end) is given the bound of the interface specification for that case, 2B + 2M + J + 64, where J = 33 · 17 · (DIR_SETS + LLC_SETS) + 16 · (DIR_SETS + LLC_SETS) · (2M + S + 128) is the duration of one walker job. No test runs two jobs in one commit. A commit is opened as a full quiesce when it changes the slice count or leaves the non-inclusive policy. A transaction outstanding while a retirement walk runs (from the write of COMMIT to the status read that shows STATUS.RETIRE_BUSY clear) is given B + 2M + S + 128, the bound of that case. Only the tests that wait for the end of the walk open this window (``retire_walk``, ``reset_mid_walk``, ``err_marked_writeback_no_way_reloc``, ``retire_relocated_ways``, ``noninc_writeback_relocated_ways``, ``err_marked_writeback_relocated_ways`` and ``moveon_random``).
 
-A transaction outstanding while a commit runs (from the write of COMMIT to the status read that shows COMMIT_BUSY clear) is given 64 cycles more, and a read is given the move-on term of the active policy: 47P in the relocating policy with P = 30 + 9 · max(RELOC_LIMIT, 1), S in the classic policy and nothing in the non-inclusive policy. Only ``moveon_random`` opens the commit window and sets the move-on term. A transaction that meets several of these cases is given the sum of their terms. The watchdog looks at each transaction every 16 cycles, so each transaction is also checked against its bound when its answer arrives, and the longest one of the run is kept with its bound.
+A transaction outstanding while a commit runs (from the write of COMMIT to the status read that shows COMMIT_BUSY clear) is given 64 cycles more, and a read is given the move-on term of the active policy: 47P in the relocating policy with P = 30 + 9 · (max(RELOC_LIMIT, 1) + T + 2), T the trackers of a slice, and 47 (P + 9L) once a commit of RETIRE has opened a retirement walk, with L the LLC sets of a slice, S in the classic policy and nothing in the non-inclusive policy. Only ``moveon_random`` opens the commit window and sets the move-on term. A transaction that meets several of these cases is given the sum of their terms. The watchdog looks at each transaction every 16 cycles, so each transaction is also checked against its bound when its answer arrives, and the longest one of the run is kept with its bound.
 
 A set/way command must show DONE within 2B + 40 cycles of the write of MAINT_CMD (chapter on maintenance, section Completion bounds). The cycles are counted from the edge that completes the APB write to the edge that completes the status read that shows DONE, which can only overstate them. An invalidate or clean-and-invalidate of a quarantined way is given 33 cycles more per directory row of the slice and 33 + T more per pointer to the way and per entry of its set without a tag that the test leaves, with T = 2M + S + 128. No test releases a way while a directory victim or a relocation slot could lock an entry of its set, so no replays of the pointer read are charged. A command still busy at twice its bound fails and ends the wait. Every command prints its cycles and bound, and each test that runs one prints its largest ratio of cycles to bound as ``set_way_cycles_to_bound``.
 
@@ -433,6 +433,9 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``partition_relocated_ways_classic``
      - 1
      - as ``partition_relocated_ways``, with a commit of the classic policy between the relocations and the repartition, because a relocated way is never a victim in any policy. Every read must be answered within B, and every back-invalidation must be a counted inclusion or directory victim
+   * - ``reloc_guarded_ways``
+     - 1
+     - design-review row PL1, relocating policy: partitions 0 to 14 each take one way and partition 15 ways 14 and 15, and core 0 keeps two lines of partition 15 in each of the 16 sets of slice 4. Core 1 keeps line X of partition 0 in way 0 of set 9 and then reads Y of partition 0 in that set, which hands X to the slot, whose placements within the mask find only guarded ways. Core 2's read of X must be answered within B with one SnpDowngrade of core 1, one relocation and no inclusion victim, X must lie in another set outside ways 14 and 15, and core 0 must still hold its 32 lines. A read of X by core 3 must hit through the pointer
    * - ``moveon_random``
      - 1, 2, 3
      - random commits of partition masks and retired ways under traffic with backpressure, in the relocating (seed 1), classic (seed 2) and non-inclusive (seed 3) policy, chosen by the seed modulo 3 or by ``+MOVEON_POLICY``. Cores c use partition 1 + c mod 4 over the footprint of ``uc1_relocating``, the four partitions start with two or three random ways, and every core keeps a quarter of its fills, up to eight lines, for 1,000 to 4,000 cycles. Each of six rounds (``+MOVEON_ROUNDS``) runs 1,200 cycles of traffic, lets the holders of every relocated line found by backdoor keep it for 2,000 to 5,000 cycles, and commits a change planned from those lines: a partition narrowed, mostly to one way and often to the way that holds the most relocated lines, the other ways of a partition retired, a mask widened, or retired ways given back. Before that commit, round 1 and a fifth of the other rounds (``+MOVEON_REFUSE_PCT``) commit a change that breaks a refusal rule: a mask of zero or inside RETIRE, which every policy refuses, or eight retired ways, or masks that make every way left the only way left of some mask, which only the relocating policy refuses. Round 1 always takes one of the first two. Every commit must be refused exactly when the rules of the chapter on registers say so, set COMMIT_DONE and leave the active copies at the new or the old values. The classic and non-inclusive runs spend round 3 in the relocating policy to gather relocated lines. After 16 to 400 more cycles the traffic stops. In the relocating and classic policies every held line must then have an LLC copy within T, and once RETIRE_BUSY has fallen no line may be left in a retired way. In up to eight sets that leave a partition no usable way, a core of that partition reads a fresh line, and in a quarter of those sets a second core of the partition reads another. A read alone in its set must take the lowest of those ways, and the line that was there must be relocated to a set other than both home sets with the same holders (relocating), invalidated at its holders and no longer relocated (classic), or dropped with its holders kept and its directory entry LLC-absent (non-inclusive). RELOCATIONS in the relocating policy and INCL_VICTIMS in the classic policy must rise by exactly the number of such reads when no walk, second read or directory victim could add to them, and by at least that number otherwise. The arrays are checked with data at every quiet point. At the end the cores evict every line, no relocated line may be left and STATUS must show no busy bit. The test prints the transactions, the commits, the move-ons confirmed by the reads and the longest transaction with its bound, and at least one move-on must be confirmed and one commit refused. Move-ons under traffic are not counted, because RELOCATIONS and INCL_VICTIMS count them together with ordinary relocations and back-invalidations, and no port tells them apart
@@ -512,6 +515,8 @@ The cases below are those that live reconfiguration and maintenance need at the 
      - ``repartition`` 1 and 2
    * - a repartition or a retirement that leaves a partition one way, which holds relocated lines that cores keep (design-review row F2)
      - ``partition_relocated_ways`` (relocating) and ``partition_relocated_ways_classic`` (classic), and ``retire_relocated_ways``
+   * - a relocation whose placements within the mask find only the last usable ways of partitions while cores keep every other way (design-review row PL1)
+     - ``reloc_guarded_ways`` 1
    * - random commits of partition masks and retired ways under traffic, refused commits among them, with move-ons in every policy
      - ``moveon_random`` 1 (relocating), 2 (classic) and 3 (non-inclusive)
    * - 8 to 4 to 8 and 8 to 2 to 8 active slices under random traffic
