@@ -64,9 +64,9 @@ The model contains:
   outside the retired ones holds a relocated line
 - relocation of a victim that cores hold through the slot, which takes the
   victim at the decision and holds its line and way locked until the move
-  lands in another set and sets the pointer on the home entry. A move into a
-  set with home lines must leave a way of the partition mask there that is
-  neither relocated nor retired.
+  lands in another set and sets the pointer on the home entry. A move takes
+  a way of the partition mask under the partition rule while one is left,
+  and any legal way without the rule otherwise.
 - return home when the last holder leaves by Evict, WriteBack or directory victim, and write-back when
   the home set has no room. The Evict or WriteBack frees the entry and
   writes its data into the relocated copy at its decision, and hands the
@@ -80,7 +80,7 @@ The model contains:
 - retirement of the last way at a commit, and the walk that empties it under
   the active policy
 - a partition mask that, in the two-way runs, holds the first way of every
-  set, so that a move can take the fallback to ways outside the mask
+  set, so that a move can be placed outside it
 - a change from two active slices to one and back at the full quiesce
   point, with one AXI master and write table per slice
 - the core rules on outstanding requests, on snoops that meet a WriteBack
@@ -219,12 +219,12 @@ a third line, and the three-line runs have them with two cores. ``sol_msg_three_
 commit runs leave the line homed in set 1 untouched until the commit. After
 the commit they follow a state only while a relocated line or a move is
 left, or while a tracker that has looked its line up is still at work (both
-cuts are ``assume`` statements in the model). Set 1 is that line's home, so
-every relocation lands in set 2, and a miss in set 1 never meets a
-relocated line. A
-three-line run with both commit targets and no other cut took 3.9 million
-states, and one with a single commit target 2.6 million, over five minutes
-on one thread.
+cuts are ``assume`` statements in the model). Set 1 is that line's home,
+which only a move past the mask can take, and no run makes one (see
+`Runs`_). Every relocation therefore lands in set 2, and a miss in set 1
+never meets a relocated line. A three-line run with both commit targets and
+no other cut took 3.9 million states, and one with a single commit target
+2.6 million, over five minutes on one thread.
 
 The maintenance and two-way runs and ``sol_msg_slices_early`` keep the
 acknowledgement queue. The other runs set ``QUEUED_ACKS`` to false, so that
@@ -301,21 +301,24 @@ What it leaves out
   in any order, which covers the round-robin pick of the design. The limit
   on the credits that one core's queued acknowledgements hold is not
   modelled, and neither is the tracker kept for internal requests.
-- The rule that keeps a way of the partition mask free of relocated lines
-  in sets without home lines. Such a set stands for the rest of the slice,
-  where sixteen ways leave room for the rule, and with one way it would
-  take no relocated line at all. In a set with home lines the rule holds,
-  so a miss there replays only while ways are locked.
+- The partition rule in sets without home lines. Such a set stands for the
+  rest of the slice, where sixteen ways leave room for the rule, and with
+  one way it would take no relocated line at all.
+- The move-on. A miss in a set whose mask ways all hold relocated lines
+  replays until a holder of one of them leaves, instead of moving a line
+  out. This happens only after a move past the mask.
+- The count of failed placements. A move drops the mask and the partition
+  rule as soon as no target within them is left in the slice.
 - The flush of a slice-count change takes a relocated copy at the decision,
   without a separate take.
 - A core that asks for ownership (ReadUnique or Upgrade) stores as it takes
   the grant. A core granted E on a ReadShared stores when it chooses.
 - Replacement state, more than one partition, repartitioning, maintenance
-  by set and way or of the whole cache, the relocation search limit, and
-  errors of every kind (ECC, poison, AXI error responses, quarantined
-  directory entries, snoop timeouts). The snoops that a marked directory set
-  sends to every core, including a core whose acknowledgement is queued, are
-  therefore not modelled.
+  by set and way or of the whole cache, and errors of every kind (ECC,
+  poison, AXI error responses, quarantined directory entries, snoop
+  timeouts). The snoops that a marked directory set sends to every core,
+  including a core whose acknowledgement is queued, are therefore not
+  modelled.
 - More than one write in flight, the second relocation slot, and separate
   trackers and directories per slice (the two slices share them, which
   matters only while a slice-count commit is not in progress).
@@ -324,11 +327,11 @@ What it leaves out
   new policy once no relocated line is left.
 - In the maintenance, two-way and slice runs, policy commits. Each of these
   runs keeps one policy throughout.
-- In the two-way runs, a lookup never allocates in the retired way, because
-  it lies outside the mask, so only moves and returns home bring lines into
-  it before the commit. A move chooses its target in the step in which it
-  lands, so a move decided before the commit and landing after it is not
-  modelled.
+- In the two-way runs, a lookup or a return home never allocates in the
+  retired way, because it lies outside the mask, so only a move past the
+  mask or the WriteBack of an LLC-absent line brings a line into it before
+  the commit. A move chooses its target in the step in which it lands, so a
+  move decided before the commit and landing after it is not modelled.
 - In the slice runs, the change from eight to four slices. Two slices to one
   and back has the same flush, write-response wait and rehash.
 - The liveness property ``slice drains`` (from every state the trackers, the
@@ -528,10 +531,12 @@ The models were written to these rules, which the design follows.
 #. The retirement walk completes only when every retired way is invalid and
    unlocked. A tracker that reserved a way before the commit still installs
    its line there, and the walk evacuates it afterwards.
-#. A move searches the line's partition mask first. When no way in the mask
-   is a legal target, it takes any unlocked way outside the mask that is
-   not retired and is invalid or without holders. Return home uses only
-   ways inside the mask and writes the line back otherwise.
+#. A move searches the line's partition mask first, under the partition
+   rule of decision 25. When no way of the mask in the slice is a legal
+   target under the rule, it takes any unlocked way that is not retired, not
+   relocated and invalid or without holders, inside the mask or outside it,
+   and the rule no longer applies. Return home uses only ways inside the
+   mask and writes the line back otherwise.
 #. A slice-count commit flushes each line whose home slice changes with one
    internal request. It invalidates the holders of the line's entry
    (LLC-absent entries included), takes the copy at home or through the
@@ -556,22 +561,36 @@ The models were written to these rules, which the design follows.
    table instead, where the line stays held until the write completes. In
    any other case the WriteBack waits while no way qualifies.
 #. A relocated way is never chosen as a victim, and a miss that finds no
-   other way replays. A move into a set with home lines must leave a way of
-   the partition mask there that is neither relocated nor retired, so such a
-   replay lasts only while ways are locked.
+   other way replays. A move within the mask into a set with home lines must
+   leave a way of the mask there that is neither relocated nor retired (the
+   partition rule). A move past the mask can take the last such way, and a
+   miss in that set then replays until the relocated line's holders leave,
+   because the model has no move-on.
 
 Relocation targets
 ~~~~~~~~~~~~~~~~~~
 
 A relocation needs an unlocked way without holders outside the set the
-victim leaves. A slice has 65,536 ways and 32,768 directory entries, and a
-tracker that relocates also holds a free entry, so at most 32,767 ways have
-holders. With at most 7 of 16 ways retired, 36,864 ways remain and more than
-4,000 of them are candidates, against a few hundred lines and ways at most
-that trackers, slots and the walker can lock. With 8 or more ways retired in
-relocating mode, every candidate can be held or locked and relocation
-stalls. At most 7 ways may therefore be retired while the relocating policy
-is active.
+victim leaves. Past the mask a placement may take such a way in any
+partition, and the limit K of retired ways (chapter on registers, section
+Configuration and commit) keeps one in every slice. At full size K is 7. A
+slice has 65,536 ways and 32,768 directory entries, and a tracker that
+relocates also holds a free entry, so at most 32,767 ways have holders. With
+7 of 16 ways retired, the 4,094 sets that a search can take hold 36,846
+ways, and more than 4,000 of them are candidates against the 62 ways that
+trackers and slots can lock. With 8 retired, held and locked lines can fill
+every candidate and relocation stalls. The limit applies while the shadow or
+the active policy is relocating, because the slot can still be placing a
+line after a commit that leaves that policy.
+
+At the sizes of the model, K has no value of zero or more. Two entries,
+two trackers and the slot can hold or lock every way of the one or two sets
+that a move may take, whatever is retired. With these figures the formula
+asks for six usable ways in every set of a three-set run and has no value
+at two sets, so the refusal would leave no relocating commit at all. The
+model therefore does not refuse commits, and ``sol_msg_two_ways`` retires a
+way in the relocating policy. A move that finds no target waits in the slot
+until a way frees, and the deadlock check covers that wait.
 
 Uncorrectable directory errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -697,104 +716,123 @@ processor time. The Makefile derives each run from its model by rewriting
 constant lines, and stops when a constant it names is not found. The runs
 ``sol_msg_slices_early``, ``sol_msg_take_early`` and ``sol_pipe_plan`` must
 stop with their counterexample, and every other run must end without
-error. The figures below come from rumur 2025.02.02 on an 8-thread machine
-shared with other work (load average near 22), two runs at a time. The
-time is the processor time of the run's one thread, so it does not depend
-on the load.
+error. The figures below come from one ``make -j2 model`` with rumur
+2025.02.02 on an 8-thread machine shared with other work (load average near
+7). The time is the processor time of the run's one thread, so it does not
+depend on the load.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - States
+     - Rules fired
      - Time
      - Result
    * - ``sol_msg``
      - 1,384,381
-     - 183 s
+     - 7,089,178
+     - 168 s
      - no error
    * - ``sol_msg_three_lines``
      - 1,215,262
-     - 146 s
+     - 4,834,677
+     - 136 s
      - no error
    * - ``sol_msg_three_lines_classic``
      - 922,935
-     - 118 s
+     - 3,710,058
+     - 104 s
      - no error
    * - ``sol_msg_three_lines_noninclusive``
      - 916,227
-     - 113 s
+     - 3,686,134
+     - 102 s
      - no error
    * - ``sol_msg_maintenance``
      - 1,500,303
-     - 189 s
+     - 6,581,539
+     - 163 s
      - no error
    * - ``sol_msg_maintenance_classic``
      - 149,679
-     - 16 s
+     - 626,395
+     - 14 s
      - no error
    * - ``sol_msg_maintenance_noninclusive``
      - 995,643
-     - 102 s
+     - 4,367,562
+     - 93 s
      - no error
    * - ``sol_msg_two_ways``
      - 496,029
-     - 86 s
+     - 2,937,002
+     - 73 s
      - no error
    * - ``sol_msg_two_ways_classic``
      - 44,532
-     - 6 s
+     - 221,760
+     - 5 s
      - no error
    * - ``sol_msg_two_ways_noninclusive``
      - 609,995
-     - 96 s
+     - 3,388,085
+     - 75 s
      - no error
    * - ``sol_msg_slices``
      - 754,791
-     - 95 s
+     - 2,994,192
+     - 78 s
      - no error
    * - ``sol_msg_slices_noninclusive``
      - 607,017
-     - 67 s
+     - 2,302,090
+     - 53 s
      - no error
    * - ``sol_msg_slices_early``
      - 30,041
-     - 3 s
+     - 89,213
+     - 2 s
      - ``race_slice_change_write_in_flight``
    * - ``sol_msg_take_early``
      - 798
+     - 1,809
      - under 1 s
      - ``race_writeback_relocated_take``
    * - ``sol_pipe``
      - 1,974,686
-     - 115 s
+     - 5,344,509
+     - 128 s
      - no error
    * - ``sol_pipe_plan``
      - 1,795
+     - 3,503
      - under 1 s
      - ``race_directory_row_back_to_back``
 
-The rows of the message model come from ``make model-<run>`` of the model
-in which a relocated way is never a victim, run one at a time beside other
-work (load average between 14 and 40). The three-line runs lost the states
-in which a miss took a relocated victim. Every other run kept its state
-count, because no line is homed in its relocation set, and the two runs
-with an expected counterexample still stop with it. The pipeline model
-was not run again.
+No run places a line past the mask. Every relocation leaves set 0, and a
+second one would need a miss there while the other line of set 0 is
+relocated, but a request for that line hits through its pointer. With a
+placement past the mask made an error, every run that can relocate or hold
+an LLC-absent line ends without error in the states of the table. Dropping
+the partition rule past the mask therefore changed no count, and the replay
+of a miss behind such a placement is in the model but no run reaches it. In
+``sol_msg_two_ways`` and ``sol_msg_two_ways_classic`` no line enters the
+retired way either, so their retirement walk has nothing to empty.
+``sol_msg_two_ways_noninclusive`` fills it through the WriteBack of an
+LLC-absent line.
 
-The memory write of a WriteBack whose set holds relocated lines in every way outside the retired ones is in the model, but no run reaches it. A move into a set with home lines keeps a way of the fixed partition mask free of relocated lines, and the two-way runs retire the way outside the mask, so a set with a home line is never left with relocated lines only. ``make model`` with that step gives every run the states of the table, and the three runs with a counterexample still stop with it. With the step replaced by an error, ``sol_msg_two_ways_noninclusive`` and ``sol_msg_three_lines_noninclusive`` still end without error, in the same 609,995 and 916,227 states.
+The memory write of a WriteBack whose set holds relocated lines in every way
+outside the retired ones is in the model, but no run reaches it either. Only
+a move past the mask can leave a set with home lines in that state. With the
+step made an error as well, the same runs end without error in the same
+states.
 
-The pipeline model takes the RAM row in the output stage, where the
-design now decodes and registers it, instead of at the read edge. Nothing
-can change the row in between, so the state count is the same as before.
-The figures of ``sol_pipe`` come from one ``make model-sol_pipe`` run of
-that model (115 s of processor time, 797 s on the shared machine). The
-other runs were not repeated. The other counterexamples
-are found with the constants named in each finding, in fewer than 60,000
-states and a few seconds. After the acknowledgement queue and the
-WriteBack re-allocation were added, ``race_writeback_second_snoop`` and
-``race_fill_behind_writeback`` were found again from ``sol_msg`` with the
-queue, in 21,746 and 16,434 states.
+The counterexamples of the other findings are found with the constants
+named in each finding, in fewer than 60,000 states and a few seconds. After
+the acknowledgement queue and the WriteBack re-allocation were added,
+``race_writeback_second_snoop`` and ``race_fill_behind_writeback`` were
+found again from ``sol_msg`` with the queue, in 21,746 and 16,434 states.
 
 Rumur's symmetry reduction is heuristic, so a state count depends on how
 the state is encoded. The wider request type of the maintenance requests

@@ -391,8 +391,8 @@ begin
   return directory[d].valid & !Busy(directory[d].line);
 end;
 
--- A placement keeps a victim of the partition in every set. Sets without home lines are
--- left out, because they stand for the rest of the slice, where 16 ways leave room for it.
+-- A placement within the mask keeps a victim of the partition in every set. Sets without home
+-- lines are left out, because they stand for the rest of the slice, where 16 ways leave room for it.
 function KeepsVictim(s: SetId; w: WayId): boolean;
 begin
   return !exists l: LineId do home[l] = s endexists
@@ -408,18 +408,19 @@ begin
             | (!llc[s][w].private & !llc[s][w].relocated & !Busy(llc[s][w].line)));
 end;
 
--- a move stays in its slice, and leaves the partition mask only when no target inside it is free
-function MoveTarget(s: SetId; w: WayId): boolean;
+function MaskTarget(s: SetId; w: WayId): boolean;
 begin
   return s != slot.fromSet & SliceOf(s) = SliceOf(slot.fromSet)
-         & TargetLegal(s, w) & KeepsVictim(s, w)
-         & (InMask(w)
-            | !exists r: SetId do
-                 exists v: WayId do
-                   r != slot.fromSet & SliceOf(r) = SliceOf(slot.fromSet) & InMask(v)
-                   & TargetLegal(r, v) & KeepsVictim(r, v)
-                 endexists
-               endexists);
+         & TargetLegal(s, w) & InMask(w) & KeepsVictim(s, w);
+end;
+
+-- A move stays in its slice and tries the partition mask under the rule first. Once no such
+-- target is left it takes any legal way without the rule, as a placement past the limit does.
+function MoveTarget(s: SetId; w: WayId): boolean;
+begin
+  return MaskTarget(s, w)
+         | (s != slot.fromSet & SliceOf(s) = SliceOf(slot.fromSet) & TargetLegal(s, w)
+            & !exists r: SetId do exists v: WayId do MaskTarget(r, v) endexists endexists);
 end;
 
 function HomeRoom(l: LineId; w: WayId): boolean;
