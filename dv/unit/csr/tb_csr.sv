@@ -43,7 +43,6 @@ module tb_csr;
   logic       [             2:0]                  pprot;
   logic                                           pready;
   data_t                                          prdata;
-  data_t                                          part_masks[NUM_PARTS];
   logic                                           pslverr;
   cfg_t                                           cfg;
   logic                                           quiesce;
@@ -64,40 +63,42 @@ module tb_csr;
   logic                                           full_ready;
   logic                                           full_err;
   logic       [  NUM_SLICES-1:0]                  slice_marked;
+  logic       [  NUM_SLICES-1:0]                  slice_relocating;
 
   sol_csr u_csr (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .apb_psel_i       (psel),
-      .apb_penable_i    (penable),
-      .apb_pwrite_i     (pwrite),
-      .apb_paddr_i      (paddr),
-      .apb_pwdata_i     (pwdata),
-      .apb_pstrb_i      (pstrb),
-      .apb_pprot_i      (pprot),
-      .apb_pready_o     (pready),
-      .apb_prdata_o     (prdata),
-      .apb_pslverr_o    (pslverr),
-      .cfg_o            (cfg),
-      .quiesce_o        (quiesce),
-      .slice_idle_i     (slice_idle),
-      .full_req_o       (full_req),
-      .full_jobs_o      (full_jobs),
-      .full_ready_i     (full_ready),
-      .full_err_i       (full_err),
-      .slice_marked_i   (slice_marked),
-      .slice_init_done_i(slice_init_done),
-      .maint_cmd_valid_o(maint_cmd_valid),
-      .maint_cmd_o      (maint_cmd),
-      .maint_by_way_o   (maint_by_way),
-      .maint_target_o   (maint_target),
-      .maint_done_i     (maint_done),
-      .maint_err_i      (maint_err),
-      .retire_start_o   (retire_start),
-      .retire_busy_i    (1'b0),
-      .slice_event_i    (slice_event),
-      .slice_err_i      (slice_err),
-      .irq_o            (irq)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .apb_psel_i         (psel),
+      .apb_penable_i      (penable),
+      .apb_pwrite_i       (pwrite),
+      .apb_paddr_i        (paddr),
+      .apb_pwdata_i       (pwdata),
+      .apb_pstrb_i        (pstrb),
+      .apb_pprot_i        (pprot),
+      .apb_pready_o       (pready),
+      .apb_prdata_o       (prdata),
+      .apb_pslverr_o      (pslverr),
+      .cfg_o              (cfg),
+      .quiesce_o          (quiesce),
+      .slice_idle_i       (slice_idle),
+      .full_req_o         (full_req),
+      .full_jobs_o        (full_jobs),
+      .full_ready_i       (full_ready),
+      .full_err_i         (full_err),
+      .slice_marked_i     (slice_marked),
+      .slice_relocating_i (slice_relocating),
+      .slice_init_done_i  (slice_init_done),
+      .maint_cmd_valid_o  (maint_cmd_valid),
+      .maint_cmd_o        (maint_cmd),
+      .maint_by_way_o     (maint_by_way),
+      .maint_target_o     (maint_target),
+      .maint_done_i       (maint_done),
+      .maint_err_i        (maint_err),
+      .retire_start_o     (retire_start),
+      .retire_busy_i      (1'b0),
+      .slice_event_i      (slice_event),
+      .slice_err_i        (slice_err),
+      .irq_o              (irq)
   );
 
   initial begin
@@ -847,6 +848,76 @@ module tb_csr;
     check(!quiesce, "commit ends");
   endtask
 
+  // most retired ways a commit may leave while a relocation can run
+  localparam int RETIRE_LIMIT = LLC_WAYS -
+      (DIR_WAYS * DIR_SETS + TRACKERS + 3 + LLC_SETS - 3) / (LLC_SETS - 2);
+
+  function automatic data_t high_ways(int count);
+    return data_t'(((1 << count) - 1) << (LLC_WAYS - count));
+  endfunction
+
+  function automatic data_t low_ways(int count);
+    return data_t'((1 << count) - 1);
+  endfunction
+
+  task automatic commit_outcome(input bit refuse, input cfg_t cfg_before, input string incl,
+                                input way_vec_t retire, input string what);
+    data_t status;
+    status = field("SOL_LLC_STATUS_INIT_DONE", 1);
+    if (refuse) status |= field("SOL_LLC_STATUS_COMMIT_REFUSED", 1);
+    expect_read(a_status, status, {what, ": STATUS"});
+    if (refuse) begin
+      check(cfg == cfg_before, {what, ": refused and nothing loaded"});
+    end else begin
+      check(cfg.incl == incl_policy_e'(hdr({"SOL_LLC_CFG_INCL_", incl})) &&
+            cfg.retired == retire, {what, ": accepted and loaded"});
+    end
+    expect_read(a_irq_status, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), {what, ": commit done"});
+    reg_write(a_irq_status, hdr("SOL_LLC_IRQ_COMMIT_DONE_MASK"), "IRQ_STATUS clear");
+  endtask
+
+  task automatic commit_case(input string incl, input data_t retire,
+                             input logic [NUM_SLICES-1:0] relocating, input bit refuse,
+                             input string what);
+    cfg_t cfg_before;
+    int   cycles;
+    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr({"SOL_LLC_CFG_INCL_", incl})), "CFG");
+    reg_write(a_retire, retire, "RETIRE");
+    cfg_before = cfg;
+    slice_relocating = relocating;
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    @(negedge clk);
+    wait_commit_end(cycles);
+    check(cycles <= 2, $sformatf("%s: quiesce lasts two cycles (took %0d)", what, cycles));
+    slice_relocating = '0;
+    commit_outcome(refuse, cfg_before, incl, way_vec_t'(retire), what);
+  endtask
+
+  // slice reports count only in the load cycle, the first idle cycle of the quiesce
+  task automatic commit_relocating_at_load(input logic [NUM_SLICES-1:0] earlier,
+                                           input logic [NUM_SLICES-1:0] at_load,
+                                           input data_t retire, input bit refuse,
+                                           input string what);
+    cfg_t cfg_before;
+    int   cycles;
+    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")), "CFG");
+    reg_write(a_retire, retire, "RETIRE");
+    cfg_before = cfg;
+    slice_idle = 8'hF7;
+    slice_relocating = earlier;
+    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
+    idle_cycles(6);
+    check(quiesce && cfg == cfg_before, {what, ": waiting for the busy slice"});
+    slice_idle = '1;
+    slice_relocating = at_load;
+    @(negedge clk);
+    slice_relocating = earlier;
+    wait_commit_end(cycles);
+    check(cycles == 0, {what, ": load in the first idle cycle"});
+    slice_relocating = '0;
+    commit_outcome(refuse, cfg_before, "CLASSIC", way_vec_t'(retire), what);
+  endtask
+
   task automatic test_commit();
     data_t cfg_value;
     data_t commit_done;
@@ -928,11 +999,10 @@ module tb_csr;
     check(retire_starts == 2, "a commit that adds a retired way starts the walk again");
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
 
-    // refused commits: reserved encodings, eight retired ways in the relocating policy, a
-    // partition left without a way, a partition mask of zero, and one-way masks that leave a
-    // relocation no way to take in the relocating policy
-    for (int p = 0; p < NUM_PARTS; p++) reg_read(a_part(p), part_masks[p], "PART_MASK");
-    for (int refusal = 2; refusal < 8; refusal++) begin
+    // refused commits: reserved encodings, K + 1 retired ways in the relocating policy, a
+    // partition left without a way, and a partition mask of zero
+    $display("retired way limit K = %0d", RETIRE_LIMIT);
+    for (int refusal = 2; refusal < 7; refusal++) begin
       data_t bad;
       data_t bad_retire;
       data_t active_before;
@@ -943,15 +1013,10 @@ module tb_csr;
         2: bad = field("SOL_LLC_CFG_INCL", 3);
         3: begin
           bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING"));
-          bad_retire = 32'h0000_FF00;
+          bad_retire = high_ways(RETIRE_LIMIT + 1);
         end
         4: bad_retire = 32'h0000_00F0;
         5: reg_write(a_part(9), '0, "PART_MASK[9] zero");
-        7: begin
-          bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING"));
-          bad_retire = '0;
-          for (int p = 0; p < NUM_PARTS; p++) reg_write(a_part(p), data_t'(1) << p, "PART_MASK");
-        end
         default: bad = field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_CLASSIC")) |
             field("SOL_LLC_CFG_SLICES", 3);
       endcase
@@ -976,33 +1041,50 @@ module tb_csr;
       reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
       reg_write(a_part(9), hdr("SOL_LLC_PART_MASK_RESET"), "PART_MASK[9]");
     end
-    for (int p = 0; p < NUM_PARTS; p++)
-      reg_write(a_part(p), part_masks[p], "PART_MASK");
 
-    // the same one-way masks leave a relocation a way once one way is in two masks
+    // one-way masks are accepted in the relocating policy, although every way is then the
+    // only way of some partition
     reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
     reg_write(a_retire, '0, "RETIRE");
     for (int p = 0; p < NUM_PARTS; p++) reg_write(a_part(p), data_t'(1) << p, "PART_MASK");
-    reg_write(a_part(15), 32'h0000_C000, "PART_MASK[15]");
-    reg_write(a_part(14), 32'h0000_C000, "PART_MASK[14]");
     reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
     @(negedge clk);
     wait_commit_end(cycles);
-    check(cfg.incl == POLICY_RELOCATING && cfg.part_mask[14] == 16'hC000,
-          "one-way masks with a way of two masks accepted in the relocating policy");
+    expect_read(a_status, field("SOL_LLC_STATUS_INIT_DONE", 1), "STATUS after the one-way masks");
+    begin
+      bit one_way;
+      one_way = cfg.incl == POLICY_RELOCATING && cfg.retired == '0;
+      for (int p = 0; p < NUM_PARTS; p++) one_way &= cfg.part_mask[p] == way_vec_t'(1 << p);
+      check(one_way, "one-way masks accepted in the relocating policy");
+    end
     reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
     for (int p = 0; p < NUM_PARTS; p++)
       reg_write(a_part(p), hdr("SOL_LLC_PART_MASK_RESET"), "PART_MASK");
 
-    // seven retired ways are accepted in the relocating policy
-    reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
-    reg_write(a_retire, 32'h0000_7F00, "RETIRE");
-    reg_write(a_commit, hdr("SOL_LLC_COMMIT_START_MASK"), "COMMIT");
-    @(negedge clk);
-    wait_commit_end(cycles);
-    check(cfg.incl == POLICY_RELOCATING && cfg.retired == 16'h7F00,
-          "seven retired ways in the relocating policy accepted");
-    reg_write(a_irq_status, commit_done, "IRQ_STATUS clear");
+    // limit K on both sides, for either policy and for the slices' reports
+    commit_case("RELOCATING", high_ways(RETIRE_LIMIT), '0, 1'b0,
+                "K retired ways with the shadow relocating");
+    check(cfg.part_mask == '1, "partition masks restored");
+    commit_case("RELOCATING", low_ways(RETIRE_LIMIT), 8'h10, 1'b0,
+                "K retired ways with the shadow relocating and a slice relocating");
+    commit_case("CLASSIC", high_ways(RETIRE_LIMIT + 1), '0, 1'b1,
+                "K + 1 retired ways with the active policy relocating");
+    commit_case("CLASSIC", high_ways(RETIRE_LIMIT), '0, 1'b0,
+                "K retired ways leaving the relocating policy");
+    commit_case("CLASSIC", high_ways(RETIRE_LIMIT + 1), 8'h04, 1'b1,
+                "K + 1 retired ways in the classic policy with one slice relocating");
+    commit_case("CLASSIC", high_ways(RETIRE_LIMIT + 1), '1, 1'b1,
+                "K + 1 retired ways in the classic policy with every slice relocating");
+    commit_case("CLASSIC", high_ways(RETIRE_LIMIT + 1), '0, 1'b0,
+                "K + 1 retired ways in the classic policy with no slice relocating");
+    commit_relocating_at_load(8'h00, 8'h80, low_ways(RETIRE_LIMIT + 1), 1'b1,
+                              "a slice relocating in the load cycle alone");
+    commit_relocating_at_load(8'h41, 8'h00, low_ways(RETIRE_LIMIT + 1), 1'b0,
+                              "slices relocating up to the cycle before the load");
+    commit_case("RELOCATING", low_ways(RETIRE_LIMIT), 8'h02, 1'b0,
+                "K retired ways entering the relocating policy with a slice relocating");
+    commit_case("RELOCATING", high_ways(RETIRE_LIMIT + 1), '0, 1'b1,
+                "K + 1 retired ways with both policies relocating");
 
     // the relocating policy is accepted and clears the refusal
     reg_write(a_cfg, field("SOL_LLC_CFG_INCL", hdr("SOL_LLC_CFG_INCL_RELOCATING")), "CFG");
@@ -1687,6 +1769,7 @@ module tb_csr;
     maint_done = 1'b0;
     maint_err = 1'b0;
     slice_marked = '0;
+    slice_relocating = '0;
     model_reset();
 
     a_status = addr_t'(hdr("SOL_LLC_STATUS_OFFSET"));
