@@ -65,6 +65,7 @@ module tb_reloc;
   loc_rec_t        [RELOC_SLOTS-1:0] loc;
   mem_line_t       [RELOC_SLOTS-1:0] lines;
   logic                              idle;
+  logic                              relocating;
 
   sol_reloc dut (
       .clk_i             (clk),
@@ -92,7 +93,8 @@ module tb_reloc;
       .wb_release_o      (wb_release),
       .loc_o             (loc),
       .lines_o           (lines),
-      .idle_o            (idle)
+      .idle_o            (idle),
+      .relocating_o      (relocating)
   );
 
   // bookkeeping
@@ -152,6 +154,7 @@ module tb_reloc;
   int p_pointer_lost = 3;
   bit force_lost = 1'b0;
   int p_take_drop = 5;
+  int p_retire = 0;
   int result_jitter = 3;
   int force_fails = 0;
   bit force_home_noway = 1'b0;
@@ -164,6 +167,8 @@ module tb_reloc;
   int ref_fall[LLC_SETS];
   int ref_ones;
   int ptr_ref;
+  way_vec_t retired_prev;
+  int rise_cycle;
 
   function automatic bit ever_set(int set, int from);
     return ref_bit[set] || ref_fall[set] > from;
@@ -204,6 +209,7 @@ module tb_reloc;
   int           grant_cycle      [RELOC_SLOTS];
   int           last_place       [RELOC_SLOTS];
   int           mlimit           [RELOC_SLOTS];
+  int           place_cycle      [RELOC_SLOTS];
   int           attempts         [RELOC_SLOTS];
   int           own              [RELOC_SLOTS];
   bit           wr_waiting;
@@ -229,6 +235,10 @@ module tb_reloc;
   int           n_both_busy;
   int           n_place_ops;
   int           n_resets;
+  int           n_fills;
+  int           n_retire_adds;
+  int           n_relocating;
+  int           n_return_alone;
 
   // driver state
 
@@ -248,6 +258,7 @@ module tb_reloc;
   take_req_t    take_q           [          $];
   set_t         bit_q_set        [          $];
   bit           bit_q_value      [          $];
+  way_vec_t     retire_q         [          $];
 
   function automatic void model_reset();
     for (int s = 0; s < RELOC_SLOTS; s++) begin
@@ -265,6 +276,7 @@ module tb_reloc;
     end
     ref_ones = LLC_SETS;
     ptr_ref = -1;
+    retired_prev = cfg.retired;
     wr_waiting = 1'b0;
   endfunction
 
@@ -517,8 +529,10 @@ module tb_reloc;
       data_rsp = other_beat();
     end
 
-    // bitmap
-    if (bit_q_set.size() > 0) begin
+    // retired ways, alone in their cycle, because no row write meets a commit's load
+    if (retire_q.size() > 0) begin
+      cfg.retired = retire_q.pop_front();
+    end else if (bit_q_set.size() > 0) begin
       bit_valid = 1'b1;
       bit_set   = bit_q_set.pop_front();
       bit_value = bit_q_value.pop_front();
@@ -657,6 +671,7 @@ module tb_reloc;
         if (issued.op == TP_MOVE_PLACE) check_search(slot, issued);
         if (issued.place == PLACE_ANY) n_place_any++;
         last_place[slot] = int'(issued.set);
+        place_cycle[slot] = cycle;
         n_place_ops++;
       end
       PH_HOME: expected.place = PLACE_HOME;
@@ -882,9 +897,30 @@ module tb_reloc;
         wbseen[slot][beat]  = 1'b0;
       end
     end
+
+    // a way leaving the retired mask sets every bit, seen from the next cycle on
+    if (|(retired_prev & ~cfg.retired)) begin
+      int filled;
+      filled = 0;
+      for (int set = 0; set < LLC_SETS; set++) begin
+        if (!ref_bit[set] && !(bit_valid && int'(bit_set) == set)) begin
+          ref_bit[set]  = 1'b1;
+          ref_rise[set] = cycle + 1;
+          ref_ones++;
+          filled++;
+          rise_cycle = cycle;
+        end
+      end
+      if (filled > 0) n_fills++;
+    end else if (cfg.retired != retired_prev && ref_ones < LLC_SETS) begin
+      n_retire_adds++;
+    end
+    retired_prev = cfg.retired;
+
     if (bit_valid && ref_bit[bit_set] != bit_value) begin
       ref_bit[bit_set] = bit_value;
       if (bit_value) begin
+        rise_cycle = cycle;
         ref_rise[bit_set] = cycle + 1;
         ref_ones++;
       end else begin
@@ -897,11 +933,17 @@ module tb_reloc;
   // lines, records, free slots and idle, registered on the events of the cycle before
   function automatic void check_state();
     bit any_busy;
+    bit any_relocation;
+    bit any_entry;
     any_busy = 1'b0;
+    any_relocation = 1'b0;
+    any_entry = 1'b0;
     for (int s = 0; s < RELOC_SLOTS; s++) begin
       bit busy;
       busy = ph[s] != PH_FREE;
       if (busy) any_busy = 1'b1;
+      if (busy && kind[s] == MOVE_RELOCATE) any_relocation = 1'b1;
+      if (loc[s].dir_valid) any_entry = 1'b1;
       if (busy) begin
         check(!slot_free[s] && lines[s].valid && lines[s].line == mline[s], $sformatf(
               "busy slot %0d shows free %0d line valid %0d line %h, expected %h",
@@ -965,6 +1007,15 @@ module tb_reloc;
     end
     check(idle == (!any_busy && slot_free == '1), $sformatf(
           "idle_o is %0d with free slots %b", idle, slot_free));
+    check(relocating == any_relocation && relocating == any_entry, $sformatf(
+          "relocating_o is %0d with a relocation %0s and entry records %b%b",
+          relocating,
+          any_relocation ? "held" : "not held",
+          loc[1].dir_valid,
+          loc[0].dir_valid
+          ));
+    if (relocating) n_relocating++;
+    if (any_busy && !any_relocation) n_return_alone++;
     if (ph[0] != PH_FREE && ph[1] != PH_FREE) n_both_busy++;
   endfunction
 
@@ -996,8 +1047,8 @@ module tb_reloc;
   endfunction
 
   function automatic void check_reset();
-    check(slot_free == '1 && op_valid == '0 && !wr_valid && !wbdata_valid && !wb_release_valid,
-          "outputs active during reset");
+    check(slot_free == '1 && op_valid == '0 && !wr_valid && !wbdata_valid && !wb_release_valid &&
+          !relocating, "outputs active during reset");
     for (int s = 0; s < RELOC_SLOTS; s++) begin
       check(!lines[s].valid && !loc[s].llc_valid && !loc[s].dir_valid, $sformatf(
             "slot %0d shows a line or record during reset", s));
@@ -1032,17 +1083,18 @@ module tb_reloc;
     if (wbdata_valid)
       $display("%0d: writeback entry %0d beat %0d", cycle, wbdata.entry, wbdata.beat);
     if (wb_release_valid) $display("%0d: release entry %0d", cycle, wb_release.entry);
-    $display("%0d: free %b idle %0d lines %0d%0d", cycle, slot_free, idle, lines[1].valid,
-             lines[0].valid);
+    if (retired_prev != cfg.retired) $display("%0d: retired %h", cycle, cfg.retired);
+    $display("%0d: free %b idle %0d relocating %0d lines %0d%0d", cycle, slot_free, idle,
+             relocating, lines[1].valid, lines[0].valid);
   endfunction
 
   // +dump prints every output whose valid is set, to compare two runs line by line
   always @(negedge clk) begin
     if (dump) begin
-      $display("%0d: %b %b %h %h %b %h %b %h %b %h %h %h %b", cycle, slot_free, op_valid,
+      $display("%0d: %b %b %h %h %b %h %b %h %b %h %h %h %b %b", cycle, slot_free, op_valid,
                op_valid[1] ? op[1] : '0, op_valid[0] ? op[0] : '0, wr_valid, wr_valid ? wr : '0,
                wbdata_valid, wbdata_valid ? wbdata : '0, wb_release_valid,
-               wb_release_valid ? wb_release : '0, loc, lines, idle);
+               wb_release_valid ? wb_release : '0, loc, lines, idle, relocating);
     end
     if (trace && rst_n) trace_cycle();
     if (!rst_n) begin
@@ -1072,6 +1124,7 @@ module tb_reloc;
     take_q.delete();
     bit_q_set.delete();
     bit_q_value.delete();
+    retire_q.delete();
     cycles(length);
     #2;
     rst_n = 1'b1;
@@ -1119,6 +1172,18 @@ module tb_reloc;
     cfg.reloc_limit = RELOC_LIMIT_W'(limit);
   endtask
 
+  // ways retired, given back, both or neither, as a commit may load them
+  function automatic way_vec_t next_retired();
+    way_vec_t current;
+    current = (retire_q.size() > 0) ? retire_q[$] : cfg.retired;
+    unique case ($urandom % 4)
+      0: return current & way_vec_t'($urandom);
+      1: return current | way_vec_t'($urandom);
+      2: return way_vec_t'($urandom);
+      default: return current;
+    endcase
+  endfunction
+
   task automatic random_moves(int count, int percent_reloc, string phase);
     int waited;
     for (int move = 0; move < count; move++) begin
@@ -1132,6 +1197,7 @@ module tb_reloc;
       end
       if (waited == 5000) wait_idle(0, phase);
       queue_take(chance(percent_reloc) ? MOVE_RELOCATE : MOVE_RETURN, chance(p_dirty), -1, -1);
+      if (chance(p_retire)) retire_q.push_back(next_retired());
       cycles(rand_range(0, 6));
 
       // the limit register acts at once, a slot keeps the value it sampled at the hand-over
@@ -1164,6 +1230,16 @@ module tb_reloc;
           "single bit %0d home %0d: placement at %0d", target, home, last_place[0]));
   endtask
 
+  // first set of the reference bitmap in search order, -1 while the pointer is unknown
+  function automatic int first_in_order(int home);
+    for (int step = 0; step < LLC_SETS && ptr_ref >= 0; step++) begin
+      int set;
+      set = search_order(ptr_ref, step);
+      if (set != home && ref_bit[set]) return set;
+    end
+    return -1;
+  endfunction
+
   // a few bits anywhere, the placement must go to the first of them in search order
   task automatic few_bits(int count);
     int chosen[$];
@@ -1179,12 +1255,7 @@ module tb_reloc;
     if (chance(30)) chosen.push_back(home);
     foreach (chosen[index]) queue_bit(chosen[index], 1'b1);
     cycles(count + 3);
-    expected = -1;
-    for (int step = 0; step < LLC_SETS && expected < 0 && ptr_ref >= 0; step++) begin
-      int set;
-      set = search_order(ptr_ref, step);
-      if (set != home && ref_bit[set]) expected = set;
-    end
+    expected = first_in_order(home);
     queue_take(MOVE_RELOCATE, chance(50), 0, home);
     wait_idle(3000, "few bits");
     check(expected < 0 || last_place[0] == expected, $sformatf(
@@ -1253,6 +1324,129 @@ module tb_reloc;
       check(last_place[0] == target, $sformatf(
             "home %0d at the pointer, bit %0d: placement at %0d", home, target, last_place[0]));
     end
+    p_bit = 20;
+    p_replay = 30;
+  endtask
+
+  task automatic change_retired(way_vec_t value);
+    retire_q.push_back(value);
+    while (retire_q.size() > 0) cycles(1);
+    cycles(2);
+  endtask
+
+  // one relocation into slot 0, placed where the reference bitmap says
+  task automatic place_first(int home, string what);
+    int expected;
+    int placed_before;
+    expected = first_in_order(home);
+    placed_before = n_place_ops;
+    queue_take(MOVE_RELOCATE, chance(50), 0, home);
+    wait_idle(3000, what);
+    check(n_place_ops == placed_before + 1 && expected >= 0 && last_place[0] == expected,
+          $sformatf("%s: placement at %0d, expected %0d", what, last_place[0], expected));
+  endtask
+
+  function automatic way_vec_t one_way_outside(way_vec_t mask);
+    way_vec_t way;
+    if (mask == '1) return '0;
+    do way = way_vec_t'(1 << rand_range(0, LLC_WAYS - 1)); while (|(way & mask));
+    return way;
+  endfunction
+
+  function automatic way_vec_t one_way_inside(way_vec_t mask);
+    way_vec_t way;
+    if (mask == '0) return '0;
+    do way = way_vec_t'(1 << rand_range(0, LLC_WAYS - 1)); while (!(|(way & mask)));
+    return way;
+  endfunction
+
+  // commits that retire ways leave the bitmap alone, those that give ways back fill it
+  task automatic phase_fill();
+    int home;
+    int target;
+    int placed_before;
+    int fills_before;
+    int compared;
+    int bit_latency[int];
+    int fill_latency[int];
+    way_vec_t retired;
+    p_bit = 0;
+    p_replay = 0;
+    force_fails = 0;
+    wait_idle(2000, "fill");
+    fills_before = n_fills;
+    compared = 0;
+    for (int round = 0; round < 12; round++) begin
+      int pointer;
+
+      // ways added, or the mask written again unchanged
+      if (cfg.retired == '1) change_retired('0);
+      clear_bitmap();
+      pointer = (ptr_ref < 0) ? 0 : ptr_ref;
+      target = (pointer + rand_range(LLC_SETS / 4, LLC_SETS - 1)) % LLC_SETS;
+      do home = rand_range(0, LLC_SETS - 1); while (home == target);
+      queue_bit(target, 1'b1);
+      cycles(3);
+      unique case (round % 3)
+        0: retired = cfg.retired | one_way_outside(cfg.retired);
+        1: retired = cfg.retired | way_vec_t'($urandom);
+        default: retired = cfg.retired;
+      endcase
+      change_retired(retired);
+      place_first(home, $sformatf("round %0d, retired %h kept the bitmap", round, retired));
+
+      // a way given back, alone, with others retired, or followed at once by a retirement
+      if (cfg.retired == '0) change_retired(one_way_outside('0));
+      clear_bitmap();
+      queue_bit(target, 1'b1);
+      cycles(3);
+      retired = cfg.retired & ~one_way_inside(cfg.retired);
+      if (round % 3 == 1) retired |= one_way_outside(cfg.retired);
+      retire_q.push_back(retired);
+      if (round % 3 == 2) retire_q.push_back(retired | one_way_outside(retired));
+      while (retire_q.size() > 0) cycles(1);
+      cycles(2);
+      home = (round % 2 == 0) ? ptr_ref : rand_range(0, LLC_SETS - 1);
+      place_first(home, $sformatf("round %0d, retired %h filled the bitmap", round, cfg.retired));
+
+      // a slot searching an empty bitmap, given a set by a row write or by a fill at the
+      // same offset from its hand-over, must issue its placement in the same cycle
+      if (cfg.retired == '0) change_retired(one_way_outside('0));
+      clear_bitmap();
+      placed_before = n_place_ops;
+      queue_take(MOVE_RELOCATE, chance(50), 0, -1);
+      while (ph[0] != PH_SEARCH) cycles(1);
+      while (cycle < take_cycle[0] + 20 + round / 2) cycles(1);
+      check(n_place_ops == placed_before, $sformatf(
+            "round %0d: the slot placed on an empty bitmap", round));
+      if (round % 2 == 0) begin
+        do target = rand_range(0, LLC_SETS - 1); while (target == int'(mhome[0]));
+        queue_bit(target, 1'b1);
+      end else begin
+        retire_q.push_back(cfg.retired & ~one_way_inside(cfg.retired));
+      end
+      wait_idle(3000, "search during the fill");
+      check(n_place_ops == placed_before + 1, $sformatf(
+            "round %0d: the waiting slot placed %0d times", round, n_place_ops - placed_before));
+      if (round % 2 == 0) begin
+        bit_latency[rise_cycle-take_cycle[0]] = place_cycle[0] - rise_cycle;
+      end else begin
+        fill_latency[rise_cycle-take_cycle[0]] = place_cycle[0] - rise_cycle;
+      end
+    end
+    foreach (fill_latency[offset]) begin
+      if (bit_latency.exists(offset)) begin
+        compared++;
+        check(fill_latency[offset] == bit_latency[offset], $sformatf(
+              "fill %0d cycles after the hand-over placed after %0d cycles, a row write after %0d",
+              offset,
+              fill_latency[offset],
+              bit_latency[offset]
+              ));
+      end
+    end
+    check(compared >= 4, $sformatf("fill: %0d offsets compared with a row write", compared));
+    check(n_fills >= fills_before + 18, "fill: every way given back filled the bitmap");
     p_bit = 20;
     p_replay = 30;
   endtask
@@ -1334,10 +1528,12 @@ module tb_reloc;
     wait_idle(3000, "lost entry, clean");
     queue_take(MOVE_RELOCATE, 1'b1, 0, -1);
     wait_idle(3000, "lost entry, dirty");
+    p_home_replay = 50;
     for (int move = 0; move < 8; move++) begin
       queue_take(chance(50) ? MOVE_RELOCATE : MOVE_RETURN, chance(50), -1, -1);
     end
     wait_idle(8000, "lost entry beside returns");
+    p_home_replay = 10;
     force_lost = 1'b0;
     check(n_lost_clean > clean_before && n_lost_dirty > dirty_before,
           "lost entry: expected a dropped clean line and a written back dirty line");
@@ -1376,7 +1572,9 @@ module tb_reloc;
               "set %0d untouched since reset, the placement went to %0d", kept, last_place[0]));
         p_bit = 20;
       end
+      p_retire = 8;
       random_moves(12, 60, "after reset");
+      p_retire = 0;
     end
   endtask
 
@@ -1400,8 +1598,11 @@ module tb_reloc;
     #2;
     rst_n = 1'b1;
 
+    p_retire = 8;
     random_moves(150, 60, "random");
+    p_retire = 0;
     phase_empty_bitmap();
+    phase_fill();
     phase_limit();
     phase_replays();
     phase_full_home();
@@ -1422,6 +1623,7 @@ module tb_reloc;
     p_grant = 90;
     p_ready = 95;
     result_jitter = 0;
+    p_retire = 8;
     random_moves(150, 50, "fast");
 
     covered("relocations", n_relocations, 100);
@@ -1439,10 +1641,16 @@ module tb_reloc;
     covered("clean lines dropped after a lost entry", n_lost_clean, 2);
     covered("dirty lines written back after a lost entry", n_lost_dirty, 2);
     covered("cleared ways replayed", n_clear_replay, 1);
+    covered("bitmap fills", n_fills, 20);
+    covered("retirements that leave clear bits alone", n_retire_adds, 6);
+    covered("cycles with a relocation held", n_relocating, 1000);
+    covered("cycles with returns alone", n_return_alone, 200);
     $display("relocations %0d, returns placed %0d dropped %0d written back %0d", n_relocations,
              n_return_way, n_return_drop, n_return_wb);
     $display("PLACE_ANY %0d, home replays %0d, drops %0d, wraps %0d, group crossings %0d",
              n_place_any, n_home_replay, n_drop, n_search_wrap, n_group_cross);
+    $display("fills %0d, retirements without a fill %0d, cycles with a relocation held %0d",
+             n_fills, n_retire_adds, n_relocating);
     $display("resets %0d, longest move %0d cycles, longest time owed by the unit in a move %0d",
              n_resets, longest_move, longest_own);
     $display("%0d cycles in all", cycle);
