@@ -69,11 +69,12 @@ module tb_slice;
   logic                          maint_err;
   logic                          walk_grant;
   logic                          walk_res_valid;
-  // the walker result, the walk's share and the mark report are not used here
+  // the walker result, the walk's share and the mark and relocation reports are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   tp_res_t                       walk_res;
   logic [1:0]                    walk_spend;
   logic                          marked;
+  logic                          relocating;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sol_slice dut (
@@ -85,6 +86,7 @@ module tb_slice;
       .idle_o         (idle),
       .empty_o        (empty),
       .marked_o       (marked),
+      .relocating_o   (relocating),
       .job_cache_i    (1'b0),
       .marks_clear_i  (1'b0),
       .init_done_o    (init_done),
