@@ -409,7 +409,7 @@ A commit whose shadow CFG.SLICES differs from ACTIVE_CFG.SLICES, or whose shadow
 The reset policy is relocating. A commit is refused in these cases:
 
 * CFG.INCL or CFG.SLICES holds the reserved encoding 3,
-* the shadow or the active policy is relocating and RETIRE has more than K ways set (below), because a relocation could then find no target,
+* the shadow or the active policy is relocating, or a slice reports in the load cycle that a relocation slot holds a line it relocates (``relocating_o`` of the slice), and RETIRE has more than K ways set (below), because a relocation could then find no target,
 * RETIRE covers every way of some PART_MASK, a mask of zero included, because that partition could never allocate,
 * the commit leaves the non-inclusive policy, or changes the slice count while the policy is non-inclusive, and a directory set of an active slice is marked, because a line whose LLC-absent entry was lost is then protected only by the mark,
 * the commit needs a walker job that its full quiesce did not run, because a shadow was written after COMMIT,
@@ -421,7 +421,7 @@ The limit K of retired ways keeps, in every slice at every time, a way that a re
 
    K = 16 - \left\lceil \frac{16 D + T + 3}{L - 2} \right\rceil
 
-which is 7 at full size (L = 4,096, D = 2,048, T = 60), 2 in the reduced build (L = 16, D = 8, T = 60) and 5 at the layout sizes (L = 16, D = 8, T = 12). The limit also holds for a commit that leaves the relocating policy, because the relocating slot can still be placing a line of the relocating policy under the new configuration.
+which is 7 at full size (L = 4,096, D = 2,048, T = 60), 2 in the reduced build (L = 16, D = 8, T = 60) and 5 at the layout sizes (L = 16, D = 8, T = 12). The limit also holds for a commit that leaves the relocating policy, and for any commit while a slot still relocates, because the slot places its line under the new configuration.
 
 A commit can leave a partition, in some set, only ways that hold relocated lines, because the check does not read the rows. It is accepted, and the partition's misses in that set move such a line out (chapter on relocation, section Move-on sequence).
 

@@ -37,7 +37,7 @@ Relocation bitmap
 
 ``sol_reloc`` keeps one bit per LLC set (``LLC_SETS`` bits in flops). The bit is set when the set has a way that is not retired and not quarantined and that is either invalid or valid without holders and not relocated. A second level keeps one bit per group of 64 sets, the OR of its group (one group in the reduced build).
 
-The tag pipeline recomputes the bit of a set from the row it writes, in the cycle of every row write, and sends it to ``sol_reloc`` (``bit_valid``, ``bit_set``, ``bit_value``). Since every tag change passes through that write, the bitmap is exact for the active retired mask. After reset every bit is one, which matches the invalid rows written by initialization. A commit that adds retired ways can leave bits set that no longer hold. This is safe, because the bitmap is only a hint and the placement operation decides on the row itself, and such a bit is rewritten by the next operation on its set, which is at the latest the retirement walk's read or the failed placement. A commit that removes ways from the retired mask could leave bits clear although the ways it frees are invalid, so every bit is set in the cycle after such a load, whatever else the commit changes.
+The tag pipeline recomputes the bit of a set from the row it writes, in the cycle of every row write, and sends it to ``sol_reloc`` (``bit_valid``, ``bit_set``, ``bit_value``). Since every tag change passes through that write, the bitmap is exact for the active retired mask. After reset every bit is one, which matches the invalid rows written by initialization. A commit that adds retired ways can leave bits set that no longer hold. This is safe, because the bitmap is only a hint and the placement operation decides on the row itself, and such a bit is rewritten by the next operation on its set, which is at the latest the retirement walk's read or the failed placement. A commit that removes ways from the retired mask could leave bits clear although the ways it frees are invalid, so every bit is set in the cycle after such a load, whatever else the commit changes. A row write in that cycle would take precedence, but none can occur, because the pipelines are empty at a load.
 
 A search takes two cycles. The first finds the first group at or after a rotating pointer whose bit is set, wrapping around, and the second finds the first set of that group at or after the pointer whose bit is set, wrapping within the group, the victim's home set and the set it left excluded. The pointer then moves to the set after the one found, or after the searched group when nothing was found, so a failed search never repeats itself. One search starts per cycle in the slice, and the slots take turns.
 
@@ -363,7 +363,7 @@ Ports
 Verification
 ------------
 
-The unit testbench (``dv/unit/reloc``) runs ``sol_reloc`` with 256 sets in four groups on seeds 1 and 2 (``make unit-reloc``) and at full size on seed 3 (``make unit-reloc_full``). A model of the tag pipeline grants the move operations after a random delay and answers each with a result at least six cycles later. Placements replay at random or for a forced number of tries, home placements find no way or are cancelled, and pointer operations replay now and then. Hand-overs go only to free slots and relocations only to the first slot, each followed by its two data beats three and four cycles later, and some returns are handed over for a drop. Tracker results and data beats for other destinations are mixed in, the write port withholds its ready at random, and bitmap updates arrive at random.
+The unit testbench (``dv/unit/reloc``) runs ``sol_reloc`` with 256 sets in four groups on seeds 1 and 2 (``make unit-reloc``) and at full size on seed 3 (``make unit-reloc_full``). A model of the tag pipeline grants the move operations after a random delay and answers each with a result at least six cycles later. Placements replay at random or for a forced number of tries, home placements find no way or are cancelled, and pointer operations replay now and then. Hand-overs go only to free slots and relocations only to the first slot, each followed by its two data beats three and four cycles later, and some returns are handed over for a drop. Tracker results and data beats for other destinations are mixed in, the write port withholds its ready at random, and bitmap updates arrive at random. The retired mask changes at random and in a directed phase, by removing ways, adding them or both, and the model sets every bit when it loses a way. A slot that searches an empty bitmap must place its line as many cycles after a refill as after a row write. ``relocating_o`` is checked in every cycle against the slots that hold a relocation.
 
 A reference model keeps the bitmap and the search pointer and checks each placement target against the search order (the rest of the pointer's group, the start of that group, then the following groups), allowing for bits that changed while the search ran. It follows each slot through its sequence and checks every operation field by field, the placement mode against ``reloc_limit`` as sampled at the hand-over, every write, writeback beat and release with its data and poison, and the location records, lines, free bits and ``idle_o`` in every cycle. It also checks the handshakes and bounds the cycles a slot spends of its own on each move.
 
