@@ -5222,10 +5222,15 @@ package sol_tests_pkg;
       return worst_s;
     endfunction
 
+    // more retired ways than a commit may leave while the shadow or the active policy relocates
+    function bit over_retire_limit(int unsigned incl, int unsigned active, logic [15:0] retire);
+      return (incl == INCL_RELOCATING || active == INCL_RELOCATING) && $countones(retire) > RELOC_RETIRE_LIMIT;
+    endfunction
+
     // refusal rules of a commit from the active policy
     function bit moveon_refusal(int unsigned incl, int unsigned active, logic [15:0] masks[NUM_PARTS],
                                 logic [15:0] retire);
-      if ((incl == INCL_RELOCATING || active == INCL_RELOCATING) && $countones(retire) > RELOC_RETIRE_LIMIT) return 1'b1;
+      if (over_retire_limit(incl, active, retire)) return 1'b1;
       for (int unsigned p = 0; p < NUM_PARTS; p++) if ((masks[p] & ~retire) == '0) return 1'b1;
       return 1'b0;
     endfunction
@@ -5374,8 +5379,7 @@ package sol_tests_pkg;
         retire &= ~pick_way(retire & ~moveon_retire);
       if (!moveon_refusal(incl, moveon_incl, masks, retire)) return;
       for (int unsigned p = 0; p < NUM_PARTS; p++) if (!used_part(p)) masks[p] = 16'hFFFF;
-      while ((incl == INCL_RELOCATING || moveon_incl == INCL_RELOCATING) && $countones(retire) > RELOC_RETIRE_LIMIT)
-        retire &= ~pick_way(retire);
+      while (over_retire_limit(incl, moveon_incl, retire)) retire &= ~pick_way(retire);
       for (int unsigned p = 1; p <= MOVEON_PARTS; p++) if ((masks[p] & ~retire) == '0) retire &= ~masks[p];
       if (moveon_refusal(incl, moveon_incl, masks, retire)) retire = '0;
     endfunction

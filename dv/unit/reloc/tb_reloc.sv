@@ -1346,17 +1346,10 @@ module tb_reloc;
           $sformatf("%s: placement at %0d, expected %0d", what, last_place[0], expected));
   endtask
 
-  function automatic way_vec_t one_way_outside(way_vec_t mask);
+  function automatic way_vec_t one_way_of(way_vec_t allowed);
     way_vec_t way;
-    if (mask == '1) return '0;
-    do way = way_vec_t'(1 << rand_range(0, LLC_WAYS - 1)); while (|(way & mask));
-    return way;
-  endfunction
-
-  function automatic way_vec_t one_way_inside(way_vec_t mask);
-    way_vec_t way;
-    if (mask == '0) return '0;
-    do way = way_vec_t'(1 << rand_range(0, LLC_WAYS - 1)); while (!(|(way & mask)));
+    if (allowed == '0) return '0;
+    do way = way_vec_t'(1 << rand_range(0, LLC_WAYS - 1)); while (!(|(way & allowed)));
     return way;
   endfunction
 
@@ -1388,7 +1381,7 @@ module tb_reloc;
       queue_bit(target, 1'b1);
       cycles(3);
       unique case (round % 3)
-        0: retired = cfg.retired | one_way_outside(cfg.retired);
+        0: retired = cfg.retired | one_way_of(~cfg.retired);
         1: retired = cfg.retired | way_vec_t'($urandom);
         default: retired = cfg.retired;
       endcase
@@ -1396,14 +1389,14 @@ module tb_reloc;
       place_first(home, $sformatf("round %0d, retired %h kept the bitmap", round, retired));
 
       // a way given back, alone, with others retired, or followed at once by a retirement
-      if (cfg.retired == '0) change_retired(one_way_outside('0));
+      if (cfg.retired == '0) change_retired(one_way_of('1));
       clear_bitmap();
       queue_bit(target, 1'b1);
       cycles(3);
-      retired = cfg.retired & ~one_way_inside(cfg.retired);
-      if (round % 3 == 1) retired |= one_way_outside(cfg.retired);
+      retired = cfg.retired & ~one_way_of(cfg.retired);
+      if (round % 3 == 1) retired |= one_way_of(~cfg.retired);
       retire_q.push_back(retired);
-      if (round % 3 == 2) retire_q.push_back(retired | one_way_outside(retired));
+      if (round % 3 == 2) retire_q.push_back(retired | one_way_of(~retired));
       while (retire_q.size() > 0) cycles(1);
       cycles(2);
       home = (round % 2 == 0) ? ptr_ref : rand_range(0, LLC_SETS - 1);
@@ -1411,7 +1404,7 @@ module tb_reloc;
 
       // a slot searching an empty bitmap, given a set by a row write or by a fill at the
       // same offset from its hand-over, must issue its placement in the same cycle
-      if (cfg.retired == '0) change_retired(one_way_outside('0));
+      if (cfg.retired == '0) change_retired(one_way_of('1));
       clear_bitmap();
       placed_before = n_place_ops;
       queue_take(MOVE_RELOCATE, chance(50), 0, -1);
@@ -1423,7 +1416,7 @@ module tb_reloc;
         do target = rand_range(0, LLC_SETS - 1); while (target == int'(mhome[0]));
         queue_bit(target, 1'b1);
       end else begin
-        retire_q.push_back(cfg.retired & ~one_way_inside(cfg.retired));
+        retire_q.push_back(cfg.retired & ~one_way_of(cfg.retired));
       end
       wait_idle(3000, "search during the fill");
       check(n_place_ops == placed_before + 1, $sformatf(
