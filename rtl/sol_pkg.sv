@@ -479,6 +479,7 @@ package sol_pkg;
     logic       mem_write;
     logic       absent;
     logic       dvic_absent;
+    logic       cancel;
   } tp_res_t;
 
   typedef struct packed {
@@ -489,6 +490,13 @@ package sol_pkg;
     dir_set_t dir_set;
     dir_way_t dir_way;
   } loc_rec_t;
+
+  // a way that a move-on freed, kept from relocation placements until its read's result
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    way_t way;
+  } way_rec_t;
 
   // relocation
 
@@ -513,6 +521,13 @@ package sol_pkg;
     logic       drop;
     set_t       source;
   } reloc_take_t;
+
+  // ways of one set that a holding slot's placements found cancelled, locked for every operation
+  typedef struct packed {
+    logic     valid;
+    set_t     set;
+    way_vec_t ways;
+  } reloc_skip_t;
 
   // data array
 

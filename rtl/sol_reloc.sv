@@ -44,6 +44,8 @@ module sol_reloc
     output loc_rec_t  [RELOC_SLOTS-1:0] loc_o,
     output mem_line_t [RELOC_SLOTS-1:0] lines_o,
     output logic                        idle_o,
+    output logic                        hold_o,
+    output reloc_skip_t [RELOC_SLOTS-1:0] skip_o,
     output logic                        relocating_o
 );
 
@@ -262,5 +264,8 @@ module sol_reloc
     `SOL_ASSERT(op_held, op_valid_o[slot] && !op_grant_i[slot] |=> $stable(op_o[slot]), clk_i,
                 rst_ni)
   end
+
+  assign hold_o = 1'b0;
+  assign skip_o = '0;
 
 endmodule

@@ -137,6 +137,13 @@ module sol_slice
   logic                              slot_kick;
   mem_line_t       [RELOC_SLOTS-1:0] slot_lines;
   logic                              take_valid;
+  logic            [   TRACKERS-1:0] owed;
+  way_rec_t        [   TRACKERS-1:0] reserve;
+  logic                              turn_kick;
+  logic            [RELOC_SLOTS-1:0] skip_valid_q;
+  logic                              slot_hold;
+  reloc_skip_t     [RELOC_SLOTS-1:0] slot_skip;
+  logic                              slot_relocating;
   reloc_take_t                       take;
   logic                              bit_valid;
   set_t                              bit_set;
@@ -236,6 +243,9 @@ module sol_slice
       .mem_lines_i       (mem_lines),
       .slot_lines_i      (slot_lines),
       .slot_kick_i       (slot_kick),
+      .hold_i            (slot_hold),
+      .owed_o            (owed),
+      .reserve_o         (reserve),
       .wr_resp_valid_i   (wr_resp_valid),
       .wr_resp_line_i    (wr_resp_line),
       .wr_resp_err_i     (wr_resp_err),
@@ -273,6 +283,10 @@ module sol_slice
       .move_i          (move),
       .move_grant_o    (move_grant),
       .slot_loc_i      (slot_loc),
+      .slot_skip_i     (slot_skip),
+      .owed_i          (owed),
+      .reserve_i       (reserve),
+      .turn_kick_o     (turn_kick),
       .slot_free_i     (slot_free),
       .take_valid_o    (take_valid),
       .take_o          (take),
@@ -328,13 +342,20 @@ module sol_slice
       .loc_o             (slot_loc),
       .lines_o           (slot_lines),
       .idle_o            (reloc_idle),
-      .relocating_o      (relocating_o)
+      .hold_o            (slot_hold),
+      .skip_o            (slot_skip),
+      .relocating_o      (slot_relocating)
   );
 
-  // a slot that frees or drops a location lets replayed operations try again
+  // a relocation is decided from a home pass that clears a pointer until its line is placed
+  assign relocating_o = slot_relocating || |owed || (take_valid && take.kind == MOVE_RELOCATE);
+
+  // A slot that frees, drops a location or clears its skipped ways, or a new turn of the
+  // relocating slot, lets replayed operations try again.
   always_comb begin
-    slot_kick = 1'b0;
+    slot_kick = turn_kick;
     for (int s = 0; s < RELOC_SLOTS; s++) begin
+      slot_kick |= skip_valid_q[s] && !slot_skip[s].valid;
       slot_kick |= slot_free[s] && !slot_free_q[s];
       slot_kick |= slot_rec_q[s][0] && !slot_loc[s].llc_valid;
       slot_kick |= slot_rec_q[s][1] && !slot_loc[s].dir_valid;
@@ -343,12 +364,14 @@ module sol_slice
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_free_q <= '1;
-      slot_rec_q  <= '0;
+      slot_free_q  <= '1;
+      slot_rec_q   <= '0;
+      skip_valid_q <= '0;
     end else begin
       slot_free_q <= slot_free;
       for (int s = 0; s < RELOC_SLOTS; s++) begin
-        slot_rec_q[s] <= {slot_loc[s].dir_valid, slot_loc[s].llc_valid};
+        slot_rec_q[s]   <= {slot_loc[s].dir_valid, slot_loc[s].llc_valid};
+        skip_valid_q[s] <= slot_skip[s].valid;
       end
     end
   end

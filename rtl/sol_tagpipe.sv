@@ -29,6 +29,12 @@ module sol_tagpipe
     input  tp_op_t      [RELOC_SLOTS-1:0] move_i,
     output logic        [RELOC_SLOTS-1:0] move_grant_o,
     input  loc_rec_t    [RELOC_SLOTS-1:0] slot_loc_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  reloc_skip_t [RELOC_SLOTS-1:0] slot_skip_i,
+    input  logic        [   TRACKERS-1:0] owed_i,
+    input  way_rec_t    [   TRACKERS-1:0] reserve_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          turn_kick_o,
     input  logic        [RELOC_SLOTS-1:0] slot_free_i,
     output logic                          take_valid_o,
     output reloc_take_t                   take_o,
@@ -730,5 +736,7 @@ module sol_tagpipe
                 clk_i, rst_ni)
   end
 `endif
+
+  assign turn_kick_o = 1'b0;
 
 endmodule

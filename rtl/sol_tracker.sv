@@ -83,6 +83,11 @@ module sol_tracker
     // relocation slots
     input mem_line_t [RELOC_SLOTS-1:0] slot_lines_i,
     input logic                        slot_kick_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                        hold_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [TRACKERS-1:0]        owed_o,
+    output way_rec_t [TRACKERS-1:0]    reserve_o,
 
     // snoops
     output logic      snp_req_valid_o,
@@ -609,5 +614,8 @@ module sol_tracker
   `SOL_ASSERT_KNOWN(fill_valid_known, fill_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(deliver_known, deliver_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(op_grant_known, op_grant_i, clk_i, rst_ni)
+
+  assign owed_o = '0;
+  assign reserve_o = '0;
 
 endmodule

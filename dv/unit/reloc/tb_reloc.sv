@@ -94,6 +94,8 @@ module tb_reloc;
       .loc_o             (loc),
       .lines_o           (lines),
       .idle_o            (idle),
+      .hold_o            (),
+      .skip_o            (),
       .relocating_o      (relocating)
   );
 
