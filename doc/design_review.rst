@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. The move-on of a relocated line that mends row F2 (rows I1 to I15) was reviewed as a proposal before its RTL, and so was the memory write of a WriteBack that finds no way for its line, which mends row I6 (rows Y1 to Y9). Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. The placement past the search limit without the partition rule, with the limit of retired ways that keeps room for it (rows PL1 to PL8), was reviewed as a proposal before its RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second reading of the plan against the requirements added the cases S1 to S5. The relocation design (rows L1 to L10) and the tracker kept for internal requests (rows M1 to M4) were reviewed the same way before their RTL and after it respectively, and the non-inclusive policy (rows N1 to N13), the maintenance walker (rows W1 to W18), the commands on a line whose home tag is quarantined with the release of such a way (rows Z1 to Z3), the two-stage allocation of the tracker (rows T1 to T5), the read queue of the data array (rows Q1 to Q9), the early free of Evict and WriteBack trackers (rows E1 to E8) the eviction trackers with credits of their own (rows C1 to C3), the split of the tag pipeline's way choice between the lookup and decision stages (rows D1 to D4), the full quiesce (rows F1 to F7), the walker jobs (rows J1 to J7), the decode of the tag and directory rows in the output stage (rows P1 and P2) the registered first beat and next snoop of every core on the slice's outputs (row O1), the registered acknowledgement candidates with a dataless response stage per core and the split line compare of the tracker (rows A1 to A5), the array write ports for dirty streaming (rows B1 to B3), the timing changes of the memory interface, the tag pipeline's issue stage and the ingress return path (rows U1 to U3), and the limit of open requests per port, the writeback port of the relocation slots and the handling of lost directory entries on and beside a relocation (rows G1 to G9) before their RTL. Two unsent WriteBacks per core port for dirty streaming (rows X1 to X3) were reviewed as a proposal before their RTL. The move-on of a relocated line that mends row F2 (rows I1 to I15) was reviewed as a proposal before its RTL, and so was the memory write of a WriteBack that finds no way for its line, which mends row I6 (rows Y1 to Y9). Walker jobs with several internal requests in flight (rows K1 and K2), and the snoop of a WriteBack's sender in a marked directory set with the clearing of the marks by a whole-cache invalidation (rows H1 to H7), were reviewed as proposals before their RTL. The placement past the search limit without the partition rule, with the limit of retired ways that keeps room for it (rows PL1 to PL8), was reviewed as a proposal before its RTL. Of the changes of rows G1 to G9, the limit of open requests, the writeback port of the slots, the back-invalidation of a held victim whose entry was lost and the handling of a lost entry on the move are built. The rule that keeps the marks of a slice after a lost entry on the move (rows G10 to G12) was reviewed as a proposal before its RTL. The owed relocations, the turn of the relocating slot, the reservation of a move-on's way and the hold of a slot that keeps failing (rows OW1 to OW10) were reviewed as a proposal before their RTL. Each row gives the failing case as found, its severity, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so.
 
 Findings
 --------
@@ -908,8 +908,8 @@ Findings
    * - PL2
      - A read that moved a line out of way r replays, returns ``RES_DIR_VICTIM`` and snoops the directory victim. Meanwhile the slot finishes the moved line, takes another held victim, fails its placements within the mask and places it past the limit into r, which is the lowest invalid way of the set, so the read moves that line on too. With the entry it freed taken by another miss each time, this repeats.
      - moderate
-     - Not mended. Keeping r reserved against placements from the take until the read's result needs a second location record per tracker in the lock merge. The chapters on relocation and the interface state the repeat and its term, and the chapter on known issues lists it.
-     - none (no test reaches it)
+     - Mended by the reservation of rows OW2 to OW4 and OW8.
+     - see rows OW2 to OW4
    * - PL3
      - With many ways retired, cores can hold every way that a relocation may take in a slice, so no placement exists. Held lines are at most 16 x DIR_SETS per slice, relocated lines included, and the trackers and slots lock at most T + 2 more ways.
      - serious
@@ -923,13 +923,13 @@ Findings
    * - PL5
      - A commit that leaves the relocating policy is checked against K, but a second commit outside it can retire more ways while the slot still places a line of the relocating policy, which then finds no way.
      - serious
-     - Each slice reports to the register block whether a slot holds a line it relocates (``relocating_o``), and K also applies to a commit that loads while any slice reports it. A take of a move-on or an evacuation that waits across two commits can still reach the slot afterwards, which the chapter on known issues lists.
+     - Each slice reports to the register block whether a relocation is in progress (``relocating_o``), and K also applies to a commit that loads while any slice reports it. Row OW1 extends the report to takes that are owed.
      - CSR unit test (refusal while a slice relocates); relocation unit test (``relocating_o`` against its model)
    * - PL6
      - P counted one failed placement per tracker and slot. A placement past the limit tries one way per set, and reads that wait on directory victims for the lines of the chosen ways cancel it on every visit, about S/9 times in the reduced build. A placement also waits for a writeback entry under dirty streaming.
      - moderate
-     - Not mended. The chapter on the interface states P as the design's figure for normal operation with cancels named among the causes, and the chapter on known issues gives the case.
-     - none (no test reaches it)
+     - Mended by the hold of rows OW1 and OW7 to OW9. P stays the figure for normal operation and P_max is the bound.
+     - see rows OW1 and OW9
    * - PL7
      - Two commits of RETIRE within one relocation can leave bits set that no longer hold twice, and a refill can set bits of sets that are still full, so P + 9L for a relocation that meets a walk is too narrow.
      - minor
@@ -940,3 +940,53 @@ Findings
      - moderate
      - The CSR unit test and ``moveon_random`` follow the new rule, the tests that keep one way commit outside a relocation, and the message model drops the partition rule for placements outside the mask. Rows I2 and I14 and the limit of seven of row W5 are superseded by rows PL1, PL2 and PL3.
      - CSR unit test, ``moveon_random`` (seeds 1 to 3), ``make model``
+   * - OW1
+     - A move-on's home pass in the relocating policy clears the pointer of A, and its take waits for the relocating slot, which holds a line X whose placements fail. A commit to the classic policy is accepted. A second commit retires twelve ways and is refused while the slot holds X, but accepted once X's pointer is written, before the take has reached the slot. The slot then relocates A into a slice whose usable ways are all held, and every read of A waits for as long as the cores keep their lines. Evacuation takes have the same gap. Placements past the limit can also fail without bound (rows PL2 and PL6).
+     - serious
+     - A tracker owes a relocation from a home pass that cleared a pointer until its take's hand-over, and the slice's ``relocating_o`` includes every owed relocation, so K applies to every commit while a relocation is decided and unplaced. The relocating slot goes to its claimants in turn, and a slot that keeps failing holds the slice (rows OW5 to OW9). The chapter on the interface states P_max.
+     - top-level test ``reloc_owed_take``
+   * - OW2
+     - A reservation of the freed way r that locks r for every operation but the reserving tracker's own deadlocks: a tracker that needs r replays on the lock while the reserving read is cancelled on that tracker's line as its directory victim, or two reservations in one set face a commit that swaps the two partitions' masks.
+     - serious
+     - A reservation locks r only for placements within the mask and past ``reloc_limit``, so no tracker waits for one. A line that a tracker or a return puts in r is not relocated, so it cannot cause a second move-on.
+     - formal proof ``tagpipe_lock`` (reservations lock placements only)
+   * - OW3
+     - The location record has one way half, which the read's directory victim needs for its dirty write or its return, so a reservation kept there is overwritten and a tracker could lock two ways, against the count of the hold.
+     - serious
+     - Each tracker publishes its reservation in a record of its own (``reserve_o``), from the take of every move-on in every policy, and a holding slot ignores reservations. A read then moves lines on at most once more for each hold that it meets.
+     - top-level tests ``moveon_random`` and the move-on tests of the slice unit test
+   * - OW4
+     - The take writes r invalid without a claim, so a placement granted three or four cycles after it reads the forwarded row before the reservation is in the lock sample and fills r.
+     - moderate
+     - The write register of a move-on's take claims r for placements within the mask and past the limit, as a relocating miss claims its victim's entry.
+     - assertion and tag pipeline unit test
+   * - OW5
+     - A turn gated only on ``reloc_slot_any`` lets returns and drops take the relocating slot ahead of the turn holder, once for every relocated line whose last holder leaves.
+     - moderate
+     - While a turn holder exists, returns and drops may claim only the last slot. The wait of a claimant is the job in progress and one job for each other general tracker.
+     - assertion ``reloc_claim_by_holder``, top-level relocation tests
+   * - OW6
+     - Relocating misses and evacuations at home had no turn, so a stream of move-ons or the evacuations of a retirement walk could hold them off the slot without bound.
+     - moderate
+     - Every claimant of the relocating slot joins the turn through a wait flag that the tag pipeline sets from its replayed results. This also enforces the wait of the completion bound that the slot's free-for-all left unproven.
+     - top-level relocation tests
+   * - OW7
+     - The hold delays every request of the slice that starts during it, and through the in-order eviction queue of a core also evictions to other slices, and none of the bounds said so. The meaning of an issued operation was open.
+     - moderate
+     - The chapter on the interface gives B + P_max for every transaction of a holding slice and for evictions queued behind it, B + (G + 1) P_max for a request for a line that an owing tracker moves, and adds P_max to the full quiesce. A request is parked until its first operation is granted, with its operation held back.
+     - none needed (text)
+   * - OW8
+     - K does not count quarantined tags, so with enough of them a holding slot never succeeds, and parked internal requests would keep software from releasing the tags.
+     - minor
+     - The bound is stated for at most (16 - K)(L - 2) - 16 D - T - 3 quarantined tags in the slice outside the excluded sets, and the internal requests of commands by set and way are never parked. The chapter on known issues lists the case beyond it.
+     - none (no test reaches it)
+   * - OW9
+     - The skip record of a holding slot had no end, so a WriteBack or a miss whose only way it names could replay for ever after the placement.
+     - serious
+     - The record is cleared at the successful placement, when the hold falls and at reset, its clearing is a release for replaying trackers, and an assertion forbids a record without a hold.
+     - relocation unit test (hold phases)
+   * - OW10
+     - If the owed flag fell in the result cycle of the take, while the slot's own report rises a cycle later, a commit that loads in that cycle would see neither.
+     - serious
+     - The owed flag comes from registers and falls in the cycle after the take's result, and the slice's ``relocating_o`` also covers a relocating hand-over of the current cycle.
+     - assertion in the slice

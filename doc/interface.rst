@@ -457,9 +457,17 @@ A line that a relocation slot holds is reached neither at home nor through a poi
 
    P = 30 + 9 \cdot (\max(\mathrm{RELOC\_LIMIT}, 1) + T + 2)
 
-and P + 9L for each commit of RETIRE that a relocation meets, with L the LLC sets of a slice. A request that waits for a line in a slot completes within B + P. P is the design's figure for normal operation, not a proven bound (chapter on known issues).
+and P + 9L for each commit of RETIRE that a relocation meets, with L the LLC sets of a slice. P is the figure for normal operation.
 
-A miss whose partition has no usable way in its set, which a commit of partition masks or retired ways can leave behind, first moves a relocated line out of a way of its mask (chapter on relocation, section Move-on sequence). This adds three tag pipeline operations of the miss's tracker, about 25 cycles on an unloaded slice, which the 128 cycles of its term of B cover. In the classic policy it adds the snoop of the moved line's holders as well. In the relocating policy the take waits for the relocating slot, and it can wait behind one job for each of the other 47 general trackers when the waiting trackers get the slot in turn. A miss that meets a move-on therefore completes within
+A slot whose failed placements reach max(RELOC_LIMIT, 1) + T + 2 holds its slice until its line is placed (chapter on relocation, section Forward progress). While it holds, a tracker whose request has had no operation granted does not issue, except for the internal requests of commands by set and way, and a placement that is cancelled on the line compare tries the same set again without the way it chose. Within B of the hold every other tracker of the slice has finished or waits for a relocation slot or for a line that a slot or an owing tracker holds. None of these locks more than one way that a placement past the limit can take, the other slot locks one, and a waiting tracker's line is in no such way. The limit K leaves at least T + 3 such ways outside the two sets the search excludes, so at least two of them are free of locks and of the lines of waiting trackers. Each other way costs at most one cancel, each set whose candidates are all locked one failed placement, and each bit that a commit of RETIRE left set one more, and the writeback buffer drains within 2M. A relocation is therefore placed within
+
+.. math::
+
+   P_{max} = P + B + 2M + 9 \cdot (2T + 3)
+
+cycles of its hand-over, and P_max + 9L for each commit of RETIRE that it meets. This holds while the quarantined tag entries of the slice outside the two excluded sets number at most (16 - K)(L - 2) - 16 D - T - 3, which is 4,015 at full size, 5 in the reduced build and 11 at the layout sizes, with K and D as in the chapter on registers (section Configuration and commit). A request that waits for a line in a slot completes within B + P_max, and every transaction of a slice that meets a hold also completes within B + P_max. An Evict or WriteBack that waits at its core port behind one for a holding slice, because the core's eviction queue is in order, has the same bound.
+
+A miss whose partition has no usable way in its set, which a commit of partition masks or retired ways can leave behind, first moves a relocated line out of a way of its mask (chapter on relocation, section Move-on sequence). This adds three tag pipeline operations of the miss's tracker, about 25 cycles on an unloaded slice, which the 128 cycles of its term of B cover. In the classic policy it adds the snoop of the moved line's holders as well. In the relocating policy the take waits for the relocating slot, which goes to the trackers that wait for it in turn (chapter on relocation, section Turn of the relocating slot), so it waits for at most the job in progress and one job for each of the other G - 1 general trackers, with G = 48. A miss that meets a move-on therefore completes within
 
 .. list-table::
    :header-rows: 1
@@ -467,13 +475,13 @@ A miss whose partition has no usable way in its set, which a commit of partition
    * - policy
      - bound
    * - relocating
-     - B + 47P, and B + 47P + 64 when it also meets the commit
+     - B + G P_max, and B + G P_max + 64 when it also meets the commit
    * - classic
      - B + S, and B + S + 64 when it also meets the commit
    * - non-inclusive
      - B, and B + 64 when it also meets the commit
 
-A miss moves lines on once between two commits, unless a placement past RELOC_LIMIT took the way it freed before it returned (chapter on relocation), and it adds its term once for each move-on. A relocating miss whose held victim finds the relocating slot busy replays until the slot is free, so it meets the same wait of 47P. The slot is not claimed in turn by design (chapter on known issues).
+A miss moves lines on at most once between two commits, and once more for each hold of its slice that it meets, because the way it freed is reserved against placements until its result (chapter on relocation, section Move-on sequence). It adds its term once for each move-on. A relocating miss or an evacuation whose held line finds the relocating slot taken waits for its turn, so it meets the same wait of G P_max. A request for a line that an owing tracker moves waits for that tracker's turn and then for the slot, and completes within B + (G + 1) P_max.
 
 A WriteBack that finds no way for its line in a set whose ways outside the retired ones hold relocated lines writes the line to memory in that pass, so B covers it without a term of its own.
 
@@ -489,7 +497,7 @@ A WriteBack that finds no way for its line in a set whose ways outside the retir
    * - way retirement walk
      - B + (2M + S + 128), for the same reason
    * - change of active slice count, leaving the non-inclusive policy, and commands of the whole cache (full quiesce)
-     - 2B + 2M + F + 64, where F bounds the walker jobs of the full quiesce as the chapter on maintenance states (section Completion bounds). The request waits at the port while every transaction drains (B), the jobs run (F), the last write responses return (2M) and the pipeline quiesce and load end (64).
+     - 2B + 2M + F + 64, where F bounds the walker jobs of the full quiesce as the chapter on maintenance states (section Completion bounds). The request waits at the port while every transaction drains (B), the jobs run (F), the last write responses return (2M) and the pipeline quiesce and load end (64). A hold of a slot adds P_max once to the drain and once to the jobs.
    * - commands by set and way
      - B + (2M + S + 128)
 

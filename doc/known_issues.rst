@@ -113,9 +113,7 @@ Weaknesses
 * A set/way release is refused with the error flag when a tag of the set became quarantined, with its line held, after the walker's pointer read of the home row. The command can then be repeated.
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition, its last usable way in the set included, and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate and make its misses move lines on. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
-* A move-on waits for the relocating slot in the relocating policy, and the slot goes to whichever waiting operation finds it free first, not to the waiting trackers in turn, so the wait of 47P in the completion bound of a read that moves a line out (chapter on the interface) is not enforced. Relocating misses share this limit.
-* The bound P of a relocation (chapter on the interface) allows one failed placement past RELOC_LIMIT for each tracker and slot of the slice and 9 cycles for each placement, which is not proven. A placement past the limit tries one way of its set, so reads of the lines in the chosen ways of the few sets with room, each waiting on a directory victim, cancel it on every visit. In the reduced build, with 126 held lines and reads waiting S cycles each, that gives about S/9 failures, against the 63 that P allows (design-review row PL6). Traffic that keeps filling the last takeable ways of the sets just ahead of the search pointer does the same, and under dirty streaming a placement waits for a writeback entry. Nothing bounds these cases, and no test reaches them.
-* A read that moved a line on moves another one on when a placement past RELOC_LIMIT took the freed way before the read returned, which needs the read to wait on a directory victim meanwhile (design-review row PL2). Each repeat needs the same again, so the count is not bounded. Keeping the freed way reserved for the read until its result would bound it to one. No test reaches it.
-* The limit K of retired ways applies to a commit while the shadow or the active policy is relocating or a slot holds a line it relocates. A take of a move-on or an evacuation whose home pass ran in the relocating policy can still hand its line to the slot after a later commit outside that policy retired more than K ways, and that relocation would have no bound. It needs the take to wait across two commits, and no test makes one.
+* The bound P_max of a relocation (chapter on the interface, section Completion bound) holds only while the quarantined tag entries of a slice outside the two sets its search excludes number at most (16 - K)(L - 2) - 16 D - T - 3, which is 5 in the reduced build. Nothing refuses or reports the case beyond it, in which a holding slot keeps every new request of its slice waiting until software releases quarantined ways by set and way, which the hold does not stop.
+* No top-level test reaches the hold of a slot (chapter on relocation, section Forward progress). It is covered by the relocation unit test, which drives the cancels and failures itself, and the turn of the relocating slot and the reservation of a move-on's way are covered only through the top-level relocation and move-on tests that pass through them.
 * A move-on whose home pass finds neither an entry nor a home tag of the moved line writes the relocated copy to memory. After a lost entry, a WriteBack kept after a snoop of its sender can have placed a newer copy at home that was then evicted to memory, and the older relocated copy then overwrites it (design-review rows I4 and H4). The second pass of such a WriteBack can also write the newer copy to memory itself when it finds no way to take, with the same outcome (design-review row Y5). Beside a home tag or an entry the relocated copy is dropped without a write. No test loses an entry beside a home copy.
 * ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. The issue stage has since been shortened without a new stage, and whether that closes these paths has not been shown (design-review row U3). If it does not, the spacing compares of operations that were already valid in the cycle before can be taken from registers, leaving only a rising operation on the same-cycle path.

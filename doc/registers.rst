@@ -409,19 +409,19 @@ A commit whose shadow CFG.SLICES differs from ACTIVE_CFG.SLICES, or whose shadow
 The reset policy is relocating. A commit is refused in these cases:
 
 * CFG.INCL or CFG.SLICES holds the reserved encoding 3,
-* the shadow or the active policy is relocating, or a slice reports in the load cycle that a relocation slot holds a line it relocates (``relocating_o`` of the slice), and RETIRE has more than K ways set (below), because a relocation could then find no target,
+* the shadow or the active policy is relocating, or a slice reports in the load cycle that a relocation is in progress, and RETIRE has more than K ways set (below), because a relocation could then find no target. A relocation is in progress in a slice (``relocating_o`` of the slice) from the home pass of a move-on or an evacuation that clears the line's pointer, through the hand-over of the line to a relocation slot, until the slot has written the line's new pointer, and for a relocating miss from its hand-over until that pointer,
 * RETIRE covers every way of some PART_MASK, a mask of zero included, because that partition could never allocate,
 * the commit leaves the non-inclusive policy, or changes the slice count while the policy is non-inclusive, and a directory set of an active slice is marked, because a line whose LLC-absent entry was lost is then protected only by the mark,
 * the commit needs a walker job that its full quiesce did not run, because a shadow was written after COMMIT,
 * the flush of a slice count change reported an error, for example a line in a quarantined tag entry that it could not move, because that line would be read from memory at its new home.
 
-The limit K of retired ways keeps, in every slice at every time, a way that a relocation past RELOC_LIMIT can take: a way outside RETIRE that is neither quarantined, locked, relocated nor held, in a set other than the two that the relocation's search excludes. A slice holds at most 16 x DIR_SETS lines with holders, relocated lines included, because each has a directory entry, and its T trackers and 2 relocation slots lock at most T + 2 other ways. With L the LLC sets and D the directory sets of a slice,
+The limit K of retired ways keeps, in every slice at every time, a way that a relocation past RELOC_LIMIT can take: a way outside RETIRE that is neither quarantined, locked, relocated nor held, in a set other than the two that the relocation's search excludes. A slice holds at most 16 x DIR_SETS lines with holders, relocated lines included, because each has a directory entry, and its T trackers and 2 relocation slots lock or reserve at most T + 2 other ways. With L the LLC sets and D the directory sets of a slice,
 
 .. math::
 
    K = 16 - \left\lceil \frac{16 D + T + 3}{L - 2} \right\rceil
 
-which is 7 at full size (L = 4,096, D = 2,048, T = 60), 2 in the reduced build (L = 16, D = 8, T = 60) and 5 at the layout sizes (L = 16, D = 8, T = 12). The limit also holds for a commit that leaves the relocating policy, and for any commit while a slot still relocates, because the slot places its line under the new configuration.
+which is 7 at full size (L = 4,096, D = 2,048, T = 60), 2 in the reduced build (L = 16, D = 8, T = 60) and 5 at the layout sizes (L = 16, D = 8, T = 12). The limit also holds for a commit that leaves the relocating policy, and for any commit while a relocation is in progress, because the relocation places its line under the configuration in force when it places. A home pass that clears a pointer runs only in the relocating policy, and the load happens while every tag pipeline is empty, so every relocation decided before a load is seen by that load's check. The bound of a relocation (chapter on the interface, section Completion bound) also needs the quarantined tag entries of a slice outside two sets to stay at most (16 - K)(L - 2) - 16 D - T - 3, which no check enforces.
 
 A commit can leave a partition, in some set, only ways that hold relocated lines, because the check does not read the rows. It is accepted, and the partition's misses in that set move such a line out (chapter on relocation, section Move-on sequence).
 

@@ -48,7 +48,7 @@ Slots
 
 A slot holds one line on the move: the line, its home set, its partition, its dirty bit, its two data beats with their poison bits, and its progress. There are two slots per slice (``RELOC_SLOTS``). The last slot never takes a relocation. Returns always finish, so a tracker that waits for a slot to return a line always gets one, and slots and trackers cannot wait on each other in a cycle.
 
-A slot is claimed by the tag pipeline in the decision stage of the operation that hands it a line and is loaded in the cycle the result leaves the pipeline. The pipeline never hands a line to a slot that is free only in its own view, and a claim whose operation is cancelled on the line compare is dropped. An operation that needs a slot when none is free writes nothing and returns ``RES_REPLAY``. A slot that frees, or that drops its location record, counts as a release for trackers waiting to replay, as a freed tracker does.
+A slot is claimed by the tag pipeline in the decision stage of the operation that hands it a line and is loaded in the cycle the result leaves the pipeline. The pipeline never hands a line to a slot that is free only in its own view, and a claim whose operation is cancelled on the line compare is dropped. An operation that needs a slot when none is free to it writes nothing and returns ``RES_REPLAY``. The relocating slot goes to the trackers that wait for it in turn (section Turn of the relocating slot). A slot that frees, or that drops its location record, counts as a release for trackers waiting to replay, as a freed tracker does.
 
 A slot takes a line in one of two ways.
 
@@ -72,7 +72,7 @@ Victim V lives in home set H, way v, and is held by cores. Its directory entry i
 
 1. The read miss writes its own tag into (H, v), reads V's beats into the slot and hands the slot V's line, H, V's partition, V's dirty bit from its tag, and e. The slot holds V's line and a lock on entry e from this cycle on.
 2. The slot searches the bitmap for a set R other than H and issues ``TP_MOVE_PLACE`` on R.
-3. The placement chooses way t of R: an invalid way first, else a valid way without holders by the replacement policy, among the ways of R that are not retired, not quarantined, not locked, not relocated, and in V's partition mask. A way is also refused when taking it would leave some partition with no way of its mask in R that is neither relocated nor retired (partitions whose mask is wholly retired excepted), so every partition keeps a victim in every set. If R has no candidate, the placement returns ``RES_REPLAY`` and the slot searches again. After ``reloc_limit`` failed placements within the mask (a value of zero counts as one), the placement (``PLACE_ANY``) accepts any way of R that is not retired, not quarantined, not locked, not relocated and not held, in any partition's mask and without the partition rule (design-review case S4 and rows PL1 to PL3), and the slot keeps searching in this way until a placement succeeds. Such a placement may take the last usable way of a partition in R, and a miss of that partition in R then moves the line on (section Move-on sequence). Every ``RES_REPLAY`` counts as a failure, whether for lack of a way, for locks or for a cancel. ``reloc_limit`` is sampled when the slot takes the line. A failed search, an empty bitmap or a set whose candidates are all locked only delays the move. The refusal of a commit that retires too many ways (chapter on registers, section Configuration and commit) keeps ways that a placement past the limit can take in every slice, so such a placement always finds a set in time (chapter on the interface, section Completion bound).
+3. The placement chooses way t of R: an invalid way first, else a valid way without holders by the replacement policy, among the ways of R that are not retired, not quarantined, not locked, not relocated, and in V's partition mask. A way is also refused when taking it would leave some partition with no way of its mask in R that is neither relocated nor retired (partitions whose mask is wholly retired excepted), so every partition keeps a victim in every set. If R has no candidate, the placement returns ``RES_REPLAY`` and the slot searches again, except that a slot that already holds its slice tries R again after a cancel (section Forward progress). After ``reloc_limit`` failed placements within the mask (a value of zero counts as one), the placement (``PLACE_ANY``) accepts any way of R that is not retired, not quarantined, not locked, not relocated and not held, in any partition's mask and without the partition rule (design-review case S4 and rows PL1 to PL3), and the slot keeps searching in this way until a placement succeeds. Such a placement may take the last usable way of a partition in R, and a miss of that partition in R then moves the line on (section Move-on sequence). Every ``RES_REPLAY`` counts as a failure, whether for lack of a way, for locks or for a cancel. ``reloc_limit`` is sampled when the slot takes the line. A failed search, an empty bitmap or a set whose candidates are all locked only delays the move. The refusal of a commit that retires too many ways (chapter on registers, section Configuration and commit) keeps ways that a placement past the limit can take in every slice, and a slot that keeps failing holds the slice until it finds one (section Forward progress), so every relocation is placed within the bound of the chapter on the interface (section Completion bound).
 4. The placement writes V's tag into (R, t) with ``relocated`` and ``priv`` set, ``dirty`` clear and ``home`` = H. The line that was in (R, t) leaves the LLC as an ordinary victim without holders: dropped when clean, read into a writeback entry when dirty, after the line compare. The slot holds a lock on (R, t) from this result on.
 5. The slot writes both beats into (R, t) and waits until the data array has accepted them.
 6. The slot issues ``TP_MOVE_POINTER`` on H, which sets ``ptr_valid``, ``ptr_set`` = R, ``ptr_way`` = t and ``reloc_dirty`` = V's dirty bit in entry e. The relocation counter counts at this result. Entry e is locked and V's line is held by the slot, so the pointer operation finds e valid for V unless an uncorrectable error has hit it since step 1 (section Errors during a move).
@@ -102,7 +102,7 @@ The placement rule keeps a usable way of every partition's mask only under the m
 2. The tracker holds V as its secondary line and (H, r) in its location record, and issues ``TP_DIR_RELEASE`` with ``op.move_on`` set, ``op.line`` = V, ``op.set`` = H and ``op.way`` = r. This home pass works on the rows of H' and looks for e by V's tag. The table below gives its outcomes.
 3. After a home pass with ``ret_valid`` the tracker issues ``TP_MOVE_TAKE`` with ``op.move_on`` set on (H, r), with ``ret_dirty`` as ``op.dirty`` and e as ``op.dir_way``. With ``op.place`` = ``PLACE_MASK`` the take hands V to a slot that may relocate, as a relocation with V's partition from the tag, the dirty bit, entry e and H as the set it leaves. With ``PLACE_DROP`` it hands V to any free slot as a return with ``drop`` set. Either take invalidates r and reads both beats into the slot, and returns ``RES_REPLAY`` while no fitting slot is free.
 4. A relocating slot goes on from step 2 of the relocation sequence, and its search excludes H as well as H', so V never goes back into the set it left. A dropping slot writes a dirty V to memory through a writeback entry and drops a clean one.
-5. The tracker's record gives up r at the take's result. In the next cycle the tracker drops V and the rest of its record and issues its ``TP_READ`` again, which finds r invalid unless another miss of the set took it first.
+5. The tracker's record gives up r at the take's result, and from that result the tracker reserves r (``reserve_o``) until the result of its next ``TP_READ`` that is ``RES_DONE`` or ``RES_MOVE_ON``, or until it frees. In the next cycle the tracker drops V and the rest of its record and issues its ``TP_READ`` again, which finds r invalid unless another miss of the set took it first.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +128,7 @@ The placement rule keeps a usable way of every partition's mask only under the m
 
 The loss report of the fourth row is an ``ERR_DIR_UE`` record with the directory set of H', the entry of the row's uncorrectable error or else its lowest quarantined entry (zero when it has none), V's line in ``line``, and the syndrome found or the quarantine mark. It takes the place of any other error of the pass. V then keeps its holders without an entry or a tag, which the rules of marked sets cover as for a line dropped after its entry was lost on the move.
 
-Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). After the take, r is the only usable way of the partition in H, and a line that another miss puts in r is a candidate of the read's replacement choice. Placements within the mask keep r free of relocated lines, and the relocating slot cannot place another line before it has finished V's job, which takes longer than the tracker's return to its ``TP_READ`` on an unloaded slice. A read therefore moves lines on once between two commits, unless a placement past ``reloc_limit`` took r before the read returned, in which case it moves that line on as well (design-review row PL2). That needs a return delayed past a whole job of the slot and the failed placements of the next relocation, which only the directory victim that the replayed read can meet gives it. A move-on that ends in a drop or a back-invalidation counts no relocation.
+Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). After the take, r is the only usable way of the partition in H. A reservation locks r against the placements of relocations within the mask and past ``reloc_limit``, and against no other operation, so no tracker ever waits for it. The write register of the take claims r for such placements until the tracker's reservation is in the lock sample. A line that another miss, a WriteBack or a return puts in r is not relocated and gives the partition a usable way, and it is a candidate of the read's replacement choice. A slot that holds its slice (section Forward progress) ignores reservations, so that each tracker locks at most one way. A read therefore moves lines on at most once between two commits, and once more for each hold it meets. The classic path reserves r in the same way from its take. A move-on that ends in a drop or a back-invalidation counts no relocation.
 
 These events can meet a move-on.
 
@@ -153,6 +153,23 @@ These events can meet a move-on.
      - A walker that reads V in a way retired by the commit issues an evacuation of V by address, which waits behind the tracker and then the slot as any request for V does. It then finds V outside the retired ways and completes without change.
    * - set/way release of a quarantined way of H'
      - Between the home pass and the slot's record e is at home without a tag. The tracker's record locks e, so the pointer walk of the release replays on it instead of acting on V.
+
+Turn of the relocating slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tracker owes a relocation from the result of a home pass that cleared the pointer of the line it moves (a move-on or an evacuation of a relocated line in the relocating policy, ``ret_valid`` and ``stale`` set) until the result of its take that hands the line to a slot (``owed_o``, from registers). A tracker waits for the relocating slot from a result of its own that replayed because that slot was not free to it, from a relocating miss, an evacuation at home or a relocating take, until its next result that did not. The tag pipeline keeps a turn holder, the first tracker at or after a rotating pointer that owes or waits, and the pointer moves past the holder once it does neither. While a holder exists, only its operations may claim the relocating slot, and a return or a drop may claim only the last slot, so that no return takes the relocating slot ahead of the holder. A change of holder counts as a release for replaying trackers. With no holder, the slots go to whichever operation finds them free. Each tracker that needs the relocating slot therefore waits for at most the job in progress and one job for each of the other G - 1 general trackers.
+
+Forward progress
+~~~~~~~~~~~~~~~~
+
+A relocating slot whose failed placements reach max(``reloc_limit``, 1) + T + 2 holds its slice (``hold_o``) until its placement succeeds or the slot frees. While a slot holds:
+
+* a tracker whose current request has had no operation granted keeps its operation back, except for the internal requests of commands by set and way, so no new work starts in the slice,
+* a placement of the holding slot that is cancelled on the line compare, and whose slot held before its result, returns the way it chose (``cancel`` and ``way`` of the result), and the slot tries the same set again with that way in its skip record (``skip_o``: the set and a way mask), which the tag pipeline treats as locked ways of that set for every operation,
+* a placement of the holding slot that finds no way clears the skip record and the slot searches the bitmap again, as before,
+* the holding slot ignores the reservations of move-ons.
+
+The skip record is cleared at the result of the successful placement, when the hold falls and at reset, and its clearing counts as a release for replaying trackers. Within B of the hold every tracker that had an operation granted has finished or waits for a relocation slot or a line that a slot or an owing tracker holds, and the trackers that wait lock at most one way each that a placement past the limit can take. The chapter on the interface (section Completion bound) derives the bound P_max of a relocation from this and from the limit K of retired ways.
 
 Tag pipeline operations
 -----------------------
@@ -202,7 +219,7 @@ A commit that leaves the non-inclusive policy removes every absent entry at the 
 Locks and line compare
 ----------------------
 
-The tag pipeline merges the slot records (``loc_rec_t``) with the tracker records, so a locked entry or way is never a victim, a directory victim or a placement target.
+The tag pipeline merges the slot records (``loc_rec_t``) with the tracker records, so a locked entry or way is never a victim, a directory victim or a placement target. The reservations of the trackers (``way_rec_t``) lock their ways only for placements within the mask and past ``reloc_limit`` of a slot that does not hold, and the skip record of a holding slot locks its ways for every operation.
 
 Each slot publishes one location record from the hand-over of a relocation until it is free, for entry e, and from a placement result until its beats are accepted, for the placed way. The lock on the placed way ends when the beats are accepted.
 
@@ -239,7 +256,7 @@ The tag pipeline and the tracker unit implement the chapter with these rules.
 * A pointer hit changes the replacement state of neither its home row nor the row of the relocated way.
 * A take returns ``RES_DONE`` with ``way_valid`` clear, ``rel_valid`` set and the line in ``vic_line``. The tracker clears its way from its location record at that result. It issues the take only once every array write it started has been accepted.
 * A result whose way lies in another set than its row (a pointer hit or a return) claims no way of its row in the write register. The tracker's record locks the way from the result cycle on, and a relocated way is never a victim or target in the meantime.
-* Replayed tracker operations also try again when a slot's free bit rises or a slot clears either half of its location record.
+* Replayed tracker operations also try again when a slot's free bit rises, a slot clears either half of its location record or its skip record, or the turn of the relocating slot passes to another tracker.
 * The array write port of each sub-bank is shared by round robin between the slots and the tracker unit, and a write that the data array refuses keeps its turn until accepted.
 * The writeback buffer of ``sol_mem`` takes the beats and releases of the slots on a port of their own beside the trackers' port, one message on each port in every cycle, so a run of tracker beats never delays or loses a slot beat. Neither port has a ready, because the tracker's beats are snoop data from the ingress. A writeback entry has one writer, so the two ports never name the same entry, and ``sol_mem_write`` and ``sol_slice`` assert this. A slot beat takes precedence over an array beat of its entry, as a tracker beat does.
 * The slice's ``idle_o`` does not include the slots, because a commit does not wait for them.
@@ -356,6 +373,12 @@ Ports
    * - ``idle_o``
      - out
      - no slot is busy
+   * - ``hold_o``
+     - out
+     - a slot has reached its failure allowance and holds the slice (section Forward progress)
+   * - ``skip_o``
+     - out
+     - per slot, the set of the holding slot's placement and the ways found cancelled in it
    * - ``relocating_o``
      - out
      - a slot holds a line it relocates, from the hand-over until the slot is free (the directory half of its location record is valid)
@@ -363,7 +386,7 @@ Ports
 Verification
 ------------
 
-The unit testbench (``dv/unit/reloc``) runs ``sol_reloc`` with 256 sets in four groups on seeds 1 and 2 (``make unit-reloc``) and at full size on seed 3 (``make unit-reloc_full``). A model of the tag pipeline grants the move operations after a random delay and answers each with a result at least six cycles later. Placements replay at random or for a forced number of tries, home placements find no way or are cancelled, and pointer operations replay now and then. Hand-overs go only to free slots and relocations only to the first slot, each followed by its two data beats three and four cycles later, and some returns are handed over for a drop. Tracker results and data beats for other destinations are mixed in, the write port withholds its ready at random, and bitmap updates arrive at random. The retired mask changes at random and in a directed phase, by removing ways, adding them or both, and the model sets every bit when it loses a way. A slot that searches an empty bitmap must place its line as many cycles after a refill as after a row write. ``relocating_o`` is checked in every cycle against the slots that hold a relocation.
+The unit testbench (``dv/unit/reloc``) runs ``sol_reloc`` with 256 sets in four groups on seeds 1 and 2 (``make unit-reloc``) and at full size on seed 3 (``make unit-reloc_full``). A model of the tag pipeline grants the move operations after a random delay and answers each with a result at least six cycles later. Placements replay at random or for a forced number of tries, home placements find no way or are cancelled, and pointer operations replay now and then. Hand-overs go only to free slots and relocations only to the first slot, each followed by its two data beats three and four cycles later, and some returns are handed over for a drop. Tracker results and data beats for other destinations are mixed in, the write port withholds its ready at random, and bitmap updates arrive at random. The retired mask changes at random and in a directed phase, by removing ways, adding them or both, and the model sets every bit when it loses a way. A slot that searches an empty bitmap must place its line as many cycles after a refill as after a row write. ``relocating_o`` is checked in every cycle against the slots that hold a relocation. The model of the tag pipeline also returns cancels, with the way it chose, and forces some relocations to fail until their slot holds. The reference model checks ``hold_o`` from the failure that reaches max(``reloc_limit``, 1) + T + 2 until the successful placement, the skip record of each slot against the ways cancelled since the hold in the set being retried, the retry of that set without a search, and the clearing of the record by a failure without cancel, by the success and by reset. A directed phase fails relocations with a search limit of 0 and 3 exactly up to the hold, with the limit register raised during the move, then gives three cancels on one set, a failure and a success, and a third round resets the unit during the hold.
 
 A reference model keeps the bitmap and the search pointer and checks each placement target against the search order (the rest of the pointer's group, the start of that group, then the following groups), allowing for bits that changed while the search ran. It follows each slot through its sequence and checks every operation field by field, the placement mode against ``reloc_limit`` as sampled at the hand-over, every write, writeback beat and release with its data and poison, and the location records, lines, free bits and ``idle_o`` in every cycle. It also checks the handshakes and bounds the cycles a slot spends of its own on each move.
 

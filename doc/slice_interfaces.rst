@@ -196,7 +196,7 @@ The tracker unit sends one snoop request per cycle at most (op, line, tracker, t
 Registers
 ---------
 
-``cfg_i`` is the active configuration, changed only while ``quiesce_i`` has held every slice's pipeline empty. ``quiesce_i`` stops the issue of new operations no later than the cycle after it rises, and ``idle_o`` in a cycle accounts for every operation issued in earlier cycles, so the register block may load new settings in a cycle in which every slice reports idle after quiesce has been high for a cycle. ``empty_o`` is registered and set in the cycle after one in which no tracker is busy or about to be allocated, no acknowledgement waits in the tracker unit, every relocation slot is free with its writeback beats and releases passed on, no snoop is active, every writeback entry is free and no write waits for its response. ``marked_o`` is set while the directory has recorded a marked set or marks the whole slice. The full quiesce uses both (chapter on maintenance). ``relocating_o`` is the slot output of the same name (chapter on relocation, section Ports), which the register block reads at the load of a commit. ``event_o`` pulses count hits, misses, relocations, inclusion victims and directory victims. ``err_o`` carries one error record a cycle per source.
+``cfg_i`` is the active configuration, changed only while ``quiesce_i`` has held every slice's pipeline empty. ``quiesce_i`` stops the issue of new operations no later than the cycle after it rises, and ``idle_o`` in a cycle accounts for every operation issued in earlier cycles, so the register block may load new settings in a cycle in which every slice reports idle after quiesce has been high for a cycle. ``empty_o`` is registered and set in the cycle after one in which no tracker is busy or about to be allocated, no acknowledgement waits in the tracker unit, every relocation slot is free with its writeback beats and releases passed on, no snoop is active, every writeback entry is free and no write waits for its response. ``marked_o`` is set while the directory has recorded a marked set or marks the whole slice. The full quiesce uses both (chapter on maintenance). ``relocating_o`` is set while a relocation slot holds a line it relocates, in the cycle of a relocating hand-over to a slot, and while a tracker owes a relocation (chapter on relocation, section Turn of the relocating slot). The register block reads it at the load of a commit. ``event_o`` pulses count hits, misses, relocations, inclusion victims and directory victims. ``err_o`` carries one error record a cycle per source.
 
 Arrays
 ------
