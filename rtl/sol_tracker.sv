@@ -81,13 +81,11 @@ module sol_tracker
     input  logic                            wr_resp_err_i,
 
     // relocation slots
-    input mem_line_t [RELOC_SLOTS-1:0] slot_lines_i,
-    input logic                        slot_kick_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic                        hold_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic [TRACKERS-1:0]        owed_o,
-    output way_rec_t [TRACKERS-1:0]    reserve_o,
+    input  mem_line_t [RELOC_SLOTS-1:0] slot_lines_i,
+    input  logic                        slot_kick_i,
+    input  logic                        hold_i,
+    output logic      [   TRACKERS-1:0] owed_o,
+    output way_rec_t  [   TRACKERS-1:0] reserve_o,
 
     // snoops
     output logic      snp_req_valid_o,
@@ -362,6 +360,9 @@ module sol_tracker
         .res_valid_i(res_valid && res_i.tracker == trk_id_t'(t)),
         .res_i(res_i),
         .loc_o(loc_o[t]),
+        .hold_i(hold_i),
+        .owed_o(owed_o[t]),
+        .reserve_o(reserve_o[t]),
         .lbuf_clear_o(lbuf_clear[t]),
         .present_i(present[t]),
         .array_valid_i(data_rsp_valid_i && data_rsp_i.dest == DEST_TRACKER &&
@@ -614,8 +615,5 @@ module sol_tracker
   `SOL_ASSERT_KNOWN(fill_valid_known, fill_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(deliver_known, deliver_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(op_grant_known, op_grant_i, clk_i, rst_ni)
-
-  assign owed_o = '0;
-  assign reserve_o = '0;
 
 endmodule

@@ -43,6 +43,9 @@ module sol_tracker_entry
     input  logic     res_valid_i,
     input  tp_res_t  res_i,
     output loc_rec_t loc_o,
+    input  logic     hold_i,
+    output logic     owed_o,
+    output way_rec_t reserve_o,
 
     // line buffer
     output logic             lbuf_clear_o,
@@ -170,6 +173,7 @@ module sol_tracker_entry
       .rst_ni(rst_ni),
       .entry_i(entry_q),
       .start_i(start_i),
+      .hold_i(hold_i),
       .op_valid_o(op_valid_o),
       .op_o(op_o),
       .op_grant_i(op_grant_i),
@@ -334,11 +338,12 @@ module sol_tracker_entry
 
     // release
     if (free) begin
-      entry_d.state = ENTRY_FREE;
-      entry_d.loc   = '0;
-      entry_d.out   = OUT_IDLE;
-      entry_d.chan  = CHAN_NONE;
-      entry_d.maint = 1'b0;
+      entry_d.state   = ENTRY_FREE;
+      entry_d.loc     = '0;
+      entry_d.reserve = '0;
+      entry_d.out     = OUT_IDLE;
+      entry_d.chan    = CHAN_NONE;
+      entry_d.maint   = 1'b0;
     end
 
     // allocation, every field not named here starts at zero
@@ -375,6 +380,10 @@ module sol_tracker_entry
   assign sec_line_o = entry_q.sec_line;
 
   assign loc_o = loc_update ? entry_d.loc : entry_q.loc;
+
+  // The reservation is seen from the take's result, as the record it takes over from.
+  assign reserve_o = loc_update ? entry_d.reserve : entry_q.reserve;
+  assign owed_o = entry_q.owed;
 
   // memory side
   assign ar_req_o = entry_q.ar_req;
@@ -455,6 +464,12 @@ module sol_tracker_entry
               rst_ni)
   `SOL_ASSERT(deliver_when_sent, deliver_i |-> busy && entry_q.out == OUT_SENT, clk_i, rst_ni)
   `SOL_ASSERT(loc_only_when_busy, !busy |-> !entry_q.loc.llc_valid && !entry_q.loc.dir_valid,
+              clk_i, rst_ni)
+  `SOL_ASSERT(reserve_only_when_busy, entry_q.reserve.valid |-> busy && !entry_q.maint, clk_i,
+              rst_ni)
+  `SOL_ASSERT(owed_only_when_busy, entry_q.owed |-> busy, clk_i, rst_ni)
+  `SOL_ASSERT(free_after_hand_over, free |-> !entry_q.owed, clk_i, rst_ni)
+  `SOL_ASSERT(issued_when_operating, entry_q.op_busy || entry_q.replay_wait |-> entry_q.issued,
               clk_i, rst_ni)
   `SOL_ASSERT(free_without_secondary, entry_q.state == ENTRY_FREE |-> !entry_q.sec_valid, clk_i,
               rst_ni)

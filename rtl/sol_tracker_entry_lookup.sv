@@ -11,6 +11,7 @@ module sol_tracker_entry_lookup
 
     input entry_t entry_i,
     input logic   start_i,
+    input logic   hold_i,
 
     // tag pipeline
     output logic op_valid_o,
@@ -38,6 +39,8 @@ module sol_tracker_entry_lookup
   logic   take_open;
   logic   take_ready;
   logic   dvic_finish;
+  logic   parked;
+  logic   take_done;
 
   assign result = res_valid_i && entry_i.op_busy;
   assign replayed = result && res_i.status == RES_REPLAY;
@@ -49,6 +52,13 @@ module sol_tracker_entry_lookup
       (entry_i.op_req || entry_i.op_busy || entry_i.replay_wait);
   assign take_ready = entry_i.ret_pend && !entry_i.wr_need && entry_i.wr_pend == '0 &&
       !entry_i.op_req && !entry_i.op_busy && !entry_i.replay_wait;
+
+  assign take_done = result && res_i.status == RES_DONE && entry_i.op_kind == TP_MOVE_TAKE;
+
+  // While a relocating slot holds, a request with no granted operation yet does not issue.
+  // Set/way commands cannot be told from other internal requests here, so every internal
+  // request but an evacuation goes on, which keeps a release of quarantined tags possible.
+  assign parked = hold_i && !entry_i.issued && !(entry_i.maint && !entry_i.evacuate);
 
   assign dvic_finish = entry_i.state == ENTRY_DIR_VICTIM && entry_i.wr_sec && entry_i.wr_pend == '0 &&
       !entry_i.ret_pend && !take_open && !entry_i.rel_req;
@@ -71,6 +81,7 @@ module sol_tracker_entry_lookup
       entry_d.op_req    = 1'b0;
       entry_d.op_busy   = 1'b1;
       entry_d.kick_seen = 1'b0;
+      entry_d.issued    = 1'b1;
       if (entry_i.op_kind == TP_READ) begin
         lbuf_clear_o = 1'b1;
       end
@@ -139,8 +150,14 @@ module sol_tracker_entry_lookup
       entry_d.dvic_absent   = 1'b0;
       entry_d.move_on       = 1'b1;
       entry_d.move_drop     = 1'b0;
+      entry_d.moving        = 1'b1;
       entry_d.op_req        = 1'b1;
       entry_d.op_kind       = TP_DIR_RELEASE;
+    end
+
+    // reserved way of an earlier move-on
+    if (result && entry_i.op_kind == TP_READ && res_i.status inside {RES_DONE, RES_MOVE_ON}) begin
+      entry_d.reserve = '0;
     end
 
     if (lookup_done) begin
@@ -192,6 +209,9 @@ module sol_tracker_entry_lookup
           // an evacuation whose pointed line is not moved takes it out like an invalidate
           if (res_i.ret_valid && !res_i.stale) begin
             entry_d.evacuate = 1'b0;
+          end
+          if (entry_i.evacuate && res_i.ret_valid && res_i.stale) begin
+            entry_d.owed = 1'b1;
           end
           if (res_i.poison_err) begin
             entry_d.err = 1'b1;
@@ -273,6 +293,7 @@ module sol_tracker_entry_lookup
         entry_d.loc.dir_way   = res_i.dir_way;
         entry_d.dvic_way      = res_i.dir_way;
         entry_d.move_drop     = !res_i.stale;
+        entry_d.owed          = res_i.ret_valid && res_i.stale;
         entry_d.wr_sec        = 1'b1;
         if (!res_i.ret_valid && res_i.dir_valid) begin
           entry_d.move_on = 1'b0;
@@ -304,15 +325,23 @@ module sol_tracker_entry_lookup
       entry_d.op_req   = 1'b1;
       entry_d.op_kind  = TP_MOVE_TAKE;
     end
-    if (result && res_i.status == RES_DONE && entry_i.op_kind == TP_MOVE_TAKE) begin
+    // The way of a move-on passes from the record to the reservation at the take's result.
+    if (take_done) begin
       entry_d.loc.llc_valid = 1'b0;
       loc_drop_o            = 1'b1;
+      entry_d.owed          = 1'b0;
+      if (entry_i.moving) begin
+        entry_d.reserve.valid = 1'b1;
+        entry_d.reserve.set   = entry_i.ret_set;
+        entry_d.reserve.way   = entry_i.ret_way;
+      end
     end
 
     // back to the lookup once the directory victim or the moved line is gone
     if (dvic_finish) begin
       entry_d.move_on     = 1'b0;
       entry_d.move_drop   = 1'b0;
+      entry_d.moving      = 1'b0;
       entry_d.state       = ENTRY_LOOKUP;
       entry_d.sec_valid   = 1'b0;
       sec_drop_o          = 1'b1;
@@ -332,7 +361,7 @@ module sol_tracker_entry_lookup
   assign loc_update_o = result && !replayed;
 
   // operation
-  assign op_valid_o = entry_i.op_req;
+  assign op_valid_o = entry_i.op_req && !parked;
   always_comb begin
     op_o = '0;
     op_o.op = entry_i.op_kind;
@@ -361,7 +390,9 @@ module sol_tracker_entry_lookup
   end
 
   // assertions
-  `SOL_ASSERT(grant_when_valid, op_grant_i |-> entry_i.op_req, clk_i, rst_ni)
+  `SOL_ASSERT(grant_when_valid, op_grant_i |-> op_valid_o, clk_i, rst_ni)
+  `SOL_ASSERT(parked_request_kept, entry_i.op_req && parked |=> entry_i.op_req, clk_i, rst_ni)
+  `SOL_ASSERT(cancel_replays, result && res_i.cancel |-> res_i.status == RES_REPLAY, clk_i, rst_ni)
   `SOL_ASSERT(result_for_this,
               res_valid_i |-> res_i.tracker == trk_id_t'(INDEX) && res_i.src == SRC_TRACKER, clk_i,
               rst_ni)
@@ -404,6 +435,19 @@ module sol_tracker_entry_lookup
               result && res_i.fill |-> lookup_done && entry_i.op_kind == TP_READ, clk_i, rst_ni)
   `SOL_ASSERT(maint_code_only_internal, op_valid_o && op_o.maint != MAINT_NONE |-> entry_i.maint,
               clk_i, rst_ni)
+  `SOL_ASSERT(
+      owed_from_state,
+      entry_i.owed == ((entry_i.ret_pend || take_open) && ((entry_i.move_on && !entry_i.move_drop) || entry_i.evacuate)),
+      clk_i, rst_ni)
+  `SOL_ASSERT(owed_take_hands_over, take_done && entry_i.owed |-> res_i.rel_valid, clk_i, rst_ni)
+  `SOL_ASSERT(moving_only_in_lookup,
+              entry_i.moving |-> entry_i.state == ENTRY_DIR_VICTIM && !entry_i.maint, clk_i, rst_ni)
+  `SOL_ASSERT(
+      reserve_from_record,
+      take_done && entry_i.moving |-> entry_i.loc.llc_valid && entry_i.loc.set == entry_i.ret_set && entry_i.loc.way == entry_i.ret_way,
+      clk_i, rst_ni)
+  `SOL_ASSERT(reserve_in_read_set, entry_i.reserve.valid |-> entry_i.reserve.set == line_set(
+                                   entry_i.req.line), clk_i, rst_ni)
   `SOL_ASSERT(maint_snoops_once, result && entry_i.pass_snooped |-> res_i.snp_targets == '0, clk_i,
               rst_ni)
 

@@ -95,6 +95,8 @@ package sol_tracker_pkg;
     logic   replay_wait;
     logic   kick_seen;
     tp_op_e op_kind;
+    // an operation of the current request was granted, so a hold no longer parks it
+    logic   issued;
 
     // lines and locations
     logic sec_valid;
@@ -111,6 +113,12 @@ package sol_tracker_pkg;
     // relocated line that the read moves out of the way it needs, and whether it is dropped
     logic move_on;
     logic move_drop;
+    // the read moves a line on, kept through the classic path where move_on clears
+    logic moving;
+    // a home pass cleared the moved line's pointer and the take has not handed it to a slot
+    logic owed;
+    // way freed by the take of a move-on, until the read's next done or move-on result
+    way_rec_t reserve;
 
     // snoop jobs
     logic prim_pend;
