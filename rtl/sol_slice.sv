@@ -284,6 +284,7 @@ module sol_slice
       .move_grant_o    (move_grant),
       .slot_loc_i      (slot_loc),
       .slot_skip_i     (slot_skip),
+      .slot_hold_i     (slot_hold),
       .owed_i          (owed),
       .reserve_i       (reserve),
       .turn_kick_o     (turn_kick),

@@ -29,11 +29,10 @@ module sol_tagpipe
     input  tp_op_t      [RELOC_SLOTS-1:0] move_i,
     output logic        [RELOC_SLOTS-1:0] move_grant_o,
     input  loc_rec_t    [RELOC_SLOTS-1:0] slot_loc_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  reloc_skip_t [RELOC_SLOTS-1:0] slot_skip_i,
+    input  logic                          slot_hold_i,
     input  logic        [   TRACKERS-1:0] owed_i,
     input  way_rec_t    [   TRACKERS-1:0] reserve_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          turn_kick_o,
     input  logic        [RELOC_SLOTS-1:0] slot_free_i,
     output logic                          take_valid_o,
@@ -80,6 +79,7 @@ module sol_tagpipe
   typedef struct packed {
     tp_op_t    op;
     decision_t decision;
+    logic      slot_wait;
   } check_stage_t;
 
   // initialization walks every row of every bank at once
@@ -183,20 +183,40 @@ module sol_tagpipe
 
   assign records = {result_loc, slot_loc_i, loc_i};
 
+  // The write register of a tracker's take stands in for its reservation in the result cycle,
+  // so a tracker may load the reservation a cycle after the result.
+  localparam int unsigned RESERVES = TRACKERS + 1;
+
+  claim_t wr_q;
+  claim_t hist_q;
+  way_rec_t write_reserve;
+  way_rec_t [RESERVES-1:0] reserve_records;
+
+  assign write_reserve.valid = wr_q.valid && wr_q.reserve;
+  assign write_reserve.set   = wr_q.set;
+  assign write_reserve.way   = wr_q.way;
+  assign reserve_records = {write_reserve, reserve_i};
+
   sol_tagpipe_lock #(
-      .RECORDS(RECORDS)
+      .RECORDS (RECORDS),
+      .RESERVES(RESERVES),
+      .SKIPS   (RELOC_SLOTS)
   ) u_lock (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .loc_i     (records),
-      .set_i     (read_set),
-      .llc_lock_o(record_llc_lock),
-      .dir_lock_o(record_dir_lock)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .loc_i      (records),
+      .reserve_i  (reserve_records),
+      .skip_i     (slot_skip_i),
+      .set_i      (read_set),
+      .op_i       (read_op_q.op),
+      .src_i      (read_op_q.src),
+      .place_i    (read_op_q.place),
+      .slot_hold_i(slot_hold_i),
+      .llc_lock_o (record_llc_lock),
+      .dir_lock_o (record_dir_lock)
   );
 
   // write register and its one-cycle-old copy
-  claim_t wr_q;
-  claim_t hist_q;
   tag_row_t wr_row_q;
   tag_row_t hist_row_q;
   tag_dec_row_t wr_dec_q;
@@ -292,6 +312,7 @@ module sol_tagpipe
   logic fwd_hist_q;
   logic fwd_dir_wr_q;
   logic fwd_dir_hist_q;
+  logic fwd_reserved_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,7 +320,10 @@ module sol_tagpipe
       fwd_hist_q     <= 1'b0;
       fwd_dir_wr_q   <= 1'b0;
       fwd_dir_hist_q <= 1'b0;
+      fwd_reserved_q <= 1'b0;
     end else begin
+      fwd_reserved_q <= out_op_q.op == TP_MOVE_PLACE && out_op_q.src == SRC_SLOT &&
+                        out_op_q.place inside {PLACE_MASK, PLACE_ANY} && !slot_hold_i;
       fwd_wr_q <= line_set(row_line(chk_q.op)) == line_set(row_line(out_op_q));
       fwd_hist_q <= wr_q.valid && wr_q.set == line_set(row_line(out_op_q));
       fwd_dir_wr_q <= line_dir_set(row_line(chk_q.op)) == line_dir_set(row_line(out_op_q));
@@ -351,6 +375,14 @@ module sol_tagpipe
     end
     if (hist_q.hold_dir_valid && fwd_dir_hist_q) begin
       claim_dir_lock[hist_q.hold_dir_way] = 1'b1;
+    end
+
+    // the way a tracker's take freed, reserved from relocation placements as in the lock merge
+    if (wr_q.valid && wr_q.reserve && fwd_wr_q && fwd_reserved_q) begin
+      claim_llc_lock[wr_q.way] = 1'b1;
+    end
+    if (hist_q.reserve && fwd_hist_q && fwd_reserved_q) begin
+      claim_llc_lock[hist_q.way] = 1'b1;
     end
   end
 
@@ -445,8 +477,74 @@ module sol_tagpipe
 
   assign slot_view = slot_free_i & ~slot_claim_chk_q & ~slot_claim_res_q;
 
+  // Turn of the relocating slot. A tracker asks for it while it owes a relocation or while its
+  // last result replayed for want of the slot. The holder is the first asking tracker at or
+  // after the pointer, and the pointer rests on the holder until it stops asking.
+  trk_vec_t wait_q;
+  trk_vec_t turn_request;
+  trk_vec_t turn_from_q;
+  trk_vec_t turn_after;
+  trk_vec_t turn_after_above;
+  trk_vec_t turn_request_above;
+  trk_vec_t turn_from_d;
+  trk_vec_t turn_next;
+  trk_id_t  turn_next_id;
+  logic     turn_valid_q;
+  trk_id_t  turn_q;
+  logic     turn_kick_q;
+  logic     res_wait_q;
+
+  // The prefix OR of the search gives both the holder's bit and the next pointer mask.
+  assign turn_request       = owed_i | wait_q;
+  assign turn_after         = turn_request & turn_from_q;
+  assign turn_after_above   = tracker_and_above(turn_after);
+  assign turn_request_above = tracker_and_above(turn_request);
+  assign turn_from_d = turn_after_above[TRACKERS-1] ? turn_after_above : turn_request_above;
+  assign turn_next   = turn_from_d & ~(turn_from_d << 1);
+
+  always_comb begin
+    turn_next_id = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      turn_next_id |= turn_next[t] ? trk_id_t'(t) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_valid_q <= 1'b0;
+      turn_q       <= '0;
+      turn_from_q  <= '1;
+      turn_kick_q  <= 1'b0;
+    end else begin
+      turn_valid_q <= |turn_request;
+      turn_kick_q  <= |turn_request && (!turn_valid_q || turn_next_id != turn_q);
+      if (|turn_request) begin
+        turn_q      <= turn_next_id;
+        turn_from_q <= turn_from_d;
+      end else if (turn_valid_q) begin
+        turn_from_q <= turn_from_q << 1;
+      end
+    end
+  end
+
+  assign turn_kick_o = turn_kick_q;
+
+  // wait flags, from each tracker result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (res_valid_o && res_o.src == SRC_TRACKER) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (res_o.tracker == trk_id_t'(t)) begin
+          wait_q[t] <= res_wait_q && res_o.status == RES_REPLAY;
+        end
+      end
+    end
+  end
+
   // decision
   decision_t decision;
+  logic      slot_wait;
 
   sol_tagpipe_decide u_decide (
       .clk_i     (clk_i),
@@ -460,12 +558,16 @@ module sol_tagpipe
       .retired_i (cfg_i.retired),
       .cache_walk_i(cache_walk),
       .slot_free_i(slot_view),
-      .decision_o(decision)
+      .turn_valid_i(turn_valid_q),
+      .turn_tracker_i(turn_q),
+      .decision_o(decision),
+      .slot_wait_o(slot_wait)
   );
 
   always_ff @(posedge clk_i) begin
-    chk_q.op       <= dec_q.op;
-    chk_q.decision <= decision;
+    chk_q.op        <= dec_q.op;
+    chk_q.decision  <= decision;
+    chk_q.slot_wait <= slot_wait;
   end
 
   // Slots that a walk may cause: walker and internal-request operations, moves, and writeback
@@ -542,11 +644,17 @@ module sol_tagpipe
     if (chk_q.decision.res.vic_valid || chk_q.decision.wb_only) begin
       res_d.vic_wb = wb_alloc_id_i;
     end
+    // A cancelled placement names the way it chose, without way_valid, so that a holding slot
+    // can skip that way.
     if (cancel) begin
       res_d         = '0;
       res_d.src     = chk_q.op.src;
       res_d.tracker = chk_q.op.tracker;
       res_d.status  = RES_REPLAY;
+      res_d.cancel  = 1'b1;
+      if (chk_q.op.op == TP_MOVE_PLACE) begin
+        res_d.way = chk_q.decision.res.way;
+      end
     end
   end
 
@@ -554,9 +662,11 @@ module sol_tagpipe
     if (!rst_ni) begin
       res_valid_o      <= 1'b0;
       walk_res_valid_o <= 1'b0;
+      res_wait_q       <= 1'b0;
     end else begin
       res_valid_o      <= chk_valid_q && chk_q.op.op != TP_WALK;
       walk_res_valid_o <= chk_valid_q && chk_q.op.op == TP_WALK;
+      res_wait_q       <= chk_valid_q && chk_q.slot_wait;
     end
   end
 
@@ -636,6 +746,8 @@ module sol_tagpipe
       wr_q.dir_way   <= chk_q.decision.res.dir_way;
       wr_q.hold_dir_valid <= chk_q.decision.hold_dir_valid;
       wr_q.hold_dir_way   <= chk_q.decision.hold_dir_way;
+      wr_q.reserve   <= chk_q.op.op == TP_MOVE_TAKE && chk_q.op.src == SRC_TRACKER &&
+                        chk_q.decision.res.status == RES_DONE;
       hist_q         <= wr_q;
     end
   end
@@ -706,8 +818,30 @@ module sol_tagpipe
               err_o.valid |-> err_o.kind inside {ERR_TAG_CE, ERR_TAG_UE, ERR_DIR_CE, ERR_DIR_UE},
               clk_i, rst_ni)
   `SOL_ASSERT_INIT(tag_rows_cover_dir_rows, TAG_ROWS >= DIR_ROWS)
+  `SOL_ASSERT(turn_holder_in_range, turn_valid_q |-> 32'(turn_q) < TRACKERS, clk_i, rst_ni)
+  `SOL_ASSERT(turn_holder_kept,
+              turn_valid_q && turn_request[turn_q] |=> turn_valid_q && turn_q == $past(turn_q),
+              clk_i, rst_ni)
+  `SOL_ASSERT(turn_holder_leaves,
+              turn_valid_q && !turn_request[turn_q] |=> !turn_valid_q || turn_q != $past(turn_q),
+              clk_i, rst_ni)
+  `SOL_ASSERT(turn_kick_on_change,
+              turn_kick_o == (turn_valid_q && (!$past(turn_valid_q) || turn_q != $past(turn_q))),
+              clk_i, rst_ni)
+  `SOL_ASSERT(cancel_without_way,
+              res_valid_o && res_o.cancel |-> res_o.status == RES_REPLAY && !res_o.way_valid, clk_i,
+              rst_ni)
 
 `ifndef SYNTHESIS
+  // the turn holder asked for the turn when it was chosen
+  trk_vec_t turn_request_q;
+
+  always_ff @(posedge clk_i) begin
+    turn_request_q <= turn_request;
+  end
+
+  `SOL_ASSERT(turn_holder_flagged, turn_valid_q |-> turn_request_q[turn_q], clk_i, rst_ni)
+
   // the decoded copy of the write register must be the decode of its encoded row
   tag_dec_row_t wr_check;
 
@@ -736,7 +870,5 @@ module sol_tagpipe
                 clk_i, rst_ni)
   end
 `endif
-
-  assign turn_kick_o = 1'b0;
 
 endmodule

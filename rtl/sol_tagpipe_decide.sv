@@ -16,7 +16,10 @@ module sol_tagpipe_decide
     input  way_vec_t     retired_i,
     input  logic         cache_walk_i,
     input  logic [RELOC_SLOTS-1:0] slot_free_i,
-    output decision_t    decision_o
+    input  logic         turn_valid_i,
+    input  trk_id_t      turn_tracker_i,
+    output decision_t    decision_o,
+    output logic         slot_wait_o
 );
 
   set_t         set;
@@ -43,6 +46,10 @@ module sol_tagpipe_decide
   slot_id_t     slot_pick;
   logic         reloc_slot_any;
   slot_id_t     reloc_slot_pick;
+  logic         turn_own;
+  logic         reloc_miss;
+  logic         reloc_evacuation;
+  logic         reloc_take;
   logic         exclusive;
   core_vec_t    maint_snoops;
   logic         maint_dirty;
@@ -111,14 +118,19 @@ module sol_tagpipe_decide
   assign alloc_from_victim = !tag_i.invalid_valid;
 
   // Free relocation slot, the lowest first. The last slot is kept for returns, which always
-  // finish, so a tracker waiting for a return never waits on a relocation.
+  // finish, so a tracker waiting for a return never waits on a relocation. While a tracker
+  // holds the turn, only its operations may claim a relocating slot, and returns and drops
+  // take only the last slot. The turn is registered, so the compare with the operation's
+  // tracker is all that this adds to the decision.
+  assign turn_own = op_i.src == SRC_TRACKER && op_i.tracker == turn_tracker_i;
+
   always_comb begin
-    slot_any        = |slot_free_i;
-    slot_pick       = '0;
-    reloc_slot_any  = |slot_free_i[RELOC_SLOTS-2:0];
+    slot_any        = turn_valid_i ? slot_free_i[RELOC_SLOTS-1] : |slot_free_i;
+    slot_pick       = slot_id_t'(RELOC_SLOTS - 1);
+    reloc_slot_any  = |slot_free_i[RELOC_SLOTS-2:0] && (!turn_valid_i || turn_own);
     reloc_slot_pick = '0;
-    for (int k = RELOC_SLOTS - 1; k >= 0; k--) begin
-      if (slot_free_i[k]) begin
+    for (int k = RELOC_SLOTS - 2; k >= 0; k--) begin
+      if (slot_free_i[k] && !turn_valid_i) begin
         slot_pick = slot_id_t'(k);
       end
     end
@@ -128,6 +140,20 @@ module sol_tagpipe_decide
       end
     end
   end
+
+  // Operations that would claim a relocating slot: a relocating miss with a held victim, an
+  // evacuation at home of a held line and a relocating take. The miss and the evacuation are
+  // judged from the facts alone and may be flagged when they replay for another reason too.
+  assign reloc_miss = op_i.op == TP_READ && incl_i == POLICY_RELOCATING && !found &&
+                      !absent_read && !tag_i.invalid_valid && tag_i.victim_valid && victim_priv &&
+                      |victim_dir_hit;
+  assign reloc_evacuation = op_i.op == TP_MAINT && op_i.evacuate && !op_i.snooped &&
+                            incl_i == POLICY_RELOCATING && tag_i.hit &&
+                            retired_i[tag_i.hit_way] && dir_i.hit && holders != '0;
+  assign reloc_take = op_i.op == TP_MOVE_TAKE &&
+                      (op_i.move_on ? op_i.place != PLACE_DROP :
+                                      op_i.maint != MAINT_NONE && op_i.evacuate);
+  assign slot_wait_o = (reloc_miss || reloc_evacuation || reloc_take) && !reloc_slot_any;
 
   always_comb begin
     for (int e = 0; e < DIR_WAYS; e++) begin
@@ -339,6 +365,10 @@ module sol_tagpipe_decide
       take_finds_line,
       valid_i && op_i.op == TP_MOVE_TAKE && !tag_i.quarantine[op_i.way] |-> tag_i.entries[op_i.way].valid && tag_i.entries[op_i.way].relocated && tag_i.entries[op_i.way].tag == line_llc_tag(op_i.line) && tag_i.entries[op_i.way].home == line_set(op_i.line),
       clk_i, rst_ni)
+  `SOL_ASSERT(relocating_slot_to_turn_holder,
+              valid_i && turn_valid_i && decision_o.take_valid &&
+                  decision_o.take.slot != slot_id_t'(RELOC_SLOTS - 1) |-> turn_own,
+              clk_i, rst_ni)
   `SOL_ASSERT(op_known,
               valid_i |-> op_i.op inside {TP_READ, TP_EVICT, TP_WRITEBACK, TP_DIR_RELEASE, TP_UNDO,
               TP_MOVE_PLACE, TP_MOVE_POINTER, TP_MOVE_TAKE, TP_MAINT, TP_WALK}, clk_i, rst_ni)

@@ -159,6 +159,7 @@ package sol_tagpipe_pkg;
     dir_way_t dir_way;
     logic     hold_dir_valid;
     dir_way_t hold_dir_way;
+    logic     reserve;
   } claim_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -215,6 +216,16 @@ package sol_tagpipe_pkg;
       way |= lowest[w] ? way_t'(w) : '0;
     end
     return way;
+  endfunction
+
+  // Trackers at or above the lowest set bit, from a prefix OR of logarithmic depth
+  function automatic trk_vec_t tracker_and_above(trk_vec_t vec);
+    trk_vec_t above;
+    above = vec;
+    for (int d = 1; d < TRACKERS; d *= 2) begin
+      above |= above << d;
+    end
+    return above;
   endfunction
 
   // Tree-PLRU over 16 leaves in heap order (node n has children 2n+1 and 2n+2). A node

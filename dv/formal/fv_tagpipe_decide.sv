@@ -1,7 +1,7 @@
 `include "sol_assert.svh"
 
-// Exclusive ownership in the directory decision, for any row, request and policy. The unit
-// holds no state, so the proof is a single step.
+// Exclusive ownership in the directory decision, for any row, request and policy, and the turn
+// of the relocating slot. The unit holds no state, so the proof is a single step.
 module fv_tagpipe_decide
   import sol_pkg::*;
   import sol_tagpipe_pkg::*;
@@ -14,7 +14,9 @@ module fv_tagpipe_decide
     input repl_policy_e           repl_i,
     input incl_policy_e           incl_i,
     input way_vec_t               retired_i,
-    input logic [RELOC_SLOTS-1:0] slot_free_i
+    input logic [RELOC_SLOTS-1:0] slot_free_i,
+    input logic                   turn_valid_i,
+    input trk_id_t                turn_tracker_i
 );
 
   decision_t  decision;
@@ -35,6 +37,9 @@ module fv_tagpipe_decide
   logic       read_done;
   logic       exclusive_ok;
   logic       shared_ok;
+  logic       slot_wait;
+  logic       turn_own;
+  logic       turn_ok;
 
   sol_tagpipe_decide u_decide (
       .clk_i      (clk_i),
@@ -48,7 +53,10 @@ module fv_tagpipe_decide
       .retired_i  (retired_i),
       .cache_walk_i(1'b0),
       .slot_free_i(slot_free_i),
-      .decision_o (decision)
+      .turn_valid_i(turn_valid_i),
+      .turn_tracker_i(turn_tracker_i),
+      .decision_o (decision),
+      .slot_wait_o(slot_wait)
   );
 
   function automatic logic single(core_vec_t cores);
@@ -102,18 +110,30 @@ module fv_tagpipe_decide
       (new_entry.valid && new_entry.state == DIR_SHARED && (new_entry.sharers & requester) != '0 &&
        !(dir_i.hit && old_entry.state == DIR_EXCLUSIVE && (old_others & ~decision.res.snp_targets) != '0));
 
+  // While a tracker holds the turn, a relocating slot goes to it alone, and an operation that
+  // gets no slot for that reason is marked to wait.
+  assign turn_own = op_i.src == SRC_TRACKER && op_i.tracker == turn_tracker_i;
+  assign turn_ok = !turn_valid_i ||
+      (!(decision.take_valid && decision.take.slot != slot_id_t'(RELOC_SLOTS - 1)) || turn_own) &&
+      (!(decision.take_valid && decision.take.kind == MOVE_RETURN) ||
+       decision.take.slot == slot_id_t'(RELOC_SLOTS - 1)) &&
+      (!(op_i.op == TP_MOVE_TAKE && op_i.move_on && op_i.place != PLACE_DROP && !turn_own) ||
+       slot_wait);
+
 `ifdef FORMAL
   always_comb begin
     assume (legal);
     assert (rows_single);
     assert (exclusive_ok);
     assert (shared_ok);
+    assert (turn_ok);
   end
 `else
   `SOL_ASSERT(fv_decide_input_legal, legal, clk_i, rst_ni)
   `SOL_ASSERT(fv_decide_rows_single, legal |-> rows_single, clk_i, rst_ni)
   `SOL_ASSERT(fv_decide_exclusive_grant, legal |-> exclusive_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_decide_shared_grant, legal |-> shared_ok, clk_i, rst_ni)
+  `SOL_ASSERT(fv_decide_turn, legal |-> turn_ok, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -2,16 +2,25 @@
 
 // The harness owns the location records. A record takes a location only from a lock result
 // that shows it free, in the cycle of that result, and queries on one directory row are at
-// least three cycles apart as the issue rule keeps them.
+// least three cycles apart as the issue rule keeps them. Reservations, skipped ways and the
+// kind of the querying operation are free.
 module fv_tagpipe_lock
   import sol_pkg::*;
 #(
-    parameter int unsigned RECORDS = 10
+    parameter int unsigned RECORDS  = 10,
+    parameter int unsigned RESERVES = 3,
+    parameter int unsigned SKIPS    = 2
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
     input logic                        query_valid_i,
     input set_t                        query_set_i,
+    input tp_op_e                      query_op_i,
+    input tp_src_e                     query_src_i,
+    input place_mode_e                 query_place_i,
+    input logic                        slot_hold_i,
+    input way_rec_t    [RESERVES-1:0]  reserve_i,
+    input reloc_skip_t [   SKIPS-1:0]  skip_i,
     input logic                        take_llc_i,
     input logic                        take_dir_i,
     input logic     [$clog2(RECORDS)-1:0] take_record_i,
@@ -29,12 +38,18 @@ module fv_tagpipe_lock
   set_t                       query_q2;
   logic                       query_valid_q1;
   logic                       query_valid_q2;
+  logic                       reserved_for;
+  way_vec_t                   expect_base_d;
   way_vec_t                   expect_llc_d;
   dir_way_vec_t               expect_dir_d;
+  way_vec_t                   expect_base_q1;
   way_vec_t                   expect_llc_q1;
   dir_way_vec_t               expect_dir_q1;
+  way_vec_t                   expect_base_q2;
   way_vec_t                   expect_llc_q2;
   dir_way_vec_t               expect_dir_q2;
+  tp_src_e                    query_src_q1;
+  tp_src_e                    query_src_q2;
   way_vec_t                   llc_lock;
   dir_way_vec_t               dir_lock;
   logic                       take;
@@ -42,6 +57,7 @@ module fv_tagpipe_lock
   logic                       spacing_ok;
   logic                       llc_exact_ok;
   logic                       dir_exact_ok;
+  logic                       tracker_unreserved_ok;
   logic                       llc_owner_ok;
   logic                       dir_owner_ok;
   set_t                       watch_set_q;
@@ -51,24 +67,49 @@ module fv_tagpipe_lock
   logic                       dir_watch_ok;
 
   sol_tagpipe_lock #(
-      .RECORDS(RECORDS)
+      .RECORDS (RECORDS),
+      .RESERVES(RESERVES),
+      .SKIPS   (SKIPS)
   ) u_lock (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .loc_i     (records_q),
-      .set_i     (query_set_i),
-      .llc_lock_o(llc_lock),
-      .dir_lock_o(dir_lock)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .loc_i      (records_q),
+      .reserve_i  (reserve_i),
+      .skip_i     (skip_i),
+      .set_i      (query_set_i),
+      .op_i       (query_op_i),
+      .src_i      (query_src_i),
+      .place_i    (query_place_i),
+      .slot_hold_i(slot_hold_i),
+      .llc_lock_o (llc_lock),
+      .dir_lock_o (dir_lock)
   );
 
-  // reference masks of the query
+  // reference masks of the query, reservations only for the placements of a slot that does
+  // not hold
+  assign reserved_for = query_op_i == TP_MOVE_PLACE && query_src_i == SRC_SLOT &&
+      (query_place_i == PLACE_MASK || query_place_i == PLACE_ANY) && !slot_hold_i;
+
   always_comb begin
-    expect_llc_d = '0;
-    expect_dir_d = '0;
+    expect_base_d = '0;
+    expect_llc_d  = '0;
+    expect_dir_d  = '0;
     for (int w = 0; w < LLC_WAYS; w++) begin
       for (int r = 0; r < RECORDS; r++) begin
         if (records_q[r].llc_valid && records_q[r].set == query_set_i &&
             records_q[r].way == way_t'(w)) begin
+          expect_base_d[w] = 1'b1;
+        end
+      end
+      for (int s = 0; s < SKIPS; s++) begin
+        if (skip_i[s].valid && skip_i[s].set == query_set_i && skip_i[s].ways[w]) begin
+          expect_base_d[w] = 1'b1;
+        end
+      end
+      expect_llc_d[w] = expect_base_d[w];
+      for (int r = 0; r < RESERVES; r++) begin
+        if (reserved_for && reserve_i[r].valid && reserve_i[r].set == query_set_i &&
+            reserve_i[r].way == way_t'(w)) begin
           expect_llc_d[w] = 1'b1;
         end
       end
@@ -89,6 +130,10 @@ module fv_tagpipe_lock
       query_valid_q2 <= 1'b0;
       query_q1       <= '0;
       query_q2       <= '0;
+      query_src_q1   <= SRC_TRACKER;
+      query_src_q2   <= SRC_TRACKER;
+      expect_base_q1 <= '0;
+      expect_base_q2 <= '0;
       expect_llc_q1  <= '0;
       expect_dir_q1  <= '0;
       expect_llc_q2  <= '0;
@@ -98,6 +143,10 @@ module fv_tagpipe_lock
       query_valid_q2 <= query_valid_q1;
       query_q1       <= query_set_i;
       query_q2       <= query_q1;
+      query_src_q1   <= query_src_i;
+      query_src_q2   <= query_src_q1;
+      expect_base_q1 <= expect_base_d;
+      expect_base_q2 <= expect_base_q1;
       expect_llc_q1  <= expect_llc_d;
       expect_dir_q1  <= expect_dir_d;
       expect_llc_q2  <= expect_llc_q1;
@@ -165,6 +214,8 @@ module fv_tagpipe_lock
   // checks
   assign llc_exact_ok = !query_valid_q2 || llc_lock == expect_llc_q2;
   assign dir_exact_ok = !query_valid_q2 || dir_lock == expect_dir_q2;
+  assign tracker_unreserved_ok = !query_valid_q2 || query_src_q2 != SRC_TRACKER ||
+      llc_lock == expect_base_q2;
 
   always_comb begin
     llc_owner_ok = 1'b1;
@@ -196,6 +247,7 @@ module fv_tagpipe_lock
       assume (spacing_ok);
       assert (llc_exact_ok);
       assert (dir_exact_ok);
+      assert (tracker_unreserved_ok);
       assert (llc_watch_ok);
       assert (dir_watch_ok);
     end
@@ -205,6 +257,7 @@ module fv_tagpipe_lock
   `SOL_ASSERT(fv_row_spacing, spacing_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_llc_exact, llc_exact_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_dir_exact, dir_exact_ok, clk_i, rst_ni)
+  `SOL_ASSERT(fv_tracker_unreserved, tracker_unreserved_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_llc_owner, llc_owner_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_dir_owner, dir_owner_ok, clk_i, rst_ni)
   `SOL_ASSERT(fv_llc_watch, llc_watch_ok, clk_i, rst_ni)

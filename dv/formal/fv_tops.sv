@@ -95,6 +95,12 @@ module fv_tagpipe_lock_10 (
     input logic rst_ni,
     input logic query_valid_i,
     input sol_pkg::set_t query_set_i,
+    input sol_pkg::tp_op_e query_op_i,
+    input sol_pkg::tp_src_e query_src_i,
+    input sol_pkg::place_mode_e query_place_i,
+    input logic slot_hold_i,
+    input sol_pkg::way_rec_t [2:0] reserve_i,
+    input sol_pkg::reloc_skip_t [1:0] skip_i,
     input logic take_llc_i,
     input logic take_dir_i,
     input logic [3:0] take_record_i,
@@ -107,7 +113,9 @@ module fv_tagpipe_lock_10 (
     input sol_pkg::dir_way_t watch_dir_way_i
 );
   fv_tagpipe_lock #(
-      .RECORDS(10)
+      .RECORDS (10),
+      .RESERVES(3),
+      .SKIPS   (2)
   ) u_check (
       .*
   );

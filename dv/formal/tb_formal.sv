@@ -43,6 +43,12 @@ module tb_formal;
   logic [            NUM_SLICES-1:0]                 credit_return;
   logic [            NUM_SLICES-1:0]                 evict_credit_return;
 
+  tp_op_e                                        lock_op;
+  tp_src_e                                       lock_src;
+  place_mode_e                                   lock_place;
+  logic                                          lock_hold;
+  way_rec_t [                   2:0]             lock_reserve;
+  reloc_skip_t [                1:0]             lock_skip;
   set_t                                          lock_watch_set;
   way_t                                          lock_watch_way;
   dir_way_t                                      lock_watch_dir_way;
@@ -70,6 +76,8 @@ module tb_formal;
   incl_policy_e                                  decide_incl;
   way_vec_t                                      decide_retired;
   logic [RELOC_SLOTS-1:0]                        decide_slot_free;
+  logic                                          decide_turn_valid;
+  trk_id_t                                       decide_turn_tracker;
   int unsigned                                   decide_exclusive_snooped;
   int unsigned                                   decide_shared_downgraded;
 
@@ -161,6 +169,12 @@ module tb_formal;
       .rst_ni        (rst_n),
       .query_valid_i (query_valid),
       .query_set_i   (query_set),
+      .query_op_i    (lock_op),
+      .query_src_i   (lock_src),
+      .query_place_i (lock_place),
+      .slot_hold_i   (lock_hold),
+      .reserve_i     (lock_reserve),
+      .skip_i        (lock_skip),
       .take_llc_i    (take_llc),
       .take_dir_i    (take_dir),
       .take_record_i (take_record),
@@ -215,7 +229,9 @@ module tb_formal;
       .repl_i     (decide_repl),
       .incl_i     (decide_incl),
       .retired_i  (decide_retired),
-      .slot_free_i(decide_slot_free)
+      .slot_free_i(decide_slot_free),
+      .turn_valid_i(decide_turn_valid),
+      .turn_tracker_i(decide_turn_tracker)
   );
 
   fv_quiesce u_quiesce (
@@ -279,6 +295,20 @@ module tb_formal;
     end while (line_dir_set(line_t'(query_set)) == line_dir_set(line_t'(query_last)) ||
                line_dir_set(line_t'(query_set)) == line_dir_set(line_t'(query_before)));
     query_valid = $urandom_range(7) != 0;
+    lock_op = $urandom_range(1) == 0 ? TP_MOVE_PLACE : TP_READ;
+    lock_src = tp_src_e'($urandom_range(1));
+    lock_place = place_mode_e'($urandom_range(3));
+    lock_hold = $urandom_range(3) == 0;
+    for (int r = 0; r < 3; r++) begin
+      lock_reserve[r].valid = $urandom_range(1) == 0;
+      lock_reserve[r].set = set_t'($urandom_range(3)) | (set_t'($urandom_range(1)) << DIR_SET_BITS);
+      lock_reserve[r].way = way_t'($urandom());
+    end
+    for (int k = 0; k < 2; k++) begin
+      lock_skip[k].valid = $urandom_range(3) == 0;
+      lock_skip[k].set = set_t'($urandom_range(3)) | (set_t'($urandom_range(1)) << DIR_SET_BITS);
+      lock_skip[k].ways = way_vec_t'($urandom()) & way_vec_t'($urandom());
+    end
     take_record = 4'($urandom_range(LOCK_RECORDS - 1));
     take_way = way_t'($urandom());
     take_dir_way = dir_way_t'($urandom_range(3));
@@ -424,6 +454,9 @@ module tb_formal;
     decide_incl = incl_policy_e'($urandom_range(2));
     decide_retired = way_vec_t'($urandom());
     decide_slot_free = RELOC_SLOTS'($urandom());
+    decide_turn_valid = $urandom_range(1) == 0;
+    decide_turn_tracker = trk_id_t'($urandom_range(TRACKERS - 1));
+    if ($urandom_range(3) == 0) decide_turn_tracker = decide_op.tracker;
   endtask
 
   // The request and its jobs change only while the hold is clear, and the reports show a

@@ -50,6 +50,7 @@ module tb_tagpipe;
   wb_id_t                       wb_alloc_id;
   slc_event_t                   event_out;
   logic          [RELOC_SLOTS-1:0] move_grant;
+  logic                         turn_kick;
   logic                         take_valid;
   reloc_take_t                  take;
   logic                         bit_valid;
@@ -83,9 +84,10 @@ module tb_tagpipe;
       .move_grant_o    (move_grant),
       .slot_loc_i      ('0),
       .slot_skip_i     ('0),
+      .slot_hold_i     (1'b0),
       .owed_i          ('0),
       .reserve_i       ('0),
-      .turn_kick_o     (),
+      .turn_kick_o     (turn_kick),
       .slot_free_i     ('0),
       .take_valid_o    (take_valid),
       .take_o          (take),
