@@ -13,6 +13,7 @@ module tb_reloc;
   localparam int unsigned CYCLE_LIMIT = 600000;
   localparam int unsigned PRINT_LIMIT = 60;
   localparam int unsigned RESULT_LATENCY = 6;
+  localparam int unsigned HELD_FAILS = 10;
 
   typedef enum int {
     PH_FREE,
@@ -24,6 +25,12 @@ module tb_reloc;
     PH_CLEAR,
     PH_WB
   } phase_e;
+
+  typedef enum int {
+    OUT_FAIL,
+    OUT_CANCEL,
+    OUT_DONE
+  } outcome_e;
 
   typedef struct {
     move_kind_e kind;
@@ -65,6 +72,8 @@ module tb_reloc;
   loc_rec_t        [RELOC_SLOTS-1:0] loc;
   mem_line_t       [RELOC_SLOTS-1:0] lines;
   logic                              idle;
+  logic                              hold;
+  reloc_skip_t     [RELOC_SLOTS-1:0] skip;
   logic                              relocating;
 
   sol_reloc dut (
@@ -94,8 +103,8 @@ module tb_reloc;
       .loc_o             (loc),
       .lines_o           (lines),
       .idle_o            (idle),
-      .hold_o            (),
-      .skip_o            (),
+      .hold_o            (hold),
+      .skip_o            (skip),
       .relocating_o      (relocating)
   );
 
@@ -146,6 +155,10 @@ module tb_reloc;
   int p_grant = 50;
   int p_ready = 70;
   int p_replay = 30;
+  int p_cancel = 40;
+  int p_hold = 0;
+  int p_held_replay = 75;
+  int p_held_cancel = 75;
   int p_home_noway = 25;
   int p_home_replay = 10;
   int p_noise_res = 40;
@@ -214,6 +227,13 @@ module tb_reloc;
   int           place_cycle      [RELOC_SLOTS];
   int           attempts         [RELOC_SLOTS];
   int           own              [RELOC_SLOTS];
+  bit           mhold            [RELOC_SLOTS];
+  bit           mhold_prev       [RELOC_SLOTS];
+  int           hold_cycle       [RELOC_SLOTS];
+  reloc_skip_t  mskip            [RELOC_SLOTS];
+  reloc_skip_t  mskip_prev       [RELOC_SLOTS];
+  int           skip_cycle       [RELOC_SLOTS];
+  bit           mretry           [RELOC_SLOTS];
   bit           wr_waiting;
   data_wr_t     wr_prev;
 
@@ -241,6 +261,12 @@ module tb_reloc;
   int           n_retire_adds;
   int           n_relocating;
   int           n_return_alone;
+  int           n_holds;
+  int           n_free_cancel;
+  int           n_held_cancel;
+  int           n_retries;
+  int           n_skip_cleared;
+  int           n_hold_cycles;
 
   // driver state
 
@@ -257,6 +283,9 @@ module tb_reloc;
   way_t         drv_lock_way     [RELOC_SLOTS];
   bit           drv_wb           [RELOC_SLOTS];
   wb_id_t       drv_wb_entry     [RELOC_SLOTS];
+  bit           stubborn         [RELOC_SLOTS];
+  int           held_fails       [RELOC_SLOTS];
+  outcome_e     script_q         [          $];
   take_req_t    take_q           [          $];
   set_t         bit_q_set        [          $];
   bit           bit_q_value      [          $];
@@ -270,6 +299,13 @@ module tb_reloc;
       stall[s] = 0;
       drv_lock[s] = 1'b0;
       drv_wb[s] = 1'b0;
+      mhold[s] = 1'b0;
+      mhold_prev[s] = 1'b0;
+      hold_cycle[s] = cycle;
+      mskip[s] = '0;
+      mskip_prev[s] = '0;
+      skip_cycle[s] = cycle;
+      mretry[s] = 1'b0;
     end
     for (int set = 0; set < LLC_SETS; set++) begin
       ref_bit[set]  = 1'b1;
@@ -290,18 +326,49 @@ module tb_reloc;
     return wide[BEAT_W-1:0];
   endfunction
 
+  // the lock merge treats the skipped ways of a holding slot as locked for every operation
+  function automatic bit way_locked(int slot, set_t set, way_t way);
+    if (drv_lock[1-slot] && drv_lock_set[1-slot] == set && drv_lock_way[1-slot] == way) return 1'b1;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      if (mskip[s].valid && mskip[s].set == set && mskip[s].ways[way]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic way_t free_way(int slot, set_t set);
     way_t way;
-    do begin
-      way = way_t'($urandom);
-    end while (drv_lock[1-slot] && drv_lock_set[1-slot] == set && drv_lock_way[1-slot] == way);
+    way = way_t'($urandom);
+    while (way_locked(slot, set, way)) way = way_t'($urandom);
     return way;
   endfunction
 
+  function automatic int skipped_ways(int slot, set_t set);
+    if (!mskip[slot].valid || mskip[slot].set != set) return 0;
+    return $countones(mskip[slot].ways);
+  endfunction
+
+  // outcome of a search placement, scripted for slot 0 in the directed hold phase
+  function automatic outcome_e search_outcome(int slot);
+    bit replay;
+    if (slot == 0 && script_q.size() > 0) return script_q.pop_front();
+    if (mhold[slot]) begin
+      replay = held_fails[slot] < HELD_FAILS && chance(p_held_replay);
+      if (replay) held_fails[slot]++;
+      if (!replay) return OUT_DONE;
+      return chance(p_held_cancel) ? OUT_CANCEL : OUT_FAIL;
+    end
+    replay = fails[slot] < force_fails || stubborn[slot] || chance(p_replay);
+    if (!replay) return OUT_DONE;
+    return chance(p_cancel) ? OUT_CANCEL : OUT_FAIL;
+  endfunction
+
   function automatic tp_res_t slot_result(int slot, tp_op_t granted);
-    tp_res_t          result;
-    logic    [1023:0] wide;
-    bit               replay;
+    tp_res_t           result;
+    logic     [1023:0] wide;
+    bit                replay;
+    bit                cancel;
+    way_t              chosen;
+    outcome_e          outcome;
     wide = rand_wide();
     result = wide[$bits(tp_res_t)-1:0];
     result.status = RES_DONE;
@@ -313,9 +380,14 @@ module tb_reloc;
     result.ret_valid = 1'b0;
     result.poison_err = 1'b0;
     result.stale = 1'b0;
+    result.cancel = 1'b0;
     result.data_set = granted.set;
+    cancel = 1'b0;
+    chosen = '0;
     if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_DROP && granted.way_valid) begin
       replay = chance(p_home_replay);
+      cancel = chance(50);
+      chosen = granted.way;
       result.vic_valid = granted.dirty;
     end else if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_DROP) begin
       replay = 1'b0;
@@ -323,6 +395,8 @@ module tb_reloc;
     end else if (granted.op == TP_MOVE_PLACE && granted.place == PLACE_HOME) begin
       if (!force_home_noway && chance(p_home_replay)) begin
         replay = 1'b1;
+        cancel = chance(50);
+        chosen = free_way(slot, granted.set);
       end else begin
         replay = 1'b0;
         if (force_home_noway || chance(p_home_noway)) begin
@@ -333,7 +407,17 @@ module tb_reloc;
         end
       end
     end else if (granted.op == TP_MOVE_PLACE) begin
-      replay = fails[slot] < force_fails || chance(p_replay);
+      outcome = search_outcome(slot);
+
+      // a cancel needs a way that the decision could choose
+      if (outcome == OUT_CANCEL && skipped_ways(slot, granted.set) >= LLC_WAYS - 1) begin
+        outcome = OUT_FAIL;
+      end
+      replay = outcome != OUT_DONE;
+      if (outcome == OUT_CANCEL) begin
+        cancel = 1'b1;
+        chosen = free_way(slot, granted.set);
+      end
       if (!replay) begin
         result.way_valid = 1'b1;
         result.way = free_way(slot, granted.set);
@@ -345,8 +429,12 @@ module tb_reloc;
       result.stale = granted.op == TP_MOVE_POINTER && (force_lost || chance(p_pointer_lost));
     end
 
-    // a replay changes nothing and carries no other field
+    // a replay changes nothing, a cancel carries only the way its decision chose
     if (replay) result = '0;
+    if (replay && cancel) begin
+      result.cancel = 1'b1;
+      result.way = chosen;
+    end
     result.status = replay ? RES_REPLAY : RES_DONE;
     result.src = SRC_SLOT;
     result.tracker = trk_id_t'(slot);
@@ -441,6 +529,8 @@ module tb_reloc;
     handed.source = line_set(handed.line);
     void'(take_q.pop_front());
     claimed[slot] = 1'b1;
+    stubborn[slot] = handed.kind == MOVE_RELOCATE && p_hold > 0 && chance(p_hold);
+    held_fails[slot] = 0;
     cal_take_v[at%CALENDAR] = 1'b1;
     cal_take[at%CALENDAR] = handed;
     carrier = tracker_result();
@@ -487,6 +577,7 @@ module tb_reloc;
         drv_out[s]  = 1'b0;
         drv_lock[s] = 1'b0;
         drv_wb[s]   = 1'b0;
+        stubborn[s] = 1'b0;
       end
       return;
     end
@@ -670,7 +761,18 @@ module tb_reloc;
         expected.place = fails[slot] < ((mlimit[slot] == 0) ? 1 : mlimit[slot]) ? PLACE_MASK :
             PLACE_ANY;
         what = $sformatf("%s after %0d failures with limit %0d", what, fails[slot], mlimit[slot]);
-        if (issued.op == TP_MOVE_PLACE) check_search(slot, issued);
+
+        // a holding slot retries a cancelled set without a search
+        if (mretry[slot]) begin
+          expected.set = mskip[slot].set;
+          what = $sformatf("%s, retry of set %0d", what, mskip[slot].set);
+          n_retries++;
+
+          // a search in its place leaves the pointer unknown to the model
+          if (issued.set != expected.set) ptr_ref = -1;
+        end else if (issued.op == TP_MOVE_PLACE) begin
+          check_search(slot, issued);
+        end
         if (issued.place == PLACE_ANY) n_place_any++;
         last_place[slot] = int'(issued.set);
         place_cycle[slot] = cycle;
@@ -722,6 +824,59 @@ module tb_reloc;
     end
   endfunction
 
+  // failed placements after which a relocating slot holds
+  function automatic int hold_after(int slot);
+    return ((mlimit[slot] == 0) ? 1 : mlimit[slot]) + TRACKERS + 2;
+  endfunction
+
+  // hold_o and skip_o may follow the result that changes them by one cycle
+  function automatic bit settled(int changed);
+    return cycle > changed;
+  endfunction
+
+  function automatic void set_hold(int slot, bit value);
+    if (mhold[slot] == value) return;
+    mhold_prev[slot] = mhold[slot];
+    mhold[slot] = value;
+    hold_cycle[slot] = cycle;
+  endfunction
+
+  function automatic void set_skip(int slot, reloc_skip_t value);
+    if (mskip[slot] == value) return;
+    mskip_prev[slot] = mskip[slot];
+    mskip[slot] = value;
+    skip_cycle[slot] = cycle;
+  endfunction
+
+  // a holding slot keeps the cancelled way out of its next try on the same set, and any other
+  // failure sends it back to the search
+  function automatic void search_failed(int slot, set_t set, tp_res_t result);
+    reloc_skip_t record;
+    bit held;
+    held = mhold[slot];
+    fails[slot]++;
+    window[slot] = cycle;
+    if (held && result.cancel) begin
+      record = mskip[slot];
+      if (!record.valid || record.set != set) record.ways = '0;
+      record.valid = 1'b1;
+      record.set = set;
+      record.ways[result.way] = 1'b1;
+      set_skip(slot, record);
+      mretry[slot] = 1'b1;
+      n_held_cancel++;
+    end else begin
+      if (mskip[slot].valid) n_skip_cleared++;
+      set_skip(slot, '0);
+      mretry[slot] = 1'b0;
+      if (result.cancel) n_free_cancel++;
+    end
+    if (!held && fails[slot] >= hold_after(slot)) begin
+      set_hold(slot, 1'b1);
+      n_holds++;
+    end
+  endfunction
+
   function automatic void apply_result();
     int     slot;
     tp_op_t granted;
@@ -734,12 +889,14 @@ module tb_reloc;
     attempts[slot]++;
     if (granted.op == TP_MOVE_PLACE && ph[slot] == PH_SEARCH) begin
       if (res.status == RES_REPLAY) begin
-        fails[slot]++;
-        window[slot] = cycle;
+        search_failed(slot, granted.set, res);
       end else begin
         pset[slot] = granted.set;
         pway[slot] = res.way;
         ph[slot]   = PH_WRITE;
+        set_skip(slot, '0);
+        set_hold(slot, 1'b0);
+        mretry[slot] = 1'b0;
       end
     end else if (granted.op == TP_MOVE_PLACE && (ph[slot] == PH_HOME || ph[slot] == PH_DROP)) begin
       if (ph[slot] == PH_DROP) n_drop++;
@@ -1021,12 +1178,54 @@ module tb_reloc;
     if (ph[0] != PH_FREE && ph[1] != PH_FREE) n_both_busy++;
   endfunction
 
+  function automatic bit same_skip(reloc_skip_t shown, reloc_skip_t expected);
+    if (!expected.valid) return !shown.valid;
+    return shown.valid && shown.set == expected.set && shown.ways == expected.ways;
+  endfunction
+
+  // hold and skipped ways, after the results of the cycle
+  function automatic void check_hold();
+    bit now_hold;
+    bit old_hold;
+    bit shown_ok;
+    int after;
+    now_hold = 1'b0;
+    old_hold = 1'b0;
+    for (int s = 0; s < RELOC_SLOTS; s++) begin
+      now_hold |= mhold[s];
+      old_hold |= settled(hold_cycle[s]) ? mhold[s] : mhold_prev[s];
+      shown_ok = same_skip(skip[s], mskip[s]);
+      if (!settled(skip_cycle[s])) shown_ok |= same_skip(skip[s], mskip_prev[s]);
+      check(shown_ok, $sformatf(
+            "slot %0d skip record %0d set %0d ways %h, expected %0d set %0d ways %h",
+            s,
+            skip[s].valid,
+            skip[s].set,
+            skip[s].ways,
+            mskip[s].valid,
+            mskip[s].set,
+            mskip[s].ways
+            ));
+      check(!skip[s].valid || hold, $sformatf(
+            "slot %0d publishes a skip record while hold_o is clear", s));
+    end
+    after = (ph[0] == PH_FREE) ? 0 : hold_after(0);
+    check(hold == now_hold || hold == old_hold, $sformatf(
+          "hold_o is %0d, expected %0d (slot 0 failed %0d placements, holds after %0d)",
+          hold,
+          now_hold,
+          fails[0],
+          after
+          ));
+    if (now_hold) n_hold_cycles++;
+  endfunction
+
   function automatic void count_stalls();
     for (int s = 0; s < RELOC_SLOTS; s++) begin
       bit owed;
       if (ph[s] == PH_FREE || op_pend[s] || op_out[s]) continue;
       unique case (ph[s])
-        PH_SEARCH: owed = bitmap_has_other(int'(mhome[s]));
+        PH_SEARCH: owed = mretry[s] || bitmap_has_other(int'(mhome[s]));
         PH_WRITE:  owed = !(wr_valid && !wr_ready) && bseen[s][0] && bseen[s][1];
         default:   owed = 1'b1;
       endcase
@@ -1051,9 +1250,11 @@ module tb_reloc;
   function automatic void check_reset();
     check(slot_free == '1 && op_valid == '0 && !wr_valid && !wbdata_valid && !wb_release_valid &&
           !relocating, "outputs active during reset");
+    check(!hold, "hold_o set during reset");
     for (int s = 0; s < RELOC_SLOTS; s++) begin
       check(!lines[s].valid && !loc[s].llc_valid && !loc[s].dir_valid, $sformatf(
             "slot %0d shows a line or record during reset", s));
+      check(!skip[s].valid, $sformatf("slot %0d shows a skip record during reset", s));
     end
   endfunction
 
@@ -1068,8 +1269,9 @@ module tb_reloc;
       if (op_grant[s]) $display("%0d: slot %0d granted", cycle, s);
     end
     if (res_valid && res.src == SRC_SLOT) begin
-      $display("%0d: result for slot %0d %s way %0d valid %0d vic %0d entry %0d", cycle,
-               res.tracker, res.status.name(), res.way, res.way_valid, res.vic_valid, res.vic_wb);
+      $display("%0d: result for slot %0d %s way %0d valid %0d cancel %0d vic %0d entry %0d", cycle,
+               res.tracker, res.status.name(), res.way, res.way_valid, res.cancel, res.vic_valid,
+               res.vic_wb);
     end
     if (take_valid) begin
       $display("%0d: take into slot %0d %s line %h part %0d dirty %0d entry %0d", cycle, take.slot,
@@ -1086,17 +1288,19 @@ module tb_reloc;
       $display("%0d: writeback entry %0d beat %0d", cycle, wbdata.entry, wbdata.beat);
     if (wb_release_valid) $display("%0d: release entry %0d", cycle, wb_release.entry);
     if (retired_prev != cfg.retired) $display("%0d: retired %h", cycle, cfg.retired);
-    $display("%0d: free %b idle %0d relocating %0d lines %0d%0d", cycle, slot_free, idle,
-             relocating, lines[1].valid, lines[0].valid);
+    $display("%0d: free %b idle %0d relocating %0d lines %0d%0d hold %0d skip %0d set %0d ways %h",
+             cycle, slot_free, idle, relocating, lines[1].valid, lines[0].valid, hold,
+             skip[0].valid, skip[0].set, skip[0].ways);
   endfunction
 
   // +dump prints every output whose valid is set, to compare two runs line by line
   always @(negedge clk) begin
     if (dump) begin
-      $display("%0d: %b %b %h %h %b %h %b %h %b %h %h %h %b %b", cycle, slot_free, op_valid,
-               op_valid[1] ? op[1] : '0, op_valid[0] ? op[0] : '0, wr_valid, wr_valid ? wr : '0,
-               wbdata_valid, wbdata_valid ? wbdata : '0, wb_release_valid,
-               wb_release_valid ? wb_release : '0, loc, lines, idle, relocating);
+      $display("%0d: %b %b %h %h %b %h %b %h %b %h %h %h %b %b %b %h %h", cycle, slot_free,
+               op_valid, op_valid[1] ? op[1] : '0, op_valid[0] ? op[0] : '0, wr_valid,
+               wr_valid ? wr : '0, wbdata_valid, wbdata_valid ? wbdata : '0, wb_release_valid,
+               wb_release_valid ? wb_release : '0, loc, lines, idle, relocating, hold,
+               skip[1].valid ? skip[1] : '0, skip[0].valid ? skip[0] : '0);
     end
     if (trace && rst_n) trace_cycle();
     if (!rst_n) begin
@@ -1106,6 +1310,7 @@ module tb_reloc;
       check_state();
       check_ops();
       apply_result();
+      check_hold();
       check_writes();
       check_writeback();
       apply_inputs();
@@ -1124,6 +1329,7 @@ module tb_reloc;
     #2;
     rst_n = 1'b0;
     take_q.delete();
+    script_q.delete();
     bit_q_set.delete();
     bit_q_value.delete();
     retire_q.delete();
@@ -1466,6 +1672,87 @@ module tb_reloc;
     force_fails = 0;
   endtask
 
+  // a relocation fails until it holds, three cancels on one set grow its skip record, a failure
+  // without a cancel sends it back to the search and a success ends the hold
+  task automatic phase_hold();
+    for (int round = 0; round < 3; round++) begin
+      int limit;
+      int needed;
+      int placed_before;
+      int waited;
+      int shown;
+      string sizes;
+      int rise_fails;
+      bit seen_hold;
+      limit = (round == 1) ? 3 : 0;
+      set_limit(limit);
+      needed   = ((limit == 0) ? 1 : limit) + TRACKERS + 2;
+      p_replay = 0;
+      for (int count = 0; count < needed; count++) begin
+        script_q.push_back((count % 7 == 3) ? OUT_CANCEL : OUT_FAIL);
+      end
+      repeat (3) script_q.push_back(OUT_CANCEL);
+      if (round < 2) begin
+        script_q.push_back(OUT_FAIL);
+        script_q.push_back(OUT_DONE);
+      end
+      placed_before = n_place_ops;
+      queue_take(MOVE_RELOCATE, round == 1, 0, -1);
+      queue_take(MOVE_RETURN, 1'b1, 1, -1);
+      queue_take(MOVE_RETURN, 1'b0, 1, -1);
+
+      // the hold counts with the limit sampled at the hand-over
+      while (ph[0] == PH_FREE) cycles(1);
+      #2;
+      cfg.reloc_limit = RELOC_LIMIT_W'(limit + 9);
+      waited = 0;
+      shown = 0;
+      rise_fails = -1;
+      seen_hold = 1'b0;
+      while (waited < 20000 && !(round == 2 && shown == 3) && !(all_free() && script_q.size() == 0))
+      begin
+        int size;
+        cycles(1);
+        waited++;
+        if (hold && !seen_hold) rise_fails = fails[0];
+        if (hold) seen_hold = 1'b1;
+        size = skip[0].valid ? $countones(skip[0].ways) : 0;
+        if (size != shown) sizes = {sizes, $sformatf(" %0d", size)};
+        shown = size;
+      end
+      check(seen_hold && rise_fails == needed, $sformatf(
+            "hold with limit %0d: hold_o rose after %0d failures, expected %0d",
+            limit,
+            rise_fails,
+            needed
+            ));
+      if (round == 2) begin
+        check(sizes == " 1 2 3", $sformatf(
+              "hold before reset: skip record sizes%s, expected 1 2 3", sizes));
+        cycles(rand_range(0, 8));
+        apply_reset(rand_range(1, 3));
+        cycles(2);
+        check(!hold && !skip[0].valid, "hold or skip record left after a reset");
+        cfg.reloc_limit = RELOC_LIMIT_W'(limit);
+        p_replay = 30;
+        continue;
+      end
+      check(sizes == " 1 2 3 0", $sformatf(
+            "hold with limit %0d: skip record sizes%s, expected 1 2 3 0", limit, sizes));
+      check(all_free() && !hold, $sformatf(
+            "hold with limit %0d: hold_o %0d, moves open %0d", limit, hold, !all_free()));
+      check(n_place_ops == placed_before + needed + 5, $sformatf(
+            "hold with limit %0d: %0d placements, expected %0d",
+            limit,
+            n_place_ops - placed_before,
+            needed + 5
+            ));
+      cfg.reloc_limit = RELOC_LIMIT_W'(limit);
+      p_replay = 30;
+      cycles(3);
+    end
+  endtask
+
   task automatic phase_replays();
     force_fails = 60;
     p_ready = 40;
@@ -1599,6 +1886,10 @@ module tb_reloc;
     phase_empty_bitmap();
     phase_fill();
     phase_limit();
+    phase_hold();
+    p_hold = 25;
+    random_moves(60, 70, "holds");
+    p_hold = 0;
     phase_replays();
     phase_full_home();
     phase_both_busy();
@@ -1640,12 +1931,20 @@ module tb_reloc;
     covered("retirements that leave clear bits alone", n_retire_adds, 6);
     covered("cycles with a relocation held", n_relocating, 1000);
     covered("cycles with returns alone", n_return_alone, 200);
+    covered("holds", n_holds, 6);
+    covered("cancels counted as failures", n_free_cancel, 100);
+    covered("cancels retried while holding", n_held_cancel, 12);
+    covered("retries on a cancelled set", n_retries, 12);
+    covered("skip records cleared by a failure", n_skip_cleared, 3);
     $display("relocations %0d, returns placed %0d dropped %0d written back %0d", n_relocations,
              n_return_way, n_return_drop, n_return_wb);
     $display("PLACE_ANY %0d, home replays %0d, drops %0d, wraps %0d, group crossings %0d",
              n_place_any, n_home_replay, n_drop, n_search_wrap, n_group_cross);
     $display("fills %0d, retirements without a fill %0d, cycles with a relocation held %0d",
              n_fills, n_retire_adds, n_relocating);
+    $display("holds %0d in %0d cycles, cancels %0d outside and %0d in a hold, retries %0d",
+             n_holds, n_hold_cycles, n_free_cancel, n_held_cancel, n_retries);
+    $display("skip records cleared by a failure %0d", n_skip_cleared);
     $display("resets %0d, longest move %0d cycles, longest time owed by the unit in a move %0d",
              n_resets, longest_move, longest_own);
     $display("%0d cycles in all", cycle);
