@@ -479,10 +479,13 @@ package sol_pkg;
     logic       mem_write;
     logic       absent;
     logic       dvic_absent;
+    logic       cancel;
   } tp_res_t;
 
+  // a reserved way is locked for every operation but those of the record's own tracker
   typedef struct packed {
     logic     llc_valid;
+    logic     reserve;
     set_t     set;
     way_t     way;
     logic     dir_valid;
@@ -513,6 +516,13 @@ package sol_pkg;
     logic       drop;
     set_t       source;
   } reloc_take_t;
+
+  // ways of one set that a holding slot's placements found cancelled, locked for every operation
+  typedef struct packed {
+    logic     valid;
+    set_t     set;
+    way_vec_t ways;
+  } reloc_skip_t;
 
   // data array
 
