@@ -186,10 +186,10 @@ perf-stream: $(DV_TB)
 	done
 
 # The same testbench at the layout's package sizes (PNR_SIZES), built without coverage, runs
-# the smoke test and one random test.
+# the smoke test, one random test and a directed move-on whose relocation is owed across commits.
 DV_PNR_BUILD := $(BUILD)/dv_pnr
 DV_PNR_TB    := $(DV_PNR_BUILD)/obj/tb
-DV_PNR_TESTS := smoke.1 random.1
+DV_PNR_TESTS := smoke.1 random.1 reloc_owed_take.1
 
 $(DV_PNR_TB): $(DV_DEPS)
 	@mkdir -p $(DV_PNR_BUILD)

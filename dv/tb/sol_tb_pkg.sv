@@ -400,6 +400,14 @@ package sol_tb_pkg;
     return walk ? job + 9 * 64'(LLC_SETS) : job;
   endfunction
 
+  // P_max = P + B + 2M + 9 (2T + 3), the stated bound of one job of a relocating slot, and 9L
+  // more for each commit of RETIRE that the job meets
+  function automatic longint unsigned slot_job_max(int unsigned reloc_limit, int unsigned retire_commits = 0);
+    longint unsigned job;
+    job = slot_job(reloc_limit) + completion_bound() + 2 * 64'(mem_ctl.worst_time()) + 9 * (2 * 64'(TRACKERS) + 3);
+    return job + 9 * 64'(LLC_SETS) * 64'(retire_commits);
+  endfunction
+
   // The bound of a transaction sent at start, B + T while a retirement walk runs. The terms of
   // a retirement walk, a commit and a move-on add up when a transaction meets several.
   function automatic longint unsigned transaction_bound(longint unsigned start, bit read = 1'b1);

@@ -3462,6 +3462,241 @@ package sol_tests_pkg;
       victims_explained(1'b1);
     endtask
 
+    // reads a line on one core until it is answered or its bound has passed by 32 cycles
+    task read_within(int unsigned core, line_t line, longint unsigned start, longint unsigned bound,
+                     output longint unsigned took, output bit answered);
+      while (!(agents[core].cache.exists(line) && !agents[core].line_busy(line)) && cycle - start <= bound + 32)
+        @(posedge vif.clk);
+      took = cycle - start;
+      answered = agents[core].cache.exists(line) && !agents[core].line_busy(line);
+    endtask
+
+    // A relocated line A is moved on by a miss of a one-way partition while the relocating slot
+    // still places another line X, and the policy turns classic before A's take gets the slot.
+    // A commit that retires twelve ways must then be refused until A has a new place, because
+    // in the four ways left, which cores keep full, no placement could succeed.
+    task test_reloc_owed_take();
+      line_t kept[$];
+      line_t a;
+      line_t b;
+      line_t c;
+      line_t x;
+      line_t y;
+      loc_t loc;
+      logic [31:0] cfg;
+      logic [31:0] limit;
+      logic [31:0] status;
+      logic [15:0] retired;
+      longint unsigned relocations[2];
+      longint unsigned incl[2];
+      longint unsigned seen;
+      longint unsigned start;
+      longint unsigned bound;
+      longint unsigned took;
+      int unsigned slice;
+      int unsigned home;
+      int unsigned target;
+      int unsigned refusals;
+      int way;
+      int dir_way;
+      bit answered;
+      bit found;
+      bit moved;
+      bit placed;
+      bit refused;
+      quiet_settings();
+      slice = 2;
+      home = 5;
+      retired = 16'h0FFF;
+      reg_expect(REG_ACTIVE_CFG, CFG_RESET, 32'h3, "after reset");
+      slice_counter(slice, CNT_RELOCATIONS, relocations[0]);
+      slice_counter(slice, CNT_INCL_VICTIMS, incl[0]);
+
+      // partition 0 on ways 12 to 15, partition 1 on ways 1 and 2, partition 2 on way 0
+      for (int unsigned p = 0; p < NUM_PARTS; p++)
+        set_part_mask(p, p == 0 ? 16'hF000 : p == 1 ? 16'h0006 : p == 2 ? 16'h0001 : 16'hFFFF);
+      reg_write(REG_RETIRE, 32'h0);
+      reg_read(REG_ACTIVE_CFG, cfg);
+      commit_cfg(cfg, refused);
+      check(!refused, "commit of partitions 0, 1 and 2 on ways 12 to 15, 1 and 2, and 0 refused");
+      if (refused) return;
+
+      // Ways 12 to 15 of every set held. A core model keeps at most CORE_LINES lines, so
+      // cores 2 and 3 hold one line of each set beside the two of core 0.
+      for (int unsigned holder = 0; holder < NUM_CORES; holder++) core_ctl[holder].part = part_t'(0);
+      for (int unsigned set = 0; set < LLC_SETS; set++)
+        for (int unsigned i = 0; i < 4; i++) begin
+          kept.push_back(make_line(slice, set, i, 81));
+          core_ctl[i < 2 ? 0 : i].push(CMD_READ_SHARED, kept[kept.size()-1]);
+          core_ctl[i < 2 ? 0 : i].keep_until[kept[kept.size()-1]] = '1;
+        end
+      wait_idle();
+      snapshot(1'b0);
+      foreach (kept[i]) begin
+        way = arrays.find_way(kept[i]);
+        check(way >= 12, $sformatf("%s of partition 0 in way %0d of its home set, expected 12 to 15",
+                                   hex_line(kept[i]), way));
+      end
+
+      // A, B and C of partition 1 in set 5, and C moves A or B
+      core_ctl[1].part = part_t'(1);
+      a = make_line(slice, home, 0, 82);
+      b = make_line(slice, home, 1, 82);
+      c = make_line(slice, home, 2, 82);
+      do_cmd(1, CMD_READ_SHARED, a);
+      do_cmd(1, CMD_READ_SHARED, b);
+      do_cmd(1, CMD_READ_SHARED, c);
+      core_ctl[1].keep_until[a] = '1;
+      core_ctl[1].keep_until[b] = '1;
+      core_ctl[1].keep_until[c] = '1;
+      reg_read(REG_RELOC_LIMIT, limit);
+      start = cycle;
+      do slice_counter(slice, CNT_RELOCATIONS, seen);
+      while (seen == relocations[0] && cycle - start <= slot_job_max(limit[3:0]));
+      check(seen == relocations[0] + 1, $sformatf("RELOCATIONS of slice %0d rose by %0d on the read of %s, expected 1",
+                                                  slice, seen - relocations[0], hex_line(c)));
+      snapshot(1'b0);
+      found = arrays.find_anywhere(a, loc, moved);
+      if (found && !moved) begin
+        a = make_line(slice, home, 1, 82);
+        b = make_line(slice, home, 0, 82);
+        found = arrays.find_anywhere(a, loc, moved);
+      end
+      target = loc.set;
+      check(found && moved && target != home && (loc.way == 1 || loc.way == 2),
+            $sformatf("%s not relocated into way 1 or 2 of another set (found %0d, relocated %0d, set %0d way %0d)",
+                      hex_line(a), found, moved, loc.set, loc.way));
+      if (!(found && moved)) return;
+      $display("COVER reloc_owed_take %s relocated to set %0d way %0d", hex_line(a), loc.set, loc.way);
+
+      // partitions 3 and 4 on ways 1 and 2
+      set_part_mask(3, 16'h0002);
+      set_part_mask(4, 16'h0004);
+      commit_cfg(cfg, refused);
+      check(!refused, "commit of partitions 3 and 4 on ways 1 and 2 refused");
+      if (refused) return;
+
+      // shadows of the switch to the classic policy
+      cfg[1:0] = 2'(INCL_CLASSIC);
+      reg_write(REG_CFG, cfg);
+      reg_write(REG_RETIRE, 32'h0);
+      for (int unsigned p = 0; p < NUM_PARTS; p++) set_part_mask(p, 16'hF000);
+      reg_write(REG_RELOC_LIMIT, 32'd15);
+      limit = 32'd15;
+
+      // X in way 0 of set 3, then Y hands it to the relocating slot, which finds way 0 the last
+      // usable way of partition 2 in every set
+      core_ctl[2].part = part_t'(2);
+      x = make_line(slice, 3, 0, 83);
+      y = make_line(slice, 3, 1, 83);
+      do_cmd(2, CMD_READ_SHARED, x);
+      core_ctl[2].keep_until[x] = '1;
+      snapshot(1'b0);
+      check(arrays.find_way(x) == 0, $sformatf("%s of partition 2 in way %0d, expected way 0", hex_line(x),
+                                               arrays.find_way(x)));
+      seen = core_ctl[2].requests;
+      core_ctl[2].push(CMD_READ_SHARED, y);
+      while (core_ctl[2].requests == seen) @(posedge vif.clk);
+      wait_cycles(10);
+
+      // a miss of partition 3 and of partition 4 in every set but 5, the set of A first
+      move_on_term = 64'(TRACKERS - 1) * slot_job_max(limit[3:0]);
+      start = cycle;
+      core_ctl[3].part = part_t'(3);
+      core_ctl[1].part = part_t'(4);
+      for (int unsigned k = 0; k < LLC_SETS; k++) begin
+        int unsigned set;
+        set = (target + k) % LLC_SETS;
+        if (set == home) continue;
+        core_ctl[3].push(CMD_READ_SHARED, make_line(slice, set, 0, 84));
+        core_ctl[1].push(CMD_READ_SHARED, make_line(slice, set, 0, 85));
+      end
+
+      // the switch to the classic policy while the take of A waits for the slot
+      while (cycle - start < 67) @(posedge vif.clk);
+      slice_counter(slice, CNT_INCL_VICTIMS, incl[1]);
+      check(incl[1] == incl[0], $sformatf("INCL_VICTIMS of slice %0d rose by %0d in the relocating policy", slice,
+                                          incl[1] - incl[0]));
+      commit.start();
+      reg_write(REG_COMMIT, 32'h1);
+      commit_wait(cfg, 1'b0, cycle, refused);
+      commit.finish();
+      check(!refused, "commit of the classic policy without retired ways refused");
+      if (refused) return;
+      snapshot(1'b0);
+      dir_way = arrays.find_dir_way(a);
+      require(dir_way >= 0 && !arrays.dir_entry(slice, int'(line_dir_set(a)), dir_way).ptr_valid &&
+              arrays.find_anywhere(a, loc, moved) && moved && loc.set == target,
+              $sformatf("%s moved on by its home pass and still in set %0d at the switch to the classic policy",
+                        hex_line(a), target));
+      require(!arrays.find_anywhere(x, loc, moved), $sformatf("%s in the relocating slot at the switch", hex_line(x)));
+      reg_expect(REG_ACTIVE_CFG, 32'(INCL_CLASSIC), 32'h3, "after the switch");
+
+      // Twelve ways retired. The commit is repeated while it is refused, which is allowed only
+      // until the move-on of A has its pointer, the third relocation of the test.
+      reg_write(REG_RETIRE, 32'(retired));
+      retire_walk.start();
+      start = cycle;
+      bound = 64'(TRACKERS) * slot_job_max(limit[3:0]);
+      refusals = 0;
+      do begin
+        slice_counter(slice, CNT_RELOCATIONS, seen);
+        placed = seen >= relocations[0] + 3;
+        commit.start();
+        reg_write(REG_COMMIT, 32'h1);
+        commit_wait(cfg, 1'b0, cycle, refused);
+        commit.finish();
+        if (refused) begin
+          refusals++;
+          check(!placed, $sformatf("commit of RETIRE 0x%04h refused with the move-on of %s placed (RELOCATIONS %0d)",
+                                   retired, hex_line(a), seen - relocations[0]));
+        end
+      end while (refused && !placed && cycle - start <= bound);
+      $display("COVER reloc_owed_take %0d commits of RETIRE 0x%04h refused over %0d cycles", refusals, retired,
+               cycle - start);
+      check(!refused, $sformatf("commit of RETIRE 0x%04h still refused %0d cycles after the first try", retired,
+                                cycle - start));
+      if (refused) return;
+      reg_expect(REG_ACTIVE_CFG, 32'(INCL_CLASSIC), 32'h3, "after the retirement");
+      reg_expect(REG_ACTIVE_RETIRE, 32'(retired), '1, "after the retirement");
+      for (int unsigned p = 0; p < NUM_PARTS; p++)
+        reg_expect(REG_ACTIVE_PART_MASK + 12'(4 * p), 32'hF000, '1, $sformatf("of partition %0d", p));
+
+      // reads of A and B by core 2 during the walk
+      move_on_term = slot_job_max(limit[3:0], 1);
+      start = cycle;
+      core_ctl[2].push(CMD_READ_SHARED, a);
+      core_ctl[2].push(CMD_READ_SHARED, b);
+      bound = transaction_bound(start);
+      read_within(2, a, start, bound, took, answered);
+      measured("reloc_owed_take_moved_read_cycles", real'(took), real'(bound), 1'b1);
+      if (!answered) return;
+      read_within(2, b, start, transaction_bound(start), took, answered);
+      check(answered, $sformatf("read of %s not answered within %0d cycles", hex_line(b), transaction_bound(start)));
+      if (!answered) return;
+      wait_idle();
+
+      start = cycle;
+      do reg_read(REG_STATUS, status);
+      while (status[3] && cycle - start < 200000);
+      check(!status[3], $sformatf("retirement walk still busy after %0d cycles", cycle - start));
+      if (!status[3]) retire_walk.finish();
+
+      // relocations of A, of X and of the move-on of A, each counted once
+      slice_counter(slice, CNT_RELOCATIONS, seen);
+      check(seen == relocations[0] + 3, $sformatf("RELOCATIONS of slice %0d rose by %0d, expected 3", slice,
+                                                  seen - relocations[0]));
+      check(agents[2].cache.exists(a) && agents[2].cache[a].data == ref_model.latest(a),
+            $sformatf("core 2 read %s with a value other than the reference", hex_line(a)));
+      check(agents[2].cache.exists(b) && agents[2].cache[b].data == ref_model.latest(b),
+            $sformatf("core 2 read %s with a value other than the reference", hex_line(b)));
+      quiesce_check("move-on of a line owed across a commit", 1'b1);
+      victims_explained(1'b0);
+      flush_all();
+      quiesce_check("move-on of a line owed across a commit, flushed", 1'b1);
+      move_on_term = 0;
+    endtask
+
     // commands by set and way
 
     // worst set/way command of the test against its bound
@@ -7905,6 +8140,7 @@ package sol_tests_pkg;
         "reloc_partition_full": test_reloc_partition_full();
         "reloc_target_in_flight": test_reloc_target_in_flight();
         "reloc_guarded_ways": test_reloc_guarded_ways();
+        "reloc_owed_take": test_reloc_owed_take();
         "maint_reloc": test_maint_reloc();
         "maint_set_way": test_maint_set_way();
         "maint_quarantine": test_maint_quarantine();
