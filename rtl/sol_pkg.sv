@@ -482,10 +482,8 @@ package sol_pkg;
     logic       cancel;
   } tp_res_t;
 
-  // a reserved way is locked for every operation but those of the record's own tracker
   typedef struct packed {
     logic     llc_valid;
-    logic     reserve;
     set_t     set;
     way_t     way;
     logic     dir_valid;
