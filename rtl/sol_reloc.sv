@@ -41,12 +41,12 @@ module sol_reloc
     output logic            wb_release_valid_o,
     output mem_wb_release_t wb_release_o,
 
-    output loc_rec_t  [RELOC_SLOTS-1:0] loc_o,
-    output mem_line_t [RELOC_SLOTS-1:0] lines_o,
-    output logic                        idle_o,
-    output logic                        hold_o,
+    output loc_rec_t    [RELOC_SLOTS-1:0] loc_o,
+    output mem_line_t   [RELOC_SLOTS-1:0] lines_o,
+    output logic                          idle_o,
+    output logic                          hold_o,
     output reloc_skip_t [RELOC_SLOTS-1:0] skip_o,
-    output logic                        relocating_o
+    output logic                          relocating_o
 );
 
   typedef logic [RELOC_SLOTS-1:0] slot_vec_t;
@@ -68,6 +68,7 @@ module sol_reloc
   slot_vec_t                         take_valid;
   slot_vec_t                         res_valid;
   slot_vec_t                         beat_valid;
+  slot_vec_t                         slot_hold;
 
   slot_vec_t                         search_valid;
   set_t            [RELOC_SLOTS-1:0] search_home;
@@ -99,8 +100,8 @@ module sol_reloc
 
   // Ways that leave the retired mask were emptied by the walk, but the bits of their sets
   // were written under the old mask, so every bit is set again.
-  way_vec_t retired_q;
-  logic     bitmap_fill;
+  way_vec_t                          retired_q;
+  logic                              bitmap_fill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,20 +122,20 @@ module sol_reloc
   end
 
   sol_reloc_bitmap u_bitmap (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .fill_i        (bitmap_fill),
-      .bit_valid_i   (bit_valid_i),
-      .bit_set_i     (bit_set_i),
-      .bit_value_i   (bit_value_i),
-      .search_valid_i(|search_valid),
-      .search_slot_i (search_pick),
-      .search_home_i (search_home[search_pick]),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fill_i         (bitmap_fill),
+      .bit_valid_i    (bit_valid_i),
+      .bit_set_i      (bit_set_i),
+      .bit_value_i    (bit_value_i),
+      .search_valid_i (|search_valid),
+      .search_slot_i  (search_pick),
+      .search_home_i  (search_home[search_pick]),
       .search_source_i(search_source[search_pick]),
-      .result_valid_o(result_valid),
-      .result_slot_o (result_slot),
-      .result_found_o(result_found),
-      .result_set_o  (result_set)
+      .result_valid_o (result_valid),
+      .result_slot_o  (result_slot),
+      .result_found_o (result_found),
+      .result_set_o   (result_set)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,36 +157,38 @@ module sol_reloc
     sol_reloc_slot #(
         .INDEX(slot)
     ) u_slot (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .reloc_limit_i (cfg_i.reloc_limit),
-        .take_valid_i  (take_valid[slot]),
-        .take_i        (take_i),
-        .free_o        (slot_free_o[slot]),
-        .search_valid_o(search_valid[slot]),
-        .search_home_o (search_home[slot]),
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .reloc_limit_i  (cfg_i.reloc_limit),
+        .take_valid_i   (take_valid[slot]),
+        .take_i         (take_i),
+        .free_o         (slot_free_o[slot]),
+        .search_valid_o (search_valid[slot]),
+        .search_home_o  (search_home[slot]),
         .search_source_o(search_source[slot]),
-        .search_grant_i(search_grant[slot]),
-        .search_done_i (search_done[slot]),
-        .search_found_i(result_found),
-        .search_set_i  (result_set),
-        .op_valid_o    (op_valid_o[slot]),
-        .op_o          (op_o[slot]),
-        .op_grant_i    (op_grant_i[slot]),
-        .res_valid_i   (res_valid[slot]),
-        .res_i         (res_i),
-        .beat_valid_i  (beat_valid[slot]),
-        .beat_i        (data_rsp_i),
-        .wr_valid_o    (wr_valid[slot]),
-        .wr_o          (wr[slot]),
-        .wr_done_i     (wr_done[slot]),
-        .wb_valid_o    (wb_valid[slot]),
-        .wb_release_o  (wb_release[slot]),
-        .wbdata_o      (wbdata[slot]),
-        .wb_rel_o      (wb_rel[slot]),
-        .wb_grant_i    (wb_grant[slot]),
-        .loc_o         (loc_o[slot]),
-        .line_o        (lines_o[slot])
+        .search_grant_i (search_grant[slot]),
+        .search_done_i  (search_done[slot]),
+        .search_found_i (result_found),
+        .search_set_i   (result_set),
+        .op_valid_o     (op_valid_o[slot]),
+        .op_o           (op_o[slot]),
+        .op_grant_i     (op_grant_i[slot]),
+        .res_valid_i    (res_valid[slot]),
+        .res_i          (res_i),
+        .beat_valid_i   (beat_valid[slot]),
+        .beat_i         (data_rsp_i),
+        .wr_valid_o     (wr_valid[slot]),
+        .wr_o           (wr[slot]),
+        .wr_done_i      (wr_done[slot]),
+        .wb_valid_o     (wb_valid[slot]),
+        .wb_release_o   (wb_release[slot]),
+        .wbdata_o       (wbdata[slot]),
+        .wb_rel_o       (wb_rel[slot]),
+        .wb_grant_i     (wb_grant[slot]),
+        .loc_o          (loc_o[slot]),
+        .line_o         (lines_o[slot]),
+        .hold_o         (slot_hold[slot]),
+        .skip_o         (skip_o[slot])
     );
   end
 
@@ -234,6 +237,7 @@ module sol_reloc
   end
 
   assign idle_o = &slot_free_o;
+  assign hold_o = |slot_hold;
 
   // a slot holds the entry of a line it relocates until its pointer is written
   always_comb begin
@@ -264,8 +268,5 @@ module sol_reloc
     `SOL_ASSERT(op_held, op_valid_o[slot] && !op_grant_i[slot] |=> $stable(op_o[slot]), clk_i,
                 rst_ni)
   end
-
-  assign hold_o = 1'b0;
-  assign skip_o = '0;
 
 endmodule

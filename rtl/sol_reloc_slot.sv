@@ -31,7 +31,7 @@ module sol_reloc_slot
     output tp_op_t op_o,
     input logic op_grant_i,
     input logic res_valid_i,
-    // a slot reads the status, the way and the writeback entry of a result, and the beat of a response
+    // a slot reads the status, way, cancel and writeback entry of a result, and the beat of a response
     /* verilator lint_off UNUSEDSIGNAL */
     input tp_res_t res_i,
 
@@ -52,9 +52,17 @@ module sol_reloc_slot
     output mem_wb_release_t wb_rel_o,
     input  logic            wb_grant_i,
 
-    output loc_rec_t  loc_o,
-    output mem_line_t line_o
+    output loc_rec_t    loc_o,
+    output mem_line_t   line_o,
+    output logic        hold_o,
+    output reloc_skip_t skip_o
 );
+
+  // A relocation holds the slice after this many failures past its search limit, one for
+  // each tracker and each of the two slots. The count is sized for the largest limit.
+  localparam int unsigned HOLD_MARGIN = TRACKERS + 2;
+  localparam int unsigned FAIL_MAX = (1 << RELOC_LIMIT_W) - 1 + HOLD_MARGIN;
+  localparam int unsigned FAIL_W = $clog2(FAIL_MAX + 1);
 
   typedef enum logic [3:0] {
     SLOT_FREE         = 4'd0,
@@ -86,7 +94,10 @@ module sol_reloc_slot
   way_t                            target_way_q;
   wb_id_t                          wb_entry_q;
   logic        [RELOC_LIMIT_W-1:0] limit_q;
-  logic        [RELOC_LIMIT_W-1:0] failures_q;
+  logic        [       FAIL_W-1:0] failures_q;
+  logic                            hold_q;
+  logic                            skip_valid_q;
+  way_vec_t                        skip_ways_q;
   logic                            beat_q;
   logic        [        BEATS-1:0] have_q;
   beat_data_t  [        BEATS-1:0] data_q;
@@ -95,11 +106,21 @@ module sol_reloc_slot
   logic        [        BEATS-1:0] have_now;
   logic                            place_failed;
   logic                            place_done;
+  logic                            place_placed;
+  logic                            place_retry;
+  logic        [       FAIL_W-1:0] hold_after;
 
   assign have_now = have_q | (beat_valid_i ? BEATS'(1) << beat_i.beat : '0);
 
   assign place_done = res_valid_i && res_i.status == RES_DONE;
   assign place_failed = res_valid_i && res_i.status != RES_DONE;
+  assign place_placed = state_q == SLOT_PLACE_WAIT && place_done && res_i.way_valid;
+
+  // a holding slot retries the set of a cancelled placement without the cancelled way
+  assign place_retry = hold_q && res_i.cancel;
+
+  // last failure before the hold
+  assign hold_after = FAIL_W'(limit_q) + FAIL_W'(HOLD_MARGIN - 1);
 
   // next state
   always_comb begin
@@ -135,7 +156,7 @@ module sol_reloc_slot
           if (place_done) begin
             state_d = SLOT_WRITE;
           end else if (place_failed) begin
-            state_d = SLOT_SEARCH;
+            state_d = place_retry ? SLOT_PLACE : SLOT_SEARCH;
           end
         end else if (place_done) begin
           if (res_i.way_valid) begin
@@ -211,6 +232,9 @@ module sol_reloc_slot
       target_way_q <= '0;
       wb_entry_q   <= '0;
       failures_q   <= '0;
+      hold_q       <= 1'b0;
+      skip_valid_q <= 1'b0;
+      skip_ways_q  <= '0;
       beat_q       <= 1'b0;
       have_q       <= '0;
     end else begin
@@ -252,13 +276,30 @@ module sol_reloc_slot
           wb_entry_q <= res_i.vic_wb;
           beat_q     <= 1'b0;
         end
-        if (place_failed && kind_q == MOVE_RELOCATE && failures_q != '1) begin
+        if (place_failed && kind_q == MOVE_RELOCATE && !hold_q) begin
           failures_q <= failures_q + 1'b1;
+          if (failures_q == hold_after) begin
+            hold_q <= 1'b1;
+          end
+        end
+        if (place_failed && place_retry) begin
+          skip_valid_q <= 1'b1;
+          skip_ways_q  <= skip_ways_q | way_vec_t'(1) << res_i.way;
+        end else if (place_failed) begin
+          skip_valid_q <= 1'b0;
+          skip_ways_q  <= '0;
         end
         if (place_failed && kind_q == MOVE_RETURN) begin
           drop_q <= 1'b1;
         end
       end
+      // hold and skipped ways end with the placement
+      if (place_placed || state_d == SLOT_FREE) begin
+        hold_q       <= 1'b0;
+        skip_valid_q <= 1'b0;
+        skip_ways_q  <= '0;
+      end
+
       if (state_q == SLOT_CLEAR_WAIT && place_done) begin
         wb_entry_q <= res_i.vic_wb;
         beat_q     <= 1'b0;
@@ -310,7 +351,7 @@ module sol_reloc_slot
       op_o.place     = PLACE_DROP;
     end else if (kind_q == MOVE_RETURN) begin
       op_o.place = drop_q ? PLACE_DROP : PLACE_HOME;
-    end else if (failures_q >= limit_q) begin
+    end else if (failures_q >= FAIL_W'(limit_q)) begin
       op_o.place = PLACE_ANY;
     end
   end
@@ -349,7 +390,13 @@ module sol_reloc_slot
   end
 
   assign line_o.valid = !free_q;
-  assign line_o.line  = free_q ? '0 : line_q;
+  assign line_o.line = free_q ? '0 : line_q;
+
+  // hold and skipped ways
+  assign hold_o = hold_q;
+  assign skip_o.valid = skip_valid_q;
+  assign skip_o.set = skip_valid_q ? target_set_q : '0;
+  assign skip_o.ways = skip_ways_q;
 
   `SOL_ASSERT_KNOWN(take_valid_known, take_valid_i, clk_i, rst_ni)
   `SOL_ASSERT_KNOWN(res_valid_known, res_valid_i, clk_i, rst_ni)
@@ -390,6 +437,18 @@ module sol_reloc_slot
   `SOL_ASSERT(write_held, wr_valid_o && !wr_done_i |=> wr_valid_o && $stable(wr_o), clk_i, rst_ni)
   `SOL_ASSERT(write_done_when_valid, wr_done_i |-> wr_valid_o, clk_i, rst_ni)
   `SOL_ASSERT(wb_grant_when_valid, wb_grant_i |-> wb_valid_o, clk_i, rst_ni)
+  `SOL_ASSERT(hold_on_relocation, hold_q |-> !free_q && kind_q == MOVE_RELOCATE, clk_i, rst_ni)
+  `SOL_ASSERT(failures_within_hold, failures_q <= hold_after + 1'b1, clk_i, rst_ni)
+  `SOL_ASSERT(hold_past_limit, hold_q |-> failures_q > FAIL_W'(limit_q), clk_i, rst_ni)
+  `SOL_ASSERT(skip_only_while_hold, skip_valid_q |-> hold_q, clk_i, rst_ni)
+  `SOL_ASSERT(skip_ways_only_valid, !skip_valid_q |-> skip_ways_q == '0, clk_i, rst_ni)
+  `SOL_ASSERT(skip_on_target, skip_o.valid && op_valid_o |-> op_o.set == skip_o.set, clk_i, rst_ni)
+  `SOL_ASSERT(skip_set_kept, skip_valid_q |=> !skip_valid_q || $stable(target_set_q), clk_i, rst_ni)
+  `SOL_ASSERT(skip_while_placing, skip_valid_q |-> state_q inside {SLOT_PLACE, SLOT_PLACE_WAIT},
+              clk_i, rst_ni)
+  `SOL_ASSERT(cancel_not_skipped,
+              state_q == SLOT_PLACE_WAIT && place_failed && place_retry |-> !skip_ways_q[res_i.way],
+              clk_i, rst_ni)
   `SOL_ASSERT(locks_only_while_busy, free_q |-> !loc_o.llc_valid && !loc_o.dir_valid, clk_i, rst_ni)
 
   if (INDEX == RELOC_SLOTS - 1) begin : gen_last_slot
@@ -399,6 +458,10 @@ module sol_reloc_slot
 
   `SOL_COVER(placed_any, op_valid_o && op_o.place == PLACE_ANY, clk_i, rst_ni)
   `SOL_COVER(returned_to_memory, wb_grant_i && wb_release_o, clk_i, rst_ni)
+  `SOL_COVER(held, !hold_q ##1 hold_q, clk_i, rst_ni)
+  `SOL_COVER(retried_after_cancel, state_q == SLOT_PLACE && skip_valid_q && op_grant_i, clk_i,
+             rst_ni)
+  `SOL_COVER(placed_while_held, hold_q && place_placed, clk_i, rst_ni)
   `SOL_COVER(lost_entry, state_q == SLOT_CLEAR && op_grant_i, clk_i, rst_ni)
 
 endmodule

@@ -65,6 +65,8 @@ module tb_reloc;
   loc_rec_t        [RELOC_SLOTS-1:0] loc;
   mem_line_t       [RELOC_SLOTS-1:0] lines;
   logic                              idle;
+  logic                              hold;
+  reloc_skip_t     [RELOC_SLOTS-1:0] skip;
   logic                              relocating;
 
   sol_reloc dut (
@@ -94,8 +96,8 @@ module tb_reloc;
       .loc_o             (loc),
       .lines_o           (lines),
       .idle_o            (idle),
-      .hold_o            (),
-      .skip_o            (),
+      .hold_o            (hold),
+      .skip_o            (skip),
       .relocating_o      (relocating)
   );
 
