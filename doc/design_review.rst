@@ -978,7 +978,7 @@ Findings
    * - OW8
      - K does not count quarantined tags, so with enough of them a holding slot never succeeds, and parked internal requests would keep software from releasing the tags.
      - minor
-     - The bound is stated for at most (16 - K)(L - 2) - 16 D - T - 3 quarantined tags in the slice outside the excluded sets, and the internal requests of commands by set and way are never parked. The chapter on known issues lists the case beyond it.
+     - The bound is stated for at most (16 - K)(L - 2) - 16 D - T - 3 quarantined tags in the slice outside the excluded sets, and internal requests other than evacuations are never parked, which covers the commands by set and way. The chapter on known issues lists the case beyond it.
      - none (no test reaches it)
    * - OW9
      - The skip record of a holding slot had no end, so a WriteBack or a miss whose only way it names could replay for ever after the placement.

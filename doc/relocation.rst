@@ -164,7 +164,7 @@ Forward progress
 
 A relocating slot whose failed placements reach max(``reloc_limit``, 1) + T + 2 holds its slice (``hold_o``) until its placement succeeds or the slot frees. While a slot holds:
 
-* a tracker whose current request has had no operation granted keeps its operation back, except for the internal requests of commands by set and way, so no new work starts in the slice,
+* a tracker whose current request has had no operation granted keeps its operation back (it is parked), so no new work starts in the slice. Internal requests other than evacuations are not parked, because they run one at a time outside walker jobs and the jobs run only while every slot is free,
 * a placement of the holding slot that is cancelled on the line compare, and whose slot held before its result, returns the way it chose (``cancel`` and ``way`` of the result), and the slot tries the same set again with that way in its skip record (``skip_o``: the set and a way mask), which the tag pipeline treats as locked ways of that set for every operation,
 * a placement of the holding slot that finds no way clears the skip record and the slot searches the bitmap again, as before,
 * the holding slot ignores the reservations of move-ons.

@@ -259,7 +259,7 @@ Poisoned miss
    2. The response is offered at once with ``err`` set and every word poisoned.
 
 Replay
-   1. ``RES_REPLAY`` leaves the tracker waiting for a release: a tracker frees, gives up a secondary line or clears a location record, or a relocation slot frees or clears its location record (``slot_kick_i``).
+   1. ``RES_REPLAY`` leaves the tracker waiting for a release: a tracker frees, gives up a secondary line or clears a location record, or a relocation slot frees, clears its location record or its skip record, or the turn of the relocating slot passes to another tracker (``slot_kick_i``).
    2. The operation is issued again after the next release, or at once when a release happened while the operation was in the pipeline. Releases reach the trackers through a register, one cycle after they happen, which can delay a replay by one cycle but never loses a release.
 
 A tracker has at most one snoop in flight. A directory victim's snoop goes first, then the primary snoop of the result, then the inclusion victim's snoop.
@@ -351,6 +351,26 @@ Location records
 ----------------
 
 A tracker loads ``loc_o`` from the result and clears it when it frees. The new record is shown on ``loc_o`` in the cycle of the result already, one cycle before it is registered. A directory victim's entry stays in the record until the result of ``TP_DIR_RELEASE``, and the way that receives its dirty data until the data is written. After ``TP_UNDO`` the record still names the invalidated way until the tracker frees, which only keeps that way out of victim choice for a few cycles.
+
+Owed relocations, reservations and parking
+------------------------------------------
+
+Three outputs of each tracker serve the relocation slots (chapter on relocation, sections Turn of the relocating slot and Forward progress).
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - set
+     - cleared
+   * - ``owed_o[t]``, from the register ``owed``
+     - at the result of a ``TP_DIR_RELEASE`` with ``move_on``, or of a ``TP_MAINT`` with ``evacuate``, that is done with ``ret_valid`` and ``stale``
+     - in the cycle after the done result of its ``TP_MOVE_TAKE``, which hands the line to a slot. A take that replays keeps it
+   * - ``reserve_o[t]``, from the register ``reserve``
+     - at the done result of the take of a line that a move-on moves out, in every policy, with the set and way of the location record
+     - at the next ``TP_READ`` result that is ``RES_DONE`` or ``RES_MOVE_ON``, and when the tracker frees
+
+``reserve_o`` shows its new value in the result cycle, as ``loc_o`` does, so the location record and the reservation together cover the freed way in every cycle. While ``hold_i`` is set, a tracker whose current request has had no operation granted (``issued`` clear) keeps ``op_valid_o`` low and its operation pending. ``issued`` is set at the first grant and cleared at allocation. Internal requests other than evacuations are never parked.
 
 Requests to other units
 -----------------------
