@@ -958,13 +958,13 @@ Findings
    * - OW4
      - The take writes r invalid without a claim, so a placement granted three or four cycles after it reads the forwarded row before the reservation is in the lock sample and fills r.
      - moderate
-     - The write register of a move-on's take claims r for placements within the mask and past the limit, as a relocating miss claims its victim's entry.
+     - The write register of every tracker's take claims its way for placements within the mask and past the limit, as a relocating miss claims its victim's entry. The tracker's location record also keeps r until the take's result.
      - assertion and tag pipeline unit test
    * - OW5
      - A turn gated only on ``reloc_slot_any`` lets returns and drops take the relocating slot ahead of the turn holder, once for every relocated line whose last holder leaves.
      - moderate
      - While a turn holder exists, returns and drops may claim only the last slot. The wait of a claimant is the job in progress and one job for each other general tracker.
-     - assertion ``reloc_claim_by_holder``, top-level relocation tests
+     - assertion ``relocating_slot_to_turn_holder``, top-level relocation tests
    * - OW6
      - Relocating misses and evacuations at home had no turn, so a stream of move-ons or the evacuations of a retirement walk could hold them off the slot without bound.
      - moderate
@@ -978,7 +978,7 @@ Findings
    * - OW8
      - K does not count quarantined tags, so with enough of them a holding slot never succeeds, and parked internal requests would keep software from releasing the tags.
      - minor
-     - The bound is stated for at most (16 - K)(L - 2) - 16 D - T - 3 quarantined tags in the slice outside the excluded sets, and internal requests other than evacuations are never parked, which covers the commands by set and way. The chapter on known issues lists the case beyond it.
+     - The bound is stated for at most (16 - K)(L - 2) - 16 D - T - 3 quarantined tags in the slice outside the excluded sets, and internal requests are never parked, which covers the commands by set and way and the evacuations that use the same tracker. The chapter on known issues lists the case beyond it.
      - none (no test reaches it)
    * - OW9
      - The skip record of a holding slot had no end, so a WriteBack or a miss whose only way it names could replay for ever after the placement.
@@ -989,4 +989,4 @@ Findings
      - If the owed flag fell in the result cycle of the take, while the slot's own report rises a cycle later, a commit that loads in that cycle would see neither.
      - serious
      - The owed flag comes from registers and falls in the cycle after the take's result, and the slice's ``relocating_o`` also covers a relocating hand-over of the current cycle.
-     - assertion in the slice
+     - assertion ``owed_until_slot_relocates`` of the slice

@@ -459,7 +459,7 @@ A line that a relocation slot holds is reached neither at home nor through a poi
 
 and P + 9L for each commit of RETIRE that a relocation meets, with L the LLC sets of a slice. P is the figure for normal operation.
 
-A slot whose failed placements reach max(RELOC_LIMIT, 1) + T + 2 holds its slice until its line is placed (chapter on relocation, section Forward progress). While it holds, a tracker whose request has had no operation granted does not issue, and a placement that is cancelled on the line compare tries the same set again without the way it chose. Internal requests other than evacuations still issue. Outside walker jobs they run one at a time, and walker jobs run only while every slot is free. Within B of the hold every other tracker of the slice has finished, waits for a relocation slot or for a line that a slot or an owing tracker holds, or has not issued. A tracker that waits locks at most one way that a placement past the limit can take, a tracker that has not issued has at most one line in such a way, the internal request in progress locks one way and has one line, and the other slot locks one. The limit K leaves at least T + 3 such ways outside the two sets the search excludes, so at least one of them is neither locked nor holds the line of a tracker. Each way that holds such a line costs at most one cancel, each set whose candidates are all locked one failed placement, and each bit that a commit of RETIRE left set one more, and the writeback buffer drains within 2M. A relocation is therefore placed within
+A slot whose failed placements reach max(RELOC_LIMIT, 1) + T + 2 holds its slice until its line is placed (chapter on relocation, section Forward progress). While it holds, a tracker whose request has had no operation granted does not issue, and a placement that is cancelled on the line compare tries the same set again without the way it chose. Internal requests still issue. Outside walker jobs they run one at a time, and walker jobs run only while every slot is free. Within B of the hold every other tracker of the slice has finished, waits for a relocation slot or for a line that a slot or an owing tracker holds, or has not issued. A tracker that waits locks at most one way that a placement past the limit can take, a tracker that has not issued has at most one line in such a way, the internal request in progress locks one way and has one line, and the other slot locks one. The limit K leaves at least T + 3 such ways outside the two sets the search excludes, so at least one of them is neither locked nor holds the line of a tracker. Each way that holds such a line costs at most one cancel, each set whose candidates are all locked one failed placement, and each bit that a commit of RETIRE left set one more, and the writeback buffer drains within 2M. A relocation is therefore placed within
 
 .. math::
 

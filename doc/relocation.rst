@@ -128,7 +128,7 @@ The placement rule keeps a usable way of every partition's mask only under the m
 
 The loss report of the fourth row is an ``ERR_DIR_UE`` record with the directory set of H', the entry of the row's uncorrectable error or else its lowest quarantined entry (zero when it has none), V's line in ``line``, and the syndrome found or the quarantine mark. It takes the place of any other error of the pass. V then keeps its holders without an entry or a tag, which the rules of marked sets cover as for a line dropped after its entry was lost on the move.
 
-Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). After the take, r is the only usable way of the partition in H. A reservation locks r against the placements of relocations within the mask and past ``reloc_limit``, and against no other operation, so no tracker ever waits for it. The write register of the take claims r for such placements until the tracker's reservation is in the lock sample. A line that another miss, a WriteBack or a return puts in r is not relocated and gives the partition a usable way, and it is a candidate of the read's replacement choice. A slot that holds its slice (section Forward progress) ignores reservations, so that each tracker locks at most one way. A read therefore moves lines on at most once between two commits, and once more for each hold it meets. The classic path reserves r in the same way from its take. A move-on that ends in a drop or a back-invalidation counts no relocation.
+Each step of a move-on is an operation of the tag pipeline, and the cost it adds to the read is given in the chapter on the interface (section Completion bound). After the take, r is the only usable way of the partition in H. A reservation locks r against the placements of relocations within the mask and past ``reloc_limit``, and against no other operation, so no tracker ever waits for it. The write register of every tracker's take claims its way for such placements until the tracker's reservation is in the lock sample. A line that another miss, a WriteBack or a return puts in r is not relocated and gives the partition a usable way, and it is a candidate of the read's replacement choice. A slot that holds its slice (section Forward progress) ignores reservations, so that each tracker locks at most one way. A read therefore moves lines on at most once between two commits, and once more for each hold it meets. The classic path reserves r in the same way from its take. A move-on that ends in a drop or a back-invalidation counts no relocation.
 
 These events can meet a move-on.
 
@@ -164,7 +164,7 @@ Forward progress
 
 A relocating slot whose failed placements reach max(``reloc_limit``, 1) + T + 2 holds its slice (``hold_o``) until its placement succeeds or the slot frees. While a slot holds:
 
-* a tracker whose current request has had no operation granted keeps its operation back (it is parked), so no new work starts in the slice. Internal requests other than evacuations are not parked, because they run one at a time outside walker jobs and the jobs run only while every slot is free,
+* a tracker whose current request has had no operation granted keeps its operation back (it is parked), so no new work starts in the slice. Internal requests are not parked, because they run one at a time outside walker jobs and the jobs run only while every slot is free,
 * a placement of the holding slot that is cancelled on the line compare, and whose slot held before its result, returns the way it chose (``cancel`` and ``way`` of the result), and the slot tries the same set again with that way in its skip record (``skip_o``: the set and a way mask), which the tag pipeline treats as locked ways of that set for every operation,
 * a placement of the holding slot that finds no way clears the skip record and the slot searches the bitmap again, as before,
 * the holding slot ignores the reservations of move-ons.

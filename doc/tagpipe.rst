@@ -176,7 +176,7 @@ Locks
 
 The tracker and slot records (``loc_i``, ``slot_loc_i``) are sampled in the read stage, together with one record built from the registered result: the way of a slot's placement, and the entry of a relocation victim handed to a slot. It covers the cycle before the slot's own record shows. Records on the operation's set (LLC) or directory set (directory) are decoded to way masks in groups of eight trackers in the read stage and merged in the output stage. A tracker loads its record at the edge ending the cycle in which it sees its result, so the record of an operation granted at u-6 or earlier is in the sample. The ways and entries claimed by the operations granted at u-3 and u-4 are taken from the write register and its copy in the lookup stage. A relocating miss also claims the entry its victim keeps. A result whose way lies in another set (a pointer hit or a return) claims no way of its own row, and the tracker's record locks the way from the result on. These claims are final at that point, because those operations have passed their line compare. The lock masks are therefore complete before the candidate classes are formed, and the decision only chooses among classes.
 
-Two more kinds of record join the llc masks. A tracker's reservation (``reserve_i``) locks its way only for a ``TP_MOVE_PLACE`` of a slot with ``PLACE_MASK`` or ``PLACE_ANY`` while no slot holds (``slot_hold_i``), and never for a tracker operation. A tracker's take reserves the way it frees in the write register, which stands in for the reservation until the tracker's record is in the sample. A holding slot's skip record (``slot_skip_i``) locks its ways of its set for every operation. The merge keeps its two cycles and carries the operation's kind, source, placement mode and the hold with the set.
+Two more kinds of record join the llc masks. A tracker's reservation (``reserve_i``) locks its way only for a ``TP_MOVE_PLACE`` of a slot with ``PLACE_MASK`` or ``PLACE_ANY`` while no slot holds (``slot_hold_i``), and never for a tracker operation. Every tracker's take reserves the way it frees in the write register, which stands in for the reservation until the tracker's record is in the sample. A holding slot's skip record (``slot_skip_i``) locks its ways of its set for every operation. The merge keeps its two cycles and carries the operation's kind, source, placement mode and the hold with the set.
 
 The decision gates the shared slot facts with the turn of the relocating slot. A tracker's wait flag is set by a result that replayed while it needed the relocating slot and the gated slot was not free to it (a relocating miss, an evacuation at home or a relocating take), and cleared by any other result of that tracker. The holder (``turn_q``, ``turn_valid_q``) is the first tracker at or after a rotating pointer with ``owed_i`` or its wait flag set, and the pointer stays on the holder while it asks. While a holder exists, the relocating slot is free only to the holder's own tracker operations and returns and drops see only the last slot. ``turn_kick_o`` pulses for one cycle when the holder becomes valid or changes. A cancelled result sets ``cancel``, and a cancelled ``TP_MOVE_PLACE`` returns the way its decision chose in ``way`` with ``way_valid`` clear.
 

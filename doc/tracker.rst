@@ -370,7 +370,7 @@ Three outputs of each tracker serve the relocation slots (chapter on relocation,
      - at the done result of the take of a line that a move-on moves out, in every policy, with the set and way of the location record
      - at the next ``TP_READ`` result that is ``RES_DONE`` or ``RES_MOVE_ON``, and when the tracker frees
 
-``reserve_o`` shows its new value in the result cycle, as ``loc_o`` does, so the location record and the reservation together cover the freed way in every cycle. While ``hold_i`` is set, a tracker whose current request has had no operation granted (``issued`` clear) keeps ``op_valid_o`` low and its operation pending. ``issued`` is set at the first grant and cleared at allocation. Internal requests other than evacuations are never parked.
+``reserve_o`` shows its new value in the result cycle, as ``loc_o`` does, so the location record and the reservation together cover the freed way in every cycle. A tracker whose current request has had no operation granted (``issued`` clear) is parked in the cycle after ``hold_i`` is set (``parked``, a register) and keeps ``op_valid_o`` low and its operation pending until the cycle after ``hold_i`` falls. ``issued`` is set at the first grant and cleared at allocation. Internal requests are never parked.
 
 Requests to other units
 -----------------------

@@ -5,7 +5,7 @@ The block is verified at its top level by a module-based SystemVerilog testbench
 
 One Verilator build of the reduced configuration (``SOL_LLC_SET_BITS`` = 4, 16 LLC sets and 8 directory sets of 16 ways per slice) runs every test. A test is selected with ``+TEST=name`` and ``+SEED=n``. ``make test`` builds the testbench once into ``build/dv`` and runs each test of the list below on its fixed seeds. A run passes when its binary exits with status 0, and its last line of its own output is ``N passed, M failed``, where N and M count individual checks.
 
-A second build (``build/dv_pnr``) takes the package sizes of the layout (4 cores, 8 general and 4 eviction trackers, 4 writeback entries, 8 write table entries, a read queue of 4, 16 LLC sets and 8 directory sets, with the tag and directory rows in macros) and runs ``smoke.1`` and ``random.1`` in ``make test`` (``make dv-pnr-test``). It shows that the testbench and the design follow the package at sizes other than the full ones, and that the rows behave the same in macros as in flops. On the current RTL both pass in ``make dv-pnr-test``, with 137 and 330,747 checks, and the random test counts 4 inclusion victims in the classic policy. The other tests assume 16 cores and are not run there.
+A second build (``build/dv_pnr``) takes the package sizes of the layout (4 cores, 8 general and 4 eviction trackers, 4 writeback entries, 8 write table entries, a read queue of 4, 16 LLC sets and 8 directory sets, with the tag and directory rows in macros) and runs ``smoke.1``, ``random.1`` and ``reloc_owed_take.1`` in ``make test`` (``make dv-pnr-test``). It shows that the testbench and the design follow the package at sizes other than the full ones, and that the rows behave the same in macros as in flops. On the current RTL both pass in ``make dv-pnr-test``, with 137 and 330,747 checks, and the random test counts 4 inclusion victims in the classic policy. The other tests assume 16 cores and are not run there.
 
 Testbench
 ---------
@@ -436,6 +436,9 @@ A test selects its inclusion policy and partition masks as software would: it wr
    * - ``reloc_guarded_ways``
      - 1
      - design-review row PL1, relocating policy: partitions 0 to 14 each take one way and partition 15 ways 14 and 15, and core 0 keeps two lines of partition 15 in each of the 16 sets of slice 4. Core 1 keeps line X of partition 0 in way 0 of set 9 and then reads Y of partition 0 in that set, which hands X to the slot, whose placements within the mask find only guarded ways. Core 2's read of X must be answered within B with one SnpDowngrade of core 1, one relocation and no inclusion victim, X must lie in another set outside ways 14 and 15, and core 0 must still hold its 32 lines. A read of X by core 3 must hit through the pointer
+   * - ``reloc_owed_take``
+     - 1, at the layout sizes
+     - design-review row OW1, relocating policy, all lines in one slice (K = 5): partition 0 takes ways 12 to 15, which cores keep in every set, partition 1 ways 1 and 2 and partition 2 way 0. Core 1's read of C relocates A, partitions 3 and 4 are then narrowed to ways 1 and 2, and the shadows of the classic policy are written with RELOC_LIMIT 15. Core 2 keeps X in set 3 and reads Y, which hands X to the slot, and ten cycles later reads of partitions 3 and 4 in every set but A's home move A on while the slot still holds X. The commit to the classic policy is accepted, and then RETIRE = 0x0FFF is committed again after each refusal. A refusal after RELOCATIONS has counted the moves of A, X and A again fails the test, the first accepted commit must show ACTIVE_RETIRE = 0x0FFF, and core 2's reads of A and B must be answered, A's within B + P_max with the terms of the walk, with the reference values, three relocations and no inclusion victim while the policy is relocating
    * - ``moveon_random``
      - 1, 2, 3
      - random commits of partition masks and retired ways under traffic with backpressure, in the relocating (seed 1), classic (seed 2) and non-inclusive (seed 3) policy, chosen by the seed modulo 3 or by ``+MOVEON_POLICY``. Cores c use partition 1 + c mod 4 over the footprint of ``uc1_relocating``, the four partitions start with two or three random ways, and every core keeps a quarter of its fills, up to eight lines, for 1,000 to 4,000 cycles. Each of six rounds (``+MOVEON_ROUNDS``) runs 1,200 cycles of traffic, lets the holders of every relocated line found by backdoor keep it for 2,000 to 5,000 cycles, and commits a change planned from those lines: a partition narrowed, mostly to one way and often to the way that holds the most relocated lines, the other ways of a partition retired, a mask widened, or retired ways given back. Before that commit, round 1 and a fifth of the other rounds (``+MOVEON_REFUSE_PCT``) commit a change that breaks a refusal rule: a mask of zero or inside RETIRE, which every policy refuses, or K + 1 retired ways (K from the chapter on registers, 2 in the reduced build), which is refused while the shadow or the active policy is relocating. Round 1 always takes one of the first two. Every commit must be refused exactly when the rules of the chapter on registers say so, set COMMIT_DONE and leave the active copies at the new or the old values. The classic and non-inclusive runs spend round 3 in the relocating policy to gather relocated lines. After 16 to 400 more cycles the traffic stops. In the relocating and classic policies every held line must then have an LLC copy within T, and once RETIRE_BUSY has fallen no line may be left in a retired way. In up to eight sets that leave a partition no usable way, a core of that partition reads a fresh line, and in a quarter of those sets a second core of the partition reads another. A read alone in its set must take the lowest of those ways, and the line that was there must be relocated to a set other than both home sets with the same holders (relocating), invalidated at its holders and no longer relocated (classic), or dropped with its holders kept and its directory entry LLC-absent (non-inclusive). RELOCATIONS in the relocating policy and INCL_VICTIMS in the classic policy must rise by exactly the number of such reads when no walk, second read or directory victim could add to them, and by at least that number otherwise. The arrays are checked with data at every quiet point. At the end the cores evict every line, no relocated line may be left and STATUS must show no busy bit. The test prints the transactions, the commits, the move-ons confirmed by the reads and the longest transaction with its bound, and at least one move-on must be confirmed and one commit refused. Move-ons under traffic are not counted, because RELOCATIONS and INCL_VICTIMS count them together with ordinary relocations and back-invalidations, and no port tells them apart
@@ -517,6 +520,8 @@ The cases below are those that live reconfiguration and maintenance need at the 
      - ``partition_relocated_ways`` (relocating) and ``partition_relocated_ways_classic`` (classic), and ``retire_relocated_ways``
    * - a relocation whose placements within the mask find only the last usable ways of partitions while cores keep every other way (design-review row PL1)
      - ``reloc_guarded_ways`` 1
+   * - a move-on whose take waits for the relocating slot across a commit that leaves the relocating policy, followed by a commit that retires more than K ways (design-review row OW1)
+     - ``reloc_owed_take`` 1 at the layout sizes
    * - random commits of partition masks and retired ways under traffic, refused commits among them, with move-ons in every policy
      - ``moveon_random`` 1 (relocating), 2 (classic) and 3 (non-inclusive)
    * - 8 to 4 to 8 and 8 to 2 to 8 active slices under random traffic

@@ -548,4 +548,9 @@ module sol_slice
               data_rsp_valid && data_rsp.dest == DEST_WB |-> data_wb_pend[data_rsp.dest_id[WB_W-1:0]],
               clk_i, rst_ni)
 
+  // an owed relocation passes to the slot's own report without a gap
+  for (genvar t = 0; t < TRACKERS; t++) begin : gen_owed_check
+    `SOL_ASSERT(owed_until_slot_relocates, $fell(owed[t]) |-> slot_relocating, clk_i, rst_ni)
+  end
+
 endmodule

@@ -173,7 +173,6 @@ module sol_tracker_entry
       .rst_ni(rst_ni),
       .entry_i(entry_q),
       .start_i(start_i),
-      .hold_i(hold_i),
       .op_valid_o(op_valid_o),
       .op_o(op_o),
       .op_grant_i(op_grant_i),
@@ -358,6 +357,9 @@ module sol_tracker_entry
       entry_d.evacuate = alloc_maint_i && alloc_evacuate_i;
       lbuf_clear_o     = 1'b1;
     end
+
+    // internal requests are never parked
+    entry_d.parked = hold_i && !entry_d.issued && !entry_d.maint;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

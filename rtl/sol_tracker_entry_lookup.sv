@@ -11,7 +11,6 @@ module sol_tracker_entry_lookup
 
     input entry_t entry_i,
     input logic   start_i,
-    input logic   hold_i,
 
     // tag pipeline
     output logic op_valid_o,
@@ -58,7 +57,7 @@ module sol_tracker_entry_lookup
   // While a relocating slot holds, a request with no granted operation yet does not issue.
   // Set/way commands cannot be told from other internal requests here, so every internal
   // request but an evacuation goes on, which keeps a release of quarantined tags possible.
-  assign parked = hold_i && !entry_i.issued && !(entry_i.maint && !entry_i.evacuate);
+  assign parked = entry_i.parked;
 
   assign dvic_finish = entry_i.state == ENTRY_DIR_VICTIM && entry_i.wr_sec && entry_i.wr_pend == '0 &&
       !entry_i.ret_pend && !take_open && !entry_i.rel_req;

@@ -97,6 +97,8 @@ package sol_tracker_pkg;
     tp_op_e op_kind;
     // an operation of the current request was granted, so a hold no longer parks it
     logic   issued;
+    // no operation granted yet while a slot holds, registered to keep the hold off the issue path
+    logic   parked;
 
     // lines and locations
     logic sec_valid;

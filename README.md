@@ -89,7 +89,7 @@ The throughput, latency, streaming, relocation, isolation, whole-clean, mutant a
 | rtl/sol_llc.f | full size, for synthesis (macros are black boxes) |
 | rtl/sol_llc_sim.f | full size with the macro simulation models |
 | rtl/sol_llc_small.f | reduced size (16 LLC sets and 8 directory sets per slice) with the macro models, used by the tests |
-| `PNR_SIZES` in the Makefile | layout sizes: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice, with the tag and directory rows in macros (`SOL_RAM_FLOP_MAX_BITS=0`); taken by `make pnr` and by a second top-level testbench build that runs `smoke.1` and `random.1` in `make test` |
+| `PNR_SIZES` in the Makefile | layout sizes: 4 cores, 8 general and 4 eviction trackers, 4 writeback buffer entries, 8 write table entries, a data read queue of 4, 16 LLC sets and 8 directory sets per slice, with the tag and directory rows in macros (`SOL_RAM_FLOP_MAX_BITS=0`); taken by `make pnr` and by a second top-level testbench build that runs `smoke.1`, `random.1` and `reloc_owed_take.1` in `make test` |
 
 ## Use
 
