@@ -642,23 +642,23 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
    * - ``sol_tagpipe_lock``
-     - 851
-     - +716.5
-     - +62.4
-     - +993.2
-     - +28.3
-     - +1,035.9 and +1,130.7 (96 pins)
-     - +43.6 and +36.0
+     - 1,513
+     - +610.1
+     - +48.3
+     - +940.8
+     - +28.6
+     - +973.2 and +1,084.1 (144 pins)
+     - +22.4 and +22.1
      - 0
      - 0
    * - ``sol_tracker_entry``
-     - 2,009
-     - +199.4
-     - +48.2
-     - +472.2
-     - +37.0
-     - +883.5 and +1,050.7 (222 pins)
-     - +29.1 and +26.8
+     - 2,107
+     - +205.0
+     - +46.2
+     - +477.6
+     - +35.8
+     - +899.6 and +1,061.4 (235 pins)
+     - +37.9 and +30.8
      - 0
      - 0
    * - ``sol_tagpipe_issue``
@@ -692,13 +692,13 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
    * - ``sol_reloc``
-     - 8,935
-     - +419.8
-     - +25.3
-     - +797.7
-     - +24.1
-     - +973.3 and +1,083.2 (245 pins)
-     - +23.2 and +23.1
+     - 9,218
+     - +427.7
+     - +22.1
+     - +819.2
+     - +20.6
+     - +898.5 and +1,062.4 (283 pins)
+     - +26.3 and +22.2
      - 0
      - 0
    * - ``sol_csr``
@@ -712,9 +712,9 @@ Each row gives the figures of ``make pnr-report`` for a unit laid out by ``make 
      - 0
      - 0
 
-The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. Seven units meet every figure at 40% utilization with pins on every track (``sol_quiesce``, ``sol_snoop``, ``sol_tracker_out``, ``sol_tagpipe_lock``, ``sol_tracker_entry``, ``sol_reloc`` and ``sol_csr``). ``sol_tagpipe_issue`` routes with no violation and meets hold, recovery, removal and the BC corner, but fails setup at WC by 124.0 ps (total -8,935.6 ps, -198.6 ps before the issue-stage changes) on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. Its steps took 12 minutes with a peak of 2.6 GB. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_tagpipe_lock`` and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine. ``sol_tracker_entry`` took 4 minutes with a peak of 3.4 GB.
+The pin count is that of the asynchronous set and clear pins that are not tied off, and every one of them has a recovery check at both corners. Seven units meet every figure at 40% utilization with pins on every track (``sol_quiesce``, ``sol_snoop``, ``sol_tracker_out``, ``sol_tagpipe_lock``, ``sol_tracker_entry``, ``sol_reloc`` and ``sol_csr``). ``sol_tagpipe_issue`` routes with no violation and meets hold, recovery, removal and the BC corner, but fails setup at WC by 124.0 ps (total -8,935.6 ps, -198.6 ps before the issue-stage changes) on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. Its steps took 12 minutes with a peak of 2.6 GB. The worst recovery path of each runs from ``rst_ni`` through the buffers that the flow places on the reset net, one in ``sol_quiesce`` and four in ``sol_tracker_out``. The worst setup path of ``sol_tracker_out`` runs from ``rdata_grant_i`` to ``rdata_o``, and that of ``sol_quiesce`` from ``job_busy_i`` to ``marks_clear_o``, both from an input to an output. The steps of ``sol_tracker_out`` took 27 minutes with a peak of 5.9 GB, those of ``sol_snoop`` 18 minutes with 4.4 GB, and ``sol_quiesce`` less than 5 minutes with 1.7 GB, with ``PNR_CORES=4`` on the shared machine.
 
-``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` have no registers, so every path of them runs from an input to an output. With the 30% budgets they failed setup at WC by 324.1 ps and 203.9 ps (``sol_tagpipe_lookup`` from ``row_i`` through the victim choice to ``look_o``, and ``sol_tagpipe_decide_move`` from ``op_i`` to ``decision_o``), because the two budgets leave 695.6 ps of a stage that has nearly the whole period in the tag pipeline. With the port delays of their place both meet every figure. The worst path of ``sol_tagpipe_lookup`` then runs from ``retired_i`` through the classes and the victim choice to ``look_o``, and that of ``sol_tagpipe_decide_move`` from ``facts_i`` to ``decision_o``. Their steps took 14 and 8 minutes with peaks of 1.8 and 2.8 GB. ``sol_reloc`` meets every figure at 40% utilization, and its steps took 12 minutes with a peak of 4.0 GB. ``sol_csr`` meets every figure, and its steps took 36 minutes with a peak of 7.3 GB. The change of the partition rule to placements within the mask is in ``sol_tagpipe``, outside the laid-out units, and only a comment of ``sol_tagpipe_lookup`` changed, so the layout of the lookup stands on its netlist. Its port delays come from a ``make pnr-budget`` run on the RTL before the change, in which ``guard_i`` also rose for ``PLACE_ANY`` through one more compare.
+``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` have no registers, so every path of them runs from an input to an output. With the 30% budgets they failed setup at WC by 324.1 ps and 203.9 ps (``sol_tagpipe_lookup`` from ``row_i`` through the victim choice to ``look_o``, and ``sol_tagpipe_decide_move`` from ``op_i`` to ``decision_o``), because the two budgets leave 695.6 ps of a stage that has nearly the whole period in the tag pipeline. With the port delays of their place both meet every figure. The worst path of ``sol_tagpipe_lookup`` then runs from ``retired_i`` through the classes and the victim choice to ``look_o``, and that of ``sol_tagpipe_decide_move`` from ``facts_i`` to ``decision_o``. Their steps took 14 and 8 minutes with peaks of 1.8 and 2.8 GB. ``sol_reloc``, ``sol_tracker_entry`` and ``sol_tagpipe_lock`` were laid out again on the RTL with the owed relocations, the turn of the relocating slot, the reserved ways and the hold (``make pnr-unit-*`` and ``make pnr-report`` on one copy of ``rtl/``). Each meets every figure at 40% utilization. Their steps took 22, 4 and 5 minutes with peaks of 4.1, 2.1 and 2.0 GB beside other builds. The turn and the gate of the slot facts are in the glue of ``sol_tagpipe`` and ``sol_tagpipe_decide``, outside the laid-out units, and ``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` did not change. ``sol_csr`` meets every figure, and its steps took 36 minutes with a peak of 7.3 GB. The change of the partition rule to placements within the mask is in ``sol_tagpipe``, outside the laid-out units, and only a comment of ``sol_tagpipe_lookup`` changed, so the layout of the lookup stands on its netlist. Its port delays come from a ``make pnr-budget`` run on the RTL before the change, in which ``guard_i`` also rose for ``PLACE_ANY`` through one more compare.
 
 The other units of ``PNR_UNITS`` were not laid out in this release, because the shared machine gave a layout too little memory and processor time, so ``make pnr-report`` fails for them with a missing report. Of the units not yet laid out, ``sol_tagpipe_decide_notice``, ``sol_tagpipe_decide_read``, ``sol_maint``, ``sol_tracker_cam``, ``sol_ingress_reqxbar``, ``sol_ingress_port``, ``sol_dir``, ``sol_tagpipe_decide_maint``, ``sol_data`` and ``sol_mem`` are to run next, in that order, on one copy of ``rtl/``. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes and may not fit in the memory of the machine.
 
