@@ -34,7 +34,7 @@ What is built and tested today:
 - 16 coherent core ports with six valid/ready channels each, the slice hash for 8, 4 or 2 active slices, two-entry queues per core and slice for reads and one eviction queue per core, per-slice credits for reads and credits of their own for Evict and WriteBack, up to two WriteBacks per port not yet sent to their slice, with a four-beat data buffer, a limit of 16 open requests per port and slice so that a core that stops taking responses holds at most 16 trackers or credits of a slice, and a request-grant-accept return matcher that runs every cycle.
 - Per slice: 48 trackers and 12 eviction trackers with flop line buffers, line compare with wait chains, location locks, a tag pipeline of one operation per cycle over four single-port banks with same-row forwarding and a victim line check after the decision, a directory of MESI state and sharer vectors with directory victims, SRRIP and tree-PLRU replacement chosen at run time, partition and retirement masks on allocation, multicast snoops with dirty-data capture and a timeout, four data sub-banks with a write port each, SECDED per 64-bit word and poison, and an AXI4 master with a 16-line writeback buffer, a 48-entry write table, victim-before-fill ordering and error handling.
 - Read lookups issue every cycle, and the data array queues the line reads they cause (eight entries) and starts one every two cycles. Evict and WriteBack trackers free as soon as their work is done and leave their acknowledgement in a per-slice queue with a pick per core. The allocation line compare runs over two stages, and credits return from a register.
-- The relocating inclusion policy: a victim that cores hold is moved by a relocation slot to a set found in a two-level bitmap, its directory entry points to the new place, and it returns home or is written back when its last holder leaves. Lines reached through a pointer are read at the latency of any hit. A read miss whose partition is left, after a repartition or a retirement, only ways of its mask that hold relocated lines moves one of them out of the way it needs: to another set in the relocating policy, back home with its holders invalidated in the classic policy, and out of the LLC with its entry marked LLC-absent in the non-inclusive policy. A relocation that finds no way within its partition mask after RELOC_LIMIT tries takes any way that no core holds, the last way of another partition included, and a commit that retires more ways than the lines that cores can hold leave room for, while a relocation may run, is refused. Relocating is the reset policy, and the classic back-invalidating policy is selected by a commit.
+- The relocating inclusion policy: a victim that cores hold is moved by a relocation slot to a set found in a two-level bitmap, its directory entry points to the new place, and it returns home or is written back when its last holder leaves. Lines reached through a pointer are read at the latency of any hit. A read miss whose partition is left, after a repartition or a retirement, only ways of its mask that hold relocated lines moves one of them out of the way it needs: to another set in the relocating policy, back home with its holders invalidated in the classic policy, and out of the LLC with its entry marked LLC-absent in the non-inclusive policy. A relocation that finds no way within its partition mask after RELOC_LIMIT tries takes any way that no core holds, the last way of another partition included, and a commit that retires more ways than the lines that cores can hold leave room for, while a relocation may run or is decided and unplaced, is refused. The relocating slot goes to the trackers that need it in turn, a read keeps the way its move-on freed from other relocations, and a slot that keeps failing holds new work in its slice until its line is placed, so every relocation is placed within a stated bound. Relocating is the reset policy, and the classic back-invalidating policy is selected by a commit.
 - The non-inclusive policy: a victim that cores hold leaves the LLC without a snoop and its directory entry is marked LLC-absent. A read of such a line snoops an owner first and fills from its dirty answer or from memory, and a WriteBack places it in the LLC again, or writes it to memory when no way of its set outside the retired ways can take it.
 - Maintenance by physical address, relocated lines included, and by slice, set and way: clean, invalidate and clean-and-invalidate, with busy, done and error status and an interrupt. A clean completes after the write response of its dirty data. Invalidation by set and way releases a quarantined tag entry, after the command by address has run on every entry of that set left without a tag. A command by address on such a line treats it as LLC-absent, so its holders are snooped and a dirty answer is written to memory.
 - A maintenance walker per slice, which serves set/way commands and, after a commit that retires ways, evacuates every line of the retired ways under traffic with at most a quarter of the tag pipeline's issue slots. Its jobs at the full quiesce point scan with four cursors and keep up to 48 internal requests in flight.
