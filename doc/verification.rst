@@ -441,7 +441,7 @@ A test selects its inclusion policy and partition masks as software would: it wr
      - design-review row OW1, relocating policy, all lines in one slice (K = 5): partition 0 takes ways 12 to 15, which cores keep in every set, partition 1 ways 1 and 2 and partition 2 way 0. Core 1's read of C relocates A, partitions 3 and 4 are then narrowed to ways 1 and 2, and the shadows of the classic policy are written with RELOC_LIMIT 15. Core 2 keeps X in set 3 and reads Y, which hands X to the slot, and ten cycles later reads of partitions 3 and 4 in every set but A's home move A on while the slot still holds X. The commit to the classic policy is accepted, and then RETIRE = 0x0FFF is committed again after each refusal. A refusal after RELOCATIONS has counted the moves of A, X and A again fails the test, the first accepted commit must show ACTIVE_RETIRE = 0x0FFF, and core 2's reads of A and B must be answered, A's within B + P_max with the terms of the walk, with the reference values, three relocations and no inclusion victim while the policy is relocating
    * - ``moveon_random``
      - 1, 2, 3
-     - random commits of partition masks and retired ways under traffic with backpressure, in the relocating (seed 1), classic (seed 2) and non-inclusive (seed 3) policy, chosen by the seed modulo 3 or by ``+MOVEON_POLICY``. Cores c use partition 1 + c mod 4 over the footprint of ``uc1_relocating``, the four partitions start with two or three random ways, and every core keeps a quarter of its fills, up to eight lines, for 1,000 to 4,000 cycles. Each of six rounds (``+MOVEON_ROUNDS``) runs 1,200 cycles of traffic, lets the holders of every relocated line found by backdoor keep it for 2,000 to 5,000 cycles, and commits a change planned from those lines: a partition narrowed, mostly to one way and often to the way that holds the most relocated lines, the other ways of a partition retired, a mask widened, or retired ways given back. Before that commit, round 1 and a fifth of the other rounds (``+MOVEON_REFUSE_PCT``) commit a change that breaks a refusal rule: a mask of zero or inside RETIRE, which every policy refuses, or K + 1 retired ways (K from the chapter on registers, 2 in the reduced build), which is refused while the shadow or the active policy is relocating. Round 1 always takes one of the first two. Every commit must be refused exactly when the rules of the chapter on registers say so, set COMMIT_DONE and leave the active copies at the new or the old values. The classic and non-inclusive runs spend round 3 in the relocating policy to gather relocated lines. After 16 to 400 more cycles the traffic stops. In the relocating and classic policies every held line must then have an LLC copy within T, and once RETIRE_BUSY has fallen no line may be left in a retired way. In up to eight sets that leave a partition no usable way, a core of that partition reads a fresh line, and in a quarter of those sets a second core of the partition reads another. A read alone in its set must take the lowest of those ways, and the line that was there must be relocated to a set other than both home sets with the same holders (relocating), invalidated at its holders and no longer relocated (classic), or dropped with its holders kept and its directory entry LLC-absent (non-inclusive). RELOCATIONS in the relocating policy and INCL_VICTIMS in the classic policy must rise by exactly the number of such reads when no walk, second read or directory victim could add to them, and by at least that number otherwise. The arrays are checked with data at every quiet point. At the end the cores evict every line, no relocated line may be left and STATUS must show no busy bit. The test prints the transactions, the commits, the move-ons confirmed by the reads and the longest transaction with its bound, and at least one move-on must be confirmed and one commit refused. Move-ons under traffic are not counted, because RELOCATIONS and INCL_VICTIMS count them together with ordinary relocations and back-invalidations, and no port tells them apart
+     - random commits of partition masks and retired ways under traffic with backpressure, in the relocating (seed 1), classic (seed 2) and non-inclusive (seed 3) policy, chosen by the seed modulo 3 or by ``+MOVEON_POLICY``. Cores c use partition 1 + c mod 4 over the footprint of ``uc1_relocating``, the four partitions start with two or three random ways, and every core keeps a quarter of its fills, up to eight lines, for 1,000 to 4,000 cycles. Each of six rounds (``+MOVEON_ROUNDS``) runs 1,200 cycles of traffic, lets the holders of every relocated line found by backdoor keep it for 2,000 to 5,000 cycles, and commits a change planned from those lines: a partition narrowed, mostly to one way and often to the way that holds the most relocated lines, the other ways of a partition retired, a mask widened, or retired ways given back. When no commit has yet left a set without a usable way, the last round narrows a partition to exactly that way. Before that commit, round 1 and a fifth of the other rounds (``+MOVEON_REFUSE_PCT``) commit a change that breaks a refusal rule: a mask of zero or inside RETIRE, which every policy refuses, or K + 1 retired ways (K from the chapter on registers, 2 in the reduced build), which is refused while the shadow or the active policy is relocating. Round 1 always takes one of the first two. Every commit must be refused exactly when the rules of the chapter on registers say so, set COMMIT_DONE and leave the active copies at the new or the old values. The classic and non-inclusive runs spend round 3 in the relocating policy to gather relocated lines. After 16 to 400 more cycles the traffic stops. In the relocating and classic policies every held line must then have an LLC copy within T, and once RETIRE_BUSY has fallen no line may be left in a retired way. In up to eight sets that leave a partition no usable way, a core of that partition reads a fresh line, and in a quarter of those sets a second core of the partition reads another. A read alone in its set must take the lowest of those ways, and the line that was there must be relocated to a set other than both home sets with the same holders (relocating), invalidated at its holders and no longer relocated (classic), or dropped with its holders kept and its directory entry LLC-absent (non-inclusive). RELOCATIONS in the relocating policy and INCL_VICTIMS in the classic policy must rise by exactly the number of such reads when no walk, second read or directory victim could add to them, and by at least that number otherwise. The arrays are checked with data at every quiet point. At the end the cores evict every line, no relocated line may be left and STATUS must show no busy bit. The test prints the transactions, the commits, the move-ons confirmed by the reads and the longest transaction with its bound, and at least one move-on must be confirmed and one commit refused. Move-ons under traffic are not counted, because RELOCATIONS and INCL_VICTIMS count them together with ordinary relocations and back-invalidations, and no port tells them apart
    * - ``policy_cycle``
      - 1, 2
      - relocating, classic, non-inclusive, relocating, twice, under traffic in the partitions of ``uc1_relocating``. Before each switch core 15 leaves the random traffic and reads up to eight relocated lines found by backdoor, and every footprint loses the lines of their home directory sets, because a directory victim would send such a line home in any policy. Out of relocating, the test waits until core 15 holds four such lines, and before every switch out of relocating or classic the backdoor must show at least one. Before each switch out of non-inclusive it must show an LLC-absent entry (relocated lines are counted there but not required). After a switch to classic or non-inclusive at most one relocation per slice may complete, and after a switch to classic inclusion victims must occur. In classic the relocated lines are then read through their pointers, and once every holder of half of them has left, those must be back home or gone. After a switch to relocating the footprints are restored, relocations must occur again and the quiesce check finds no LLC-absent entry

@@ -5635,8 +5635,8 @@ package sol_tests_pkg;
       endcase
     endfunction
 
-    task moveon_plan(plan_e kind, int unsigned incl, int unsigned count[LLC_WAYS], output logic [15:0] masks[NUM_PARTS],
-                     output logic [15:0] retire);
+    task moveon_plan(plan_e kind, int unsigned incl, int unsigned count[LLC_WAYS], bit busiest_only,
+                     output logic [15:0] masks[NUM_PARTS], output logic [15:0] retire);
       int unsigned part;
       logic [15:0] usable;
       logic [15:0] way;
@@ -5647,8 +5647,8 @@ package sol_tests_pkg;
       way = busiest_way(usable, count);
       case (kind)
         PLAN_NARROW: begin
-          if ($urandom_range(99) < 60) way = busiest_way(~retire, count);
-          if ($urandom_range(99) < 70) masks[part] = way;
+          if ($urandom_range(99) < 60 || busiest_only) way = busiest_way(~retire, count);
+          if ($urandom_range(99) < 70 || busiest_only) masks[part] = way;
           else masks[part] = (masks[part] & 16'($urandom())) | way;
         end
         PLAN_RETIRE: begin
@@ -5933,7 +5933,7 @@ package sol_tests_pkg;
     endtask
 
     // traffic, commit and probes
-    task moveon_round(int unsigned round, int unsigned incl, longint unsigned cycles);
+    task moveon_round(int unsigned round, int unsigned incl, longint unsigned cycles, bit last);
       starved_t starved[$];
       logic [15:0] masks[NUM_PARTS];
       logic [15:0] retire;
@@ -5961,7 +5961,11 @@ package sol_tests_pkg;
       pick = $urandom_range(99);
       if (incl != moveon_incl && moveon_incl == INCL_RELOCATING) pick = pick * 35 / 50;
       kind = pick < 35 ? PLAN_NARROW : pick < 60 ? PLAN_RETIRE : pick < 80 ? PLAN_WIDEN : PLAN_UNRETIRE;
-      moveon_plan(kind, incl, count, masks, retire);
+
+      // the last round narrows a partition to its busiest way when no commit has left a set
+      // without a usable way yet, so every seed reaches move-ons
+      if (last && moveon_left == 0) kind = PLAN_NARROW;
+      moveon_plan(kind, incl, count, last && moveon_left == 0, masks, retire);
       moveon_commit(incl, masks, retire, $sformatf("%s, %s", what, kind.name()), accepted);
       check(accepted, $sformatf("%s: planned commit refused", what));
 
@@ -6023,7 +6027,7 @@ package sol_tests_pkg;
       for (int unsigned round = 0; round < rounds; round++) begin
         round_policy = policy;
         if (round == rounds / 2) round_policy = INCL_RELOCATING;
-        moveon_round(round, round_policy, cycles);
+        moveon_round(round, round_policy, cycles, round == rounds - 1);
       end
 
       // flush and idle check
