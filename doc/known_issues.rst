@@ -114,6 +114,6 @@ Weaknesses
 * The tag pipeline testbench runs the classic policy only and drives no move operation. The move operations, pointer hits and returns are exercised by the slice test (seeds 5 to 8, relocating policy, against its own model of the line values) and by the top-level tests.
 * Isolation of a partition (use case 4) holds only while relocations stay within their mask. After RELOC_LIMIT failed placements a relocation may take a way of another partition, its last usable way in the set included, and evict a line of it that no core holds, so a partition that relocates often can lower another partition's hit rate and make its misses move lines on. Neither ``uc4_partition`` nor ``uc4_isolation`` forces this case, because their streaming partition rarely has a victim with holders.
 * The bound P_max of a relocation (chapter on the interface, section Completion bound) holds only while the quarantined tag entries of a slice outside the two sets its search excludes number at most (16 - K)(L - 2) - 16 D - T - 3, which is 5 in the reduced build. Nothing refuses or reports the case beyond it, in which a holding slot keeps every new request of its slice waiting until software releases quarantined ways by set and way, which the hold does not stop.
-* No slice or top-level test reaches the hold of a slot (chapter on relocation, section Forward progress). The hold, the skip record and the retry of a set are covered by the relocation unit test, which drives the cancels and failures itself, but the parking of trackers during a hold is checked only by the assertions of the tracker entry, and the lock of skipped ways only by the formal proof of the lock merge. The turn of the relocating slot and the reservation of a move-on's way are exercised only by the top-level relocation and move-on tests that pass through them, and no test makes a placement past the limit want a reserved way.
+* No slice or top-level test reaches the hold of a slot (chapter on relocation, section Forward progress). The hold, the skip record and the retry of a set are covered by the relocation unit test, which drives the cancels and failures itself, but the parking of trackers during a hold is checked only by the assertions of the tracker entry, and the lock of skipped ways only by the formal proof of the lock merge. The turn of the relocating slot and the reservation of a move-on's way are exercised only by the top-level relocation and move-on tests that pass through them, and no test makes a placement past the limit want a reserved way. The message model of ``make model`` has neither the turn, the reservations nor the hold, and was not run on this change.
 * A move-on whose home pass finds neither an entry nor a home tag of the moved line writes the relocated copy to memory. After a lost entry, a WriteBack kept after a snoop of its sender can have placed a newer copy at home that was then evicted to memory, and the older relocated copy then overwrites it (design-review rows I4 and H4). The second pass of such a WriteBack can also write the newer copy to memory itself when it finds no way to take, with the same outcome (design-review row Y5). Beside a home tag or an entry the relocated copy is dropped without a write. No test loses an entry beside a home copy.
 * ``make synth-unit-sol_tagpipe`` on the RTL with the row decode in the output stage meets the clock between registers with +140.0 ps (``dec_q`` to ``chk_q`` through the read decision), where the lookup stage alone failed by -678.5 ps before the split of its way classes. The unit's port paths fail against the 30% budget of ``syn/constraint.sdc``: -306.4 ps from ``op_i`` through the issue arbiter to ``op_grant_o``, and -115.6 ps from ``op_i`` to ``walk_spend_o``. Inside the slice (``make synth-slice`` on this RTL) the tag pipeline's worst slack is -109.8 ps on a path that the run did not list. The issue stage has since been shortened without a new stage, and whether that closes these paths has not been shown (design-review row U3). If it does not, the spacing compares of operations that were already valid in the cycle before can be taken from registers, leaving only a rising operation on the same-cycle path.
