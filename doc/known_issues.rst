@@ -68,10 +68,10 @@ The tests below are in the suite and run in ``make test`` as known failures (``D
 Checks
 ------
 
-* The CI run is beyond its aim of half an hour. ``bash .ci/run`` on a clean clone of the integrated RTL of this release with an empty HOME passed 188 runs with none failed in 37 minutes on eight cores, beside the unit builds of another work tree. ``make lint`` alone took 7.7 minutes in a run of its own.
+* The CI run is beyond its aim of half an hour. ``bash .ci/run`` on a clean clone of the integrated RTL of this release with an empty HOME passed 188 runs with none failed in 43 minutes on eight cores. ``make lint`` alone took 7.7 minutes in a run of its own.
 * ``make dv-lint`` is not clean. It stops on eleven warnings in ``dv/tests/sol_tests.sv``: nine width warnings in the arguments and compares of tests, and two local ``seed`` variables that hide the one of the testbench package. ``make lint`` of the RTL is clean, and ``make dv-lint`` is not part of the CI run.
 * ``make elab`` can find a combinational loop that runs through the ports of the slice, the ingress and the register block only at the layout sizes, where the whole design is elaborated flat. At full size each part and the top are checked alone, so such a loop that exists only at the full sizes would not be found.
-* ``make coverage`` gives 98.8% of the line points and 98.6% of the branch points of the RTL (4,105 of 4,155 and 1,366 of 1,386) in that run. Every cover bin is hit except the six request bins excluded with their reasons in the chapter on verification.
+* ``make coverage`` gives 98.7% of the line points and 98.3% of the branch points of the RTL (4,196 of 4,250 and 1,410 of 1,434) in that run. Every cover bin is hit except the six request bins excluded with their reasons in the chapter on verification.
 * The mutant table holds the 30 rows that the requirements ask for. 28 are killed and rows 23 and 27 survive and are waived. Rows 28 to 34, drawn for the full quiesce, the maintenance controller and walker, the read queue of the data array, the acknowledgement queue and the eviction credits, are killed. A full ``make -j2 mutants`` on this release took about 49 minutes of wall time on the shared machine with the first builds of its unit testbenches, most of it in the four rows of the slice testbench, so the target alone is beyond the half hour that CI aims at. Row 35 replaces row 12, whose line went with the port that holds two unsent WriteBacks, and is killed. Rows 16 and 20 left the table because their lines are gone (row 20 when the snoop-to-writeback condition of the tracker entry gained the non-inclusive case), and rows 8 and 11 when the SRRIP victim choice of the lookup stage was rewritten to pick per RRPV level.
 * ``make pnr`` has not completed. The layout top is laid out unit by unit (chapter on timing, section Layout unit by unit), and of the 21 units in ``PNR_UNITS`` only the ten in the results table of that section have been laid out, all on the current RTL and SDC, and a layout of the whole top does not exist. ``sol_quiesce``, ``sol_snoop``, ``sol_tracker_out``, ``sol_tagpipe_lock``, ``sol_tracker_entry``, ``sol_reloc``, ``sol_csr``, ``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` meet every figure, recovery and removal included, the last two with the port delays of their place in the tag pipeline. ``sol_tagpipe_issue`` routes with no violation but fails setup at WC by 124.0 ps (total -8,935.6 ps), on paths from an input to an output, the worst from ``move_i`` to ``grant_op_o``. The other units were not laid out, because the shared machine seldom had the 8 GB free that a unit is started with and gave each run little processor time, so ``make pnr-report`` fails for them with a missing report. ``sol_tracker_lbuf`` (75,284 cells) stays past 40,000 cells at the layout sizes, because it is one flat array of flops, and was not started.
 * The port delays of ``sol_tagpipe_lookup`` and ``sol_tagpipe_decide_move`` come from a synthesis of ``sol_tagpipe`` without wires (``make pnr-budget``), with 50 ps added for the wires. Their inputs that start at ``cfg_i`` or ``slot_free_i`` carry the 30% budget of the tag pipeline's own ports, which has not been measured in the slice, and the lookup meets WC with 14.9 ps to spare. A path through either unit is timed whole only in synthesis.

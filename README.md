@@ -64,7 +64,7 @@ The full quiesce point (the ports hold new requests, every transaction drains, t
 | slice throughput during a way-retirement walk | at least 60% of steady | 97.4% (0.452 lines per cycle per slice before the walk and 0.440 during its 93,834 cycles, 1,024 sets per slice), on the RTL before this release's registered slice outputs | `make dv-retire-rate` (`r17_retire_rate`) |
 | whole-cache clean, every way of the reduced build dirty and without holders, 86-cycle memory | every transaction within a stated bound (the job bound J); design target 0.35 lines per cycle per slice in steady state | 733 job cycles on every slice against J = 35,132, 0.434 lines per cycle | `make test` (`whole_clean_rate`) |
 | one-line RTL faults caught by their unit tests | 30, at most two waived | 30 rows, 28 killed and 2 waived | `make mutants` |
-| line and branch coverage of the RTL | at least 90% | 98.8% of lines, 98.6% of branches, every cover bin hit or excluded with its reason | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 98.7% of lines, 98.3% of branches, every cover bin hit or excluded with its reason | `make coverage` |
 | 575 MHz on ASAP7 | no negative slack | not met, -445.3 ps for the whole design (ingress -16.5 ps, registers +214.6 ps) on the RTL of this release before the split of the tracker modules, which changes no behaviour, from a write queue count of the tracker's second array write stage through its arbiter and the line buffer read (see `doc/timing.rst` and `doc/known_issues.rst`). That run had the recovery and removal checks switched off, and `make synth` has not been run with them | `make synth`, `make synth-slice` |
 | layout of one slice with its ingress and registers at the layout sizes, unit by unit | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | not shown: of the 21 units ten have been laid out, all on the current RTL and SDC with `rst_ni` timed as an input. `sol_quiesce`, `sol_snoop`, `sol_tracker_out`, `sol_tagpipe_lock`, `sol_tracker_entry`, `sol_reloc` and `sol_csr` meet every figure, and so do `sol_tagpipe_lookup` and `sol_tagpipe_decide_move`, which have no registers and are laid out with the port delays of their place in the tag pipeline (`make pnr-budget`). `sol_tagpipe_issue` meets every figure but setup at WC, -124.0 ps from `move_i` to `grant_op_o`. The others were not run (see `doc/timing.rst`) | `make pnr`, `make pnr-report` |
 | synthesized layout netlist in Icarus from unknown values | every control output known after reset, one test passes | met for reset: every control output known, 1,486 checks passed, ready 6 cycles after reset; the test is the gate-level testbench's own read miss, eviction and read hit, not a test of `tb_top` | `make gate-reset` |
