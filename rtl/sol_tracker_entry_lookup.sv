@@ -54,9 +54,7 @@ module sol_tracker_entry_lookup
 
   assign take_done = result && res_i.status == RES_DONE && entry_i.op_kind == TP_MOVE_TAKE;
 
-  // While a relocating slot holds, a request with no granted operation yet does not issue.
-  // Set/way commands cannot be told from other internal requests here, so every internal
-  // request but an evacuation goes on, which keeps a release of quarantined tags possible.
+  // while a relocating slot holds, a core request with no granted operation yet does not issue
   assign parked = entry_i.parked;
 
   assign dvic_finish = entry_i.state == ENTRY_DIR_VICTIM && entry_i.wr_sec && entry_i.wr_pend == '0 &&
